@@ -1,0 +1,526 @@
+Kloten-ISP interface specification
+==================================
+
+Kloten-ISP takes 12-bit companded Bayer pixels from a CSI-2 receiver at two
+pixels per clock, reconstructs full colour with an edge-directed,
+colour-difference demosaic and writes YUV 4:2:0 planes in NV12 or P010, a
+statistics block and a per-frame metadata record to memory over an AXI4 write
+master. A host programs it over APB4 and a safety controller watches a
+dual-rail fault pair. This document specifies everything that can be seen at
+the ports and in the registers. The arithmetic of each unit is specified in
+its own document (see `Unit specifications`_).
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk`` (333 MHz, 3.0 ns), which drives the pixel
+pipeline, the DMA and the APB slave, and one reset domain. ``rst_n`` is
+asynchronous at the pin. Its assertion takes effect at the next rising edge of
+``clk``; its release is synchronized by two flops, so the internal reset ends
+on the second rising edge after ``rst_n`` rises. The first cycle after reset is
+the cycle that starts at that edge. Every flop inside uses a synchronous reset.
+
+In reset the block accepts no transfer on any port:
+
+=================  ============================  ==============================
+port               in reset                      first cycle after reset
+=================  ============================  ==============================
+s_axis_tready      0                             1 (beats are dropped, see
+                                                 `Stopped state`_)
+pready             0                             may be 1; an access that was
+                                                 waiting completes normally
+pslverr, prdata    0                             as the access requires
+m_axi_awvalid      0                             0
+m_axi_wvalid       0                             0
+m_axi_bready       0                             1
+irq                0                             0
+fault_p, fault_n   1, 0 (fault)                  0, 1 (no fault)
+=================  ============================  ==============================
+
+A reset in mid-traffic loses the frame in flight, every staged and committed
+register value and every table. Bursts already issued on AXI are abandoned;
+the memory system is expected to be reset with the block or to tolerate
+outstanding writes that are never answered.
+
+Ports
+-----
+
+==================  =====  =====  ================================================
+port                dir    width  function
+==================  =====  =====  ================================================
+clk                 in     1      clock
+rst_n               in     1      asynchronous active-low reset
+s_axis_tvalid       in     1      input beat valid
+s_axis_tready       out    1      high whenever the block is out of reset
+s_axis_tdata        in     32     pixel 0 (left) in [11:0], pixel 1 in [27:16]
+s_axis_tkeep        in     4      bytes kept; [1:0] lane 0, [3:2] lane 1
+s_axis_tuser        in     1      start of frame on the first beat of a frame
+s_axis_tlast        in     1      end of line on the last beat of a line
+m_axi_awid          out    4      always 0
+m_axi_awaddr        out    40     burst start address, 16-byte aligned
+m_axi_awlen         out    8      beats minus one, 0 to 15
+m_axi_awsize        out    3      always 4 (16 bytes)
+m_axi_awburst       out    2      always 1 (INCR)
+m_axi_awcache       out    4      always 4'b0011
+m_axi_awprot        out    3      always 3'b000
+m_axi_awvalid       out    1      address valid
+m_axi_awready       in     1      address ready
+m_axi_wdata         out    128    write data, byte 0 in [7:0]
+m_axi_wstrb         out    16     always all ones
+m_axi_wlast         out    1      last beat of a burst
+m_axi_wvalid        out    1      data valid
+m_axi_wready        in     1      data ready
+m_axi_bid           in     4      ignored (one ID)
+m_axi_bresp         in     2      OKAY (0), EXOKAY (1, treated as OKAY), SLVERR
+                                  (2), DECERR (3)
+m_axi_bvalid        in     1      response valid
+m_axi_bready        out    1      high whenever the block is out of reset
+psel                in     1      APB select
+penable             in     1      APB enable
+pwrite              in     1      APB write
+paddr               in     16     byte address; bits [1:0] are ignored
+pwdata              in     32     write data
+pstrb               in     4      write strobes; only 4'b1111 is accepted
+pprot               in     3      ignored
+prdata              out    32     read data, 0 on writes and errors
+pready              out    1      APB ready
+pslverr             out    1      APB error, valid with pready
+irq                 out    1      level interrupt, active high
+fault_p             out    1      fault pair, true rail
+fault_n             out    1      fault pair, complement rail
+==================  =====  =====  ================================================
+
+Sensor input
+------------
+
+The input is an AXI4-Stream slave carrying two pixels per beat. A sensor
+cannot be stalled, so ``s_axis_tready`` is high in every cycle out of reset and
+the block takes every beat with ``s_axis_tvalid`` high. Beats enter a
+1,024-pair elastic buffer. If it would overflow, the beat is lost, the
+``EB_OVERFLOW`` fault is raised and recovery starts.
+
+A frame is a sequence of lines. The first beat of a frame has ``tuser[0]``
+set; the last beat of each line has ``tlast`` set. Lane 0 (``tdata[11:0]``) is
+the left pixel of the pair. A beat with ``tkeep`` of ``4'b0011`` carries only
+lane 0 and counts as one pixel; it is legal only as the last beat of a line
+and always makes the line one pixel short, so the frame is malformed. Any other
+``tkeep`` value than ``4'b1111`` and ``4'b0011`` is treated as a full beat.
+Bits [15:12] and [31:28] of ``tdata`` are ignored.
+
+The programmed geometry is ``FRAME_SIZE``: width ``W`` is a multiple of 16
+from 64 to 3840 pixels, height ``H`` is even from 16 to 2160 lines. A frame
+is well formed when it has exactly ``H`` lines of ``W`` pixels, the first
+beat has SOF, no other beat has SOF and exactly the last beat of each line has
+``tlast``. The checks are made in stream order at the buffer output, against
+the configuration committed for the frame:
+
+============================  =============================================
+malformation                  detected at
+============================  =============================================
+line shorter than W           the beat with ``tlast`` (including a
+                              lane-0-only last beat)
+line longer than W            the first beat past W/2 without ``tlast``
+SOF inside a frame            that beat; it starts the next frame
+beat before the first SOF     dropped silently while waiting for SOF
+more than H lines             cannot occur: the frame ends after line H
+fewer than H lines            a SOF before line H ends
+============================  =============================================
+
+A malformed frame raises the ``MALFORMED`` fault and is aborted (see `Frame
+abort`_). The ingress then drops beats up to the next SOF in the buffer. When
+the malformation is an early SOF, that SOF starts the next frame, so a line
+one pixel short followed at once by SOF loses only the malformed frame.
+
+The minimum vertical blanking is 12 line times: the first beat of a frame
+must not arrive earlier than 12 x (W/2 + horizontal blanking) clocks after the
+last beat of the previous frame. With it, the pipeline drain and a pending
+commit fit in the elastic buffer at every width. Shorter blanking is allowed
+but may overflow the buffer at large widths.
+
+Memory output
+-------------
+
+The output is an AXI4 write master with 128-bit data. Every burst uses ID 0,
+INCR, 16-byte beats and at most 16 beats. A burst never crosses a 4 KB
+boundary and never crosses the end of a plane row. The address of a burst is
+issued only when all its data is queued inside the block, so ``wvalid`` is
+never held low inside a burst for lack of data. W beats follow AW order. At
+most 16 bursts are outstanding (issued on AW and not yet answered on B).
+``awvalid`` and its payload, and ``wvalid`` and its payload, stay stable until
+accepted. Responses come back in order because one ID is used.
+
+A frame writes, in this order of issue per plane (the two planes are
+interleaved round-robin):
+
+1. the Y plane and the UV plane;
+2. the statistics block, when ``DMA_CTRL.STATS`` is set;
+3. the metadata record, issued only after every earlier burst of the frame has
+   returned its response.
+
+Plane layouts
+~~~~~~~~~~~~~
+
+``Y_BASE``, ``UV_BASE`` and the strides are multiples of 16 bytes. Each stride
+is at least the row size. Bytes between the row size and the stride are never
+written.
+
+=======  ===========  ==============  =========================================
+format   plane        row size        row ``r`` address and content
+=======  ===========  ==============  =========================================
+NV12     Y            W bytes         Y_BASE + r x Y_STRIDE, one byte a pixel
+NV12     UV           W bytes         UV_BASE + r x UV_STRIDE for r < H/2,
+                                      Cb, Cr bytes alternating, one pair per
+                                      2x2 block
+P010     Y            2W bytes        Y_BASE + r x Y_STRIDE, one 16-bit little
+                                      endian word a pixel, data in [15:6]
+P010     UV           2W bytes        UV_BASE + r x UV_STRIDE for r < H/2, Cb,
+                                      Cr words alternating
+=======  ===========  ==============  =========================================
+
+The colour unit produces 10-bit samples. P010 stores a 10-bit sample ``v`` as
+``v << 6``. NV12 stores ``min(255, (v + 2) >> 2)``.
+
+Each plane has a CRC-32 (the zlib polynomial, reflected, initial value and
+final exclusive-or of ``0xFFFFFFFF``) over the bytes of its rows in address
+order, row 0 first, padding excluded. It equals ``zlib.crc32`` of the
+concatenated rows.
+
+Statistics block
+~~~~~~~~~~~~~~~~
+
+The statistics block is 4,096 bytes at ``STATS_BASE``: 192 zone records of 16
+bytes in row-major zone order (16 zones across, 12 down), then 256 histogram
+bins of 4 bytes. A zone record holds the 32-bit sums of R, G and B and the
+32-bit count of clipped pixels, at offsets 0, 4, 8 and 12, little endian. The
+arithmetic is in the statistics unit's specification.
+
+Metadata record
+~~~~~~~~~~~~~~~
+
+Each frame that was granted gets exactly one 32-byte record, written as one
+burst of two beats at ``META_BASE + 32 x (frame count mod 16)``:
+
+======  ==========================================================
+offset  content (32-bit little-endian words)
+======  ==========================================================
+0x00    frame count of the frame
+0x04    status: [0] aborted, [1] bus error, [2] malformed,
+        [3] recovery, [4] statistics written
+0x08    CRC-32 of the Y plane (of the rows written if aborted)
+0x0C    CRC-32 of the UV plane (of the rows written if aborted)
+0x10    corrected-error count of the frame (single-bit errors
+        corrected between this frame's grant and its end)
+0x14    fault flags: the fault status bits raised between this
+        frame's grant and its end
+0x18    width [11:0] and height [27:16] of the frame
+0x1C    0
+======  ==========================================================
+
+The record's status is taken from the responses of the frame's own bursts: a
+SLVERR or DECERR on any of them sets aborted and bus error. A record whose
+write itself gets an error response is not retried; the bus fault is raised.
+
+APB4 slave
+----------
+
+The APB slave has no wait state for register accesses. Table accesses wait
+for the table RAM: a read completes in the third cycle of the access phase, a
+write in the second. While the hardware pass that writes the tables after
+reset is running (``STATUS.INIT_BUSY``), table accesses and writes to
+``CTRL`` that set ``COMMIT`` or ``START`` are held with ``pready`` low until
+the pass ends, so no accepted write is ever overwritten by the pass.
+
+``pslverr`` is set with ``pready`` in each of these cases, and the access has
+no effect:
+
+* an address that is not in the register map;
+* ``pstrb`` other than ``4'b1111`` on a write;
+* a write to a read-only register;
+* a write to a configuration register or a table word while ``STATUS.BUSY``
+  is set (a commit is pending or running);
+* a write to a locked register while the committed ``LOCK`` bit is set;
+* a write to ``CTRL`` with ``START`` set before any commit has completed.
+
+Reads of write-only registers return 0 without error.
+
+Register map
+------------
+
+Registers are 32 bits wide. There are two kinds. Direct registers (control,
+status, interrupts, faults, watchdog service and fault injection) act at once.
+Configuration registers are staged: the host writes a working copy, a commit
+copies the working set into the committed set, and the units read only the
+committed set, which changes at a frame grant. A read of a configuration
+register returns the working copy. Every stored register carries 7 SECDED
+check bits. Bits not listed read as 0 and are ignored on write.
+
+Direct registers
+~~~~~~~~~~~~~~~~
+
+======  ==============  ====  ================================================
+offset  name            type  fields
+======  ==============  ====  ================================================
+0x000   ID              RO    0x4B4C5449
+0x004   CTRL            WO    [0] START, [1] STOP, [2] COMMIT
+0x008   STATUS          RO    [0] RUNNING, [1] BUSY (commit pending or
+                              running), [2] COMMITTED (a commit has completed
+                              since reset), [3] INIT_BUSY, [4] LOCKED,
+                              [5] RECOVERING, [6] FRAME_ACTIVE, [7]
+                              COMMIT_FAILED (the last commit was cancelled)
+0x00C   FRAME_COUNT     RO    frames granted since reset
+0x010   CORR_COUNT      RO    single-bit errors corrected since reset,
+                              saturating
+0x014   IRQ_STATUS      W1C   [0] FRAME_DONE, [1] FRAME_ABORTED, [2] FAULT,
+                              [3] COMMIT_DONE, [4] COMMIT_FAILED
+0x018   IRQ_ENABLE      RW    same bits as IRQ_STATUS
+0x020   FAULT_STATUS    W1C   sticky fault bits, see `Faults`_
+0x028   WDG_SERVICE     WO    write 0x5AA5C33C to service the watchdog
+0x030   INJ_CTRL        RW    [0] ARM, [2:1] KIND (0 single-bit flip, 1
+                              double-bit flip, 2 counter upset, 3 forced
+                              timeout), [15:8] TARGET, [23:16] BIT; ARM
+                              clears when the injection has been applied
+======  ==============  ====  ================================================
+
+Injection targets (``INJ_CTRL.TARGET``) are listed in the safety manager's
+specification. ``IRQ_STATUS.FAULT`` is set when a fault status bit that is
+not masked by ``FAULT_IRQ_MASK`` is set. ``irq`` is high while
+``IRQ_STATUS & IRQ_ENABLE`` is not zero.
+
+Configuration registers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Locked registers (marked L) become read-only once a commit has made ``LOCK``
+part of the committed set, and stay so until reset.
+
+======  ===============  ============================================  ===========
+offset  name             fields                                        reset
+======  ===============  ============================================  ===========
+0x100   FRAME_SIZE (L)   [11:0] width W, [27:16] height H              0x0010_0040
+0x104   BAYER            [1:0] phase: 0 RGGB, 1 GRBG, 2 GBRG, 3 BGGR   0
+0x108   TEST_FRAME       [0] enable, [2:1] pattern                     0
+0x110   DEC_KNEE_A[k]    at 0x110 + 8k, k = 0..15: [11:0] x,           see below
+                         [31:16] slope (unsigned, 8 fraction bits)
+0x114   DEC_KNEE_B[k]    at 0x114 + 8k: [19:0] y                       see below
+0x190   BLACK[i]         at 0x190 + 4i, i = 2 x row parity + column    0
+                         parity: [19:0] black level
+0x1A0   DPC              [19:0] threshold, [31] enable                 0
+0x200   SHD_CTRL         [0] shading enable                            0
+0x204   SHD_CELL_X       [7:0] cell width, [31:16] x step              0x8000_0002
+0x208   SHD_CELL_Y       [7:0] cell height, [31:16] y step             0x8000_0002
+0x210   WB_GAIN[c]       at 0x210 + 4c, c = R, Gr, Gb, B:              0x1000
+                         [15:0] gain (12 fraction bits)
+0x220   CMP_KNEE_A[k]    at 0x220 + 8k: [19:0] x                       see below
+0x224   CMP_KNEE_B[k]    at 0x224 + 8k: [13:0] y, [31:16] slope        see below
+                         (12 fraction bits)
+0x300   GRN_RATIO        [11:0] R (8 fraction bits)                    see green
+0x304   GRN_T1           [19:0] T1                                     see green
+0x308   GRN_T2           [19:0] T2                                     see green
+0x30C   GRN_DE           [19:0] De                                     see green
+0x340   CD_RATIO         [11:0] (8 fraction bits)                      see cdiff
+0x344   CD_T1            [19:0]                                        see cdiff
+0x348   CD_T2            [19:0]                                        see cdiff
+0x34C   CD_DE            [19:0]                                        see cdiff
+0x400   CCM[n]           at 0x400 + 4n, n = 3 x row + column:          0x1000 on
+                         [15:0] signed coefficient (12 fraction bits)  the diagonal
+0x424   OFFSET[c]        at 0x424 + 4c, c = R, G, B: [14:0] signed     0
+0x430   COLOR_CTRL       [0] gamma enable, [1] full range              0x2
+0x500   STATS_ZONE       [7:0] zone width, [15:8] zone height          0x0101
+0x504   STATS_CLIP       [13:0] clip level                             0x3FFF
+0x600   Y_BASE_LO        [31:4] address bits [31:4]                    0
+0x604   Y_BASE_HI        [7:0] address bits [39:32]                    0
+0x608   UV_BASE_LO       as Y_BASE_LO                                  0
+0x60C   UV_BASE_HI       as Y_BASE_HI                                  0
+0x610   Y_STRIDE         [15:4] stride bits [15:4] (bytes)             0
+0x614   UV_STRIDE        [15:4] stride bits [15:4] (bytes)             0
+0x618   STATS_BASE_LO    [31:4] address bits [31:4]                    0
+0x61C   STATS_BASE_HI    [7:0] address bits [39:32]                    0
+0x620   META_BASE_LO     [31:5] address bits [31:5]                    0
+0x624   META_BASE_HI     [7:0] address bits [39:32]                    0
+0x628   DMA_CTRL         [0] format: 0 NV12, 1 P010, [1] STATS         0
+0x62C   RESP_LIMIT (L)   [15:0] write response limit in cycles         0xFFFF
+0x700   WDG_CTRL (L)     [0] watchdog enable                           0
+0x704   WDG_OPEN (L)     [23:0] window opens, cycles after service     0
+0x708   WDG_CLOSE (L)    [23:0] window closes, cycles after service    0xFF_FFFF
+0x70C   PROGRESS (L)     [23:0] frame progress limit in cycles,        0
+                         0 disables
+0x710   PAIR_MASK (L)    [15:0] fault bits kept off the fault pair     0
+0x714   FAULT_IRQ_MASK   [15:0] fault bits kept off IRQ_STATUS.FAULT   0
+        (L)
+0x718   LOCK (L)         [0] lock                                      0
+======  ===============  ============================================  ===========
+
+The reset curves are the identity: decompanding knee 0 is (x 0, y 0, slope
+0x0100) and knees 1 to 15 are (x 0xFFF, y 0xFFF, slope 0x0100); compression
+knee 0 is (x 0, y 0, slope 0x0040) and knees 1 to 15 are (x 0xFFFFF, y
+0x3FFF, slope 0x0040).
+
+Tables
+~~~~~~
+
+The two tables are written by the host into their staging copies and reach
+the units with a commit, like the configuration registers. A read returns the
+staging copy.
+
+=============  ===============  =============================================
+offset         table            word content
+=============  ===============  =============================================
+0x4000 + 4a    shading grid     a = 576 c + w, c = R, Gr, Gb, B, w = 0..544:
+                                [14:0] gain of grid point 2w, [29:15] gain of
+                                point 2w + 1, point p = 33 gy + gx (12
+                                fraction bits); point 1089 is unused
+0x8000 + 4w    gamma LUT        w = 0..511: [11:0] entry 2w, [23:12] entry
+                                2w + 1
+=============  ===============  =============================================
+
+Words ``576c + 545`` to ``576c + 575`` are not mapped. After reset the
+hardware pass fills the shading grid with 0x1000 (unity gain) and the gamma
+LUT with the identity (entry i is 4i).
+
+Commit
+------
+
+Writing ``CTRL.COMMIT`` sets ``STATUS.BUSY``. From then until the commit ends,
+configuration and table writes end in PSLVERR, so the set that is committed
+is the staging content at the time of the ``COMMIT`` write. The commit is
+taken when the pipeline is idle at a frame boundary: at once if no frame is in
+flight, otherwise after the drain of the current frame. It copies the working
+registers and the table staging word by word through the SECDED decoder into
+the backup. A double-bit error in any staging word cancels the commit: the
+committed set stays in force, ``STATUS.COMMIT_FAILED`` and
+``IRQ_STATUS.COMMIT_FAILED`` are set and the ``ECC_STAGING`` fault is raised.
+After a clean pass the new tables are written into the active copies, and at
+the next grant the shadow registers take the new values in one cycle. The
+commit (both table passes) takes at most 600 cycles. ``STATUS.COMMITTED`` and
+``IRQ_STATUS.COMMIT_DONE`` are set at its end.
+
+A word in the working set that takes a double-bit error cannot be read back
+correctly and must be rewritten by the host. A locked working register is
+instead repaired from the committed set, because the host cannot rewrite it.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+======================================  =======================================
+requests on one word or resource        outcome
+======================================  =======================================
+APB write and scrub write on one        the APB write is stored; the scrub
+working register or table word          write is dropped
+APB write and commit copy               cannot meet: the write ends in PSLVERR
+Scrub and commit copy on one word       cannot meet: the scrubber pauses
+                                        during a commit
+Shadow load at a grant and scrub write  the shadow load is stored
+on one shadow word
+Host clear (W1C) and a new fault on     the bit stays set
+one FAULT_STATUS or IRQ_STATUS bit
+Two faults in one cycle                 both bits are set; the fault pair and
+                                        the record show both
+START and STOP in one write             STOP wins
+COMMIT and START in one write           the commit is taken first; START is
+                                        accepted if a commit has completed
+                                        before
+======================================  =======================================
+
+Frame control
+-------------
+
+Stopped state
+~~~~~~~~~~~~~
+
+Reset leaves the block stopped. While stopped the ingress keeps
+``s_axis_tready`` high and drops every beat without raising a fault, and the
+block writes nothing to memory. The host programs the registers and tables,
+commits and writes ``CTRL.START``. The ingress then waits for the first SOF
+that arrives at its input after the start. ``CTRL.STOP`` lets the frame in
+flight finish and then stops; beats of later frames are dropped.
+
+Grant
+~~~~~
+
+A new SOF is held at the head of the elastic buffer until the sequencer
+grants it. The grant is given when every pixel unit has emitted the previous
+frame, the DMA has read out the statistics bank that the new frame will fill,
+and any commit is done. At the grant the shadow registers take the committed
+values in one cycle, the frame count advances and a frame descriptor (frame
+count, addresses, strides and format) is queued to the DMA. Every unit
+therefore sees exactly one configuration per frame.
+
+Frame end
+~~~~~~~~~
+
+When the last pixel of a frame has passed the colour unit, the frame's
+corrected-error count, fault flags and status are queued for the DMA, which
+writes them in the frame's record after its last plane and statistics burst
+has been answered. ``IRQ_STATUS.FRAME_DONE`` is set when a record without
+the aborted bit has been written and answered, ``FRAME_ABORTED`` when one
+with it has.
+
+Frame abort
+~~~~~~~~~~~
+
+A malformed frame or a SLVERR or DECERR response aborts the frame. The pixel
+units are flushed, the DMA stops issuing bursts for that frame, sends the data
+of every burst whose address it has issued, collects every response and
+writes the record with the aborted bit. The ingress drops beats up to the
+next SOF in the buffer. A frame aborted before its data reaches the DMA still
+gets its own record, because the DMA works from the descriptors queued at
+each grant.
+
+Recovery
+~~~~~~~~
+
+Recovery is started by an elastic buffer overflow, a double-bit error in a
+line buffer, FIFO, elastic buffer, shadow register or active table, a
+progress timeout or a counter mismatch. It flushes every pixel unit in one
+cycle, empties the elastic buffer, aborts the frame at the DMA, repairs the
+committed set from the backup where needed and has the ingress wait for the
+first SOF that arrives at its input after the flush. ``STATUS.RECOVERING`` is
+set meanwhile. Recovery returns to run within a bound given in the safety
+manager's specification, plus the wait for that SOF. The frame behind the
+second SOF after any single fault is bit-exact.
+
+Faults
+------
+
+=====  ===============  =====================================================
+bit    name             cause
+=====  ===============  =====================================================
+0      EB_OVERFLOW      elastic buffer overflow
+1      MALFORMED        malformed frame
+2      ECC_DATA         double-bit error in a line buffer, FIFO or the
+                        elastic buffer
+3      ECC_CONFIG       double-bit error in a shadow register or active table
+4      ECC_STAGING      double-bit error in a working register or table
+                        staging word
+5      BUS_ERROR        SLVERR or DECERR response
+6      BUS_TIMEOUT      write response later than RESP_LIMIT cycles
+7      WATCHDOG         watchdog serviced before WDG_OPEN or not before
+                        WDG_CLOSE
+8      PROGRESS         no frame progress for PROGRESS cycles in a frame
+9      COUNTER          duplicated frame or line counters disagree
+10     ECC_BACKUP       double-bit error in a backup word
+=====  ===============  =====================================================
+
+Single-bit errors are corrected and counted in ``CORR_COUNT`` and in the
+frame's record; they raise no fault.
+
+Fault pair
+~~~~~~~~~~
+
+``(fault_p, fault_n)`` is ``(0, 1)`` when there is no fault and ``(1, 0)``
+when there is. Equal values never appear on a working block, so a safety
+controller treats them as a failure of the pair itself. The pair goes to
+fault within 16 cycles of the detection of any fault whose bit is not set in
+``PAIR_MASK``. It returns to no fault when a frame that was granted after the
+last such detection completes with a record that is not aborted and no new
+fault. ``FAULT_STATUS`` bits stay set until the host clears them.
+
+Unit specifications
+-------------------
+
+The arithmetic of each unit, its latency and its limits are given in:
+
+* :doc:`common` (shared modules)
+* :doc:`ingress`, :doc:`frontend`, :doc:`shading`
+* :doc:`demosaic` (green and colour-difference reconstruction)
+* :doc:`color`, :doc:`dma`
+* :doc:`regs`, :doc:`safety`

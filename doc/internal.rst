@@ -1,0 +1,161 @@
+Internal interfaces
+===================
+
+The units of Kloten-ISP form one chain of stall pipelines. This document
+gives the interfaces between them, so that each unit can be built and tested
+alone. Types and widths come from ``klt_pkg``.
+
+Units and their ports
+---------------------
+
+Every unit has ``clk`` and the active-high synchronous ``rst`` that the reset
+synchronizer derives from ``rst_n``. Configuration arrives as the decoded
+committed set: ``geom`` (``geom_cfg_t``) for every pixel unit and the DMA,
+and the unit's own ``cfg`` struct. Both change only at a frame grant, while
+the unit is idle.
+
+==============  ==================================================================
+module          ports beyond clk, rst, geom and cfg
+==============  ==================================================================
+klt_ingress     flat s_axis_* ports, ``seq`` (klt_seq_if.ingress),
+                ``frame`` (klt_frame_if.unit), ``out`` (klt_pix_if.src, 12-bit
+                lanes), ``fault`` (klt_fault_if.src)
+klt_frontend    ``frame``, ``in`` (12-bit lanes), ``out`` (20-bit lanes),
+                ``fault``
+klt_shading     ``frame``, ``tbl`` (klt_tbl_if.slave, 8 lanes, 9-bit address,
+                30-bit words), ``in`` (20-bit), ``out`` (14-bit), ``fault``
+klt_green       ``frame``, ``in`` (14-bit), ``out`` (28-bit lanes: [13:0]
+                sample, [27:14] green), ``fault``
+klt_cdiff       ``frame``, ``in`` (28-bit), ``out`` (42-bit lanes: [13:0] R,
+                [27:14] G, [41:28] B), ``fault``
+klt_color       ``frame``, ``tbl`` (klt_tbl_if.slave, 1 lane, 9-bit address,
+                24-bit words), ``in`` (42-bit), ``y_out`` (10-bit lanes, two
+                lumas), ``uv_out`` (10-bit lanes, [0] Cb, [1] Cr), ``fault``
+klt_dma         ``frame``, ``desc`` (klt_desc_if.dma), ``y_in``, ``uv_in``,
+                ``stats`` (klt_stats_if.dma), flat m_axi_* ports, ``fault``
+klt_regs        flat APB ports, ``cfg_out`` (cfg_t), ``shd_tbl`` and
+                ``gam_tbl`` (klt_tbl_if.master), ``ctl`` (klt_ctl_if.regs),
+                ``fault``
+klt_safety      ``seq`` (klt_seq_if.ctrl), ``desc`` (klt_desc_if.ctrl),
+                ``ctl`` (klt_ctl_if.safety), ``flush``, ``unit_idle``,
+                ``unit_fault``, ``unit_corrected``, ``fault_p``, ``fault_n``,
+                ``irq``
+==============  ==================================================================
+
+Pixel stream
+------------
+
+``klt_pix_if`` carries one pixel pair per transfer (``valid`` and ``ready``
+both high). ``data[0]`` is the left pixel. ``sof`` marks the first pair of a
+frame and ``eol`` the last pair of a line. A producer holds ``valid``,
+``sof``, ``eol`` and ``data`` stable until ``ready``. A consumer may drop
+``ready`` at any time; each unit places a skid buffer at its input so that
+``ready`` comes from a register.
+
+Every unit produces exactly one output pair per input pair of a well-formed
+frame, in raster order, with the same ``sof`` and ``eol`` positions. A unit
+with a window of horizontal reach ``r`` pixels emits the last pairs of a line
+in at most two cycles after it has taken ``eol``, from mirrored columns. A
+unit with a vertical reach of ``v`` rows emits its last ``v`` rows after the
+frame's last input row from its own mirrored rows, without further input.
+Units count rows and columns from ``sof``, ``eol`` and ``geom``.
+
+Mirroring reflects about the edge pixel: column -1 is column 1, column W is
+column W-2, row -1 is row 1 and row H is row H-2, so the Bayer phase is kept.
+
+Frame control
+-------------
+
+``klt_frame_if`` connects the sequencer with every pixel unit and the DMA.
+``flush`` is a one-cycle pulse. It returns the unit to its state after reset
+except for configuration: every valid bit, counter and line-buffer flag is
+cleared and the unit's ``in.ready`` may be high in the next cycle. ``idle``
+is high while the unit holds no pair of a frame and will emit none, that is
+after it has emitted the last pair of the frame or after a flush.
+
+Faults
+------
+
+``klt_fault_if`` reports in every cycle ``corrected``, the number of
+single-bit errors corrected in that cycle (saturating at 15), and ``fault``,
+a vector of one-cycle pulses at the bit positions of ``fault_e``. A unit
+raises ``FLT_ECC_DATA`` for a double-bit error in its line buffers or FIFOs
+and ``FLT_ECC_CONFIG`` for one in its active table. A double-bit error never
+changes the unit's data path beyond the frame in flight: the recovery that
+follows flushes it.
+
+Table port
+----------
+
+``klt_tbl_if`` is driven by the register block. It writes and reads the
+active copy of a table held in a unit, one word per lane per transfer, at the
+same word address in every lane. A transfer happens in a cycle with
+``valid`` and ``ready`` high. Reads return ``rdata`` (decoded) with
+``rvalid`` exactly two cycles after the transfer, with ``rerror`` set for a
+lane whose word had a double-bit error. The register block drives the port
+only while the unit is idle (during a commit, the hardware pass after reset
+and recovery). ``table_ready`` is high while the active copy holds a
+complete, committed table; while it is low the unit holds the first pair of a
+frame at its input.
+
+Shading grid words are 30 bits (two 15-bit gains, the lower address in
+[14:0]). Lane ``2c + h`` holds channel ``c`` (R, Gr, Gb, B) words ``273h +
+a``: address ``a`` of lane ``2c`` is host word ``w = a`` and of lane
+``2c + 1`` is ``w = 273 + a``, for ``w`` up to 544. Gamma words are 24 bits
+(two 12-bit entries, the lower entry in [11:0]); the single lane carries word
+``w = a`` for addresses 0 to 511 in ascending order during a copy.
+
+Sequencer and ingress
+---------------------
+
+``klt_seq_if`` gates frames into the pipeline.
+
+===============  =========  ========================================================
+signal           direction  meaning
+===============  =========  ========================================================
+run              to unit    high while started; when low the ingress drops input
+                            at its input without faults
+grant            to unit    one-cycle pulse: the SOF waiting at the buffer head may
+                            enter the pipeline
+restart          to unit    one-cycle pulse (recovery): empty the elastic buffer and
+                            wait for the first SOF that arrives at the input after
+                            it
+drop             to unit    one-cycle pulse (frame abort from outside the ingress):
+                            drop beats of the frame in flight up to the next SOF in
+                            the buffer
+count_load       to unit    one-cycle pulse: load ``count_value`` into the primary
+                            frame counter
+sof_waiting      from unit  a SOF is held at the buffer head
+frame_start      from unit  pulse when the granted SOF leaves the buffer
+frame_end        from unit  pulse when the last beat of a well-formed frame has
+                            passed the checks
+frame_abort      from unit  pulse when the ingress aborts a malformed frame
+frame_count      from unit  primary frame counter, advanced at each grant
+line_count       from unit  primary line counter of the frame in flight
+===============  =========  ========================================================
+
+Descriptors and records
+-----------------------
+
+``klt_desc_if`` connects the sequencer with the DMA. ``desc_valid`` is raised
+in the cycle after a grant, when ``cfg`` already shows the frame's committed
+values; the DMA latches ``cfg.dma`` and ``geom`` with the descriptor (tag and
+frame count) when ``desc_valid`` and ``desc_ready`` are high. The DMA keeps
+up to two descriptors. ``abort`` with ``abort_tag`` aborts the frame of that
+tag, whether its data is arriving, queued or not yet started. The status
+record of a frame (``status_*``) is pushed when the frame has drained from
+the pixel units or was aborted; the DMA queues up to two. The DMA pulses
+``done`` when a frame's metadata record has been answered, and
+``bus_error`` with ``error_tag`` on a SLVERR or DECERR response. ``idle`` is
+high when the DMA holds no descriptor, no data and no outstanding burst.
+
+Statistics readout
+------------------
+
+``klt_stats_if`` lets the DMA read a completed statistics bank. The
+statistics unit raises ``bank_valid`` with ``bank`` when a frame's bank is
+complete; the DMA reads words 0 to 255 (192 zone records, then 64 words of
+four histogram bins) with ``rd_en`` and ``rd_addr`` and gets ``rd_data`` two
+cycles later, then pulses ``release_bank``. The statistics unit is not built
+yet; the DMA ties the port off and never sets the statistics bit in a
+record.

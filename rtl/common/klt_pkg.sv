@@ -1,0 +1,211 @@
+// Kloten-ISP shared definitions
+
+package klt_pkg;
+
+  // Frame limits
+  localparam int unsigned MAX_WIDTH = 3840;
+  localparam int unsigned MAX_HEIGHT = 2160;
+  localparam int unsigned MIN_WIDTH = 64;
+  localparam int unsigned MIN_HEIGHT = 16;
+  localparam int unsigned MAX_PAIRS = MAX_WIDTH / 2;
+  localparam int unsigned WIDTH_W = 12;
+  localparam int unsigned HEIGHT_W = 12;
+  localparam int unsigned PAIR_W = 11;
+
+  // Pixel widths along the chain
+  localparam int unsigned RAW_W = 12;
+  localparam int unsigned LIN_W = 20;
+  localparam int unsigned PIX_W = 14;
+  localparam int unsigned YUV_W = 10;
+
+  // SECDED check bits
+  localparam int unsigned RAM_CHECK_W = 8;
+  localparam int unsigned REG_CHECK_W = 7;
+  localparam int unsigned REG_W = 32;
+  localparam int unsigned REG_CODE_W = REG_W + REG_CHECK_W;
+
+  // Elastic buffer and bus
+  localparam int unsigned EB_DEPTH = 1024;
+  localparam int unsigned AXI_ADDR_W = 40;
+  localparam int unsigned AXI_DATA_W = 128;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned APB_ADDR_W = 16;
+  localparam int unsigned TAG_W = 4;
+  localparam int unsigned CORR_W = 4;
+
+  // Bayer phase: colour of the top-left pixel pair
+  typedef enum logic [1:0] {
+    BAYER_RGGB = 2'd0,
+    BAYER_GRBG = 2'd1,
+    BAYER_GBRG = 2'd2,
+    BAYER_BGGR = 2'd3
+  } bayer_e;
+
+  // Colour of one CFA site
+  typedef enum logic [1:0] {
+    CFA_R  = 2'd0,
+    CFA_GR = 2'd1,
+    CFA_GB = 2'd2,
+    CFA_B  = 2'd3
+  } cfa_e;
+
+  typedef enum logic {
+    FMT_NV12 = 1'b0,
+    FMT_P010 = 1'b1
+  } format_e;
+
+  // Fault status bit positions
+  typedef enum int unsigned {
+    FLT_EB_OVERFLOW = 0,
+    FLT_MALFORMED   = 1,
+    FLT_ECC_DATA    = 2,
+    FLT_ECC_CONFIG  = 3,
+    FLT_ECC_STAGING = 4,
+    FLT_BUS_ERROR   = 5,
+    FLT_BUS_TIMEOUT = 6,
+    FLT_WATCHDOG    = 7,
+    FLT_PROGRESS    = 8,
+    FLT_COUNTER     = 9,
+    FLT_ECC_BACKUP  = 10
+  } fault_e;
+  localparam int unsigned FAULT_W = 16;
+
+  // Piecewise-linear curves
+  localparam int unsigned PWL_KNEES = 16;
+  localparam int unsigned PWL_SLOPE_W = 16;
+  localparam int unsigned DEC_SLOPE_FRAC = 8;
+  localparam int unsigned CMP_SLOPE_FRAC = 12;
+
+  // Frame geometry, read by every pixel unit
+  typedef struct packed {
+    logic [WIDTH_W-1:0]  width;
+    logic [HEIGHT_W-1:0] height;
+    bayer_e              bayer;
+  } geom_cfg_t;
+
+  // -- ingress section --
+  typedef struct packed {
+    logic       test_enable;
+    logic [1:0] test_pattern;
+  } ingress_cfg_t;
+
+  // -- frontend section --
+  typedef struct packed {
+    logic [PWL_KNEES-1:0][RAW_W-1:0]       dec_x;
+    logic [PWL_KNEES-1:0][LIN_W-1:0]       dec_y;
+    logic [PWL_KNEES-1:0][PWL_SLOPE_W-1:0] dec_slope;
+    logic [3:0][LIN_W-1:0]                 black;
+    logic                                  dpc_enable;
+    logic [LIN_W-1:0]                      dpc_threshold;
+  } frontend_cfg_t;
+
+  // -- shading section --
+  localparam int unsigned SHD_GRID = 33;
+  localparam int unsigned SHD_GAIN_W = 15;
+  localparam int unsigned SHD_GAIN_FRAC = 12;
+  localparam int unsigned WB_GAIN_W = 16;
+  localparam int unsigned WB_GAIN_FRAC = 12;
+  localparam int unsigned SHD_BANKS = 8;
+  localparam int unsigned SHD_BANK_WORDS = 273;
+
+  typedef struct packed {
+    logic                                  enable;
+    logic [7:0]                            cell_w;
+    logic [7:0]                            cell_h;
+    logic [15:0]                           step_x;
+    logic [15:0]                           step_y;
+    logic [3:0][WB_GAIN_W-1:0]             wb_gain;
+    logic [PWL_KNEES-1:0][LIN_W-1:0]       cmp_x;
+    logic [PWL_KNEES-1:0][PIX_W-1:0]       cmp_y;
+    logic [PWL_KNEES-1:0][PWL_SLOPE_W-1:0] cmp_slope;
+  } shading_cfg_t;
+
+  // -- green section --
+  typedef struct packed {
+    logic [11:0] ratio;
+    logic [19:0] t1;
+    logic [19:0] t2;
+    logic [19:0] de;
+  } green_cfg_t;
+
+  // -- cdiff section --
+  typedef struct packed {
+    logic [11:0] ratio;
+    logic [19:0] t1;
+    logic [19:0] t2;
+    logic [19:0] de;
+  } cdiff_cfg_t;
+
+  // -- color section --
+  localparam int unsigned CCM_W = 16;
+  localparam int unsigned CCM_FRAC = 12;
+  localparam int unsigned GAMMA_ENTRIES = 1024;
+  localparam int unsigned GAMMA_W = 12;
+  localparam int unsigned GAMMA_BANKS = 8;
+  localparam int unsigned GAMMA_BANK_WORDS = 64;
+
+  typedef struct packed {
+    logic [8:0][CCM_W-1:0] ccm;
+    logic [2:0][PIX_W:0]   offset;
+    logic                  gamma_enable;
+    logic                  full_range;
+  } color_cfg_t;
+
+  // -- stats section --
+  typedef struct packed {
+    logic [7:0]       zone_w;
+    logic [7:0]       zone_h;
+    logic [PIX_W-1:0] clip_level;
+  } stats_cfg_t;
+
+  // -- dma section --
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] y_base;
+    logic [AXI_ADDR_W-1:0] uv_base;
+    logic [15:0]           y_stride;
+    logic [15:0]           uv_stride;
+    logic [AXI_ADDR_W-1:0] stats_base;
+    logic [AXI_ADDR_W-1:0] meta_base;
+    format_e               format;
+    logic                  stats_enable;
+    logic [15:0]           resp_limit;
+  } dma_cfg_t;
+
+  // -- safety section --
+  typedef struct packed {
+    logic               wdg_enable;
+    logic [23:0]        wdg_open;
+    logic [23:0]        wdg_close;
+    logic [23:0]        progress_limit;
+    logic [FAULT_W-1:0] pair_mask;
+    logic [FAULT_W-1:0] irq_mask;
+    logic               lock;
+  } safety_cfg_t;
+
+  // Committed configuration as the units see it
+  typedef struct packed {
+    geom_cfg_t     geom;
+    ingress_cfg_t  ingress;
+    frontend_cfg_t frontend;
+    shading_cfg_t  shading;
+    green_cfg_t    green;
+    cdiff_cfg_t    cdiff;
+    color_cfg_t    color;
+    stats_cfg_t    stats;
+    dma_cfg_t      dma;
+    safety_cfg_t   safety;
+  } cfg_t;
+
+  // Colour of the site at (row, column) for a Bayer phase
+  function automatic cfa_e cfa_at(bayer_e bayer, logic row_odd, logic col_odd);
+    logic [1:0] site;
+    site = {row_odd, col_odd} ^ {bayer[1], bayer[0]};
+    case (site)
+      2'b00:   return CFA_R;
+      2'b01:   return CFA_GR;
+      2'b10:   return CFA_GB;
+      default: return CFA_B;
+    endcase
+  endfunction
+
+endpackage
