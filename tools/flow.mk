@@ -1,0 +1,6 @@
+# Tool bindings for the Makefile; every command of the simulator, synthesis,
+# router and equivalence checker is reached through this file
+
+TEST_RUNNER := tools/run_tests.sh
+ELAB_CHECK := tools/elab.sh
+TOOL_VERSIONS := tools/versions.sh

@@ -1,0 +1,67 @@
+#!/usr/bin/env bash
+# Apply each mutant of the table to a copy of the tree and run its test
+set -u
+cd "$(dirname "$0")/.."
+table=dv/mutants/mutants.tsv
+out=build/mutants
+mkdir -p "$out"
+if [[ ! -d build/vectors ]]; then
+  echo "FAIL: build/vectors is missing; run make test first"
+  exit 1
+fi
+if [[ ! -s "$table" ]]; then
+  echo "FAIL: $table is missing or empty"
+  exit 1
+fi
+killed=0
+survived=0
+broken=0
+while IFS=$'\t' read -r id unit file line old new test; do
+  [[ "$id" == id ]] && continue
+  copy="$out/$id"
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r rtl dv tools scripts Makefile "$copy"/
+  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
+  if [[ "$current" != "$old" ]]; then
+    echo "GONE $id ($file:$line no longer holds the drawn line)"
+    broken=$((broken + 1))
+    continue
+  fi
+  python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
+import sys
+path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split('\n')
+lines[line - 1] = lines[line - 1].replace(old, new)
+open(path, 'w').write('\n'.join(lines))
+PY
+  spec=$(grep -h "^sv\s\+$test\s" dv/lists/*.tests | head -n 1)
+  if [[ -z "$spec" ]]; then
+    echo "FAIL $id (test $test is not in dv/lists)"
+    broken=$((broken + 1))
+    continue
+  fi
+  read -r _ _ list top _ <<<"$spec"
+  if ! (cd "$copy" && poppy elab -f "$list" --top "$top" >"elab.log" 2>&1); then
+    echo "NOBUILD $id (the mutant does not build; the row leaves the table)"
+    broken=$((broken + 1))
+    continue
+  fi
+  mkdir -p "$copy/build/run"
+  ln -s "$PWD/build/vectors" "$copy/build/vectors"
+  # shellcheck disable=SC2086
+  result=$(cd "$copy" && TEST_TIME_LIMIT=900 tools/run_one.sh build/run $spec 2>&1)
+  if [[ "$result" == *time-out* ]]; then
+    echo "TIMEOUT $id (a wall-clock time-out is no kill)"
+    broken=$((broken + 1))
+  elif [[ "$result" == FAIL* ]]; then
+    echo "KILLED $id by $test"
+    killed=$((killed + 1))
+  else
+    echo "SURVIVED $id ($test still passes)"
+    survived=$((survived + 1))
+  fi
+done <"$table"
+echo "mutants: $killed killed, $survived survived, $broken not run"
+echo "$killed passed, $((survived + broken)) failed"
+[[ $survived -eq 0 && $broken -eq 0 ]]
