@@ -1,0 +1,43 @@
+# Kloten-ISP build and checks
+
+include tools/flow.mk
+
+SHELL := /bin/bash
+DESIGN_LIST := rtl/klt_isp.f
+SIM_LIST := rtl/klt_isp_sim.f
+TOP := klt_isp
+T ?=
+
+.PHONY: all check lint test elab formal cpsnr mutants versions clean
+
+all: lint test elab
+
+lint:
+	@echo "lint: verilator on $(SIM_LIST)"
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt -f $(SIM_LIST)
+	@echo "lint: slang on $(SIM_LIST)"
+	slang --top $(TOP) -f $(SIM_LIST)
+
+test:
+	@$(TEST_RUNNER) $(T)
+
+elab:
+	@$(ELAB_CHECK)
+
+formal:
+	@scripts/run_formal.sh
+
+cpsnr:
+	python3 dv/model/cpsnr.py
+
+mutants: test
+	@tools/run_mutants.sh
+
+versions:
+	@$(TOOL_VERSIONS)
+
+clean:
+	rm -rf build
+
+# The continuous-integration command
+check: lint test elab formal

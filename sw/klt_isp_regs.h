@@ -1,0 +1,137 @@
+/* Kloten-ISP register map */
+#ifndef KLT_ISP_REGS_H
+#define KLT_ISP_REGS_H
+
+#include <stdint.h>
+
+/* Direct registers */
+#define KLT_ID                  0x000u
+#define KLT_ID_VALUE            0x4B4C5449u
+#define KLT_CTRL                0x004u
+#define KLT_CTRL_START          (1u << 0)
+#define KLT_CTRL_STOP           (1u << 1)
+#define KLT_CTRL_COMMIT         (1u << 2)
+#define KLT_STATUS              0x008u
+#define KLT_STATUS_RUNNING      (1u << 0)
+#define KLT_STATUS_BUSY         (1u << 1)
+#define KLT_STATUS_COMMITTED    (1u << 2)
+#define KLT_STATUS_INIT_BUSY    (1u << 3)
+#define KLT_STATUS_LOCKED       (1u << 4)
+#define KLT_STATUS_RECOVERING   (1u << 5)
+#define KLT_STATUS_FRAME_ACTIVE (1u << 6)
+#define KLT_STATUS_COMMIT_FAILED (1u << 7)
+#define KLT_FRAME_COUNT         0x00Cu
+#define KLT_CORR_COUNT          0x010u
+#define KLT_IRQ_STATUS          0x014u
+#define KLT_IRQ_ENABLE          0x018u
+#define KLT_IRQ_FRAME_DONE      (1u << 0)
+#define KLT_IRQ_FRAME_ABORTED   (1u << 1)
+#define KLT_IRQ_FAULT           (1u << 2)
+#define KLT_IRQ_COMMIT_DONE     (1u << 3)
+#define KLT_IRQ_COMMIT_FAILED   (1u << 4)
+#define KLT_FAULT_STATUS        0x020u
+#define KLT_WDG_SERVICE         0x028u
+#define KLT_WDG_SERVICE_KEY     0x5AA5C33Cu
+#define KLT_INJ_CTRL            0x030u
+#define KLT_INJ_ARM             (1u << 0)
+#define KLT_INJ_KIND(k)         (((uint32_t)(k) & 0x3u) << 1)
+#define KLT_INJ_TARGET(t)       (((uint32_t)(t) & 0xFFu) << 8)
+#define KLT_INJ_BIT(b)          (((uint32_t)(b) & 0xFFu) << 16)
+
+/* Fault status bits */
+#define KLT_FAULT_EB_OVERFLOW   (1u << 0)
+#define KLT_FAULT_MALFORMED     (1u << 1)
+#define KLT_FAULT_ECC_DATA      (1u << 2)
+#define KLT_FAULT_ECC_CONFIG    (1u << 3)
+#define KLT_FAULT_ECC_STAGING   (1u << 4)
+#define KLT_FAULT_BUS_ERROR     (1u << 5)
+#define KLT_FAULT_BUS_TIMEOUT   (1u << 6)
+#define KLT_FAULT_WATCHDOG      (1u << 7)
+#define KLT_FAULT_PROGRESS      (1u << 8)
+#define KLT_FAULT_COUNTER       (1u << 9)
+#define KLT_FAULT_ECC_BACKUP    (1u << 10)
+
+/* Configuration registers (staged, taken by a commit) */
+#define KLT_FRAME_SIZE          0x100u
+#define KLT_FRAME_SIZE_VALUE(w, h) (((uint32_t)(w) & 0xFFFu) | (((uint32_t)(h) & 0xFFFu) << 16))
+#define KLT_BAYER               0x104u
+#define KLT_BAYER_RGGB          0u
+#define KLT_BAYER_GRBG          1u
+#define KLT_BAYER_GBRG          2u
+#define KLT_BAYER_BGGR          3u
+#define KLT_TEST_FRAME          0x108u
+#define KLT_DEC_KNEE_A(k)       (0x110u + 8u * (k))
+#define KLT_DEC_KNEE_B(k)       (0x114u + 8u * (k))
+#define KLT_BLACK(i)            (0x190u + 4u * (i))
+#define KLT_DPC                 0x1A0u
+#define KLT_DPC_ENABLE          (1u << 31)
+#define KLT_SHD_CTRL            0x200u
+#define KLT_SHD_CELL_X          0x204u
+#define KLT_SHD_CELL_Y          0x208u
+#define KLT_WB_GAIN(c)          (0x210u + 4u * (c))
+#define KLT_CMP_KNEE_A(k)       (0x220u + 8u * (k))
+#define KLT_CMP_KNEE_B(k)       (0x224u + 8u * (k))
+#define KLT_GRN_RATIO           0x300u
+#define KLT_GRN_T1              0x304u
+#define KLT_GRN_T2              0x308u
+#define KLT_GRN_DE              0x30Cu
+#define KLT_CD_RATIO            0x340u
+#define KLT_CD_T1               0x344u
+#define KLT_CD_T2               0x348u
+#define KLT_CD_DE               0x34Cu
+#define KLT_CCM(n)              (0x400u + 4u * (n))
+#define KLT_OFFSET(c)           (0x424u + 4u * (c))
+#define KLT_COLOR_CTRL          0x430u
+#define KLT_COLOR_GAMMA         (1u << 0)
+#define KLT_COLOR_FULL_RANGE    (1u << 1)
+#define KLT_STATS_ZONE          0x500u
+#define KLT_STATS_CLIP          0x504u
+#define KLT_Y_BASE_LO           0x600u
+#define KLT_Y_BASE_HI           0x604u
+#define KLT_UV_BASE_LO          0x608u
+#define KLT_UV_BASE_HI          0x60Cu
+#define KLT_Y_STRIDE            0x610u
+#define KLT_UV_STRIDE           0x614u
+#define KLT_STATS_BASE_LO       0x618u
+#define KLT_STATS_BASE_HI       0x61Cu
+#define KLT_META_BASE_LO        0x620u
+#define KLT_META_BASE_HI        0x624u
+#define KLT_DMA_CTRL            0x628u
+#define KLT_DMA_P010            (1u << 0)
+#define KLT_DMA_STATS           (1u << 1)
+#define KLT_RESP_LIMIT          0x62Cu
+#define KLT_WDG_CTRL            0x700u
+#define KLT_WDG_OPEN            0x704u
+#define KLT_WDG_CLOSE           0x708u
+#define KLT_PROGRESS            0x70Cu
+#define KLT_PAIR_MASK           0x710u
+#define KLT_FAULT_IRQ_MASK      0x714u
+#define KLT_LOCK                0x718u
+
+/* Tables */
+#define KLT_SHD_GRID(c, w)      (0x4000u + 4u * (576u * (c) + (w)))
+#define KLT_SHD_GRID_WORDS      545u
+#define KLT_GAMMA(w)            (0x8000u + 4u * (w))
+#define KLT_GAMMA_WORDS         512u
+
+/* Metadata record */
+#define KLT_META_RECORD_BYTES   32u
+#define KLT_META_SLOTS          16u
+#define KLT_META_ABORTED        (1u << 0)
+#define KLT_META_BUS_ERROR      (1u << 1)
+#define KLT_META_MALFORMED      (1u << 2)
+#define KLT_META_RECOVERY       (1u << 3)
+#define KLT_META_STATS          (1u << 4)
+
+struct klt_meta_record {
+  uint32_t frame_count;
+  uint32_t status;
+  uint32_t crc_y;
+  uint32_t crc_uv;
+  uint32_t corrected;
+  uint32_t faults;
+  uint32_t size;
+  uint32_t reserved;
+};
+
+#endif
