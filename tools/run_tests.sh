@@ -27,6 +27,7 @@ grep -hv '^\s*\(#\|$\)' "${lists[@]}" >"$out/all.lines"
 gen_failed=0
 while read -r kind name script rest; do
   [[ "$kind" == gen ]] || continue
+  [[ -z "$filter" || "$name" =~ $filter ]] || continue
   echo "generate $name"
   # shellcheck disable=SC2086
   if ! python3 "$script" $rest >"$out/gen_$name.log" 2>&1; then
