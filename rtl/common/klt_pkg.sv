@@ -121,6 +121,14 @@ package klt_pkg;
   } shading_cfg_t;
 
   // -- green section --
+  localparam int unsigned GRN_RATIO_W = 12;
+  localparam int unsigned GRN_RATIO_FRAC = 8;
+  localparam int unsigned GRN_THRESH_W = 20;
+  localparam logic [GRN_RATIO_W-1:0] GRN_RATIO_RESET = 12'h180;
+  localparam logic [GRN_THRESH_W-1:0] GRN_T1_RESET = 20'h00200;
+  localparam logic [GRN_THRESH_W-1:0] GRN_T2_RESET = 20'h02000;
+  localparam logic [GRN_THRESH_W-1:0] GRN_DE_RESET = 20'h00400;
+
   typedef struct packed {
     logic [11:0] ratio;
     logic [19:0] t1;
@@ -129,6 +137,19 @@ package klt_pkg;
   } green_cfg_t;
 
   // -- cdiff section --
+  localparam int unsigned CD_P1_ROWS = 7;
+  localparam int unsigned CD_P2_ROWS = 3;
+  localparam int unsigned CD_P1_PIX_W = 2 * PIX_W;
+  localparam int unsigned CD_DIFF_W = PIX_W + 1;
+  localparam int unsigned CD_P2_PIX_W = PIX_W + 2 * CD_DIFF_W;
+  localparam int unsigned CD_HALF_W = PIX_W + 2;
+  localparam int unsigned CD_STRENGTH_W = PIX_W + 3;
+  localparam int unsigned CD_TOTAL_W = PIX_W + 5;
+  localparam logic [11:0] CD_RATIO_RESET = 12'h180;
+  localparam logic [19:0] CD_T1_RESET = 20'h00400;
+  localparam logic [19:0] CD_T2_RESET = 20'h02000;
+  localparam logic [19:0] CD_DE_RESET = 20'h00400;
+
   typedef struct packed {
     logic [11:0] ratio;
     logic [19:0] t1;
@@ -141,8 +162,9 @@ package klt_pkg;
   localparam int unsigned CCM_FRAC = 12;
   localparam int unsigned GAMMA_ENTRIES = 1024;
   localparam int unsigned GAMMA_W = 12;
-  localparam int unsigned GAMMA_BANKS = 8;
-  localparam int unsigned GAMMA_BANK_WORDS = 64;
+  localparam int unsigned GAMMA_COPIES = 6;
+  localparam int unsigned GAMMA_WORDS = 512;
+  localparam int unsigned CHROMA_SUM_W = YUV_W + 1;
 
   typedef struct packed {
     logic [8:0][CCM_W-1:0] ccm;
@@ -159,6 +181,13 @@ package klt_pkg;
   } stats_cfg_t;
 
   // -- dma section --
+  localparam int unsigned DMA_FIFO_DEPTH = 256;
+  localparam int unsigned DMA_BURST_DEPTH = 32;
+  localparam int unsigned DMA_MAX_BEATS = 16;
+  localparam int unsigned DMA_MAX_OUTSTANDING = 16;
+  localparam int unsigned DMA_SLOTS = 2;
+  localparam int unsigned DMA_FIFO_COUNT_W = $clog2(DMA_FIFO_DEPTH + 1);
+  localparam int unsigned DMA_WORD_ADDR_W = AXI_ADDR_W - 4;
   typedef struct packed {
     logic [AXI_ADDR_W-1:0] y_base;
     logic [AXI_ADDR_W-1:0] uv_base;

@@ -1,0 +1,28 @@
+// Skid buffer checker
+
+module klt_skid_chk #(
+    parameter int unsigned WIDTH = 32
+) (
+    input logic             clk,
+    input logic             rst,
+    input logic             in_valid,
+    input logic             in_ready,
+    input logic [WIDTH-1:0] in_data,
+    input logic             out_valid,
+    input logic             out_ready,
+    input logic [WIDTH-1:0] out_data
+);
+
+  // Output holds until taken
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid && !out_ready |=> out_valid && $stable(out_data))
+  else $error("skid output changed before ready");
+
+  // Producer holds until taken
+  a_in_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      in_valid && !in_ready |=> in_valid && $stable(in_data))
+  else $error("skid input changed before ready");
+
+endmodule
