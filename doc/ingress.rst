@@ -1,0 +1,156 @@
+Input checker
+=============
+
+The input checker (``klt_ingress``) takes the sensor stream, holds it in the
+1,024-pair elastic buffer and checks each frame in stream order at the buffer
+output before it enters the pipeline. It also gates frames for the
+sequencer and keeps the primary frame and line counters. The sensor cannot
+be stalled, so ``s_axis_tready`` is high in every cycle out of reset and low
+in reset.
+
+Ports
+-----
+
+==================  =====  =================================================
+port                dir    function
+==================  =====  =================================================
+clk, rst            in     clock and synchronous reset
+geom                in     committed geometry (``W``, ``H``)
+cfg                 in     ``ingress_cfg_t``, not used (see `Limits`_)
+s_axis_*            in     sensor stream, as in the interface specification
+seq                 \-     ``klt_seq_if.ingress``
+frame               \-     ``klt_frame_if.unit``
+out                 out    ``klt_pix_if.src``, 12-bit lanes
+fault               out    ``klt_fault_if.src``
+==================  =====  =================================================
+
+Normal operation
+----------------
+
+Every beat with ``s_axis_tvalid`` high is registered. A registered beat is
+pushed into the buffer when the input gate is open, and dropped otherwise.
+A buffer word holds both pixels, the SOF and end-of-line flags and a flag
+for a beat with only lane 0 kept (``tkeep`` of ``4'b0011``). Lane 1 of such a
+beat is stored as 0. Words are 27 bits with 8 SECDED check bits and are held
+in a ``klt_ram_1r1w`` of 1,024 words, so one push and one pop can happen in
+every cycle.
+
+Reads are prefetched into a short pipeline (RAM output, registered word,
+decoded word). The decoded word is the buffer head. The checker takes its
+decision on the head and writes the result into the output register, which
+drives ``out``. The whole read pipeline advances on one enable that is high
+when the output register is empty or ``out.ready`` is high, and that is held
+low while an ungranted SOF is at the head.
+
+The input gate follows the sequencer:
+
+* After reset, after ``seq.restart`` and after ``frame.flush`` the gate is
+  closed. While it is closed every beat is dropped without a fault.
+* While the gate is closed and ``seq.run`` is high, the first beat with SOF
+  opens it and is pushed.
+* While the gate is open every beat is pushed. If ``seq.run`` is low when a
+  beat with SOF arrives, that beat is dropped and the gate closes, so the
+  frame in flight finishes and later frames are dropped.
+
+Grant
+~~~~~
+
+A SOF at the buffer head waits for the grant. ``seq.sof_waiting`` is high
+while it waits. A ``seq.grant`` pulse while ``sof_waiting`` is high lets the
+SOF pass, and it leaves the head in the cycle after the grant if ``out`` is
+not stalled. A grant while ``sof_waiting`` is low lets nothing pass.
+
+``seq.frame_start``, ``seq.frame_end``, ``seq.frame_abort`` and the fault
+pulses are registered, so each is high for one cycle in the cycle after the
+beat that caused it left the head.
+
+With an empty buffer and a granted frame a beat reaches ``out.valid`` six
+cycles after it is presented on ``s_axis``.
+
+Frame checks
+------------
+
+The checker counts the pixels of the current line (2 for a full beat, 1 for
+a lane-0-only beat) and the completed lines of the frame. For a beat at the
+head of a granted frame:
+
+=========================================  ===================================
+condition                                  outcome
+=========================================  ===================================
+SOF                                        malformed, and the beat stays at
+                                           the head as the SOF of the next
+                                           frame
+pixels before the beat already W           malformed (line too long)
+``tlast`` and the line's pixel count,      malformed (line too short,
+this beat included, is not W               including a lane-0-only last beat)
+``tlast`` and the count is W               end of line, and after line H
+                                           the frame ends
+otherwise                                  the beat passes
+=========================================  ===================================
+
+A passed beat goes to ``out`` with ``sof`` set on the first beat of the frame
+and ``eol`` set on a beat with ``tlast``. When line H ends,
+``seq.frame_end`` pulses for the beat and the checker waits for the next
+SOF. A beat that is not SOF while the checker waits for SOF is dropped
+silently.
+
+A malformed beat is never passed. On it ``seq.frame_abort`` and
+``FLT_MALFORMED`` pulse for one cycle, and the checker drops beats from the
+buffer up to the next SOF, which then waits for its grant. An early SOF is
+therefore the start of the next frame, and a line one pixel short followed
+at once by SOF loses only the malformed frame. ``seq.drop`` puts the checker
+into the same dropping state when a frame is in flight and does nothing
+otherwise.
+
+Elastic buffer overflow
+-----------------------
+
+The buffer holds up to 1,024 pairs, counted from the push until the pair
+leaves the head (passed or dropped), so the prefetched words count. A beat
+that is to be pushed while 1,024 pairs are held, with none leaving the head
+in that cycle, is lost. ``FLT_EB_OVERFLOW`` pulses and the gate closes, and
+stays closed until ``seq.restart`` or ``frame.flush``, which the sequencer
+issues for recovery. A held count of 1,024 is legal and raises no fault.
+
+Restart and flush
+-----------------
+
+``seq.restart`` and ``frame.flush`` have the same effect. In one cycle the
+buffer is emptied, the read pipeline and the output register are cleared,
+the checker waits for SOF, a pending grant is forgotten and the gate closes.
+The frame counter keeps its value. The next frame is the first SOF that
+arrives at the input with ``seq.run`` high after the pulse. Both act in the
+cycle in which they are high, ahead of a grant or a beat in that cycle.
+
+``frame.idle`` is high when the checker is not inside a granted frame and
+the output register is empty. Beats of a frame that waits for its grant do
+not make the unit busy.
+
+Counters
+--------
+
+``seq.frame_count`` is the primary frame counter. It is cleared by reset,
+loaded with ``seq.count_value`` by ``seq.count_load`` and incremented by
+every ``seq.grant`` pulse, in the cycle after the pulse, so that it moves
+with the sequencer's own copies. A load and a grant in one cycle give
+``count_value + 1``.
+
+``seq.line_count`` counts the lines completed since the SOF of the frame in
+flight. It returns to 0 when a SOF passes the checks and after a restart or
+flush, rises by one at each passed end of line and holds its value between
+frames, so it never moves by more than one line at a time.
+
+Errors
+------
+
+The buffer word is decoded at the head. A single-bit error is corrected and
+counted on ``fault.corrected``. A double-bit error raises ``FLT_ECC_DATA``
+for one cycle and the word is used as received. The recovery that follows
+restarts the unit. Each word is decoded and counted once, however long it waits at the
+head.
+
+Limits
+------
+
+The known-answer test frame is not built. ``cfg`` (``TEST_FRAME``) has no
+effect, and the frame always comes from the sensor stream.

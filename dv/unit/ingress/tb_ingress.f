@@ -1,0 +1,14 @@
+rtl/common/klt_pkg.sv
+rtl/common/klt_secded_pkg.sv
+rtl/common/klt_pix_if.sv
+rtl/common/klt_fault_if.sv
+rtl/common/klt_frame_if.sv
+rtl/common/klt_seq_if.sv
+rtl/common/klt_secded_enc.sv
+rtl/common/klt_secded_dec.sv
+rtl/common/klt_ram_1r1w.sv
+rtl/common/models/fakeregfile_128x64.sv
+rtl/ingress/klt_ingress.sv
+dv/unit/ingress/tb_ingress.sv
+rtl/ingress/klt_ingress_chk.sv
+rtl/ingress/klt_ingress_bind.sv

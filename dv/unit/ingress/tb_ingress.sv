@@ -1,0 +1,622 @@
+// Input checker testbench
+
+module tb_ingress;
+  import klt_pkg::*;
+
+  localparam int unsigned WIDTH = 64;
+  localparam int unsigned HEIGHT = 16;
+  localparam int unsigned BEATS = WIDTH / 2;
+  localparam int unsigned WATCHDOG = 400000;
+
+  typedef enum int {
+    GOOD,
+    SHORT_BEAT,
+    SHORT_PIXEL,
+    LONG_LINE,
+    EARLY_SOF,
+    NO_SOF,
+    EOL_MISSING,
+    ODD_LONG,
+    TAIL
+  } frame_kind_e;
+
+  typedef enum int {
+    M_WAIT,
+    M_FRAME,
+    M_DROP
+  } model_state_e;
+
+  typedef struct packed {
+    logic sof;
+    logic eol;
+    logic [1:0][RAW_W-1:0] data;
+  } expect_t;
+
+  logic clk;
+  logic rst;
+  geom_cfg_t geom;
+  ingress_cfg_t cfg;
+  logic s_axis_tvalid;
+  logic s_axis_tready;
+  logic [31:0] s_axis_tdata;
+  logic [3:0] s_axis_tkeep;
+  logic [0:0] s_axis_tuser;
+  logic s_axis_tlast;
+
+  klt_seq_if seq ();
+  klt_frame_if frame ();
+  klt_pix_if #(.LANE_W(RAW_W)) out ();
+  klt_fault_if fault ();
+
+  klt_ingress u_dut (
+      .clk          (clk),
+      .rst          (rst),
+      .geom         (geom),
+      .cfg          (cfg),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tkeep (s_axis_tkeep),
+      .s_axis_tuser (s_axis_tuser),
+      .s_axis_tlast (s_axis_tlast),
+      .seq          (seq),
+      .frame        (frame),
+      .out          (out),
+      .fault        (fault)
+  );
+
+  // Reference of the gate and the checks
+  expect_t expected[$];
+  model_state_e model_state;
+  logic model_gate;
+  logic model_overflowed;
+  int model_pixels;
+  int model_lines;
+  int want_malformed;
+  int want_end;
+  int want_start;
+  int seen_malformed;
+  int seen_abort;
+  int seen_end;
+  int seen_start;
+  int seen_overflow;
+  int seen_ecc;
+  int seen_corrected;
+  int seen_pairs;
+  int errors;
+  int cycles;
+  int seed;
+  int ready_percent;
+  int gap_percent;
+  bit grant_enable;
+  bit compare_enable;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Stop a hung run
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG) begin
+      $display("expected %0d, state %0d, head %b sof %b, waiting %b", expected.size(), u_dut.state,
+               u_dut.head_valid, u_dut.head.sof, seq.sof_waiting);
+      $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG);
+    end
+  end
+
+  function automatic void model_reset();
+    model_state = M_WAIT;
+    model_gate = 1'b0;
+    model_overflowed = 1'b0;
+    model_pixels = 0;
+    model_lines = 0;
+    expected.delete();
+  endfunction
+
+  // Apply the checker rules to one buffered beat
+  function automatic void model_check(logic sof, logic eol, logic half,
+                                      logic [1:0][RAW_W-1:0] data);
+    int pixels_before;
+    int lines_before;
+    int pixels_next;
+    bit bad;
+    expect_t beat;
+    if (model_state == M_FRAME && sof) begin
+      want_malformed++;
+      model_state = M_WAIT;
+    end
+    if (model_state == M_DROP && sof) model_state = M_WAIT;
+    if (model_state == M_DROP || (model_state == M_WAIT && !sof)) return;
+    pixels_before = sof ? 0 : model_pixels;
+    lines_before = sof ? 0 : model_lines;
+    pixels_next = pixels_before + (half ? 1 : 2);
+    bad = (pixels_before >= WIDTH) || (eol && pixels_next != WIDTH);
+    if (bad) begin
+      want_malformed++;
+      model_state = M_DROP;
+      return;
+    end
+    beat.sof  = sof;
+    beat.eol  = eol;
+    beat.data = data;
+    expected.push_back(beat);
+    if (sof) want_start++;
+    if (eol) begin
+      model_pixels = 0;
+      model_lines  = lines_before + 1;
+      if (model_lines == HEIGHT) begin
+        want_end++;
+        model_state = M_WAIT;
+      end else begin
+        model_state = M_FRAME;
+      end
+    end else begin
+      model_pixels = pixels_next;
+      model_lines  = lines_before;
+      model_state  = M_FRAME;
+    end
+  endfunction
+
+  function automatic void model_input(logic sof, logic eol, logic half,
+                                      logic [1:0][RAW_W-1:0] data);
+    if (!model_gate) begin
+      if (sof && seq.run && !model_overflowed) begin
+        model_gate = 1'b1;
+        model_check(sof, eol, half, data);
+      end
+    end else if (sof && !seq.run) begin
+      model_gate = 1'b0;
+    end else begin
+      model_check(sof, eol, half, data);
+    end
+  endfunction
+
+  // Drive one beat, with a random gap before it
+  task automatic send_beat(logic sof, logic eol, logic half, bit model = 1'b1);
+    logic [1:0][RAW_W-1:0] data;
+    logic [3:0] junk;
+    while ($urandom_range(99) < gap_percent) @(posedge clk);
+    data[0] = RAW_W'($urandom);
+    data[1] = half ? '0 : RAW_W'($urandom);
+    junk = 4'($urandom);
+
+    // Drive at the falling edge, so that every simulator sees one beat
+    @(negedge clk);
+    s_axis_tvalid = 1'b1;
+    s_axis_tdata  = {junk, half ? RAW_W'(12'hA5A) : data[1], junk, data[0]};
+    s_axis_tkeep  = half ? 4'b0011 : ((junk == 4'd0) ? 4'b0111 : 4'b1111);
+    s_axis_tuser  = sof;
+    s_axis_tlast  = eol;
+    if (model) model_input(sof, eol, half, data);
+    @(posedge clk);
+    #1;
+    s_axis_tvalid = 1'b0;
+    s_axis_tuser  = 1'b0;
+    s_axis_tlast  = 1'b0;
+  endtask
+
+  // Send one frame of the given kind; the fault sits on line bad_line
+  task automatic send_frame(frame_kind_e kind, int bad_line = 3);
+    int beats;
+    int lines;
+    lines = (kind == EARLY_SOF) ? bad_line : HEIGHT;
+    for (int line = 0; line < lines; line++) begin
+      beats = BEATS;
+      if (line == bad_line && kind == SHORT_BEAT) beats = BEATS - 1;
+      if (line == bad_line && (kind == LONG_LINE || kind == ODD_LONG)) beats = BEATS + 1;
+      for (int beat = 0; beat < beats; beat++) begin
+        logic last;
+        logic half;
+        last = (beat == beats - 1);
+        half = (line == bad_line && kind == SHORT_PIXEL && last) ||
+            (line == bad_line && kind == ODD_LONG && beat == 9);
+        if (line == bad_line && kind == EOL_MISSING && last) last = 1'b0;
+        if (kind == TAIL && line < bad_line) continue;
+        send_beat(line == 0 && beat == 0 && kind != NO_SOF && kind != TAIL, last, half);
+      end
+    end
+  endtask
+
+  // Wait until every expected beat has left and the unit is quiet
+  task automatic drain(int quiet = 40);
+    int still;
+    still = 0;
+    while (still < quiet) begin
+      @(posedge clk);
+      if (expected.size() == 0 && !out.valid) still++;
+      else still = 0;
+    end
+  endtask
+
+  task automatic check_counts(string name);
+    if (seen_malformed != want_malformed || seen_abort != want_malformed) begin
+      $error("%s: %0d malformed faults and %0d aborts, expected %0d", name, seen_malformed,
+             seen_abort, want_malformed);
+      errors++;
+    end
+    if (seen_end != want_end || seen_start != want_start) begin
+      $error("%s: %0d frame starts and %0d ends, expected %0d and %0d", name, seen_start, seen_end,
+             want_start, want_end);
+      errors++;
+    end
+    if (seen_ecc != 0) begin
+      $error("%s: %0d buffer ECC faults", name, seen_ecc);
+      errors++;
+    end
+    $display("%s: done, %0d pairs out, %0d malformed, %0d frames, cycle %0d", name, seen_pairs,
+             seen_malformed, seen_end, cycles);
+  endtask
+
+  task automatic pulse_restart(bit use_flush);
+    @(posedge clk);
+    if (use_flush) frame.flush <= 1'b1;
+    else seq.restart <= 1'b1;
+    model_reset();
+    @(posedge clk);
+    frame.flush <= 1'b0;
+    seq.restart <= 1'b0;
+  endtask
+
+  // Grant waiting SOFs after a short random delay
+  initial begin
+    seq.grant = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (seq.sof_waiting && grant_enable && !rst) begin
+        repeat ($urandom_range(4)) @(posedge clk);
+        if (seq.sof_waiting && grant_enable && !rst) begin
+          seq.grant <= 1'b1;
+          @(posedge clk);
+          seq.grant <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Random output backpressure
+  always @(posedge clk) begin
+    out.ready <= ($urandom_range(99) < ready_percent);
+  end
+
+  // Compare every output pair and count events
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (out.valid && out.ready) begin
+        seen_pairs++;
+        if (compare_enable) begin
+          if (expected.size() == 0) begin
+            $error("unexpected pair %h sof %b eol %b", out.data, out.sof, out.eol);
+            errors++;
+          end else begin
+            expect_t want;
+            want = expected.pop_front();
+            if (want.data != out.data || want.sof != out.sof || want.eol != out.eol) begin
+              $error("pair %0d: got %h sof %b eol %b, expected %h sof %b eol %b", seen_pairs,
+                     out.data, out.sof, out.eol, want.data, want.sof, want.eol);
+              errors++;
+            end
+          end
+        end
+      end
+      seen_malformed += fault.fault[FLT_MALFORMED];
+      seen_overflow += fault.fault[FLT_EB_OVERFLOW];
+      seen_ecc += fault.fault[FLT_ECC_DATA];
+      seen_corrected += fault.corrected;
+      seen_abort += seq.frame_abort;
+      seen_end += seq.frame_end;
+      seen_start += seq.frame_start;
+    end
+  end
+
+  initial begin
+    int frames_before;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+    $display("ingress test, seed %0d", seed);
+    errors = 0;
+    cycles = 0;
+    seen_malformed = 0;
+    seen_abort = 0;
+    seen_end = 0;
+    seen_start = 0;
+    seen_overflow = 0;
+    seen_ecc = 0;
+    seen_corrected = 0;
+    seen_pairs = 0;
+    want_malformed = 0;
+    want_end = 0;
+    want_start = 0;
+    ready_percent = 70;
+    gap_percent = 10;
+    grant_enable = 1'b1;
+    compare_enable = 1'b1;
+    model_reset();
+    geom.width = WIDTH_W'(WIDTH);
+    geom.height = HEIGHT_W'(HEIGHT);
+    geom.bayer = BAYER_RGGB;
+    cfg = '0;
+    seq.run = 1'b0;
+    seq.restart = 1'b0;
+    seq.drop = 1'b0;
+    seq.count_load = 1'b0;
+    seq.count_value = '0;
+    frame.flush = 1'b0;
+    s_axis_tvalid = 1'b0;
+    s_axis_tdata = '0;
+    s_axis_tkeep = '0;
+    s_axis_tuser = '0;
+    s_axis_tlast = 1'b0;
+
+    // Reset with the sensor streaming, and a beat in the first cycle after
+    rst = 1'b1;
+    s_axis_tvalid <= 1'b1;
+    s_axis_tuser  <= 1'b1;
+    repeat (2) @(posedge clk);
+    if (s_axis_tready !== 1'b0) begin
+      $error("tready high in reset");
+      errors++;
+    end
+    repeat (3) @(posedge clk);
+    rst <= 1'b0;
+    @(posedge clk);
+    if (s_axis_tready !== 1'b1) begin
+      $error("tready low in the first cycle after reset");
+      errors++;
+    end
+    @(posedge clk);
+    s_axis_tvalid <= 1'b0;
+    s_axis_tuser  <= 1'b0;
+
+    // Stopped state drops whole frames without faults
+    $display("stopped state");
+    send_frame(GOOD);
+    send_frame(GOOD);
+    drain();
+    if (seen_pairs != 0 || seen_overflow != 0) begin
+      $error("stopped state: %0d pairs out, %0d overflows", seen_pairs, seen_overflow);
+      errors++;
+    end
+    check_counts("stopped state");
+
+    // Start in mid-frame: the tail is dropped, then frames pass
+    $display("start in mid-frame");
+    seq.run <= 1'b1;
+    @(posedge clk);
+    send_frame(TAIL, 9);
+    send_frame(GOOD);
+    send_frame(GOOD);
+    drain();
+    check_counts("start in mid-frame");
+
+    // Grant hold
+    $display("grant hold");
+    grant_enable  = 1'b0;
+    frames_before = seq.frame_count;
+    send_frame(GOOD);
+    repeat (200) @(posedge clk);
+    if (!seq.sof_waiting || seen_pairs != 2 * HEIGHT * BEATS) begin
+      $error("grant hold: sof_waiting %b, %0d pairs out", seq.sof_waiting, seen_pairs);
+      errors++;
+    end
+    grant_enable = 1'b1;
+    drain();
+    if (seq.frame_count != frames_before + 1) begin
+      $error("grant hold: frame count %0d, expected %0d", seq.frame_count, frames_before + 1);
+      errors++;
+    end
+    check_counts("grant hold");
+
+    // Every malformation, each followed by a good frame
+    $display("malformed frames");
+    send_frame(SHORT_BEAT, 2);
+    send_frame(GOOD);
+    drain();
+    check_counts("short line");
+    send_frame(SHORT_PIXEL, HEIGHT - 1);
+    send_frame(GOOD);
+    send_frame(SHORT_PIXEL, 0);
+    send_frame(GOOD);
+    drain();
+    check_counts("lane-0-only last beat");
+    send_frame(LONG_LINE, 4);
+    send_frame(GOOD);
+    drain();
+    check_counts("long line");
+    send_frame(EOL_MISSING, 6);
+    send_frame(GOOD);
+    drain();
+    check_counts("end of line missing");
+    send_frame(ODD_LONG, 7);
+    send_frame(GOOD);
+    drain();
+    check_counts("lane-0-only beat inside a line one pixel long");
+    send_frame(EARLY_SOF, 5);
+    send_frame(GOOD);
+    send_frame(EARLY_SOF, HEIGHT - 1);
+    send_frame(GOOD);
+    drain();
+    check_counts("SOF inside a frame");
+    send_frame(NO_SOF, 2);
+    send_frame(GOOD);
+    drain();
+    check_counts("missing SOF");
+
+    // The listed corner case at full rate: a line one pixel short, then SOF
+    $display("short line followed at once by SOF");
+    gap_percent   = 0;
+    ready_percent = 100;
+    send_frame(SHORT_PIXEL, HEIGHT - 1);
+    send_frame(GOOD);
+    drain();
+    gap_percent   = 10;
+    ready_percent = 70;
+    check_counts("short line then SOF");
+
+    // Abort from outside in mid-frame
+    $display("outside abort");
+    for (int line = 0; line < 5; line++) begin
+      for (int beat = 0; beat < BEATS; beat++)
+      send_beat(line == 0 && beat == 0, beat == BEATS - 1, 1'b0);
+    end
+    drain();
+    seq.drop <= 1'b1;
+    model_state = M_DROP;
+    @(posedge clk);
+    seq.drop <= 1'b0;
+    for (int line = 5; line < HEIGHT; line++) begin
+      for (int beat = 0; beat < BEATS; beat++) send_beat(1'b0, beat == BEATS - 1, 1'b0);
+    end
+    send_frame(GOOD);
+    drain();
+    check_counts("outside abort");
+
+    // Load the frame counter
+    $display("counter load");
+    @(posedge clk);
+    seq.count_load  <= 1'b1;
+    seq.count_value <= 32'd1000;
+    @(posedge clk);
+    seq.count_load <= 1'b0;
+    send_frame(GOOD);
+    drain();
+    if (seq.frame_count != 32'd1001) begin
+      $error("counter load: frame count %0d, expected 1001", seq.frame_count);
+      errors++;
+    end
+    check_counts("counter load");
+
+    // Overflow at exactly 1,024 held pairs
+    $display("overflow");
+    grant_enable = 1'b0;
+    gap_percent  = 0;
+    send_beat(1'b1, 1'b0, 1'b0, 1'b0);
+    for (int pair = 1; pair < EB_DEPTH - 1; pair++) send_beat(1'b0, 1'b0, 1'b0, 1'b0);
+    repeat (10) @(posedge clk);
+    if (seen_overflow != 0) begin
+      $error("overflow raised at %0d pairs", EB_DEPTH - 1);
+      errors++;
+    end
+    send_beat(1'b0, 1'b0, 1'b0, 1'b0);
+    repeat (10) @(posedge clk);
+    if (seen_overflow != 0) begin
+      $error("overflow raised at %0d pairs", EB_DEPTH);
+      errors++;
+    end
+    send_beat(1'b0, 1'b0, 1'b0, 1'b0);
+    repeat (10) @(posedge clk);
+    if (seen_overflow != 1) begin
+      $error("overflow: %0d faults after %0d pairs, expected 1", seen_overflow, EB_DEPTH + 1);
+      errors++;
+    end
+    model_gate = 1'b0;
+    model_overflowed = 1'b1;
+    send_frame(GOOD);
+    if (seen_overflow != 1 || seq.sof_waiting !== 1'b1) begin
+      $error("overflow: input not dropped after the fault");
+      errors++;
+    end
+    pulse_restart(1'b0);
+    grant_enable = 1'b1;
+    repeat (20) @(posedge clk);
+    if (seq.sof_waiting || out.valid) begin
+      $error("restart: buffer not emptied");
+      errors++;
+    end
+    gap_percent = 10;
+    send_frame(GOOD);
+    drain();
+    check_counts("overflow and restart");
+
+    // Flush in mid-frame, then a clean frame
+    $display("flush in mid-frame");
+    compare_enable = 1'b0;
+    for (int line = 0; line < 7; line++) begin
+      for (int beat = 0; beat < BEATS; beat++)
+      send_beat(line == 0 && beat == 0, beat == BEATS - 1, 1'b0, 1'b0);
+    end
+    pulse_restart(1'b1);
+    want_start = seen_start;
+    repeat (5) @(posedge clk);
+    compare_enable = 1'b1;
+
+    // Flip stored bits while the frame waits for its grant: after the flush
+    // the frame sits at buffer words 0 to 511
+    grant_enable   = 1'b0;
+    send_frame(GOOD);
+    repeat (10) @(posedge clk);
+    u_dut.u_buffer.g_macros.g_row[0].g_column[0].u_macro.mem[5][3] ^= 1'b1;
+    u_dut.u_buffer.g_macros.g_row[0].g_column[0].u_macro.mem[6][28] ^= 1'b1;
+    u_dut.u_buffer.g_macros.g_row[0].g_column[0].u_macro.mem[6][29] ^= 1'b1;
+    grant_enable = 1'b1;
+    drain();
+    if (seen_corrected != 1 || seen_ecc != 1) begin
+      $error("buffer errors: %0d corrected, %0d data faults, expected 1 and 1", seen_corrected,
+             seen_ecc);
+      errors++;
+    end
+    seen_ecc = 0;
+    check_counts("flush and buffer errors");
+
+    // Stop: the frame in flight finishes, the next is dropped
+    $display("stop");
+    fork
+      send_frame(GOOD);
+      begin
+        repeat (100) @(posedge clk);
+        seq.run <= 1'b0;
+      end
+    join
+    send_frame(GOOD);
+    drain();
+    check_counts("stop");
+    seq.run <= 1'b1;
+
+    // Reset in mid-traffic, then a clean frame
+    $display("reset in mid-frame");
+    compare_enable = 1'b0;
+    fork
+      send_frame(GOOD);
+      begin
+        repeat (150) @(posedge clk);
+        rst <= 1'b1;
+        repeat (3) @(posedge clk);
+        rst <= 1'b0;
+      end
+    join
+    model_reset();
+    seq.run <= 1'b1;
+    repeat (5) @(posedge clk);
+    want_start = seen_start;
+    want_end = seen_end;
+    compare_enable = 1'b1;
+    send_frame(GOOD);
+    drain();
+    check_counts("reset");
+
+    // Random mix under heavy backpressure
+    $display("random frames");
+    ready_percent = 40;
+    gap_percent   = 70;
+    for (int index = 0; index < 12; index++) begin
+      send_frame(frame_kind_e'($urandom_range(8)), $urandom_range(1, HEIGHT - 1));
+    end
+    send_frame(GOOD);
+    drain();
+    check_counts("random frames");
+
+    if (seen_overflow != 1) begin
+      $error("%0d overflow faults in all, expected 1", seen_overflow);
+      errors++;
+    end
+    if (errors == 0) begin
+      $display("PASS");
+    end else begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1, "ingress test failed");
+    end
+    $finish;
+  end
+
+endmodule

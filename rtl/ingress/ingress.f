@@ -1,0 +1,1 @@
+rtl/ingress/klt_ingress.sv

@@ -1,0 +1,333 @@
+// Input checker and elastic buffer
+
+module klt_ingress
+  import klt_pkg::*;
+(
+    input  logic                     clk,
+    input  logic                     rst,
+    input  geom_cfg_t                geom,
+    input  ingress_cfg_t             cfg,
+    input  logic                     s_axis_tvalid,
+    output logic                     s_axis_tready,
+    input  logic              [31:0] s_axis_tdata,
+    input  logic              [ 3:0] s_axis_tkeep,
+    input  logic              [ 0:0] s_axis_tuser,
+    input  logic                     s_axis_tlast,
+           klt_seq_if.ingress        seq,
+           klt_frame_if.unit         frame,
+           klt_pix_if.src            out,
+           klt_fault_if.src          fault
+);
+
+  localparam int unsigned PTR_W = $clog2(EB_DEPTH);
+  localparam int unsigned COUNT_W = PTR_W + 1;
+  localparam int unsigned WORD_W = 2 * RAW_W + 3;
+  localparam int unsigned CODE_W = WORD_W + RAM_CHECK_W;
+  localparam logic [COUNT_W-1:0] FULL = COUNT_W'(EB_DEPTH);
+
+  typedef enum logic [1:0] {
+    WAIT_SOF,
+    IN_FRAME,
+    DROPPING
+  } check_state_e;
+
+  typedef struct packed {
+    logic                  sof;
+    logic                  eol;
+    logic                  half;
+    logic [1:0][RAW_W-1:0] data;
+  } beat_t;
+
+  // Input register
+  logic in_valid;
+  beat_t in_beat;
+
+  // Gate and occupancy
+  logic gate_open;
+  logic overflowed;
+  logic restart;
+  logic push_request;
+  logic push;
+  logic overflow;
+  logic leave;
+  logic [COUNT_W-1:0] held;
+  logic [COUNT_W-1:0] stored;
+  logic [PTR_W-1:0] write_ptr;
+  logic [PTR_W-1:0] read_ptr;
+  logic [CODE_W-1:0] write_code;
+
+  // Read pipeline
+  logic en;
+  logic read;
+  logic ram_valid;
+  logic [CODE_W-1:0] ram_code;
+  logic code_valid;
+  logic [CODE_W-1:0] code;
+  beat_t decoded;
+  logic decode_corrected;
+  logic decode_error;
+  logic head_valid;
+  beat_t head;
+
+  // Checker
+  check_state_e state;
+  logic granted;
+  logic head_blocked;
+  logic [WIDTH_W-1:0] pixels;
+  logic [WIDTH_W-1:0] pixels_before;
+  logic [WIDTH_W-1:0] pixels_next;
+  logic [HEIGHT_W-1:0] lines;
+  logic [HEIGHT_W-1:0] lines_before;
+  logic line_long;
+  logic line_bad;
+  logic malformed;
+  logic pass;
+  logic frame_done;
+  logic early_sof;
+  logic out_valid;
+  logic out_free;
+  logic unused_inputs;
+
+  // The test frame is not built, and the geometry check ignores the phase
+  assign unused_inputs = ^{cfg, geom.bayer, s_axis_tdata[31:28], s_axis_tdata[15:12]};
+
+  assign s_axis_tready = !rst;
+  assign restart = seq.restart || frame.flush;
+
+  // Register the sensor beat
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      in_valid <= 1'b0;
+    end else begin
+      in_valid <= s_axis_tvalid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    in_beat.sof <= s_axis_tuser[0];
+    in_beat.eol <= s_axis_tlast;
+    in_beat.half <= (s_axis_tkeep == 4'b0011);
+    in_beat.data[0] <= s_axis_tdata[RAW_W-1:0];
+    in_beat.data[1] <= (s_axis_tkeep == 4'b0011) ? '0 : s_axis_tdata[16+:RAW_W];
+  end
+
+  // Open the gate at a SOF while running
+  always_comb begin
+    push_request = 1'b0;
+    if (in_valid && !restart) begin
+      if (gate_open) begin
+        push_request = !(in_beat.sof && !seq.run);
+      end else begin
+        push_request = in_beat.sof && seq.run && !overflowed;
+      end
+    end
+  end
+
+  assign overflow = push_request && (held == FULL) && !leave;
+  assign push = push_request && !overflow;
+
+  always_ff @(posedge clk) begin
+    if (rst || restart) begin
+      gate_open  <= 1'b0;
+      overflowed <= 1'b0;
+    end else if (overflow) begin
+      gate_open  <= 1'b0;
+      overflowed <= 1'b1;
+    end else if (in_valid) begin
+      if (gate_open && in_beat.sof && !seq.run) begin
+        gate_open <= 1'b0;
+      end else if (push) begin
+        gate_open <= 1'b1;
+      end
+    end
+  end
+
+  // Store the beat
+  klt_secded_enc #(
+      .DATA_W (WORD_W),
+      .CHECK_W(RAM_CHECK_W)
+  ) u_enc (
+      .data(in_beat),
+      .code(write_code)
+  );
+
+  klt_ram_1r1w #(
+      .DEPTH(EB_DEPTH),
+      .WIDTH(CODE_W)
+  ) u_buffer (
+      .clk  (clk),
+      .we   (push),
+      .waddr(write_ptr),
+      .wdata(write_code),
+      .re   (read),
+      .raddr(read_ptr),
+      .rdata(ram_code)
+  );
+
+  // Track occupancy
+  assign read = en && (stored != '0);
+
+  always_ff @(posedge clk) begin
+    if (rst || restart) begin
+      write_ptr <= '0;
+      read_ptr  <= '0;
+      stored    <= '0;
+      held      <= '0;
+    end else begin
+      if (push) write_ptr <= write_ptr + 1'b1;
+      if (read) read_ptr <= read_ptr + 1'b1;
+      stored <= stored + COUNT_W'(push) - COUNT_W'(read);
+      held   <= held + COUNT_W'(push) - COUNT_W'(leave);
+    end
+  end
+
+  // Advance the read pipeline unless the output or a waiting SOF holds it
+  assign head_blocked = head_valid && head.sof && !(state == WAIT_SOF && granted);
+  assign out_free = !out_valid || out.ready;
+  assign en = out_free && !head_blocked;
+
+  always_ff @(posedge clk) begin
+    if (rst || restart) begin
+      ram_valid  <= 1'b0;
+      code_valid <= 1'b0;
+      head_valid <= 1'b0;
+    end else if (en) begin
+      ram_valid  <= read;
+      code_valid <= ram_valid;
+      head_valid <= code_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      code <= ram_code;
+      head <= decoded;
+    end
+  end
+
+  klt_secded_dec #(
+      .DATA_W (WORD_W),
+      .CHECK_W(RAM_CHECK_W)
+  ) u_dec (
+      .code         (code),
+      .data         (decoded),
+      .corrected    (decode_corrected),
+      .uncorrectable(decode_error)
+  );
+
+  // Check the head beat against the geometry
+  assign pixels_before = head.sof ? '0 : pixels;
+  assign lines_before = head.sof ? '0 : lines;
+  assign pixels_next = pixels_before + (head.half ? WIDTH_W'(1) : WIDTH_W'(2));
+  assign line_long = (pixels_before >= geom.width);
+  assign line_bad = line_long || (head.eol && pixels_next != geom.width);
+  assign frame_done = head.eol && (lines_before + 1'b1 == geom.height);
+  assign leave = en && head_valid;
+
+  always_comb begin
+    pass = 1'b0;
+    malformed = 1'b0;
+    if (leave && (state == IN_FRAME || (state == WAIT_SOF && head.sof))) begin
+      malformed = line_bad;
+      pass = !line_bad;
+    end
+  end
+
+  assign early_sof = head_valid && head.sof && (state == IN_FRAME) && !restart;
+
+  always_ff @(posedge clk) begin
+    if (rst || restart) begin
+      state  <= WAIT_SOF;
+      pixels <= '0;
+      lines  <= '0;
+    end else begin
+      if (early_sof) begin
+        state <= WAIT_SOF;
+      end else if (state == DROPPING && head_valid && head.sof) begin
+        state <= WAIT_SOF;
+      end else if (malformed) begin
+        state <= DROPPING;
+      end else if (pass) begin
+        state <= frame_done ? WAIT_SOF : IN_FRAME;
+        if (head.eol) begin
+          pixels <= '0;
+          lines  <= lines_before + 1'b1;
+        end else begin
+          pixels <= pixels_next;
+          lines  <= lines_before;
+        end
+      end
+
+      // An outside abort wins over a beat that passes in the same cycle
+      if (seq.drop && state == IN_FRAME && !early_sof && !(pass && frame_done)) begin
+        state <= DROPPING;
+      end
+    end
+  end
+
+  // Hold the grant for the waiting SOF
+  assign seq.sof_waiting = head_valid && head.sof && (state == WAIT_SOF) && !granted;
+
+  always_ff @(posedge clk) begin
+    if (rst || restart) begin
+      granted <= 1'b0;
+    end else if (seq.grant && seq.sof_waiting) begin
+      granted <= 1'b1;
+    end else if (leave && head.sof) begin
+      granted <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      seq.frame_count <= '0;
+    end else if (seq.count_load) begin
+      seq.frame_count <= seq.count_value + 32'(seq.grant);
+    end else if (seq.grant) begin
+      seq.frame_count <= seq.frame_count + 1'b1;
+    end
+  end
+
+  assign seq.line_count = lines;
+
+  // Drive the output register
+  always_ff @(posedge clk) begin
+    if (rst || restart) begin
+      out_valid <= 1'b0;
+    end else if (out_free) begin
+      out_valid <= pass;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      out.sof  <= head.sof;
+      out.eol  <= head.eol;
+      out.data <= head.data;
+    end
+  end
+
+  assign out.valid  = out_valid;
+  assign frame.idle = (state != IN_FRAME) && !out_valid;
+
+  // Report events one cycle later
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      seq.frame_start <= 1'b0;
+      seq.frame_end <= 1'b0;
+      seq.frame_abort <= 1'b0;
+      fault.fault <= '0;
+      fault.corrected <= '0;
+    end else begin
+      seq.frame_start <= pass && head.sof;
+      seq.frame_end <= pass && frame_done;
+      seq.frame_abort <= malformed || early_sof;
+      fault.fault <= '0;
+      fault.fault[FLT_EB_OVERFLOW] <= overflow;
+      fault.fault[FLT_MALFORMED] <= malformed || early_sof;
+      fault.fault[FLT_ECC_DATA] <= en && code_valid && decode_error;
+      fault.corrected <= CORR_W'(en && code_valid && decode_corrected);
+    end
+  end
+
+endmodule
