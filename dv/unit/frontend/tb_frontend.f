@@ -1,0 +1,16 @@
+rtl/common/klt_pkg.sv
+rtl/common/klt_secded_pkg.sv
+rtl/common/klt_pix_if.sv
+rtl/common/klt_fault_if.sv
+rtl/common/klt_frame_if.sv
+rtl/common/klt_secded_enc.sv
+rtl/common/klt_secded_dec.sv
+rtl/common/klt_ram_sp.sv
+rtl/common/models/fakeram7_2048x39.sv
+rtl/common/klt_skid.sv
+rtl/common/klt_pwl.sv
+rtl/common/klt_linebuf.sv
+rtl/frontend/klt_frontend.sv
+dv/unit/frontend/tb_frontend.sv
+rtl/frontend/klt_frontend_chk.sv
+rtl/frontend/klt_frontend_bind.sv

@@ -1,0 +1,1 @@
+rtl/frontend/klt_frontend.sv
