@@ -1,0 +1,18 @@
+rtl/common/klt_pkg.sv
+rtl/common/klt_secded_pkg.sv
+rtl/common/klt_pix_if.sv
+rtl/common/klt_fault_if.sv
+rtl/common/klt_frame_if.sv
+rtl/common/klt_tbl_if.sv
+rtl/common/klt_secded_enc.sv
+rtl/common/klt_secded_dec.sv
+rtl/common/klt_ram_sp.sv
+rtl/common/models/fakeram7_2048x39.sv
+rtl/common/klt_skid.sv
+rtl/common/klt_pwl.sv
+rtl/shading/klt_shading_grid.sv
+rtl/shading/klt_shading_rows.sv
+rtl/shading/klt_shading.sv
+dv/unit/shading/tb_shading.sv
+rtl/shading/klt_shading_chk.sv
+rtl/shading/klt_shading_bind.sv
