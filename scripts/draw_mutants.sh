@@ -18,22 +18,22 @@ if [[ -f "$table" ]] && cut -f2 "$table" | grep -qx "$unit"; then
   exit 0
 fi
 
-# Operators: pattern, replacement, class
+# Operators: literal old text, new text, class
 operators=(
-  'if (\(.*\))$|if (!(\1))|control'
   ' == | != |control'
   ' != | == |control'
-  ' && | \|\| |control'
-  ' \|\| | \&\& |control'
+  ' && | || |control'
+  ' || | && |control'
   ' < | <= |control'
   ' >= | > |control'
-  "<= 1'b1;|<= 1'b0;|control"
-  "<= 1'b0;|<= 1'b1;|control"
+  ' <= 1'"'"'b1;| <= 1'"'"'b0;|control'
+  ' <= 1'"'"'b0;| <= 1'"'"'b1;|control'
+  'if (|if (!|control'
   ' + | - |data'
   ' - | + |data'
-  ' \^ | | |data'
-  ' >> | >> 1 + |data'
-  '\[0\]|[1]|data'
+  ' ^ | | |data'
+  ' >> | << |data'
+  '[0]|[1]|data'
 )
 
 mkdir -p build/mutants
@@ -42,9 +42,12 @@ candidates=build/mutants/candidates_$unit.txt
 for file in rtl/"$unit"/*.sv; do
   [[ "$file" == *_chk.sv || "$file" == *_bind.sv ]] && continue
   for op in "${operators[@]}"; do
-    IFS='|' read -r pattern replacement class <<<"$op"
-    grep -n -e "$pattern" "$file" | grep -v '^\s*[0-9]*:\s*//' | while IFS= read -r hit; do
-      printf '%s\t%s\t%s\t%s\t%s\n' "$class" "$file" "${hit%%:*}" "$pattern" "$replacement"
+    old=${op%%|*}
+    rest=${op#*|}
+    new=${rest%%|*}
+    class=${rest#*|}
+    grep -n -F -e "$old" "$file" | grep -v -E '^[0-9]+:[[:space:]]*//' | while IFS= read -r hit; do
+      printf '%s\t%s\t%s\t%s\t%s\n' "$class" "$file" "${hit%%:*}" "$old" "$new"
     done >>"$candidates"
   done
 done
@@ -53,14 +56,17 @@ done
 control=$(((count + 1) / 2))
 data=$((count - control))
 seed_source() { yes "klt-$unit-mutants" | head -c 65536; }
-next=$(($( [[ -f "$table" ]] && tail -n +2 "$table" | wc -l || echo 0) + 1))
-[[ -f "$table" ]] || printf 'id\tunit\tfile\tline\told\tnew\ttest\n' >"$table"
+next=$(($( [[ -f "$table" ]] && grep -c '^M' "$table" || echo 0) + 1))
+if [[ ! -f "$table" ]]; then
+  echo "# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL by make mutants, never to the product" >"$table"
+  printf 'id\tunit\tfile\tline\told\tnew\ttest\n' >>"$table"
+fi
 {
   grep "^control" "$candidates" | shuf -n "$control" --random-source=<(seed_source)
   grep "^data" "$candidates" | shuf -n "$data" --random-source=<(seed_source)
-} | while IFS=$'\t' read -r class file line pattern replacement; do
+} | while IFS=$'\t' read -r class file line from to; do
   old=$(sed -n "${line}p" "$file" | sed 's/^[[:space:]]*//')
-  new=$(printf '%s\n' "$old" | sed "s|$pattern|$replacement|")
+  new=$(python3 -c 'import sys; print(sys.argv[1].replace(sys.argv[2], sys.argv[3], 1))' "$old" "$from" "$to")
   printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$unit" "$file" "$line" "$old" "$new" "$test" >>"$table"
   next=$((next + 1))
 done
