@@ -17,7 +17,7 @@ killed=0
 survived=0
 broken=0
 while IFS=$'\t' read -r id unit file line old new test; do
-  [[ "$id" == id ]] && continue
+  [[ "$id" == id || "$id" == \#* ]] && continue
   copy="$out/$id"
   rm -rf "$copy"
   mkdir -p "$copy"
