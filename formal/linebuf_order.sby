@@ -1,0 +1,23 @@
+# Line-buffer order at 64-pixel lines (32 words), K = 4: no row is read before
+# it is written or overwritten before it is read. Rows of 1 to 32 words,
+# heights 5 to 15, free stalls, idle cycles, early clears and aborts.
+# Bounded check to depth 60.
+[options]
+mode bmc
+depth 60
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --top klt_linebuf_formal klt_pkg.sv klt_secded_pkg.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_sp.sv klt_linebuf.sv klt_linebuf_formal.sv
+prep -top klt_linebuf_formal
+
+[files]
+rtl/common/klt_pkg.sv
+rtl/common/klt_secded_pkg.sv
+rtl/common/klt_secded_enc.sv
+rtl/common/klt_secded_dec.sv
+rtl/common/klt_ram_sp.sv
+rtl/common/klt_linebuf.sv
+formal/klt_linebuf_formal.sv
