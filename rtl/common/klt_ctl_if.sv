@@ -6,11 +6,8 @@ interface klt_ctl_if;
   // Host requests and commit state from the register block
   logic                      start;
   logic                      stop;
-  logic                      busy;
   logic                      hold;
-  logic                      committed;
   logic                      init_busy;
-  logic                      locked;
   logic                      commit_done;
   logic                      commit_failed;
   logic                      repair_done;
@@ -44,11 +41,8 @@ interface klt_ctl_if;
   modport regs(
       output start,
       output stop,
-      output busy,
       output hold,
-      output committed,
       output init_busy,
-      output locked,
       output commit_done,
       output commit_failed,
       output repair_done,
@@ -76,11 +70,8 @@ interface klt_ctl_if;
   modport safety(
       input start,
       input stop,
-      input busy,
       input hold,
-      input committed,
       input init_busy,
-      input locked,
       input commit_done,
       input commit_failed,
       input repair_done,

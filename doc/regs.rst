@@ -1,0 +1,330 @@
+Register block
+==============
+
+``klt_regs`` is the APB4 slave of Kloten-ISP. It holds every configuration
+register and the two tables in three places: the staging that you write, the
+committed set that the pixel units read, and backups of the committed set. It
+moves configuration from staging to the units with the commit, keeps every
+stored word under SECDED, scrubs it, and enforces the lock. The register map,
+the APB rules and the commit as seen from the host are in :doc:`interface`.
+This document adds what the block does inside and the outcome of every case
+that the host cannot see directly.
+
+Storage
+-------
+
+Every configuration register is a 32-bit word with 7 Hsiao check bits
+(``klt_secded_enc`` and ``klt_secded_dec`` with ``CHECK_W`` of 7). Bits that
+the map does not list are stored as 0. There are 121 configuration words,
+numbered in address order from ``FRAME_SIZE`` (slot 0) to ``LOCK`` (slot
+120). Each slot exists four times:
+
+=========  ===================================================================
+set        content
+=========  ===================================================================
+working    written by the host, read back by the host, the source of a commit
+backup     the latest committed set, written by the stage pass of a commit
+reserve    a second copy of the latest committed set, written by the apply
+           pass of a commit after every staging word has passed its check
+shadow     the set in force, decoded continuously into ``cfg_out``
+=========  ===================================================================
+
+Outside a commit the backup and the reserve hold the same content. The shadow
+equals them too, except between the end of a commit and the next grant, when
+it still holds the previous set. All four sets take their encoded reset
+values in reset.
+
+The tables have a staging copy and a backup copy in ``klt_ram_sp``, with 8
+check bits on each word. The active copies live in the shading and colour
+units and are written through ``klt_tbl_if``.
+
+=========  =====  =====  ========  =============================================
+table      banks  words  data      host word ``w`` maps to
+=========  =====  =====  ========  =============================================
+shading    8      273    30 bits   channel ``c``, word ``w`` of the channel:
+                                   bank ``2c + (w >= 273)``, address ``w`` or
+                                   ``w - 273``
+gamma      8      64     24 bits   bank ``w mod 8``, address ``w / 8``
+=========  =====  =====  ========  =============================================
+
+The shading bank numbers equal the lanes of ``shd_tbl``. The shading banks
+(10,374 bits each) use RAM macros and the gamma banks (2,048 bits each) use
+flops, as the RAM wrapper decides.
+
+Shadow decoding
+---------------
+
+Each shadow word has its own decoder, and the corrected data is registered
+into ``cfg_out`` in every cycle. The decoders take the value that the shadow
+word will hold after the current edge, so ``cfg_out`` changes in the same
+cycle as the shadow: a shadow load at a grant in cycle *t* shows on
+``cfg_out`` in cycle *t+1*. A single-bit error in a shadow word never reaches
+``cfg_out``. A double-bit error raises ``ECC_CONFIG`` in every cycle in which
+the word holds it.
+
+APB timing
+----------
+
+Register accesses complete in the first cycle of the access phase (``pready``
+high with ``penable``). Table accesses complete in the third cycle of the
+access phase for a read and in the second for a write, as the interface
+specification states. Beyond that, a table access waits with ``pready`` low
+while the block owns the table RAMs:
+
+* during the hardware pass after reset (``STATUS.INIT_BUSY``);
+* during a commit, for reads (writes end in PSLVERR at once);
+* during the repair pass of a recovery and the restore pass of a table
+  backup.
+
+A write to ``CTRL`` with ``COMMIT`` or ``START`` set also waits while
+``INIT_BUSY`` is set. The longest wait is one hardware pass or one commit
+(see `Commit`_), about 800 cycles.
+
+A write that sets ``START`` without ``STOP`` before any commit has completed
+ends in PSLVERR, even when it also sets ``COMMIT``, and has no effect. A
+``COMMIT`` written while a commit is pending adds nothing. A write to
+``WDG_SERVICE`` with any value other than 0x5AA5C33C is ignored.
+
+Write data is masked to the listed bits and encoded before it is stored. A
+read of a configuration register returns the corrected working word. A read
+of a word whose working copy has a double-bit error returns the stored data
+bits and ``pslverr`` is not set. You find the error in
+``FAULT_STATUS.ECC_STAGING`` once the scrubber has passed the word.
+
+Commit
+------
+
+Writing ``CTRL.COMMIT`` sets ``STATUS.BUSY``. The commit waits until the
+sequencer allows it (no frame in flight and every pixel unit idle, see
+:doc:`safety`), and then runs two passes. Registers and both tables take
+part in each pass at once.
+
+=======  ====================================================================
+pass     work
+=======  ====================================================================
+stage    Every working word is decoded and written, re-encoded, into the
+         backup, one word a cycle (121 cycles). Every table staging word is
+         decoded and written into the table backup, all eight banks of a
+         table in parallel (273 cycles for shading, 64 for gamma).
+apply    Started only when the stage pass found no double-bit error in
+         staging. Every backup word is decoded and written into the reserve,
+         one a cycle. The table backups are decoded and written into the
+         active copies through ``klt_tbl_if``: shading as 273 transfers of 8
+         lanes, gamma as 512 transfers of one lane in ascending word order.
+=======  ====================================================================
+
+A commit therefore ends at most 800 cycles after it starts (about 276 cycles
+of stage pass and 516 of apply pass, set by the single gamma lane), as long
+as the units keep ``ready`` high on their table ports while idle. The gamma
+apply pass cannot start earlier, because a staging error found late in the
+stage pass must still leave the whole old gamma table in force. At the end
+of the commit ``STATUS.COMMITTED`` is set, ``STATUS.COMMIT_FAILED`` is
+cleared, the sequencer gets ``commit_done`` and the shadow set is marked for
+loading at the next grant. At that grant all 121 shadow words take the reserve in one cycle.
+Tables need no step at the grant, because their active copies were written
+while the pipeline was idle and no frame can start before the grant.
+
+A double-bit error in a staging word during the stage pass cancels the
+commit. The pass runs to its end, and then:
+
+* the backup registers take the reserve in one cycle, so they hold the latest
+  committed set again;
+* the table backups are restored from the active copies, read through
+  ``klt_tbl_if`` (273 and 512 transfers in parallel);
+* ``STATUS.COMMIT_FAILED`` is set and ``commit_failed`` is pulsed; the
+  ``ECC_STAGING`` fault was raised when the word was read.
+
+A cancelled commit ends at most 800 cycles after it starts. The shadow, the
+reserve and the active tables are never written by a cancelled commit, so the
+pipeline keeps the whole previous set.
+
+A locked working word (see `Lock`_) with a double-bit error does not cancel
+the commit. The stage pass takes the reserve word instead, writes it back
+into the working word and raises ``ECC_STAGING``.
+
+If a backup word shows a double-bit error during the apply pass (an upset
+after the stage pass wrote it), the apply pass uses the staging word at the
+same slot instead. Staging cannot change while ``BUSY`` is set, so this is
+the same content. ``ECC_BACKUP`` is raised. The apply pass rewrites a register
+backup word at once. A table backup word is found later by the scrubber and
+restored from the active copy.
+
+Lock
+----
+
+``LOCK.LOCK`` takes effect when a commit that carries it completes. From then
+until reset, an APB write to a locked register (marked L in the register map)
+ends in PSLVERR. A cancelled commit never sets the lock. Because a locked
+working word cannot be rewritten by the host, it is repaired from the reserve
+when it takes a double-bit error, by the scrubber or by the stage pass. The
+fault therefore clears like any other single fault, with the next clean
+frame.
+
+Scrubbing
+---------
+
+The register scrubber visits one slot a cycle, 0 to 120 in turn, and decodes
+the working, backup, reserve and shadow word of that slot. It pauses during
+a commit. The table scrubber reads one address of every staging and backup
+bank of both tables, and in the next cycle writes back each word that had a
+single-bit error. It runs only in cycles in which the table RAMs have no
+other user, and it drops a step in which the host touched a table RAM.
+
+================  =============================  ===============================
+set               single-bit error               double-bit error
+================  =============================  ===============================
+working           written back corrected         ``ECC_STAGING``; a locked word
+                                                 is rewritten from the reserve,
+                                                 any other word stays until you
+                                                 rewrite it
+backup            written back corrected         ``ECC_BACKUP``; rewritten from
+                                                 the reserve
+reserve           written back corrected         ``ECC_BACKUP``; rewritten from
+                                                 the backup
+shadow            written back corrected         ``ECC_CONFIG`` (also from the
+                                                 shadow decoder); rewritten
+                                                 from the backup
+table staging     written back corrected         ``ECC_STAGING``; stays until
+                                                 you rewrite it
+table backup      written back corrected         ``ECC_BACKUP``; the backup of
+                                                 that table is restored from its
+                                                 active copy by a restore pass
+================  =============================  ===============================
+
+A working word with a double-bit error that is not locked raises
+``ECC_STAGING`` each time the scrubber passes it, so the fault pair stays at
+fault until you rewrite the word or clear the bit from ``PAIR_MASK``.
+
+A restore pass is taken like a commit: it waits until the sequencer allows it
+and holds the next grant until it ends (at most 520 cycles). A word that the
+unit reads back with ``rerror`` set cannot be restored. It is written into the
+backup with two check bits inverted, so it stays detectable, and
+``ECC_CONFIG`` is raised.
+
+Every corrected single-bit error is counted once, when it is written back or
+passed on corrected by a commit pass, on the ``corrected`` output of
+``fault``.
+
+Where requests meet
+-------------------
+
+This adds to the table in the interface specification.
+
+=====================================  ========================================
+requests on one word or resource       outcome
+=====================================  ========================================
+APB write and scrub write on one       the APB write is stored and the scrub
+working word                           write is dropped
+Grant shadow load and scrub write on   the grant load is stored
+one shadow word
+Recovery repair and scrub write on     the repair is stored (same content)
+one shadow word
+APB table access and table scrubber    the APB access takes the RAM; the
+                                       scrub step is dropped and repeated
+APB table access and a table pass      the access waits; writes during
+                                       ``BUSY`` end in PSLVERR at once
+Recovery repair requested during a     the repair starts after the commit
+commit                                 ends
+Commit pending during a repair         the commit starts after the repair
+=====================================  ========================================
+
+Hardware pass after reset
+-------------------------
+
+After reset every staging and backup word of both tables is written with the
+reset contents (shading gain 0x1000, gamma entry *i* equal to 4 *i*, with
+check bits), 273 cycles for shading and 64 for gamma. Then the active copies
+are written from the backups by an apply pass. ``STATUS.INIT_BUSY`` is set and
+``table_ready`` is low on both table ports until the pass ends, about 800
+cycles after reset. Table accesses and ``CTRL`` writes that set ``COMMIT`` or
+``START`` wait until then, so an accepted write is never overwritten. Register
+accesses are served at once.
+
+Recovery repair
+---------------
+
+When the safety manager starts a recovery it requests a repair. In the first
+cycle of the repair every shadow word whose decoder shows a double-bit error
+takes its backup word. Then the active tables are rewritten from the table
+backups by an apply pass, shading and gamma in parallel, without the staging
+fallback. ``table_ready`` is low during the pass. The repair ends at most 520
+cycles after it starts, or after the end of a commit that was running when it
+was requested. If a backup word has a double-bit error during this pass (a
+second fault), ``ECC_BACKUP`` is raised and ``table_ready`` of that table stays
+low, so no frame uses the table until reset.
+
+Ports
+-----
+
+=========  ====================================  ================================
+port       type                                  function
+=========  ====================================  ================================
+p*         APB4 slave (flat)                     host access, see the interface
+                                                 specification
+cfg_out    cfg_t                                 decoded shadow set, registered
+shd_tbl    klt_tbl_if.master, 8 lanes, 30 bits   shading active tables
+gam_tbl    klt_tbl_if.master, 1 lane, 24 bits    gamma active table
+ctl        klt_ctl_if.regs                       to and from the safety manager
+fault      klt_fault_if.src                      ECC_CONFIG, ECC_STAGING,
+                                                 ECC_BACKUP and corrected count
+=========  ====================================  ================================
+
+``klt_ctl_if`` carries, from the register block, the accepted ``START`` and
+``STOP`` (pulses), ``hold`` (a commit pending or any pass that must finish
+before a grant), ``safety_cfg`` (the committed safety fields),
+``init_busy``, ``commit_done``, ``commit_failed``, ``repair_done``,
+``wdg_service``, the W1C clears of ``IRQ_STATUS`` and ``FAULT_STATUS``,
+``IRQ_ENABLE`` and the injection request. From the safety manager it carries ``commit_allow``,
+``grant``, ``repair``, the injection acknowledge and the values of the status
+registers that the safety manager keeps (``STATUS`` run bits, ``FRAME_COUNT``,
+``CORR_COUNT``, ``IRQ_STATUS``, ``FAULT_STATUS``).
+
+Verification
+------------
+
+The unit testbench ``dv/unit/regs/tb_regs.sv`` drives the APB port and a
+model of the sequencer and of both table units. It checks:
+
+* every PSLVERR case of the interface specification and a clean access in
+  the first cycle after reset;
+* the wait states of register and table accesses, and the wait during the
+  hardware pass;
+* that a table write issued in the first cycles after reset to a word that the
+  hardware pass fills late (gamma word 511) waits and then persists;
+* the reset contents of both active tables;
+* a commit and the shadow load at the grant, with ``cfg_out`` unchanged until
+  the grant;
+* a commit with a double-bit error injected into a working register and into
+  a table staging word: cancelled, the old set in force and read back from the
+  active tables;
+* a backup word upset between the end of a commit and the grant, and a second
+  commit cancelled before the grant: the shadow takes exactly the first
+  committed set;
+* a register backup word and a gamma backup word upset during the apply pass:
+  the commit takes the staging words, and the gamma backup is restored from
+  the active copy afterwards;
+* writes while ``BUSY`` end in PSLVERR;
+* lock: PSLVERR after the locking commit, a double-bit error in a locked
+  working word repaired without reset and not reported again, and a commit
+  that meets such an error in its stage pass;
+* a double flip armed through ``INJ_CTRL`` on the next working write, which
+  cancels the next commit;
+* reset in the middle of a commit, followed by an access;
+* scrub repair of single-bit and double-bit errors in every set;
+* the recovery repair of a shadow word and of the active tables;
+* the commit time against the 800-cycle bound;
+* random register and gamma traffic with commits and grants against a model
+  of the working, committed and shadow sets (``+random=N``).
+
+Every test runs with the register block checker bound. One run starts from a
+random state of every flop and RAM model.
+
+The formal harness ``formal/regs_atomic.sby`` proves, for a register file of
+four words and by k-induction at depth 4, that the shadow set changes only at
+a grant or a recovery repair, that a grant loads the whole reserve, and that
+only an apply pass writes the reserve. With the register block's rule that a
+grant never meets a pass, the pipeline therefore sees either the whole old or
+the whole new set within a frame. The proof assumes that no word is upset,
+because the SECDED proofs cover the codes. ``klt_regs_chk`` checks the same
+properties as concurrent SVA in every simulation, with upsets allowed where
+they are reported.

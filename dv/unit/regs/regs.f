@@ -1,0 +1,18 @@
+rtl/common/klt_pkg.sv
+rtl/common/klt_secded_pkg.sv
+rtl/common/klt_pix_if.sv
+rtl/common/klt_frame_if.sv
+rtl/common/klt_fault_if.sv
+rtl/common/klt_tbl_if.sv
+rtl/common/klt_seq_if.sv
+rtl/common/klt_desc_if.sv
+rtl/common/klt_stats_if.sv
+rtl/common/klt_ctl_if.sv
+rtl/common/klt_secded_enc.sv
+rtl/common/klt_secded_dec.sv
+rtl/common/klt_ram_sp.sv
+rtl/common/models/fakeram7_2048x39.sv
+-f rtl/regs/regs.f
+dv/unit/regs/tb_regs.sv
+rtl/regs/klt_regs_chk.sv
+rtl/regs/klt_regs_bind.sv

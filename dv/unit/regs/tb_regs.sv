@@ -1,0 +1,817 @@
+// Register block unit testbench
+
+module tb_regs;
+  import klt_pkg::*;
+  import klt_regs_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+  localparam int unsigned COMMIT_LIMIT = 800;
+  localparam int unsigned REPAIR_LIMIT = 520;
+  localparam int unsigned SHD_WORDS = SHD_BANK_WORDS;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [15:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = 4'hF;
+  logic [2:0] pprot = '0;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  cfg_t cfg;
+
+  klt_ctl_if ctl ();
+  klt_fault_if fault ();
+  klt_tbl_if #(
+      .LANES (SHD_BANKS),
+      .ADDR_W(9),
+      .DATA_W(2 * SHD_GAIN_W)
+  ) shd_tbl ();
+  klt_tbl_if #(
+      .LANES (1),
+      .ADDR_W(9),
+      .DATA_W(2 * GAMMA_W)
+  ) gam_tbl ();
+
+  klt_regs dut (
+      .clk    (clk),
+      .rst    (rst),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr),
+      .cfg_out(cfg),
+      .shd_tbl(shd_tbl),
+      .gam_tbl(gam_tbl),
+      .ctl    (ctl),
+      .fault  (fault)
+  );
+
+  always #1.5 clk = !clk;
+
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+  int unsigned seed;
+
+  // Safety manager side
+  logic commit_allow = 1'b1;
+  logic grant = 1'b0;
+  logic repair = 1'b0;
+  assign ctl.commit_allow = commit_allow;
+  assign ctl.grant = grant;
+  assign ctl.repair = repair;
+  assign ctl.inj_done = 1'b0;
+  assign ctl.running = 1'b0;
+  assign ctl.recovering = 1'b0;
+  assign ctl.frame_active = 1'b0;
+  assign ctl.frame_count = 32'd7;
+  assign ctl.corr_count = 32'd9;
+  assign ctl.irq_status = 5'd0;
+  assign ctl.fault_status = '0;
+
+  // Count cycles and stop a hung test
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no end after %0d cycles", cycle);
+  end
+
+  // Count fault reports and pulses; tests compare against snapshots
+  int unsigned fault_count[FAULT_W];
+  int unsigned fault_mark[FAULT_W];
+  int unsigned corrected_count = 0;
+  int unsigned commit_done_count = 0;
+  int unsigned commit_failed_count = 0;
+  int unsigned repair_done_count = 0;
+  logic seen_start = 1'b0;
+  initial for (int bit_index = 0; bit_index < FAULT_W; bit_index++) fault_count[bit_index] = 0;
+  always @(posedge clk) begin
+    if (!rst) begin
+      for (int bit_index = 0; bit_index < FAULT_W; bit_index++) begin
+        if (fault.fault[bit_index]) fault_count[bit_index] <= fault_count[bit_index] + 1;
+      end
+      corrected_count <= corrected_count + fault.corrected;
+      if (ctl.commit_done) commit_done_count <= commit_done_count + 1;
+      if (ctl.commit_failed) commit_failed_count <= commit_failed_count + 1;
+      if (ctl.repair_done) repair_done_count <= repair_done_count + 1;
+      if (ctl.start) seen_start <= 1'b1;
+    end
+  end
+
+  task automatic mark_faults();
+    for (int bit_index = 0; bit_index < FAULT_W; bit_index++)
+      fault_mark[bit_index] = fault_count[bit_index];
+  endtask
+
+  function automatic logic [FAULT_W-1:0] new_faults();
+    logic [FAULT_W-1:0] bits;
+    for (int bit_index = 0; bit_index < FAULT_W; bit_index++) begin
+      bits[bit_index] = fault_count[bit_index] != fault_mark[bit_index];
+    end
+    return bits;
+  endfunction
+
+  // Model the active tables in the units
+  logic [SHD_BANKS-1:0][2*SHD_GAIN_W-1:0] shd_active[SHD_WORDS];
+  logic [2*GAMMA_W-1:0] gam_active[512];
+  logic [1:0] shd_read_valid, gam_read_valid;
+  logic [1:0][8:0] shd_read_addr, gam_read_addr;
+  int unsigned shd_writes = 0, gam_writes = 0;
+  logic poison_gamma = 1'b0;
+  int unsigned poison_word = 0;
+
+  // Units drop ready only where a test asks for it, because the bounds assume ready high
+  logic ready_drops = 1'b1;
+  always @(posedge clk) begin
+    shd_tbl.ready  <= !ready_drops || ($urandom % 8) != 0;
+    gam_tbl.ready  <= !ready_drops || ($urandom % 8) != 0;
+    shd_read_valid <= {shd_read_valid[0], 1'b0};
+    gam_read_valid <= {gam_read_valid[0], 1'b0};
+    shd_read_addr  <= {shd_read_addr[0], shd_tbl.addr};
+    gam_read_addr  <= {gam_read_addr[0], gam_tbl.addr};
+    if (shd_tbl.valid && shd_tbl.ready) begin
+      if (shd_tbl.we) begin
+        shd_active[shd_tbl.addr] <= shd_tbl.wdata;
+        shd_writes <= shd_writes + 1;
+      end else begin
+        shd_read_valid[0] <= 1'b1;
+      end
+    end
+    if (gam_tbl.valid && gam_tbl.ready) begin
+      if (gam_tbl.we) begin
+        gam_active[gam_tbl.addr] <= gam_tbl.wdata[0];
+        gam_writes <= gam_writes + 1;
+      end else begin
+        gam_read_valid[0] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    shd_tbl.rvalid = shd_read_valid[1];
+    shd_tbl.rdata = shd_active[shd_read_addr[1]];
+    shd_tbl.rerror = '0;
+    gam_tbl.rvalid = gam_read_valid[1];
+    gam_tbl.rdata[0] = gam_active[gam_read_addr[1]];
+    gam_tbl.rerror = (poison_gamma && gam_read_addr[1] == 9'(poison_word)) ? 1'b1 : 1'b0;
+  end
+
+  // Check a condition
+  task automatic check(input bit condition, input string message);
+    if (!condition) begin
+      errors++;
+      $error("check failed at cycle %0d: %s", cycle, message);
+    end
+  endtask
+
+  // APB transfers; waits counts the access cycles beyond the first
+  task automatic apb(input bit write, input logic [15:0] address, input logic [31:0] data,
+                     input logic [3:0] strobe, output logic [31:0] rdata, output bit error,
+                     output int unsigned waits);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = address;
+    pwdata = data;
+    pstrb = strobe;
+    @(negedge clk);
+    penable = 1'b1;
+    waits   = 0;
+    #0.1;
+    while (!pready) begin
+      @(negedge clk);
+      #0.1;
+      waits++;
+      if (waits > 5000) $fatal(1, "APB access to %h never completed", address);
+    end
+    rdata = prdata;
+    error = pslverr;
+    @(posedge clk);
+    #0.1;
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic write_ok(input logic [15:0] address, input logic [31:0] data);
+    logic [31:0] unused_data;
+    bit error;
+    int unsigned waits;
+    apb(1'b1, address, data, 4'hF, unused_data, error, waits);
+    check(!error, $sformatf("write %h unexpected PSLVERR", address));
+  endtask
+
+  task automatic write_err(input logic [15:0] address, input logic [31:0] data,
+                           input logic [3:0] strobe = 4'hF);
+    logic [31:0] unused_data;
+    bit error;
+    int unsigned waits;
+    apb(1'b1, address, data, strobe, unused_data, error, waits);
+    check(error, $sformatf("write %h expected PSLVERR", address));
+    check(waits == 0, $sformatf("error on %h came after %0d wait states", address, waits));
+  endtask
+
+  task automatic read(input logic [15:0] address, output logic [31:0] data);
+    bit error;
+    int unsigned waits;
+    apb(1'b0, address, 32'd0, 4'h0, data, error, waits);
+    check(!error, $sformatf("read %h unexpected PSLVERR", address));
+  endtask
+
+  task automatic read_expect(input logic [15:0] address, input logic [31:0] expected);
+    logic [31:0] data;
+    read(address, data);
+    check(data == expected, $sformatf("read %h gave %h, expected %h", address, data, expected));
+  endtask
+
+  task automatic wait_cycles(input int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Commit and wait for its end; returns the cycles it took
+  task automatic commit(output int unsigned cycles, input bit expect_pass = 1'b1);
+    int unsigned start_cycle, done_before, failed_before;
+    done_before   = commit_done_count;
+    failed_before = commit_failed_count;
+    write_ok(ADDR_CTRL, 32'h4);
+    start_cycle = cycle;
+    while (commit_done_count == done_before && commit_failed_count == failed_before) begin
+      @(posedge clk);
+      if (cycle - start_cycle > 5000) $fatal(1, "commit never ended");
+    end
+    cycles = cycle - start_cycle;
+    check(expect_pass ? commit_done_count > done_before : commit_failed_count > failed_before,
+          expect_pass ? "commit did not complete" : "commit was not cancelled");
+    @(posedge clk);
+  endtask
+
+  task automatic pulse_grant();
+    @(negedge clk);
+    grant = 1'b1;
+    @(negedge clk);
+    grant = 1'b0;
+  endtask
+
+  // Hierarchical views of the stored sets
+  function automatic logic [REG_CODE_W-1:0] work_code(int unsigned slot);
+    return dut.u_file.working[slot];
+  endfunction
+
+  function automatic bit sets_agree();
+    for (int unsigned slot = 0; slot < CFG_WORDS; slot++) begin
+      if (dut.u_file.backup[slot] != dut.u_file.reserve[slot]) return 1'b0;
+      if (dut.u_file.shadow_code[slot] != dut.u_file.reserve[slot]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic flip_working(int unsigned slot, logic [REG_CODE_W-1:0] mask);
+    dut.u_file.working[slot] = dut.u_file.working[slot] ^ mask;
+  endtask
+
+  task automatic flip_backup(int unsigned slot, logic [REG_CODE_W-1:0] mask);
+    dut.u_file.backup[slot] = dut.u_file.backup[slot] ^ mask;
+  endtask
+
+  // Upset a reserve word; the checker sees the upset itself as a write, so it pauses
+  task automatic flip_reserve(int unsigned slot, logic [REG_CODE_W-1:0] mask);
+    $assertoff(0, dut.u_regs_chk);
+    @(negedge clk);
+    dut.u_file.reserve[slot] = dut.u_file.reserve[slot] ^ mask;
+    @(posedge clk);
+    @(negedge clk);
+    $asserton(0, dut.u_regs_chk);
+  endtask
+
+  task automatic flip_shadow(int unsigned slot, logic [REG_CODE_W-1:0] mask);
+    @(negedge clk);
+    dut.u_file.shadow_code[slot] = dut.u_file.shadow_code[slot] ^ mask;
+    @(posedge clk);
+    #0.1;
+    if (dut.u_file.shadow_code[slot] != (dut.u_file.reserve[slot] ^ mask)) begin
+      $display("  note: shadow deposit at slot %0d did not hold", slot);
+    end
+  endtask
+
+  // Flip bits of a gamma staging or backup word (flop banks)
+  task automatic flip_gamma(bit backup, int unsigned word, logic [31:0] mask);
+    int unsigned address;
+    address = word / 8;
+    case (word % 8)
+      0:
+      if (backup) dut.u_gamma.g_bank[0].u_backup.g_flops.mem[address] ^= mask;
+      else dut.u_gamma.g_bank[0].u_staging.g_flops.mem[address] ^= mask;
+      1:
+      if (backup) dut.u_gamma.g_bank[1].u_backup.g_flops.mem[address] ^= mask;
+      else dut.u_gamma.g_bank[1].u_staging.g_flops.mem[address] ^= mask;
+      2:
+      if (backup) dut.u_gamma.g_bank[2].u_backup.g_flops.mem[address] ^= mask;
+      else dut.u_gamma.g_bank[2].u_staging.g_flops.mem[address] ^= mask;
+      3:
+      if (backup) dut.u_gamma.g_bank[3].u_backup.g_flops.mem[address] ^= mask;
+      else dut.u_gamma.g_bank[3].u_staging.g_flops.mem[address] ^= mask;
+      4:
+      if (backup) dut.u_gamma.g_bank[4].u_backup.g_flops.mem[address] ^= mask;
+      else dut.u_gamma.g_bank[4].u_staging.g_flops.mem[address] ^= mask;
+      5:
+      if (backup) dut.u_gamma.g_bank[5].u_backup.g_flops.mem[address] ^= mask;
+      else dut.u_gamma.g_bank[5].u_staging.g_flops.mem[address] ^= mask;
+      6:
+      if (backup) dut.u_gamma.g_bank[6].u_backup.g_flops.mem[address] ^= mask;
+      else dut.u_gamma.g_bank[6].u_staging.g_flops.mem[address] ^= mask;
+      default:
+      if (backup) dut.u_gamma.g_bank[7].u_backup.g_flops.mem[address] ^= mask;
+      else dut.u_gamma.g_bank[7].u_staging.g_flops.mem[address] ^= mask;
+    endcase
+  endtask
+
+  function automatic logic [31:0] gamma_backup(int unsigned word);
+    int unsigned address;
+    address = word / 8;
+    case (word % 8)
+      0: return dut.u_gamma.g_bank[0].u_backup.g_flops.mem[address];
+      1: return dut.u_gamma.g_bank[1].u_backup.g_flops.mem[address];
+      2: return dut.u_gamma.g_bank[2].u_backup.g_flops.mem[address];
+      3: return dut.u_gamma.g_bank[3].u_backup.g_flops.mem[address];
+      4: return dut.u_gamma.g_bank[4].u_backup.g_flops.mem[address];
+      5: return dut.u_gamma.g_bank[5].u_backup.g_flops.mem[address];
+      6: return dut.u_gamma.g_bank[6].u_backup.g_flops.mem[address];
+      default: return dut.u_gamma.g_bank[7].u_backup.g_flops.mem[address];
+    endcase
+  endfunction
+
+  // Flip bits of a shading staging word of bank 0 or 1 (macro banks)
+  task automatic flip_shading(bit backup, int unsigned bank, int unsigned address,
+                              logic [38:0] mask);
+    case ({
+      backup, bank[0]
+    })
+      2'b00:
+      dut.u_shading.g_bank[0].u_staging.g_macros.g_row[0].g_column[0].u_macro.mem[address] ^= mask;
+      2'b01:
+      dut.u_shading.g_bank[1].u_staging.g_macros.g_row[0].g_column[0].u_macro.mem[address] ^= mask;
+      2'b10:
+      dut.u_shading.g_bank[0].u_backup.g_macros.g_row[0].g_column[0].u_macro.mem[address] ^= mask;
+      default:
+      dut.u_shading.g_bank[1].u_backup.g_macros.g_row[0].g_column[0].u_macro.mem[address] ^= mask;
+    endcase
+  endtask
+
+  function automatic logic [2*GAMMA_W-1:0] gamma_reset(int unsigned word);
+    return {12'(8 * word + 4), 12'(8 * word)};
+  endfunction
+
+  function automatic logic [15:0] shd_offset(int unsigned channel, int unsigned word);
+    return 16'(SHD_BASE + 4 * (SHD_CHANNEL_WORDS * channel + word));
+  endfunction
+
+  // Gamma and shading active copies against expected words
+  function automatic bit gamma_is(int unsigned word, logic [23:0] value);
+    return gam_active[word] == value;
+  endfunction
+
+  function automatic logic [29:0] shd_active_word(int unsigned channel, int unsigned word);
+    if (word >= SHD_WORDS) return shd_active[word-SHD_WORDS][2*channel+1];
+    return shd_active[word][2*channel];
+  endfunction
+
+  // Tests
+  initial begin
+    logic [31:0] data;
+    bit error;
+    int unsigned waits;
+    int unsigned cycles;
+    int unsigned start_cycle;
+    cfg_t cfg_before;
+    int unsigned corrected_mark;
+    int unsigned random_steps;
+    int unsigned slot_size, slot_bayer, slot_ccm, slot_lock, slot_ybase;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_regs: seed %0d", seed);
+    slot_size = slot_of(16'h100);
+    slot_bayer = slot_of(16'h104);
+    slot_ccm = slot_of(16'h400);
+    slot_lock = slot_of(16'h718);
+    slot_ybase = slot_of(16'h600);
+
+    // Reset, with an access pending through it
+    shd_read_valid = '0;
+    gam_read_valid = '0;
+    psel = 1'b1;
+    penable = 1'b1;
+    paddr = ADDR_ID;
+    repeat (4) begin
+      @(posedge clk);
+      #0.1 check(!pready, "pready high in reset");
+    end
+    psel = 1'b0;
+    penable = 1'b0;
+    check(shd_tbl.table_ready == 1'b0, "table ready in reset");
+
+    // Access in the first cycle after reset
+    $display("test: access in the first cycle after reset");
+    @(negedge clk);
+    rst = 1'b0;
+    psel = 1'b1;
+    penable = 1'b1;
+    pwrite = 1'b0;
+    paddr = ADDR_ID;
+    #0.1 check(pready && !pslverr && prdata == ID_VALUE, "ID read in the first cycle after reset");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    check(ctl.init_busy, "INIT_BUSY not set after reset");
+
+    // Table writes during the hardware pass wait and persist
+    $display("test: table writes during the hardware pass");
+    start_cycle = cycle;
+    apb(1'b1, 16'(GAM_BASE + 4 * 511), 32'h00AB_C123, 4'hF, data, error, waits);
+    check(!error, "gamma write during init");
+    check(waits > 100, $sformatf("gamma write during init waited only %0d cycles", waits));
+    check(!ctl.init_busy, "write completed while INIT_BUSY");
+    $display("  hardware pass held the write for %0d cycles", waits);
+    write_ok(shd_offset(2, 300), 32'h1234_5678);
+    read_expect(16'(GAM_BASE + 4 * 511), 32'h00AB_C123);
+    read_expect(shd_offset(2, 300), 32'h1234_5678 & 32'h3FFF_FFFF);
+    check(shd_tbl.table_ready && gam_tbl.table_ready, "tables not ready after the hardware pass");
+    for (int unsigned word = 0; word < 512; word++) begin
+      check(gamma_is(word, gamma_reset(word)), $sformatf("gamma active %0d after reset", word));
+    end
+    for (int unsigned word = 0; word < SHD_USED_WORDS; word++) begin
+      for (int unsigned channel = 0; channel < 4; channel++) begin
+        if (shd_active_word(channel, word) != {15'h1000, 15'h1000}) begin
+          errors++;
+          $error("shading active %0d/%0d after reset", channel, word);
+        end
+      end
+    end
+
+    // Wait states
+    $display("test: wait states");
+    apb(1'b0, ADDR_STATUS, 0, 4'h0, data, error, waits);
+    check(waits == 0, "register read waited");
+    apb(1'b0, 16'(GAM_BASE + 4 * 6), 0, 4'h0, data, error, waits);
+    check(waits == 2 && data == {8'd0, gamma_reset(6)}, $sformatf(
+          "gamma read: %0d waits, %h", waits, data));
+    apb(1'b1, 16'(GAM_BASE + 4 * 6), {8'd0, gamma_reset(6)}, 4'hF, data, error, waits);
+    check(waits == 1, $sformatf("gamma write: %0d waits", waits));
+
+    // Error responses
+    $display("test: PSLVERR cases");
+    write_err(16'h003C, 32'h1);
+    write_err(16'h0104, 32'h1, 4'b0111);
+    write_err(ADDR_ID, 32'h1);
+    write_err(ADDR_STATUS, 32'h1);
+    write_err(ADDR_FRAME_COUNT, 32'h1);
+    write_err(ADDR_CORR_COUNT, 32'h1);
+    write_err(shd_offset(0, 545), 32'h1);
+    write_err(16'h9000, 32'h1);
+    write_err(ADDR_CTRL, 32'h1);
+    check(!seen_start, "START passed before a commit");
+    apb(1'b0, 16'h0FFC, 0, 4'h0, data, error, waits);
+    check(error && data == 0, "read of an unmapped address");
+    read_expect(ADDR_CTRL, 32'h0);
+    read_expect(ADDR_WDG_SERVICE, 32'h0);
+    read_expect(ADDR_FRAME_COUNT, 32'd7);
+
+    // Masked fields
+    $display("test: masks and reset values");
+    read_expect(16'h0100, 32'h0010_0040);
+    read_expect(16'h0110, 32'h0100_0000);
+    read_expect(16'h011C, 32'h0000_0FFF);
+    read_expect(16'h0224, 32'h0040_0000);
+    write_ok(16'h0104, 32'hFFFF_FFFF);
+    read_expect(16'h0104, 32'h3);
+    write_ok(16'h0104, 32'h0);
+
+    // Commit and grant
+    $display("test: commit and grant");
+    ready_drops = 1'b0;
+    write_ok(16'h0100, 32'h0020_0060);
+    write_ok(16'h0104, 32'h1);
+    write_ok(16'h0400, 32'h0000_0F00);
+    write_ok(16'h0600, 32'h1234_5670);
+    write_ok(16'h0604, 32'h0000_0012);
+    write_ok(16'h0710, 32'h0000_0400);
+    write_ok(16'(GAM_BASE + 4 * 100), 32'h0055_5AAA);
+    write_ok(shd_offset(3, 10), 32'h0ABC_0DEF);
+    cfg_before = cfg;
+    commit(cycles);
+    $display("  commit took %0d cycles", cycles);
+    check(cycles <= COMMIT_LIMIT, $sformatf("commit took %0d cycles", cycles));
+    check(cfg == cfg_before, "cfg_out changed before the grant");
+    check(gamma_is(100, 24'h55_5AAA), "gamma word 100 not applied");
+    check(gamma_is(511, 24'hAB_C123), "gamma word 511 not applied");
+    check(shd_active_word(3, 10) == 30'h0ABC_0DEF, "shading word 3/10 not applied");
+    check(shd_active_word(2, 300) == 30'h1234_5678, "shading word 2/300 not applied");
+    read(ADDR_STATUS, data);
+    check(data[2] && !data[1] && !data[7], $sformatf("STATUS after commit %h", data));
+    pulse_grant();
+    check(cfg.geom.width == 12'h060 && cfg.geom.height == 12'h020, "geometry after grant");
+    check(cfg.geom.bayer == BAYER_GRBG, "bayer after grant");
+    check(cfg.color.ccm[0] == 16'h0F00, "ccm after grant");
+    check(cfg.dma.y_base == 40'h12_1234_5670, "y_base after grant");
+    check(cfg.safety.pair_mask == 16'h0400, "pair mask after grant");
+    check(ctl.safety_cfg.pair_mask == 16'h0400, "safety cfg after grant");
+    check(cfg.frontend.dec_slope[0] == 16'h0100 && cfg.shading.cmp_slope[3] == 16'h0040,
+          "curve resets");
+    check(cfg.green.ratio == GRN_RATIO_RESET && cfg.cdiff.t2 == 20'h2000, "demosaic resets");
+    check(sets_agree(), "shadow, backup and reserve differ after the grant");
+
+    // Staging writes while a commit is pending or running
+    $display("test: writes during a commit");
+    commit_allow = 1'b0;
+    write_ok(ADDR_CTRL, 32'h4);
+    write_err(16'h0104, 32'h2);
+    write_err(16'(GAM_BASE + 4 * 7), 32'h2);
+    read_expect(16'(GAM_BASE + 4 * 7), {8'd0, gamma_reset(7)});
+    wait_cycles(5);
+    commit_allow = 1'b1;
+    wait_cycles(20);
+    apb(1'b0, 16'(GAM_BASE + 4 * 7), 0, 4'h0, data, error, waits);
+    check(waits > 2, $sformatf("table read during a commit waited %0d cycles", waits));
+    while (dut.busy_q) @(posedge clk);
+    pulse_grant();
+
+    // Commit cancelled by a working register
+    $display("test: commit with a double-bit error in a working register");
+    write_ok(16'h0100, 32'h0030_0080);
+    write_ok(16'(GAM_BASE + 4 * 200), 32'h0011_1222);
+    cfg_before = cfg;
+    flip_working(slot_ccm + 1, 39'h3);
+    mark_faults();
+    commit(cycles, 1'b0);
+    $display("  cancelled commit took %0d cycles", cycles);
+    check(cycles <= COMMIT_LIMIT, $sformatf("cancelled commit took %0d cycles", cycles));
+    check(new_faults() [FLT_ECC_STAGING], "ECC_STAGING not raised");
+    check(!new_faults() [FLT_ECC_CONFIG], "ECC_CONFIG raised");
+    read(ADDR_STATUS, data);
+    check(data[7] && data[2] && !data[1], $sformatf("STATUS after cancel %h", data));
+    check(gamma_is(200, gamma_reset(200)), "gamma word 200 changed by a cancelled commit");
+    check(gamma_backup(200) [23:0] == gamma_reset(200), "gamma backup not restored");
+    pulse_grant();
+    check(cfg == cfg_before, "cfg_out changed by a cancelled commit");
+    check(sets_agree(), "sets differ after a cancelled commit");
+    write_ok(16'h0404, 32'h0);
+    commit(cycles);
+    pulse_grant();
+    check(cfg.geom.width == 12'h080 && gamma_is(200, 24'h11_1222), "commit after rewrite");
+    read(ADDR_STATUS, data);
+    check(!data[7], "COMMIT_FAILED not cleared");
+
+    // Commit cancelled by a table staging word
+    $display("test: commit with a double-bit error in table staging");
+    write_ok(16'(GAM_BASE + 4 * 201), 32'h0033_3444);
+    write_ok(shd_offset(0, 20), 32'h0222_0333);
+    flip_shading(1'b0, 1, 40, 39'h6);
+    cfg_before = cfg;
+    mark_faults();
+    commit(cycles, 1'b0);
+    check(new_faults() [FLT_ECC_STAGING], "ECC_STAGING not raised for a table");
+    check(gamma_is(201, gamma_reset(201)) && shd_active_word(0, 20) == {15'h1000, 15'h1000},
+          "active tables changed by a cancelled commit");
+    check(gamma_backup(201) [23:0] == gamma_reset(201), "gamma backup not restored");
+    pulse_grant();
+    check(cfg == cfg_before, "cfg_out changed by a cancelled table commit");
+    write_ok(shd_offset(0, 273 + 40), 32'h0000_1000);
+    commit(cycles);
+    pulse_grant();
+    check(gamma_is(201, 24'h33_3444) && shd_active_word(0, 20) == 30'h0222_0333 && shd_active_word(
+          0, 313) == 30'h0000_1000, "tables after rewrite");
+
+    // Backup upsets during the apply pass fall back to staging
+    $display("test: backup upsets during the apply pass");
+    write_ok(16'h0500, 32'h0000_0202);
+    write_ok(16'(GAM_BASE + 4 * 50), 32'h0077_7888);
+    mark_faults();
+    fork
+      commit(cycles);
+      begin
+        while (!dut.file_apply) @(posedge clk);
+        @(posedge clk);
+        flip_backup(slot_of(16'h500), 39'h21);
+        flip_gamma(1'b1, 50, 32'h41);
+      end
+    join
+    check(new_faults() [FLT_ECC_BACKUP] && !new_faults() [FLT_ECC_STAGING],
+          "apply fallback faults");
+    check(gamma_is(50, 24'h77_7888), "gamma word 50 not applied from staging");
+    pulse_grant();
+    check(cfg.stats.zone_w == 8'h02 && cfg.stats.zone_h == 8'h02, "register applied from staging");
+    wait_cycles(4 * SHD_WORDS);
+    while (ctl.hold) @(posedge clk);
+    check(gamma_backup(50) [23:0] == 24'h77_7888, "gamma backup not restored after the apply");
+    check(sets_agree(), "register sets differ after the apply fallback");
+
+    // Review case 1: backup upset and a cancelled commit between commit and grant
+    $display("test: backup repair and cancelled commit before the grant");
+    write_ok(16'h0100, 32'h0040_00A0);
+    write_ok(16'h0430, 32'h1);
+    commit(cycles);
+    flip_backup(slot_size, 39'h5);
+    mark_faults();
+    wait_cycles(2 * CFG_WORDS);
+    check(new_faults() [FLT_ECC_BACKUP], "backup upset not reported");
+    check(dut.u_file.backup[slot_size] == dut.u_file.reserve[slot_size], "backup not repaired");
+    write_ok(16'h0100, 32'h0050_00C0);
+    flip_working(slot_bayer, 39'h18);
+    commit(cycles, 1'b0);
+    pulse_grant();
+    check(cfg.geom.width == 12'h0A0 && cfg.geom.height == 12'h040 && cfg.color.gamma_enable,
+          "grant after a cancelled commit did not take the first committed set");
+    check(sets_agree(), "sets differ after case 1");
+    write_ok(16'h0104, 32'h1);
+    write_ok(16'h0100, 32'h0040_00A0);
+
+    // Scrubbing of single and double-bit errors
+    $display("test: scrubbing");
+    mark_faults();
+    corrected_mark = corrected_count;
+    flip_working(10, 39'h1);
+    flip_backup(11, 39'h100);
+    flip_reserve(12, 39'h4000_0000);
+    flip_shadow(13, 39'h40_0000_0000);
+    flip_gamma(1'b0, 300, 32'h10);
+    flip_gamma(1'b1, 301, 32'h800);
+    flip_shading(1'b1, 0, 100, 39'h2);
+    wait_cycles(2 * SHD_WORDS + 2 * CFG_WORDS + 20);
+    check(corrected_count - corrected_mark >= 7, $sformatf(
+          "only %0d corrections seen", corrected_count - corrected_mark));
+    check(new_faults() == '0, $sformatf("faults %h from single-bit errors", new_faults()));
+    check(sets_agree(), "sets differ after single-bit scrub");
+    flip_shadow(14, 39'h3);
+    flip_reserve(15, 39'h3);
+    wait_cycles(CFG_WORDS + 4);
+    check(new_faults() [FLT_ECC_CONFIG] && new_faults() [FLT_ECC_BACKUP],
+          "double errors not reported");
+    check(sets_agree(), "double errors in shadow and reserve not repaired");
+
+    // Table backup upset restored from the active copy
+    $display("test: table backup restore");
+    mark_faults();
+    flip_gamma(1'b1, 333, 32'h3);
+    wait_cycles(2 * SHD_WORDS + 10);
+    check(new_faults() [FLT_ECC_BACKUP], "gamma backup double error not reported");
+    start_cycle = cycle;
+    while (ctl.hold) begin
+      @(posedge clk);
+      if (cycle - start_cycle > 2000) $fatal(1, "restore never ended");
+    end
+    check(gamma_backup(333) [23:0] == gam_active[333], "gamma backup not restored from active");
+    wait_cycles(2 * SHD_WORDS + 10);
+
+    // Recovery repair
+    $display("test: recovery repair");
+    flip_shadow(slot_size, 39'h11);
+    gam_active[17] = 24'h0;
+    shd_active[18][5] = 30'h0;
+    @(negedge clk);
+    repair = 1'b1;
+    @(negedge clk);
+    repair = 1'b0;
+    start_cycle = cycle;
+    while (repair_done_count == 0) begin
+      @(posedge clk);
+      if (cycle - start_cycle > 2000) $fatal(1, "repair never ended");
+    end
+    $display("  repair took %0d cycles", cycle - start_cycle);
+    check(cycle - start_cycle <= REPAIR_LIMIT, "repair too long");
+    check(cfg.geom.width == 12'h0A0, "shadow not repaired");
+    check(gam_active[17] == gamma_reset(17) && shd_active[18][5] == {15'h1000, 15'h1000},
+          "active tables not repaired");
+
+    // Review case 3: lock and a double-bit error in a locked working register
+    $display("test: lock");
+    write_ok(16'h0718, 32'h1);
+    write_ok(16'h0710, 32'h0000_0001);
+    commit(cycles);
+    pulse_grant();
+    read(ADDR_STATUS, data);
+    check(data[4], "LOCKED not set");
+    write_err(16'h0100, 32'h0010_0040);
+    write_err(16'h0718, 32'h0);
+    write_err(16'h0710, 32'h0);
+    write_ok(16'h0104, 32'h2);
+    mark_faults();
+    flip_working(slot_size, 39'h30);
+    wait_cycles(CFG_WORDS + 4);
+    check(new_faults() [FLT_ECC_STAGING], "locked working upset not reported");
+    read_expect(16'h0100, 32'h0040_00A0);
+    mark_faults();
+    wait_cycles(3 * CFG_WORDS);
+    check(new_faults() == '0, "locked working upset reported again after its repair");
+    flip_working(slot_lock, 39'h9);
+    commit(cycles);
+    pulse_grant();
+    check(cfg.geom.bayer == BAYER_GBRG && cfg.safety.lock, "commit with a locked upset");
+    read_expect(16'h0718, 32'h1);
+
+    // Injection of a double flip into the next working write
+    $display("test: injected double flip");
+    write_ok(ADDR_INJ_CTRL, {8'd0, 8'd3, 8'd0, 5'd0, 2'd1, 1'b1});
+    write_ok(16'h0108, 32'h1);
+    read(ADDR_INJ_CTRL, data);
+    check(!data[0], "ARM not cleared");
+    commit(cycles, 1'b0);
+    write_ok(16'h0108, 32'h1);
+    commit(cycles);
+
+    // Random traffic against a model of staging, committed and shadow sets
+    if ($value$plusargs("random=%d", random_steps)) begin
+      logic [REG_W-1:0] model_work[CFG_WORDS];
+      logic [REG_W-1:0] model_commit[CFG_WORDS];
+      logic [REG_W-1:0] model_shadow[CFG_WORDS];
+      logic [23:0] model_gamma[512];
+      logic [23:0] model_gamma_commit[512];
+      $display("test: %0d random steps", random_steps);
+      while (ctl.hold) @(posedge clk);
+      pulse_grant();
+      for (int unsigned slot = 0; slot < CFG_WORDS; slot++) begin
+        read(slot_offset(slot), model_work[slot]);
+        model_commit[slot] = model_work[slot];
+        model_shadow[slot] = dut.shadow[slot];
+      end
+      for (int unsigned word = 0; word < 512; word++) begin
+        model_gamma_commit[word] = gam_active[word];
+      end
+      for (int unsigned word = 0; word < 512; word++) begin
+        read(16'(GAM_BASE + 4 * word), data);
+        model_gamma[word] = data[23:0];
+      end
+      for (int unsigned step = 0; step < random_steps; step++) begin
+        int unsigned choice, slot, word;
+        choice = $urandom % 16;
+        slot   = $urandom % CFG_WORDS;
+        word   = $urandom % 512;
+        data   = $urandom;
+        if (choice < 6) begin
+          if (slot_lockable(slot) && dut.locked_q) begin
+            write_err(slot_offset(slot), data);
+          end else begin
+            write_ok(slot_offset(slot), data);
+            model_work[slot] = data & slot_mask(slot);
+          end
+        end else if (choice < 9) begin
+          read_expect(slot_offset(slot), model_work[slot]);
+        end else if (choice < 11) begin
+          write_ok(16'(GAM_BASE + 4 * word), data);
+          model_gamma[word] = data[23:0];
+        end else if (choice < 12) begin
+          read_expect(16'(GAM_BASE + 4 * word), {8'd0, model_gamma[word]});
+        end else if (choice < 14) begin
+          commit(cycles);
+          for (int unsigned index = 0; index < CFG_WORDS; index++) begin
+            model_commit[index] = model_work[index];
+          end
+          for (int unsigned index = 0; index < 512; index++) begin
+            check(gam_active[index] == model_gamma[index], $sformatf("gamma %0d after commit", index
+                  ));
+          end
+        end else begin
+          pulse_grant();
+          for (int unsigned index = 0; index < CFG_WORDS; index++) begin
+            model_shadow[index] = model_commit[index];
+          end
+        end
+        for (int unsigned index = 0; index < CFG_WORDS; index++) begin
+          if (dut.shadow[index] != model_shadow[index]) begin
+            errors++;
+            $error("shadow slot %0d is %h, expected %h", index, dut.shadow[index],
+                   model_shadow[index]);
+          end
+        end
+        if (step % 100 == 99) $display("  %0d random steps done", step + 1);
+      end
+    end
+
+    // Reset in the middle of a commit
+    $display("test: reset during a commit");
+    write_ok(ADDR_CTRL, 32'h4);
+    wait_cycles(50);
+    @(negedge clk);
+    rst = 1'b1;
+    wait_cycles(3);
+    @(negedge clk);
+    rst = 1'b0;
+    read_expect(16'h0100, 32'h0010_0040);
+    read(ADDR_STATUS, data);
+    check(data[3] && !data[2] && !data[4], $sformatf("STATUS after reset %h", data));
+    while (ctl.init_busy) @(posedge clk);
+    check(gamma_is(200, gamma_reset(200)), "gamma not reset");
+
+    if (errors != 0) $fatal(1, "tb_regs: %0d checks failed", errors);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,61 @@
+// Register block checks
+
+module klt_regs_chk
+  import klt_pkg::*;
+  import klt_regs_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+    input logic psel,
+    input logic penable,
+    input logic pready,
+    input logic pslverr,
+    input logic busy,
+    input logic config_write,
+    input logic pass_busy,
+    input logic grant_load,
+    input logic repair,
+    input logic shadow_repair,
+    input logic shadow_fault,
+    input logic scrub_write,
+    input logic applying,
+    input logic [REG_CODE_W-1:0] reserve[CFG_WORDS],
+    input cfg_t cfg_out,
+    input logic shd_valid,
+    input logic gam_valid,
+    input logic table_idle
+);
+
+  // Transfers only inside an access and never in reset
+  assert property (@(posedge clk) pready |-> psel && penable && !rst);
+  assert property (@(posedge clk) pslverr |-> pready);
+
+  // Staging is never written while a commit is pending or running
+  assert property (@(posedge clk) disable iff (rst) config_write |-> !busy);
+
+  // The shadow set changes only at a grant or a repair, so a frame sees one set; a
+  // double-bit upset changes it too, but is reported and recovered
+  assert property (@(posedge clk) disable iff (rst)
+                   !grant_load && !repair && !shadow_repair |=> $stable(
+      cfg_out
+  ) || shadow_fault);
+
+  // Only an apply pass writes the committed set, apart from scrub repairs of upsets
+  logic [CFG_WORDS-1:0][REG_CODE_W-1:0] reserve_bits;
+  always_comb begin
+    for (int unsigned slot = 0; slot < CFG_WORDS; slot++) reserve_bits[slot] = reserve[slot];
+  end
+
+  assert property (@(posedge clk) disable iff (rst) !applying && !shadow_fault |=> $stable(
+      reserve_bits
+  ) || $past(
+      scrub_write
+  ));
+
+  // A grant never loads a half-copied set
+  assert property (@(posedge clk) disable iff (rst) grant_load |-> !pass_busy);
+
+  // Table ports are driven only by a pass
+  assert property (@(posedge clk) disable iff (rst) (shd_valid || gam_valid) |-> !table_idle);
+
+endmodule

@@ -1,0 +1,143 @@
+// Register map of the configuration set
+
+package klt_regs_pkg;
+  import klt_pkg::*;
+
+  localparam int unsigned CFG_WORDS = 121;
+  localparam int unsigned SLOT_W = 7;
+
+  // Direct register offsets
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 16'h000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 16'h004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 16'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FRAME_COUNT = 16'h00C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CORR_COUNT = 16'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 16'h014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 16'h018;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FAULT_STATUS = 16'h020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_WDG_SERVICE = 16'h028;
+  localparam logic [APB_ADDR_W-1:0] ADDR_INJ_CTRL = 16'h030;
+  localparam logic [31:0] ID_VALUE = 32'h4B4C_5449;
+  localparam logic [31:0] WDG_MAGIC = 32'h5AA5_C33C;
+
+  // Table windows
+  localparam logic [APB_ADDR_W-1:0] SHD_BASE = 16'h4000;
+  localparam logic [APB_ADDR_W-1:0] GAM_BASE = 16'h8000;
+  localparam int unsigned SHD_CHANNEL_WORDS = 576;
+  localparam int unsigned SHD_USED_WORDS = 545;
+  localparam int unsigned GAM_WORDS = 512;
+  localparam int unsigned GAM_BANKS = 8;
+  localparam int unsigned GAM_BANK_WORDS = 64;
+
+  // Byte offset of a configuration slot
+  function automatic logic [APB_ADDR_W-1:0] slot_offset(int unsigned slot);
+    if (slot < 3) return 16'h100 + 16'(4 * slot);
+    if (slot < 35) return 16'h110 + 16'(4 * (slot - 3));
+    if (slot < 40) return 16'h190 + 16'(4 * (slot - 35));
+    if (slot < 43) return 16'h200 + 16'(4 * (slot - 40));
+    if (slot < 47) return 16'h210 + 16'(4 * (slot - 43));
+    if (slot < 79) return 16'h220 + 16'(4 * (slot - 47));
+    if (slot < 83) return 16'h300 + 16'(4 * (slot - 79));
+    if (slot < 87) return 16'h340 + 16'(4 * (slot - 83));
+    if (slot < 100) return 16'h400 + 16'(4 * (slot - 87));
+    if (slot < 102) return 16'h500 + 16'(4 * (slot - 100));
+    if (slot < 114) return 16'h600 + 16'(4 * (slot - 102));
+    return 16'h700 + 16'(4 * (slot - 114));
+  endfunction
+
+  // Slot of a byte offset (constant use only)
+  function automatic int unsigned slot_of(logic [APB_ADDR_W-1:0] offset);
+    for (int unsigned slot = 0; slot < CFG_WORDS; slot++) begin
+      if (slot_offset(slot) == offset) return slot;
+    end
+    return CFG_WORDS;
+  endfunction
+
+  // Stored bits of a slot
+  function automatic logic [REG_W-1:0] slot_mask(int unsigned slot);
+    logic [APB_ADDR_W-1:0] offset;
+    offset = slot_offset(slot);
+    if (offset >= 16'h110 && offset < 16'h190) return offset[2] ? 32'h000F_FFFF : 32'hFFFF_0FFF;
+    if (offset >= 16'h220 && offset < 16'h2A0) return offset[2] ? 32'hFFFF_3FFF : 32'h000F_FFFF;
+    if (offset >= 16'h190 && offset < 16'h1A0) return 32'h000F_FFFF;
+    if (offset >= 16'h210 && offset < 16'h220) return 32'h0000_FFFF;
+    if (offset >= 16'h400 && offset < 16'h424) return 32'h0000_FFFF;
+    if (offset >= 16'h424 && offset < 16'h430) return 32'h0000_7FFF;
+    case (offset)
+      16'h100: return 32'h0FFF_0FFF;
+      16'h104: return 32'h0000_0003;
+      16'h108: return 32'h0000_0007;
+      16'h1A0: return 32'h800F_FFFF;
+      16'h200: return 32'h0000_0001;
+      16'h204, 16'h208: return 32'hFFFF_00FF;
+      16'h300, 16'h340: return 32'h0000_0FFF;
+      16'h304, 16'h308, 16'h30C, 16'h344, 16'h348, 16'h34C: return 32'h000F_FFFF;
+      16'h430: return 32'h0000_0003;
+      16'h500: return 32'h0000_FFFF;
+      16'h504: return 32'h0000_3FFF;
+      16'h600, 16'h608, 16'h618: return 32'hFFFF_FFF0;
+      16'h620: return 32'hFFFF_FFE0;
+      16'h604, 16'h60C, 16'h61C, 16'h624: return 32'h0000_00FF;
+      16'h610, 16'h614: return 32'h0000_FFF0;
+      16'h628: return 32'h0000_0003;
+      16'h62C: return 32'h0000_FFFF;
+      16'h700, 16'h718: return 32'h0000_0001;
+      16'h704, 16'h708, 16'h70C: return 32'h00FF_FFFF;
+      16'h710, 16'h714: return 32'h0000_FFFF;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  // Reset value of a slot
+  function automatic logic [REG_W-1:0] slot_reset(int unsigned slot);
+    logic [APB_ADDR_W-1:0] offset;
+    offset = slot_offset(slot);
+    if (offset >= 16'h110 && offset < 16'h190) begin
+      if (offset == 16'h110) return 32'h0100_0000;
+      if (offset == 16'h114) return 32'h0;
+      return offset[2] ? 32'h0000_0FFF : 32'h0100_0FFF;
+    end
+    if (offset >= 16'h220 && offset < 16'h2A0) begin
+      if (offset == 16'h220) return 32'h0;
+      if (offset == 16'h224) return 32'h0040_0000;
+      return offset[2] ? 32'h0040_3FFF : 32'h000F_FFFF;
+    end
+    if (offset >= 16'h210 && offset < 16'h220) return 32'h0000_1000;
+    case (offset)
+      16'h100: return 32'h0010_0040;
+      16'h204, 16'h208: return 32'h8000_0002;
+      16'h400, 16'h410, 16'h420: return 32'h0000_1000;
+      16'h430: return 32'h0000_0002;
+      16'h500: return 32'h0000_0101;
+      16'h504: return 32'h0000_3FFF;
+      16'h300: return 32'(GRN_RATIO_RESET);
+      16'h304: return 32'(GRN_T1_RESET);
+      16'h308: return 32'(GRN_T2_RESET);
+      16'h30C: return 32'(GRN_DE_RESET);
+      16'h340: return 32'h0000_0180;
+      16'h344: return 32'h0000_0400;
+      16'h348: return 32'h0000_2000;
+      16'h34C: return 32'h0000_0400;
+      16'h62C: return 32'h0000_FFFF;
+      16'h708: return 32'h00FF_FFFF;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  // Slots that the lock makes read-only
+  function automatic logic slot_lockable(int unsigned slot);
+    logic [APB_ADDR_W-1:0] offset;
+    offset = slot_offset(slot);
+    return offset == 16'h100 || offset == 16'h62C || (offset >= 16'h700 && offset <= 16'h718);
+  endfunction
+
+  // Lockable slots as a vector
+  function automatic logic [CFG_WORDS-1:0] lockable_slots();
+    logic [CFG_WORDS-1:0] slots;
+    for (int unsigned slot = 0; slot < CFG_WORDS; slot++) begin
+      slots[slot] = slot_lockable(slot);
+    end
+    return slots;
+  endfunction
+
+endpackage

@@ -1,0 +1,4 @@
+rtl/regs/klt_regs_pkg.sv
+rtl/regs/klt_regs_file.sv
+rtl/regs/klt_regs_table.sv
+rtl/regs/klt_regs.sv
