@@ -1,0 +1,278 @@
+Safety manager
+==============
+
+``klt_safety`` decides when a frame may enter the pipeline, ends frames that
+go wrong, brings the block back after a fault and tells the host and the
+safety controller what happened. It holds the run-state sequencer, the frame
+abort and recovery control, the fault collector with the fault pair and the
+interrupt, the descriptor and status queues to the DMA, and the redundant
+frame and line counters. The host sees it through the direct registers of
+:doc:`interface`. Its configuration (masks and limits) comes from the
+committed safety registers over ``klt_ctl_if``.
+
+Run state
+---------
+
+===========  =================================================================
+state        behaviour
+===========  =================================================================
+stopped      ``seq.run`` low, no grant. Entered at reset and when a stop has
+             taken effect.
+running      ``seq.run`` high, frames are granted.
+stopping     ``seq.run`` high, no new grant. The frame in flight finishes;
+             then the ingress is told to empty its buffer (``seq.restart``)
+             and the state becomes stopped.
+===========  =================================================================
+
+``START`` reaches the sequencer only when the register block has accepted it
+(a commit has completed, see :doc:`regs`). From stopped it goes to running in
+the next cycle. From stopping it goes back to running. ``STOP`` from running
+goes to stopping, or to stopped at once when no frame is in flight.
+``STATUS.RUNNING`` is high in running and stopping.
+
+Grant
+-----
+
+A grant is a one-cycle pulse on ``seq.grant`` and ``ctl.grant``. It is given
+in a cycle in which all of these hold:
+
+* the state is running and no recovery is in progress;
+* the ingress shows ``sof_waiting``;
+* no frame is in flight and every bit of ``unit_idle`` is high;
+* the register block shows no ``hold`` (no commit pending or running, no
+  restore pass);
+* no descriptor is waiting and the DMA shows ``desc_ready``.
+
+At the grant the shadow set is loaded (see :doc:`regs`), the frame counter
+copies advance, the frame takes the next tag (a 4-bit count that advances at
+each grant) and the frame is in flight. In the next cycle ``desc_valid`` rises
+with the tag and the new frame count and stays high until ``desc_ready``.
+
+``commit_allow`` to the register block is high while no frame is in flight,
+every bit of ``unit_idle`` is high, no grant is given in this cycle and no
+recovery is in progress. A commit pending at a grant therefore waits for the
+end of that frame, and a grant waits for a running commit.
+
+The frame count of a frame is the value of the frame counter after its grant,
+so the first frame after reset has count 1. The primary frame counter in the
+ingress must advance in the cycle after the grant pulse, exactly like the two
+copies kept here.
+
+Elastic buffer budget
+~~~~~~~~~~~~~~~~~~~~~
+
+A commit that is pending when a frame ends or is aborted starts as soon as
+the pixel units are idle, and the next SOF waits in the elastic buffer until
+it ends. After an abort the units are idle one cycle after the flush, so the
+SOF is held for at most 800 cycles of commit plus a few cycles of hand-over.
+Input arrives at one pair per cycle at most, so at most about 810 pairs enter
+the 1,024-pair buffer while the SOF is held, and the buffer does not
+overflow at any width. A held SOF after a normal frame end waits in addition
+for the pipeline drain, which the minimum vertical blanking of the interface
+specification covers.
+
+Frame end and abort
+-------------------
+
+A frame in flight ends in one of three ways.
+
+===============  ==============================  ================================
+end              taken when                      action
+===============  ==============================  ================================
+normal           ``seq.frame_end`` has been      status record pushed, not
+                 seen and every bit of           aborted
+                 ``unit_idle`` is high
+malformed        ``seq.frame_abort``             ``flush``, ``desc.abort`` with
+                                                 the tag, status record pushed
+                                                 as aborted
+bus error        ``desc.bus_error`` with the     ``flush``, ``seq.drop``,
+                 tag of the frame in flight      ``desc.abort``, status record
+                                                 pushed as aborted
+===============  ==============================  ================================
+
+A bus error with the tag of an earlier frame, whose pixels have already
+passed, needs no action here; the DMA marks that frame's record. The ingress
+handles the rest of a malformed frame itself, so a malformed frame gets no
+``seq.drop``.
+
+The status record carries the frame's tag, the number of corrected single-bit
+errors reported between its grant and its end (saturating at
+``0xFFFF_FFFF``) and the fault bits raised in that time. Records wait in a
+two-entry queue until the DMA takes them with ``status_ready``.
+
+``flush`` is a one-cycle pulse for the pixel units behind the ingress
+(frontend, shading, green, cdiff, colour, statistics). The ingress is
+controlled by ``seq.drop`` and ``seq.restart`` and the DMA by ``desc.abort``,
+so neither may take ``flush`` on its ``frame`` port: a flush would empty the
+elastic buffer and lose a SOF that is already buffered.
+
+Recovery
+--------
+
+Recovery starts when a fault of the recovery class is reported:
+``EB_OVERFLOW``, ``ECC_DATA``, ``ECC_CONFIG``, ``PROGRESS`` or ``COUNTER``.
+In the cycle after the report the manager:
+
+* pulses ``flush``, ``seq.restart`` and ``ctl.repair``;
+* aborts the frame in flight, if any, at the DMA by tag and pushes its status
+  record as aborted;
+* loads the majority of the three frame counters into all of them
+  (``seq.count_load`` with ``seq.count_value``, and both copies here), and
+  the majority of the two line counter copies and the primary line counter
+  into both copies.
+
+``STATUS.RECOVERING`` stays high until the register block signals
+``repair_done``. Recovery-class faults reported meanwhile are recorded in
+``FAULT_STATUS`` but do not start a second recovery. The repair takes at most
+520 cycles, and a commit running at the request may delay its start by at
+most 800 cycles, so recovery returns to run within 1,330 cycles, plus the wait
+for the first SOF that arrives at the ingress after the restart. With a stop
+pending, recovery ends in stopped.
+
+Fault collector
+---------------
+
+Every unit reports faults as one-cycle pulses at the bit positions of
+``fault_e`` on ``unit_fault``. The manager ORs them with its own
+(``COUNTER``, ``PROGRESS`` and ``WATCHDOG``) into the detections of the
+cycle, which it registers once before acting on them.
+
+=================  ============================================================
+output             rule
+=================  ============================================================
+``FAULT_STATUS``   bit set by a detection, cleared by a host W1C; a detection
+                   in the cycle of the clear wins
+``IRQ_STATUS``     ``FAULT`` set by a detection not masked by
+                   ``FAULT_IRQ_MASK``; ``FRAME_DONE`` and ``FRAME_ABORTED``
+                   set by ``desc.done``; ``COMMIT_DONE`` and ``COMMIT_FAILED``
+                   by the register block; W1C
+``irq``            registered OR of ``IRQ_STATUS & IRQ_ENABLE``
+``CORR_COUNT``     sum of the ``corrected`` counts of every unit, saturating
+=================  ============================================================
+
+Fault pair
+~~~~~~~~~~
+
+A detection not masked by ``PAIR_MASK`` sets the pair state, which is held
+in two separate flops, one true and one complement, that drive ``fault_p``
+and ``fault_n``. The pair shows fault two cycles after the unit's report.
+Each unit reports within a few cycles of its check, well inside the 16-cycle
+limit. In reset both rails are forced to fault.
+
+The pair state clears when ``desc.done`` reports a record that is not aborted
+for a frame that was granted after the last unmasked detection. The manager
+keeps one bit per tag. A grant sets the bit of its tag, an unmasked detection
+clears every bit, and ``done`` clears the pair state only if the bit of
+``done_tag`` is set. A frame in flight at the time of a fault can therefore
+never clear the pair.
+
+Counters
+--------
+
+The frame counter is kept three times: the primary copy in the ingress and
+two copies here. All three are compared in every cycle. A difference raises
+``COUNTER`` and starts a recovery, which loads the bitwise majority of the
+three into all three. A single upset in any copy is thus outvoted and cleared,
+and the frame after the next SOF has the right count. The comparison pauses
+while a recovery runs, because the counters are being reloaded.
+
+The line counter is kept twice here. Both copies follow the primary line
+counter of the ingress: in each cycle in which ``seq.line_count`` changes,
+both copies advance by one, or clear when the new value is 0. Both copies
+and the value of ``seq.line_count`` one cycle earlier are compared in every
+cycle, and a difference raises ``COUNTER``. An upset in either copy or a
+jump of the primary by more than one line is detected.
+
+Watchdog, progress timeout and fault injection
+----------------------------------------------
+
+The window watchdog (``WDG_CTRL``, ``WDG_OPEN``, ``WDG_CLOSE``), the frame
+progress timeout (``PROGRESS``) and fault injection (``INJ_CTRL``) complete
+the safety manager.
+
+===============  ==============================================================
+feature          rule
+===============  ==============================================================
+watchdog         With ``WDG_CTRL`` set, a counter counts cycles since the last
+                 service (or since the enable). A service when the count is
+                 below ``WDG_OPEN``, or a count that reaches ``WDG_CLOSE``,
+                 raises ``WATCHDOG`` and restarts the count.
+progress         With ``PROGRESS`` not 0, a counter counts cycles of a frame in
+                 flight, up to its ``frame_end``, in which ``seq.line_count``
+                 does not change. Reaching ``PROGRESS`` raises ``PROGRESS``
+                 (recovery). The drain after ``frame_end`` is not timed.
+injection        ``KIND`` 2 (counter upset) flips bit ``BIT`` of a stored
+                 counter chosen by ``TARGET``: 0 frame copy A, 1 frame copy
+                 B, 2 line copy A, 3 line copy B. ``KIND`` 3 (forced timeout)
+                 raises ``PROGRESS`` in the next cycle of a frame in flight
+                 before its ``frame_end``, whatever the limit. ``ARM`` clears
+                 when the injection has been applied.
+===============  ==============================================================
+
+Injections of ``KIND`` 0 and 1 (bit flips on the next write of a register
+or RAM) are applied by the register block to the next APB write of a working
+register (``TARGET`` 0), a shading staging word (``TARGET`` 1) or a gamma
+staging word (``TARGET`` 2). ``BIT`` selects the first flipped codeword bit,
+and a double flip also flips the next bit. Injection into the line buffers,
+FIFOs and active tables of the pixel units is not built: ``TARGET`` values
+above 2 with ``KIND`` 0 or 1 do nothing, and ``ARM`` stays set until you
+rewrite ``INJ_CTRL``.
+
+Ports
+-----
+
+==============  =================================  ==============================
+port            type                               function
+==============  =================================  ==============================
+seq             klt_seq_if.ctrl                    gating of the ingress
+desc            klt_desc_if.ctrl                   descriptors, aborts, records
+ctl             klt_ctl_if.safety                  register block
+flush           logic                              pulse to the pixel units
+                                                   behind the ingress
+unit_idle       logic [PIPE_UNITS-1:0]             idle of every unit
+unit_fault      logic [FAULT_UNITS-1:0][15:0]      fault pulses of every unit
+unit_corrected  logic [FAULT_UNITS-1:0][3:0]       corrected counts
+fault_p,        logic                              fault pair
+fault_n
+irq             logic                              level interrupt
+==============  =================================  ==============================
+
+Test plan
+---------
+
+The unit testbench ``dv/unit/safety/tb_safety.sv`` drives models of the
+ingress, the DMA, the pixel units and the register block. It checks:
+
+* stopped after reset, the fault pair at fault in reset and clear after it,
+  start and stop;
+* the grant conditions one at a time (busy units, a commit hold, a missing
+  ``desc_ready``) and the descriptor contents;
+* a normal frame end with its status record;
+* a malformed frame and a bus error abort, with flush, drop, abort tag and
+  record;
+* recovery from each recovery-class fault, with the bound on
+  ``STATUS.RECOVERING``;
+* the fault pair raised at most 16 cycles after the unit's report, kept
+  through a frame in flight at the time of the fault, and dropped after the
+  next clean frame;
+* ``PAIR_MASK`` and ``FAULT_IRQ_MASK``, W1C clears and a clear in the cycle of
+  a new fault;
+* the interrupt for frame done, frame aborted, fault, commit done and commit
+  failed;
+* a counter upset in each copy (by injection): detected, outvoted and cleared
+  by the recovery, and the next frame with the right count;
+* the watchdog serviced inside, before and after its window, and the
+  progress timeout by a stall in the middle of a frame and by injection;
+* a commit pending when a frame is aborted: ``commit_allow`` rises once the
+  units are idle and the next SOF waits 800 cycles for the commit hold;
+* stop with a frame in flight, and reset in the middle of a frame.
+
+Every test runs with the safety checker bound, and one run starts from a
+random state of every flop.
+
+The formal harness ``formal/safety_recovery.sby`` proves by k-induction at
+depth 20 that, with a register block that answers a repair within 8 cycles,
+recovery ends at most 9 cycles after it starts, for any faults, frames and
+host requests. The bound grows one for one with the repair time.
+``klt_safety_chk`` checks the full bound of 1,330 cycles as concurrent SVA in
+every simulation.

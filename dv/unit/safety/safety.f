@@ -1,0 +1,9 @@
+rtl/common/klt_pkg.sv
+rtl/common/klt_fault_if.sv
+rtl/common/klt_seq_if.sv
+rtl/common/klt_desc_if.sv
+rtl/common/klt_ctl_if.sv
+-f rtl/safety/safety.f
+dv/unit/safety/tb_safety.sv
+rtl/safety/klt_safety_chk.sv
+rtl/safety/klt_safety_bind.sv

@@ -1,0 +1,685 @@
+// Safety manager unit testbench
+
+module tb_safety;
+  import klt_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 200_000;
+  localparam int unsigned PIPE_UNITS = 7;
+  localparam int unsigned FAULT_UNITS = 8;
+  localparam int unsigned PAIR_LIMIT = 16;
+  localparam int unsigned RECOVERY_LIMIT = 1330;
+  localparam int unsigned REPAIR_CYCLES = 40;
+  localparam int unsigned LINES = 16;
+  localparam int unsigned LINE_CYCLES = 40;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  logic flush;
+  logic [PIPE_UNITS-1:0] unit_idle = '1;
+  logic [FAULT_UNITS-1:0][FAULT_W-1:0] unit_fault = '0;
+  logic [FAULT_UNITS-1:0][CORR_W-1:0] unit_corrected = '0;
+  logic fault_p, fault_n, irq;
+
+  klt_seq_if seq ();
+  klt_desc_if desc ();
+  klt_ctl_if ctl ();
+
+  klt_safety dut (
+      .clk           (clk),
+      .rst           (rst),
+      .seq           (seq),
+      .desc          (desc),
+      .ctl           (ctl),
+      .flush         (flush),
+      .unit_idle     (unit_idle),
+      .unit_fault    (unit_fault),
+      .unit_corrected(unit_corrected),
+      .fault_p       (fault_p),
+      .fault_n       (fault_n),
+      .irq           (irq)
+  );
+
+  always #1.5 clk = !clk;
+
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+  int unsigned seed;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no end after %0d cycles", cycle);
+  end
+
+  task automatic check(input bit condition, input string message);
+    if (!condition) begin
+      errors++;
+      $error("check failed at cycle %0d: %s", cycle, message);
+    end
+  endtask
+
+  // Register block side
+  logic start = 1'b0, stop = 1'b0, hold = 1'b0, commit_done = 1'b0, commit_failed = 1'b0;
+  logic wdg_service = 1'b0;
+  logic [4:0] irq_clear = '0;
+  logic [FAULT_W-1:0] fault_clear = '0;
+  logic [4:0] irq_enable = '0;
+  safety_cfg_t safety_cfg;
+  logic inj_arm = 1'b0;
+  logic [1:0] inj_kind = '0;
+  logic [7:0] inj_target = '0;
+  logic [7:0] inj_bit = '0;
+  logic repair_done = 1'b0;
+  int unsigned repair_wait = 0;
+  int unsigned repair_count = 0;
+
+  assign ctl.start = start;
+  assign ctl.stop = stop;
+  assign ctl.hold = hold;
+  assign ctl.init_busy = 1'b0;
+  assign ctl.commit_done = commit_done;
+  assign ctl.commit_failed = commit_failed;
+  assign ctl.repair_done = repair_done;
+  assign ctl.wdg_service = wdg_service;
+  assign ctl.irq_clear = irq_clear;
+  assign ctl.fault_clear = fault_clear;
+  assign ctl.irq_enable = irq_enable;
+  assign ctl.safety_cfg = safety_cfg;
+  assign ctl.inj_arm = inj_arm;
+  assign ctl.inj_kind = inj_kind;
+  assign ctl.inj_target = inj_target;
+  assign ctl.inj_bit = inj_bit;
+
+  // Answer a repair request after a fixed time
+  always @(posedge clk) begin
+    repair_done <= 1'b0;
+    if (!rst && ctl.repair) begin
+      repair_wait  <= REPAIR_CYCLES;
+      repair_count <= repair_count + 1;
+    end else if (repair_wait == 1) begin
+      repair_done <= 1'b1;
+      repair_wait <= 0;
+    end else if (repair_wait != 0) begin
+      repair_wait <= repair_wait - 1;
+    end
+    if (ctl.inj_done) inj_arm <= 1'b0;
+  end
+
+  // Ingress model: primary frame counter and line counter
+  logic [31:0] primary_frames = '0;
+  logic [HEIGHT_W-1:0] lines = '0;
+  logic sof_waiting = 1'b0;
+  logic frame_end = 1'b0;
+  logic frame_abort = 1'b0;
+  int unsigned restart_count = 0;
+  int unsigned drop_count = 0;
+  int unsigned flush_count = 0;
+  int unsigned grant_count = 0;
+  int unsigned grant_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      primary_frames <= '0;
+    end else if (seq.count_load) begin
+      primary_frames <= seq.count_value;
+    end else if (seq.grant) begin
+      primary_frames <= primary_frames + 1;
+    end
+    if (!rst && seq.restart) restart_count <= restart_count + 1;
+    if (!rst && seq.drop) drop_count <= drop_count + 1;
+    if (!rst && flush) flush_count <= flush_count + 1;
+    if (!rst && seq.grant) begin
+      grant_count <= grant_count + 1;
+      grant_cycle <= cycle;
+    end
+  end
+
+  assign seq.sof_waiting = sof_waiting;
+  assign seq.frame_start = 1'b0;
+  assign seq.frame_end   = frame_end;
+  assign seq.frame_abort = frame_abort;
+  assign seq.frame_count = primary_frames;
+  assign seq.line_count  = lines;
+
+  // DMA model: descriptors, records and completions
+  logic desc_ready = 1'b1;
+  logic status_ready = 1'b1;
+  logic bus_error = 1'b0;
+  logic [TAG_W-1:0] error_tag = '0;
+  logic done = 1'b0;
+  logic [TAG_W-1:0] done_tag = '0;
+  logic done_aborted = 1'b0;
+  logic [TAG_W-1:0] last_desc_tag;
+  logic [31:0] last_desc_frame;
+  int unsigned desc_count = 0;
+  logic [TAG_W-1:0] last_status_tag;
+  logic [31:0] last_status_corrected;
+  logic [FAULT_W-1:0] last_status_faults;
+  logic last_status_aborted;
+  int unsigned status_count = 0;
+  int unsigned abort_count = 0;
+  logic [TAG_W-1:0] last_abort_tag;
+
+  assign desc.desc_ready = desc_ready;
+  assign desc.status_ready = status_ready;
+  assign desc.done = done;
+  assign desc.done_tag = done_tag;
+  assign desc.done_aborted = done_aborted;
+  assign desc.bus_error = bus_error;
+  assign desc.error_tag = error_tag;
+  assign desc.idle = 1'b1;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      // Outputs are not defined before the first reset edge
+    end else if (desc.desc_valid && desc.desc_ready) begin
+      last_desc_tag <= desc.desc_tag;
+      last_desc_frame <= desc.desc_frame;
+      desc_count <= desc_count + 1;
+    end
+    if (!rst && desc.status_valid && desc.status_ready) begin
+      last_status_tag <= desc.status_tag;
+      last_status_corrected <= desc.status_corrected;
+      last_status_faults <= desc.status_faults;
+      last_status_aborted <= desc.status_aborted;
+      status_count <= status_count + 1;
+    end
+    if (!rst && desc.abort) begin
+      abort_count <= abort_count + 1;
+      last_abort_tag <= desc.abort_tag;
+    end
+  end
+
+  // Pair monitor: dual rail never equal out of reset
+  always @(posedge clk) begin
+    if (!rst && fault_p == fault_n) begin
+      errors++;
+      $error("fault pair rails equal at cycle %0d", cycle);
+    end
+  end
+
+  task automatic wait_cycles(input int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic pulse(ref logic signal);
+    @(negedge clk);
+    signal = 1'b1;
+    @(negedge clk);
+    signal = 1'b0;
+  endtask
+
+  // Report a fault from unit 3 in one cycle
+  task automatic report_fault(input int unsigned bit_index);
+    @(negedge clk);
+    unit_fault[3][bit_index] = 1'b1;
+    @(negedge clk);
+    unit_fault[3] = '0;
+  endtask
+
+  // Wait for the fault pair; returns the cycles since the report
+  task automatic expect_pair_within(input int unsigned limit);
+    int unsigned start_cycle;
+    start_cycle = cycle;
+    while (!(fault_p && !fault_n)) begin
+      @(posedge clk);
+      if (cycle - start_cycle > 100) break;
+    end
+    $display("  fault pair raised %0d cycles after the report", cycle - start_cycle + 1);
+    check(fault_p && !fault_n && cycle - start_cycle + 1 <= limit, "fault pair latency");
+  endtask
+
+  // Offer a SOF and wait for its grant
+  task automatic offer_frame(output bit granted, input int unsigned limit = 200);
+    int unsigned mark;
+    int unsigned start_cycle;
+    mark = grant_count;
+    start_cycle = cycle;
+    @(negedge clk);
+    sof_waiting = 1'b1;
+    while (grant_count == mark && cycle - start_cycle < limit) @(posedge clk);
+    @(negedge clk);
+    sof_waiting = 1'b0;
+    granted = grant_count != mark;
+  endtask
+
+  // Run the lines of a granted frame; an optional stall in the middle
+  task automatic run_lines(input int unsigned stall = 0, input int unsigned corrections = 0);
+    @(negedge clk);
+    unit_idle = '0;
+    lines = '0;
+    for (int unsigned line = 0; line < LINES; line++) begin
+      repeat (LINE_CYCLES) @(negedge clk);
+      if (line == LINES / 2) repeat (stall) @(negedge clk);
+      if (line == 2 && corrections != 0) begin
+        unit_corrected[1] = CORR_W'(corrections);
+        @(negedge clk);
+        unit_corrected[1] = '0;
+      end
+      if (!dut.frame_active_q) break;
+      lines = lines + 1'b1;
+    end
+  endtask
+
+  // End the frame in the ingress and drain the units
+  task automatic end_frame();
+    @(negedge clk);
+    frame_end = 1'b1;
+    @(negedge clk);
+    frame_end = 1'b0;
+    repeat (20) @(negedge clk);
+    unit_idle = '1;
+    @(negedge clk);
+    lines = '0;
+  endtask
+
+  // Complete the record of a tag at the DMA
+  task automatic dma_done(input logic [TAG_W-1:0] tag, input bit aborted);
+    @(negedge clk);
+    done = 1'b1;
+    done_tag = tag;
+    done_aborted = aborted;
+    @(negedge clk);
+    done = 1'b0;
+  endtask
+
+  task automatic clean_frame(input int unsigned corrections = 0);
+    bit granted;
+    int unsigned mark;
+    offer_frame(granted);
+    check(granted, "clean frame not granted");
+    mark = status_count;
+    run_lines(0, corrections);
+    end_frame();
+    wait_cycles(3);
+    check(status_count == mark + 1 && !last_status_aborted, $sformatf(
+          "clean frame record: %0d records, aborted %b, faults %h",
+          status_count - mark,
+          last_status_aborted,
+          last_status_faults
+          ));
+    dma_done(last_status_tag, 1'b0);
+  endtask
+
+  initial begin
+    bit granted;
+    int unsigned start_cycle;
+    int unsigned mark;
+    logic [31:0] frames_before;
+    logic [TAG_W-1:0] tag;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_safety: seed %0d", seed);
+    safety_cfg = '0;
+    safety_cfg.wdg_close = 24'hFF_FFFF;
+
+    // Reset
+    $display("test: reset");
+    repeat (3) begin
+      @(posedge clk);
+      #0.1 check(fault_p && !fault_n, "fault pair not at fault in reset");
+    end
+    @(negedge clk);
+    rst = 1'b0;
+    #0.1 check(!fault_p && fault_n, "fault pair not clear in the first cycle after reset");
+    check(!seq.run && !ctl.running, "running after reset");
+    check(ctl.commit_allow, "commit not allowed while idle");
+
+    // Stopped: no grant
+    $display("test: stopped state");
+    offer_frame(granted, 50);
+    check(!granted, "grant while stopped");
+
+    // Start and grant conditions
+    $display("test: start and grant conditions");
+    pulse(start);
+    check(seq.run, "run not set by start");
+    hold = 1'b1;
+    offer_frame(granted, 50);
+    check(!granted, "grant during a commit hold");
+    hold = 1'b0;
+    unit_idle[4] = 1'b0;
+    offer_frame(granted, 50);
+    check(!granted, "grant with a busy unit");
+    unit_idle[4] = 1'b1;
+    desc_ready   = 1'b0;
+    offer_frame(granted, 50);
+    check(!granted, "grant without desc_ready");
+    desc_ready = 1'b1;
+
+    // Normal frame
+    $display("test: normal frame");
+    irq_enable = 5'h1F;
+    offer_frame(granted);
+    check(granted, "frame not granted");
+    wait_cycles(2);
+    check(desc_count == 1 && last_desc_tag == 4'd1 && last_desc_frame == 32'd1, $sformatf(
+          "descriptor tag %0d frame %0d", last_desc_tag, last_desc_frame));
+    check(ctl.frame_active && !ctl.commit_allow, "frame not in flight");
+    run_lines(0, 3);
+    end_frame();
+    wait_cycles(3);
+    check(
+        status_count == 1 && last_status_tag == 4'd1 && !last_status_aborted &&
+          last_status_corrected == 32'd3,
+        $sformatf(
+        "status record of a normal frame: %0d %0d %b %0d",
+        status_count,
+        last_status_tag,
+        last_status_aborted,
+        last_status_corrected
+        ));
+    check(ctl.corr_count == 32'd3, "CORR_COUNT");
+    dma_done(4'd1, 1'b0);
+    wait_cycles(3);
+    check(ctl.irq_status[0] && irq, "FRAME_DONE interrupt");
+    irq_clear = 5'h1F;
+    @(negedge clk);
+    irq_clear = '0;
+    wait_cycles(2);
+    check(!irq && ctl.irq_status == '0, "interrupt not cleared");
+
+    // Malformed frame abort
+    $display("test: malformed frame abort");
+    mark = flush_count;
+    offer_frame(granted);
+    tag = dut.tag_q;
+    fork
+      run_lines();
+      begin
+        wait_cycles(100);
+        pulse(frame_abort);
+      end
+    join
+    wait_cycles(3);
+    check(flush_count == mark + 1 && drop_count == 0, "flush or drop for a malformed frame");
+    check(last_abort_tag == tag && last_status_aborted && last_status_tag == tag, "abort record");
+    unit_idle = '1;
+    dma_done(tag, 1'b1);
+    wait_cycles(3);
+    check(ctl.irq_status[1], "FRAME_ABORTED interrupt");
+
+    // Bus error abort, and one for an older frame
+    $display("test: bus error abort");
+    clean_frame();
+    offer_frame(granted);
+    tag  = dut.tag_q;
+    mark = flush_count;
+    @(negedge clk);
+    bus_error = 1'b1;
+    error_tag = tag - 1'b1;
+    @(negedge clk);
+    bus_error = 1'b0;
+    wait_cycles(2);
+    check(flush_count == mark && ctl.frame_active, "bus error of an older frame aborted this one");
+    @(negedge clk);
+    bus_error = 1'b1;
+    error_tag = tag;
+    @(negedge clk);
+    bus_error = 1'b0;
+    wait_cycles(2);
+    check(flush_count == mark + 1 && drop_count == 1 && last_abort_tag == tag && !ctl.frame_active,
+          "bus error abort");
+    dma_done(tag, 1'b1);
+
+    // Fault pair latency, frame in flight, clean frame
+    $display("test: fault pair");
+    offer_frame(granted);
+    tag = dut.tag_q;
+    fork
+      run_lines();
+      begin
+        wait_cycles(60);
+        report_fault(FLT_BUS_TIMEOUT);
+        expect_pair_within(PAIR_LIMIT);
+      end
+    join
+    end_frame();
+    dma_done(tag, 1'b0);
+    wait_cycles(3);
+    check(fault_p, "pair dropped by a frame in flight at the fault");
+    check(ctl.fault_status[FLT_BUS_TIMEOUT], "FAULT_STATUS bit");
+    clean_frame();
+    wait_cycles(3);
+    check(!fault_p && fault_n, "pair not dropped after a clean frame");
+
+    // Masks and clears
+    $display("test: masks and clears");
+    safety_cfg.pair_mask[FLT_WATCHDOG] = 1'b1;
+    safety_cfg.irq_mask[FLT_WATCHDOG] = 1'b1;
+    irq_clear = 5'h1F;
+    @(negedge clk);
+    irq_clear = '0;
+    report_fault(FLT_WATCHDOG);
+    wait_cycles(PAIR_LIMIT);
+    check(!fault_p && !ctl.irq_status[2] && ctl.fault_status[FLT_WATCHDOG], "masked fault");
+    safety_cfg.pair_mask = '0;
+    safety_cfg.irq_mask  = '0;
+    @(negedge clk);
+    fault_clear = 16'hFFFF;
+    unit_fault[2][FLT_MALFORMED] = 1'b1;
+    @(negedge clk);
+    fault_clear   = '0;
+    unit_fault[2] = '0;
+    wait_cycles(2);
+    check(ctl.fault_status == 16'(1 << FLT_MALFORMED), "clear and new fault in one cycle");
+    check(ctl.irq_status[2], "FAULT interrupt");
+    clean_frame();
+    wait_cycles(2);
+    check(!fault_p, "pair not dropped");
+
+    // Recovery from each recovery-class fault
+    for (int unsigned index = 0; index < 3; index++) begin
+      int unsigned bit_index;
+      bit_index = index == 0 ? FLT_EB_OVERFLOW : index == 1 ? FLT_ECC_DATA : FLT_ECC_CONFIG;
+      $display("test: recovery from fault bit %0d", bit_index);
+      offer_frame(granted);
+      tag  = dut.tag_q;
+      mark = restart_count;
+      fork
+        run_lines();
+        begin
+          wait_cycles(80);
+          report_fault(bit_index);
+          start_cycle = cycle;
+          wait_cycles(3);
+          check(restart_count == mark + 1 && ctl.recovering && !ctl.frame_active,
+                "recovery did not start");
+          check(last_abort_tag == tag && last_status_aborted, "recovery abort record");
+          while (ctl.recovering) @(posedge clk);
+          $display("  recovery returned to run after %0d cycles", cycle - start_cycle);
+          check(cycle - start_cycle <= RECOVERY_LIMIT, "recovery bound");
+        end
+      join
+      unit_idle = '1;
+      dma_done(tag, 1'b1);
+      clean_frame();
+      clean_frame();
+      wait_cycles(3);
+      check(!fault_p, "pair not dropped after recovery");
+    end
+
+    // Review case 2: counter upsets in each copy
+    for (int unsigned index = 0; index < 3; index++) begin
+      $display("test: frame counter upset in copy %0d", index);
+      frames_before = primary_frames;
+      mark = repair_count;
+      if (index < 2) begin
+        @(negedge clk);
+        inj_arm = 1'b1;
+        inj_kind = 2'd2;
+        inj_target = 8'(index);
+        inj_bit = 8'd4;
+      end else begin
+        @(negedge clk);
+        primary_frames[6] = !primary_frames[6];
+      end
+      wait_cycles(5);
+      check(repair_count == mark + 1 && ctl.fault_status[FLT_COUNTER],
+            "counter upset not detected");
+      while (ctl.recovering) @(posedge clk);
+      check(
+          primary_frames == frames_before && dut.frame_a_q == frames_before &&
+            dut.frame_b_q == frames_before,
+          "counters not outvoted");
+      clean_frame();
+      check(last_desc_frame == frames_before + 1, "frame count after a counter upset");
+      clean_frame();
+      wait_cycles(3);
+      check(repair_count == mark + 1, "counter mismatch repeated");
+      check(!fault_p, "pair not dropped after a counter upset");
+    end
+
+    // Line counter upset
+    $display("test: line counter upset");
+    mark = repair_count;
+    @(negedge clk);
+    inj_arm = 1'b1;
+    inj_kind = 2'd2;
+    inj_target = 8'd3;
+    inj_bit = 8'd2;
+    wait_cycles(5);
+    check(repair_count == mark + 1, "line counter upset not detected");
+    while (ctl.recovering) @(posedge clk);
+    clean_frame();
+    clean_frame();
+    check(repair_count == mark + 1, "line mismatch repeated");
+
+    // Progress timeout by a mid-line stall, and forced
+    $display("test: progress timeout");
+    safety_cfg.progress_limit = 24'd200;
+    mark = repair_count;
+    offer_frame(granted);
+    tag = dut.tag_q;
+    run_lines(300);
+    wait_cycles(2);
+    check(repair_count == mark + 1 && ctl.fault_status[FLT_PROGRESS], "stall not detected");
+    while (ctl.recovering) @(posedge clk);
+    unit_idle = '1;
+    dma_done(tag, 1'b1);
+    clean_frame();
+    check(repair_count == mark + 1, "progress timeout on a clean frame");
+    offer_frame(granted);
+    tag = dut.tag_q;
+    @(negedge clk);
+    inj_arm  = 1'b1;
+    inj_kind = 2'd3;
+    wait_cycles(4);
+    check(repair_count == mark + 2, "forced timeout");
+    while (ctl.recovering) @(posedge clk);
+    unit_idle = '1;
+    dma_done(tag, 1'b1);
+    safety_cfg.progress_limit = '0;
+    clean_frame();
+    clean_frame();
+
+    // Watchdog window
+    $display("test: watchdog");
+    fault_clear = 16'hFFFF;
+    @(negedge clk);
+    fault_clear = '0;
+    safety_cfg.wdg_open = 24'd100;
+    safety_cfg.wdg_close = 24'd1000;
+    safety_cfg.wdg_enable = 1'b1;
+    for (int unsigned service = 0; service < 4; service++) begin
+      wait_cycles(500);
+      pulse(wdg_service);
+    end
+    wait_cycles(2);
+    check(!ctl.fault_status[FLT_WATCHDOG], "service inside the window faulted");
+    wait_cycles(50);
+    pulse(wdg_service);
+    wait_cycles(2);
+    check(ctl.fault_status[FLT_WATCHDOG], "early service not detected");
+    fault_clear = 16'hFFFF;
+    @(negedge clk);
+    fault_clear = '0;
+    wait_cycles(1100);
+    check(ctl.fault_status[FLT_WATCHDOG], "missed service not detected");
+    safety_cfg.wdg_enable = 1'b0;
+    clean_frame();
+    wait_cycles(2);
+    check(!fault_p, "pair not dropped after the watchdog test");
+
+    // Commit interrupts
+    $display("test: commit interrupts");
+    pulse(commit_done);
+    pulse(commit_failed);
+    wait_cycles(2);
+    check(ctl.irq_status[3] && ctl.irq_status[4] && irq, "commit interrupts");
+
+    // Review case 6: a commit pending at an abort runs while the next SOF waits
+    $display("test: pending commit after an aborted frame");
+    offer_frame(granted);
+    tag  = dut.tag_q;
+    hold = 1'b1;
+    fork
+      run_lines();
+      begin
+        wait_cycles(60);
+        check(!ctl.commit_allow, "commit allowed during a frame");
+        pulse(frame_abort);
+      end
+    join
+    unit_idle = '1;
+    wait_cycles(2);
+    check(ctl.commit_allow, "commit not allowed after the abort");
+    mark = grant_count;
+    fork
+      offer_frame(granted, 900);
+      begin
+        wait_cycles(800);
+        check(grant_count == mark, "grant during a commit hold");
+        hold = 1'b0;
+      end
+    join
+    check(granted, "no grant after the commit");
+    dma_done(tag, 1'b1);
+    run_lines();
+    end_frame();
+    dma_done(dut.tag_q, 1'b0);
+
+    // Stop with a frame in flight
+    $display("test: stop");
+    offer_frame(granted);
+    tag  = dut.tag_q;
+    mark = restart_count;
+    pulse(stop);
+    check(seq.run, "stop ended the frame in flight");
+    run_lines();
+    end_frame();
+    wait_cycles(2);
+    check(!seq.run && restart_count == mark + 1, "not stopped after the frame");
+    dma_done(tag, 1'b0);
+    offer_frame(granted, 50);
+    check(!granted, "grant after stop");
+
+    // Reset in the middle of a frame, then start again
+    $display("test: reset during a frame");
+    pulse(start);
+    offer_frame(granted);
+    fork
+      run_lines();
+      begin
+        wait_cycles(100);
+        @(negedge clk);
+        rst = 1'b1;
+        wait_cycles(2);
+        #0.1 check(fault_p && !fault_n && !seq.run, "outputs in reset");
+        @(negedge clk);
+        rst = 1'b0;
+        #0.1 check(!fault_p && fault_n && !ctl.frame_active, "outputs after reset");
+      end
+    join
+    unit_idle = '1;
+    lines = '0;
+    pulse(start);
+    clean_frame();
+    check(last_desc_frame == 32'd1, "frame count after reset");
+
+    if (errors != 0) $fatal(1, "tb_safety: %0d checks failed", errors);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,394 @@
+// Safety manager
+
+module klt_safety
+  import klt_pkg::*;
+#(
+    parameter int unsigned PIPE_UNITS  = 7,
+    parameter int unsigned FAULT_UNITS = 8
+) (
+    input  logic                                            clk,
+    input  logic                                            rst,
+           klt_seq_if.ctrl                                  seq,
+           klt_desc_if.ctrl                                 desc,
+           klt_ctl_if.safety                                ctl,
+    output logic                                            flush,
+    input  logic             [ PIPE_UNITS-1:0]              unit_idle,
+    input  logic             [FAULT_UNITS-1:0][FAULT_W-1:0] unit_fault,
+    input  logic             [FAULT_UNITS-1:0][ CORR_W-1:0] unit_corrected,
+    output logic                                            fault_p,
+    output logic                                            fault_n,
+    output logic                                            irq
+);
+
+  typedef enum logic [1:0] {
+    RUN_STOPPED,
+    RUN_RUNNING,
+    RUN_STOPPING
+  } run_e;
+
+  localparam logic [FAULT_W-1:0] RECOVERY_FAULTS = FAULT_W'((1 << FLT_EB_OVERFLOW) |
+      (1 << FLT_ECC_DATA) | (1 << FLT_ECC_CONFIG) | (1 << FLT_PROGRESS) | (1 << FLT_COUNTER));
+  localparam int unsigned TAGS = 1 << TAG_W;
+  localparam int unsigned INJ_COUNTER = 2;
+  localparam int unsigned INJ_TIMEOUT = 3;
+  localparam int unsigned STATUS_DEPTH = 2;
+  localparam int unsigned IRQ_FRAME_DONE = 0;
+  localparam int unsigned IRQ_FRAME_ABORTED = 1;
+  localparam int unsigned IRQ_FAULT = 2;
+  localparam int unsigned IRQ_COMMIT_DONE = 3;
+  localparam int unsigned IRQ_COMMIT_FAILED = 4;
+
+  run_e run_q;
+  logic recovering_q;
+  logic frame_active_q;
+  logic frame_ended_q;
+  logic [TAG_W-1:0] tag_q;
+  logic desc_pending_q;
+  logic grant;
+  logic all_idle;
+  logic frame_done;
+  logic malformed_abort;
+  logic bus_abort;
+  logic recovery_start;
+  logic end_frame;
+
+  // Fault collection
+  logic [FAULT_W-1:0] own_faults;
+  logic [FAULT_W-1:0] detect_d, detect_q;
+  logic [FAULT_W-1:0] fault_status_q;
+  logic [4:0] irq_status_q;
+  logic [4:0] irq_set;
+  logic irq_q;
+  logic pair_p_q, pair_n_q;
+  logic [TAGS-1:0] clean_candidate_q;
+  logic pair_detect;
+  logic [31:0] corr_count_q;
+  logic [7:0] corrected_sum;
+
+  // Per-frame record
+  logic [31:0] frame_corrected_q;
+  logic [FAULT_W-1:0] frame_faults_q;
+
+  // Redundant counters
+  logic [31:0] frame_a_q, frame_b_q, frame_vote;
+  logic [HEIGHT_W-1:0] line_prev_q, line_a_q, line_b_q, line_vote;
+  logic [HEIGHT_W-1:0] line_a_next, line_b_next;
+  logic line_moved;
+  logic counter_mismatch;
+
+  // Progress and watchdog
+  logic [23:0] progress_q;
+  logic progress_timeout;
+  logic [23:0] watchdog_q;
+  logic watchdog_fault;
+  logic forced_timeout;
+  logic unused_inputs;
+
+  // Gather detections of this cycle
+  always_comb begin
+    detect_d = own_faults;
+    for (int unsigned unit = 0; unit < FAULT_UNITS; unit++) begin
+      detect_d |= unit_fault[unit];
+    end
+    corrected_sum = '0;
+    for (int unsigned unit = 0; unit < FAULT_UNITS; unit++) begin
+      corrected_sum += 8'(unit_corrected[unit]);
+    end
+  end
+
+  always_comb begin
+    own_faults = '0;
+    own_faults[FLT_COUNTER] = counter_mismatch;
+    own_faults[FLT_PROGRESS] = progress_timeout;
+    own_faults[FLT_WATCHDOG] = watchdog_fault;
+  end
+
+  // Decide the frame events
+  assign all_idle = &unit_idle;
+  assign grant = run_q == RUN_RUNNING && !recovering_q && seq.sof_waiting && !frame_active_q &&
+      all_idle && !ctl.hold && !desc_pending_q && desc.desc_ready && !recovery_start;
+  assign recovery_start = |(detect_q & RECOVERY_FAULTS) && !recovering_q;
+  assign malformed_abort = frame_active_q && seq.frame_abort && !recovery_start;
+  assign bus_abort = frame_active_q && desc.bus_error && desc.error_tag == tag_q &&
+      !recovery_start && !malformed_abort;
+  assign frame_done = frame_active_q && frame_ended_q && all_idle && !recovery_start &&
+      !malformed_abort && !bus_abort;
+  assign end_frame = frame_done || malformed_abort || bus_abort ||
+      (recovery_start && frame_active_q);
+
+  // Step the run state and the frame in flight
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      run_q <= RUN_STOPPED;
+      recovering_q <= 1'b0;
+      frame_active_q <= 1'b0;
+      frame_ended_q <= 1'b0;
+      tag_q <= '0;
+      desc_pending_q <= 1'b0;
+    end else begin
+      case (run_q)
+        RUN_STOPPED: if (ctl.start) run_q <= RUN_RUNNING;
+        RUN_RUNNING: if (ctl.stop) run_q <= RUN_STOPPING;
+        RUN_STOPPING: begin
+          if (ctl.start) begin
+            run_q <= RUN_RUNNING;
+          end else if (!frame_active_q && !recovering_q) begin
+            run_q <= RUN_STOPPED;
+          end
+        end
+        default: run_q <= RUN_STOPPED;
+      endcase
+
+      if (grant) begin
+        frame_active_q <= 1'b1;
+        frame_ended_q <= 1'b0;
+        tag_q <= tag_q + 1'b1;
+        desc_pending_q <= 1'b1;
+      end else if (desc_pending_q && desc.desc_ready) begin
+        desc_pending_q <= 1'b0;
+      end
+      if (frame_active_q && seq.frame_end) begin
+        frame_ended_q <= 1'b1;
+      end
+      if (end_frame) begin
+        frame_active_q <= 1'b0;
+      end
+
+      if (recovery_start) begin
+        recovering_q <= 1'b1;
+      end else if (ctl.repair_done) begin
+        recovering_q <= 1'b0;
+      end
+    end
+  end
+
+  // Drive the ingress, the units and the DMA
+  assign seq.run = run_q != RUN_STOPPED;
+  assign seq.grant = grant;
+  assign seq.restart = recovery_start || (run_q == RUN_STOPPING && !ctl.start &&
+      !frame_active_q && !recovering_q);
+  assign seq.drop = bus_abort;
+  assign seq.count_load = recovery_start;
+  assign seq.count_value = frame_vote;
+  assign flush = recovery_start || malformed_abort || bus_abort;
+
+  assign desc.desc_valid = desc_pending_q;
+  assign desc.desc_tag = tag_q;
+  assign desc.desc_frame = frame_a_q;
+  assign desc.abort = (recovery_start && frame_active_q) || malformed_abort || bus_abort;
+  assign desc.abort_tag = tag_q;
+
+  // Queue per-frame status records
+  logic [STATUS_DEPTH-1:0][TAG_W-1:0] status_tag;
+  logic [STATUS_DEPTH-1:0][31:0] status_corrected;
+  logic [STATUS_DEPTH-1:0][FAULT_W-1:0] status_faults;
+  logic [STATUS_DEPTH-1:0] status_aborted;
+  logic [1:0] status_count_q;
+  logic status_head_q;
+  logic status_tail_q;
+  logic status_pop;
+
+  assign status_pop = desc.status_valid && desc.status_ready;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      status_count_q <= '0;
+      status_head_q  <= 1'b0;
+      status_tail_q  <= 1'b0;
+    end else begin
+      if (end_frame && status_count_q < 2'(STATUS_DEPTH)) begin
+        status_tail_q <= !status_tail_q;
+      end
+      if (status_pop) begin
+        status_head_q <= !status_head_q;
+      end
+      status_count_q <= status_count_q + 2'(end_frame && status_count_q < 2'(STATUS_DEPTH)) -
+          2'(status_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (end_frame && status_count_q < 2'(STATUS_DEPTH)) begin
+      status_tag[status_tail_q] <= tag_q;
+      status_corrected[status_tail_q] <= frame_corrected_q;
+      status_faults[status_tail_q] <= frame_faults_q | detect_q;
+      status_aborted[status_tail_q] <= !frame_done;
+    end
+  end
+
+  assign desc.status_valid = status_count_q != '0;
+  assign desc.status_tag = status_tag[status_head_q];
+  assign desc.status_corrected = status_corrected[status_head_q];
+  assign desc.status_faults = status_faults[status_head_q];
+  assign desc.status_aborted = status_aborted[status_head_q];
+
+  // Count corrections and faults of the frame
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      frame_corrected_q <= '0;
+      frame_faults_q <= '0;
+      corr_count_q <= '0;
+    end else begin
+      if (grant) begin
+        frame_corrected_q <= '0;
+        frame_faults_q <= '0;
+      end else if (frame_active_q) begin
+        frame_corrected_q <= (frame_corrected_q > ~32'(corrected_sum)) ? '1 :
+            frame_corrected_q + 32'(corrected_sum);
+        frame_faults_q <= frame_faults_q | detect_q;
+      end
+      corr_count_q <= (corr_count_q > ~32'(corrected_sum)) ? '1 : corr_count_q + 32'(corrected_sum);
+    end
+  end
+
+  // Collect faults, interrupts and the fault pair
+  assign pair_detect = |(detect_q & ~ctl.safety_cfg.pair_mask);
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_FRAME_DONE] = desc.done && !desc.done_aborted;
+    irq_set[IRQ_FRAME_ABORTED] = desc.done && desc.done_aborted;
+    irq_set[IRQ_FAULT] = |(detect_q & ~ctl.safety_cfg.irq_mask);
+    irq_set[IRQ_COMMIT_DONE] = ctl.commit_done;
+    irq_set[IRQ_COMMIT_FAILED] = ctl.commit_failed;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      detect_q <= '0;
+      fault_status_q <= '0;
+      irq_status_q <= '0;
+      irq_q <= 1'b0;
+      pair_p_q <= 1'b0;
+      pair_n_q <= 1'b1;
+      clean_candidate_q <= '0;
+    end else begin
+      detect_q <= detect_d;
+      fault_status_q <= (fault_status_q & ~ctl.fault_clear) | detect_q;
+      irq_status_q <= (irq_status_q & ~ctl.irq_clear) | irq_set;
+      irq_q <= |(irq_status_q & ctl.irq_enable);
+
+      // A frame granted after the last fault may clear the pair
+      if (pair_detect) begin
+        clean_candidate_q <= '0;
+        pair_p_q <= 1'b1;
+        pair_n_q <= 1'b0;
+      end else begin
+        if (grant) begin
+          clean_candidate_q[tag_q+1'b1] <= 1'b1;
+        end
+        if (desc.done && !desc.done_aborted && clean_candidate_q[desc.done_tag]) begin
+          pair_p_q <= 1'b0;
+          pair_n_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Show fault on both rails while in reset
+  assign fault_p = rst || pair_p_q;
+  assign fault_n = !rst && pair_n_q;
+  assign irq = irq_q;
+
+  // Keep the redundant counters
+  always_comb begin
+    frame_vote = (frame_a_q & frame_b_q) | (frame_a_q & seq.frame_count) |
+        (frame_b_q & seq.frame_count);
+    line_moved = seq.line_count != line_prev_q;
+    line_a_next = line_a_q;
+    line_b_next = line_b_q;
+    if (line_moved) begin
+      line_a_next = (seq.line_count == '0) ? '0 : line_a_q + 1'b1;
+      line_b_next = (seq.line_count == '0) ? '0 : line_b_q + 1'b1;
+    end
+    line_vote = (line_a_next & line_b_next) | (line_a_next & seq.line_count) |
+        (line_b_next & seq.line_count);
+    counter_mismatch = !recovering_q && !recovery_start &&
+        (frame_a_q != frame_b_q || frame_a_q != seq.frame_count ||
+         line_a_q != line_b_q || line_a_q != line_prev_q);
+  end
+
+  logic counter_inject;
+  assign counter_inject = ctl.inj_arm && ctl.inj_kind == 2'(INJ_COUNTER);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      frame_a_q <= '0;
+      frame_b_q <= '0;
+      line_prev_q <= '0;
+      line_a_q <= '0;
+      line_b_q <= '0;
+    end else begin
+      line_prev_q <= seq.line_count;
+      if (recovery_start) begin
+        frame_a_q <= frame_vote;
+        frame_b_q <= frame_vote;
+        line_a_q  <= line_vote;
+        line_b_q  <= line_vote;
+      end else begin
+        if (grant) begin
+          frame_a_q <= frame_a_q + 1'b1;
+          frame_b_q <= frame_b_q + 1'b1;
+        end
+        line_a_q <= line_a_next;
+        line_b_q <= line_b_next;
+        if (counter_inject) begin
+          case (ctl.inj_target)
+            8'd0: frame_a_q[ctl.inj_bit[4:0]] <= !frame_a_q[ctl.inj_bit[4:0]];
+            8'd1: frame_b_q[ctl.inj_bit[4:0]] <= !frame_b_q[ctl.inj_bit[4:0]];
+            8'd2: line_a_q <= line_a_next ^ HEIGHT_W'(1 << ctl.inj_bit[3:0]);
+            8'd3: line_b_q <= line_b_next ^ HEIGHT_W'(1 << ctl.inj_bit[3:0]);
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
+  // Time frame progress and the watchdog window
+  assign forced_timeout = ctl.inj_arm && ctl.inj_kind == 2'(INJ_TIMEOUT) && frame_active_q &&
+      !frame_ended_q;
+  assign progress_timeout = (frame_active_q && !frame_ended_q && !recovering_q &&
+      ctl.safety_cfg.progress_limit != '0 && progress_q >= ctl.safety_cfg.progress_limit) ||
+      forced_timeout;
+  assign watchdog_fault = ctl.safety_cfg.wdg_enable &&
+      ((ctl.wdg_service && watchdog_q < ctl.safety_cfg.wdg_open) ||
+       (!ctl.wdg_service && watchdog_q >= ctl.safety_cfg.wdg_close));
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      progress_q <= '0;
+      watchdog_q <= '0;
+    end else begin
+      if (grant || progress_timeout || line_moved || !frame_active_q) begin
+        progress_q <= '0;
+      end else if (progress_q != '1) begin
+        progress_q <= progress_q + 1'b1;
+      end
+      if (!ctl.safety_cfg.wdg_enable || ctl.wdg_service || watchdog_fault) begin
+        watchdog_q <= '0;
+      end else if (watchdog_q != '1) begin
+        watchdog_q <= watchdog_q + 1'b1;
+      end
+    end
+  end
+
+  assign ctl.inj_done = counter_inject || forced_timeout;
+
+  // Lock and high injection bits are the register block's
+  assign unused_inputs = ^{ctl.safety_cfg.lock, ctl.inj_bit[7:5]};
+
+  // Report to the register block
+  assign ctl.commit_allow = !frame_active_q && all_idle && !grant && !recovering_q &&
+      !recovery_start;
+  assign ctl.grant = grant;
+  assign ctl.repair = recovery_start;
+  assign ctl.running = run_q != RUN_STOPPED;
+  assign ctl.recovering = recovering_q;
+  assign ctl.frame_active = frame_active_q;
+  assign ctl.frame_count = frame_a_q;
+  assign ctl.corr_count = corr_count_q;
+  assign ctl.irq_status = irq_status_q;
+  assign ctl.fault_status = fault_status_q;
+
+endmodule

@@ -1,0 +1,51 @@
+// Safety manager checks
+
+module klt_safety_chk
+  import klt_pkg::*;
+#(
+    parameter int unsigned RECOVERY_BOUND = 1330
+) (
+    input logic               clk,
+    input logic               rst,
+    input logic               fault_p,
+    input logic               fault_n,
+    input logic [FAULT_W-1:0] detect,
+    input logic [FAULT_W-1:0] pair_mask,
+    input logic               grant,
+    input logic               frame_active,
+    input logic               hold,
+    input logic               recovering,
+    input logic               desc_valid,
+    input logic               desc_ready,
+    input logic [  TAG_W-1:0] desc_tag,
+    input logic               status_valid,
+    input logic               status_ready,
+    input logic [  TAG_W-1:0] status_tag
+);
+
+  // Rails differ out of reset and show fault in reset
+  assert property (@(posedge clk) !rst |-> fault_p != fault_n);
+  assert property (@(posedge clk) rst |-> fault_p && !fault_n);
+
+  // An unmasked detection reaches the pair within 16 cycles
+  assert property (@(posedge clk) disable iff (rst) |(detect & ~pair_mask) |-> ##[0:16] fault_p);
+
+  // One frame at a time, never during a commit hold or a recovery
+  assert property (@(posedge clk) disable iff (rst) grant |-> !frame_active && !hold && !recovering);
+
+  // Recovery returns to run within its bound
+  assert property (@(posedge clk) disable iff (rst) $rose(
+      recovering
+  ) |-> ##[1:RECOVERY_BOUND] !recovering);
+
+  // Descriptors and records hold until taken
+  assert property (@(posedge clk) disable iff (rst)
+                   desc_valid && !desc_ready |=> desc_valid && $stable(
+      desc_tag
+  ));
+  assert property (@(posedge clk) disable iff (rst)
+                   status_valid && !status_ready |=> status_valid && $stable(
+      status_tag
+  ));
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/safety/klt_safety.sv
