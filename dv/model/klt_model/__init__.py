@@ -1,0 +1,1 @@
+# Kloten-ISP reference model

@@ -1,0 +1,116 @@
+# DMA memory image
+
+import zlib
+
+import numpy as np
+
+FMT_NV12 = 0
+FMT_P010 = 1
+RECORD_BYTES = 32
+RECORD_SLOTS = 16
+
+# Record status bits
+ST_ABORTED = 1 << 0
+ST_BUS_ERROR = 1 << 1
+ST_MALFORMED = 1 << 2
+ST_RECOVERY = 1 << 3
+ST_STATS = 1 << 4
+
+
+def pack_samples(samples, fmt):
+    """Bytes of a row of 10-bit samples in NV12 or P010 form."""
+    samples = np.asarray(samples, dtype=np.int64)
+    if fmt == FMT_P010:
+        return (samples << 6).astype("<u2").tobytes()
+    return np.minimum(255, (samples + 2) >> 2).astype(np.uint8).tobytes()
+
+
+def plane_rows(luma, chroma, fmt):
+    """Row bytes of the Y and UV planes.
+
+    luma is (H, W) 10-bit, chroma is (H/2, W/2, 2) with Cb in [..., 0] and
+    Cr in [..., 1].
+    """
+    y_rows = [pack_samples(row, fmt) for row in luma]
+    uv_rows = [pack_samples(row.reshape(-1), fmt) for row in chroma]
+    return y_rows, uv_rows
+
+
+def crc32(rows):
+    """CRC-32 of a plane: zlib CRC of its rows in address order."""
+    crc = 0
+    for row in rows:
+        crc = zlib.crc32(row, crc)
+    return crc
+
+
+def record_address(meta_base, frame_count):
+    return meta_base + RECORD_BYTES * (frame_count % RECORD_SLOTS)
+
+
+def record_bytes(frame_count, status, crc_y, crc_uv, corrected, faults, width, height):
+    words = [
+        frame_count & 0xFFFF_FFFF,
+        status,
+        crc_y,
+        crc_uv,
+        corrected & 0xFFFF_FFFF,
+        faults,
+        (width & 0xFFF) | (height & 0xFFF) << 16,
+        0,
+    ]
+    return np.array(words, dtype="<u4").tobytes()
+
+
+def parse_record(data):
+    words = np.frombuffer(bytes(data[:RECORD_BYTES]), dtype="<u4")
+    return {
+        "frame_count": int(words[0]),
+        "status": int(words[1]),
+        "crc_y": int(words[2]),
+        "crc_uv": int(words[3]),
+        "corrected": int(words[4]),
+        "faults": int(words[5]),
+        "width": int(words[6] & 0xFFF),
+        "height": int((words[6] >> 16) & 0xFFF),
+    }
+
+
+def run(luma, chroma, cfg, frame_count, status=0, corrected=0, faults=0, geom=None):
+    """Writes of one completed frame: list of (address, bytes) and the plane CRCs.
+
+    cfg is the dma section of the committed configuration. geom gives the
+    width and height for the record (taken from luma when absent). No
+    statistics block is written, because the statistics unit is not built.
+    """
+    fmt = cfg["format"]
+    height, width = luma.shape
+    if geom is not None:
+        width, height = geom["width"], geom["height"]
+    y_rows, uv_rows = plane_rows(luma, chroma, fmt)
+    writes = []
+    for row, data in enumerate(y_rows):
+        writes.append((cfg["y_base"] + row * cfg["y_stride"], data))
+    for row, data in enumerate(uv_rows):
+        writes.append((cfg["uv_base"] + row * cfg["uv_stride"], data))
+    crc_y = crc32(y_rows)
+    crc_uv = crc32(uv_rows)
+    record = record_bytes(frame_count, status, crc_y, crc_uv, corrected, faults, width, height)
+    writes.append((record_address(cfg["meta_base"], frame_count), record))
+    return {
+        "writes": writes,
+        "y_rows": y_rows,
+        "uv_rows": uv_rows,
+        "crc_y": crc_y,
+        "crc_uv": crc_uv,
+        "record": record,
+        "record_address": record_address(cfg["meta_base"], frame_count),
+    }
+
+
+def apply(memory, writes):
+    """Apply (address, bytes) writes to a sparse byte memory (dict)."""
+    for address, data in writes:
+        for index, byte in enumerate(data):
+            memory[address + index] = byte
+    return memory

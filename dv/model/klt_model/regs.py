@@ -1,0 +1,198 @@
+# Register decoding
+
+import numpy as np
+
+PWL_KNEES = 16
+SHD_GRID = 33
+SHD_POINTS = SHD_GRID * SHD_GRID
+SHD_CHANNEL_WORDS = 576
+GAMMA_ENTRIES = 1024
+
+# Reset values of the configuration registers that are not zero
+RESET = {
+    0x100: 0x0010_0040,
+    0x204: 0x8000_0002,
+    0x208: 0x8000_0002,
+    0x430: 0x2,
+    0x500: 0x0101,
+    0x504: 0x3FFF,
+    0x62C: 0xFFFF,
+    0x708: 0xFF_FFFF,
+}
+for _k in range(PWL_KNEES):
+    RESET[0x110 + 8 * _k] = (0x0100 << 16) | (0 if _k == 0 else 0xFFF)
+    RESET[0x114 + 8 * _k] = 0 if _k == 0 else 0xFFF
+    RESET[0x220 + 8 * _k] = 0 if _k == 0 else 0xFFFFF
+    RESET[0x224 + 8 * _k] = (0x0040 << 16) | (0 if _k == 0 else 0x3FFF)
+for _c in range(4):
+    RESET[0x210 + 4 * _c] = 0x1000
+for _n in (0, 4, 8):
+    RESET[0x400 + 4 * _n] = 0x1000
+
+# Demosaic thresholds: R, T1, T2 and De of green, then of cdiff
+DEMOSAIC_RESET = {
+    0x300: 0x180,
+    0x304: 0x200,
+    0x308: 0x2000,
+    0x30C: 0x400,
+    0x340: 0x180,
+    0x344: 0x400,
+    0x348: 0x2000,
+    0x34C: 0x400,
+}
+
+
+def field(value, low, width):
+    return (value >> low) & ((1 << width) - 1)
+
+
+def signed(value, width):
+    """Two's complement value of the low width bits."""
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def image(writes=None):
+    """A full register image: reset values with the given offsets written."""
+    regs = dict(RESET)
+    regs.update(DEMOSAIC_RESET)
+    if writes:
+        regs.update({offset: value & 0xFFFF_FFFF for offset, value in writes.items()})
+    return regs
+
+
+def decode(regs):
+    """Committed configuration as dicts keyed by the klt_pkg field names."""
+
+    def get(offset):
+        return regs.get(offset, 0)
+
+    cfg = {}
+    size = get(0x100)
+    cfg["geom"] = {
+        "width": field(size, 0, 12),
+        "height": field(size, 16, 12),
+        "bayer": field(get(0x104), 0, 2),
+    }
+    test = get(0x108)
+    cfg["ingress"] = {"test_enable": field(test, 0, 1), "test_pattern": field(test, 1, 2)}
+    dpc = get(0x1A0)
+    cfg["frontend"] = {
+        "dec_x": [field(get(0x110 + 8 * k), 0, 12) for k in range(PWL_KNEES)],
+        "dec_slope": [field(get(0x110 + 8 * k), 16, 16) for k in range(PWL_KNEES)],
+        "dec_y": [field(get(0x114 + 8 * k), 0, 20) for k in range(PWL_KNEES)],
+        "black": [field(get(0x190 + 4 * i), 0, 20) for i in range(4)],
+        "dpc_enable": field(dpc, 31, 1),
+        "dpc_threshold": field(dpc, 0, 20),
+    }
+    cell_x = get(0x204)
+    cell_y = get(0x208)
+    cfg["shading"] = {
+        "enable": field(get(0x200), 0, 1),
+        "cell_w": field(cell_x, 0, 8),
+        "step_x": field(cell_x, 16, 16),
+        "cell_h": field(cell_y, 0, 8),
+        "step_y": field(cell_y, 16, 16),
+        "wb_gain": [field(get(0x210 + 4 * c), 0, 16) for c in range(4)],
+        "cmp_x": [field(get(0x220 + 8 * k), 0, 20) for k in range(PWL_KNEES)],
+        "cmp_y": [field(get(0x224 + 8 * k), 0, 14) for k in range(PWL_KNEES)],
+        "cmp_slope": [field(get(0x224 + 8 * k), 16, 16) for k in range(PWL_KNEES)],
+    }
+    for unit, base in (("green", 0x300), ("cdiff", 0x340)):
+        cfg[unit] = {
+            "ratio": field(get(base), 0, 12),
+            "t1": field(get(base + 4), 0, 20),
+            "t2": field(get(base + 8), 0, 20),
+            "de": field(get(base + 12), 0, 20),
+        }
+    color_ctrl = get(0x430)
+    cfg["color"] = {
+        "ccm": [field(get(0x400 + 4 * n), 0, 16) for n in range(9)],
+        "offset": [field(get(0x424 + 4 * c), 0, 15) for c in range(3)],
+        "gamma_enable": field(color_ctrl, 0, 1),
+        "full_range": field(color_ctrl, 1, 1),
+    }
+    zone = get(0x500)
+    cfg["stats"] = {
+        "zone_w": field(zone, 0, 8),
+        "zone_h": field(zone, 8, 8),
+        "clip_level": field(get(0x504), 0, 14),
+    }
+    dma_ctrl = get(0x628)
+    cfg["dma"] = {
+        "y_base": (field(get(0x604), 0, 8) << 32) | (get(0x600) & 0xFFFF_FFF0),
+        "uv_base": (field(get(0x60C), 0, 8) << 32) | (get(0x608) & 0xFFFF_FFF0),
+        "y_stride": get(0x610) & 0xFFF0,
+        "uv_stride": get(0x614) & 0xFFF0,
+        "stats_base": (field(get(0x61C), 0, 8) << 32) | (get(0x618) & 0xFFFF_FFF0),
+        "meta_base": (field(get(0x624), 0, 8) << 32) | (get(0x620) & 0xFFFF_FFE0),
+        "format": field(dma_ctrl, 0, 1),
+        "stats_enable": field(dma_ctrl, 1, 1),
+        "resp_limit": field(get(0x62C), 0, 16),
+    }
+    cfg["safety"] = {
+        "wdg_enable": field(get(0x700), 0, 1),
+        "wdg_open": field(get(0x704), 0, 24),
+        "wdg_close": field(get(0x708), 0, 24),
+        "progress_limit": field(get(0x70C), 0, 24),
+        "pair_mask": field(get(0x710), 0, 16),
+        "irq_mask": field(get(0x714), 0, 16),
+        "lock": field(get(0x718), 0, 1),
+    }
+    return cfg
+
+
+def shading_reset():
+    """Grid after the hardware pass: unity gain everywhere."""
+    return np.full((4, SHD_GRID, SHD_GRID), 0x1000, dtype=np.int64)
+
+
+def gamma_reset():
+    """Gamma LUT after the hardware pass: entry i is 4i."""
+    return 4 * np.arange(GAMMA_ENTRIES, dtype=np.int64)
+
+
+def shading_words(grid):
+    """Host words (offset to value) of a (4, 33, 33) grid."""
+    words = {}
+    for channel in range(4):
+        points = np.append(np.asarray(grid[channel]).reshape(-1), 0)
+        for word in range((SHD_POINTS + 1) // 2):
+            low = int(points[2 * word]) & 0x7FFF
+            high = int(points[2 * word + 1]) & 0x7FFF
+            words[0x4000 + 4 * (SHD_CHANNEL_WORDS * channel + word)] = low | high << 15
+    return words
+
+
+def shading_from_words(words, grid=None):
+    """(4, 33, 33) grid from host words written over grid (reset when None)."""
+    grid = (shading_reset() if grid is None else np.array(grid, dtype=np.int64)).reshape(4, -1)
+    for channel in range(4):
+        for word in range((SHD_POINTS + 1) // 2):
+            offset = 0x4000 + 4 * (SHD_CHANNEL_WORDS * channel + word)
+            if offset in words:
+                value = words[offset]
+                grid[channel, 2 * word] = value & 0x7FFF
+                if 2 * word + 1 < SHD_POINTS:
+                    grid[channel, 2 * word + 1] = (value >> 15) & 0x7FFF
+    return grid.reshape(4, SHD_GRID, SHD_GRID)
+
+
+def gamma_words(lut):
+    """Host words (offset to value) of a 1,024-entry gamma LUT."""
+    lut = np.asarray(lut)
+    return {
+        0x8000 + 4 * word: (int(lut[2 * word]) & 0xFFF) | (int(lut[2 * word + 1]) & 0xFFF) << 12
+        for word in range(GAMMA_ENTRIES // 2)
+    }
+
+
+def gamma_from_words(words, lut=None):
+    """1,024-entry gamma LUT from host words written over lut (reset when None)."""
+    lut = gamma_reset() if lut is None else np.array(lut, dtype=np.int64)
+    for word in range(GAMMA_ENTRIES // 2):
+        offset = 0x8000 + 4 * word
+        if offset in words:
+            lut[2 * word] = words[offset] & 0xFFF
+            lut[2 * word + 1] = (words[offset] >> 12) & 0xFFF
+    return lut

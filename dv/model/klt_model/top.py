@@ -1,0 +1,150 @@
+# Whole-block model
+
+import numpy as np
+
+from . import cdiff, color, dma, frontend, green, ingress, regs, shading
+
+FLT_MALFORMED = 1 << 1
+FIRST_FRAME_COUNT = 1
+
+
+def pipeline(raw, cfg, grid, lut):
+    """Luma, chroma and the intermediate planes of one well-formed 12-bit frame."""
+    geom = cfg["geom"]
+    linear = frontend.run(raw, cfg["frontend"], geom)
+    pixels = shading.run(linear, cfg["shading"], geom, grid)
+    greens = green.run(pixels, cfg["green"], geom)
+    rgb = cdiff.run(pixels, greens, cfg["cdiff"], geom)
+    luma, chroma = color.run(rgb, cfg["color"], lut)
+    return {
+        "linear": linear,
+        "pixels": pixels,
+        "green": greens,
+        "rgb": rgb,
+        "luma": luma,
+        "chroma": chroma,
+    }
+
+
+def run(segments, frame_count=FIRST_FRAME_COUNT):
+    """Expected memory writes of every granted frame.
+
+    segments is a list of dicts, each with "beats" (a list of ingress.Beat)
+    and optionally "regs" (register writes, offset to value, over the reset
+    values), "shading" ((4, 33, 33) gains) and "gamma" (1,024 entries).
+    Table words among the register writes (offsets from 0x4000) are written
+    into the tables, and "shading" or "gamma" replaces a table whole. A
+    segment's configuration is the committed set for every frame granted
+    from its beats; a segment without one keeps the previous configuration.
+    Every segment but the last must end at a frame boundary.
+
+    Returns one dict per granted frame with the frame count, the checker's
+    verdict, the plane rows and writes of a completed frame, and the record.
+    An aborted frame's CRCs depend on how much of it reached memory, so its
+    record fields crc_y and crc_uv are None and it has no plane writes.
+    """
+    results = []
+    register_image = regs.image()
+    grid = regs.shading_reset()
+    lut = regs.gamma_reset()
+
+    for index, segment in enumerate(segments):
+        if "regs" in segment:
+            register_image = regs.image(segment["regs"])
+            grid, lut = _tables(segment["regs"], grid, lut)
+        if "shading" in segment:
+            grid = np.asarray(segment["shading"], dtype=np.int64)
+        if "gamma" in segment:
+            lut = np.asarray(segment["gamma"], dtype=np.int64)
+        cfg = regs.decode(register_image)
+        geom = cfg["geom"]
+
+        # Only the last segment may leave a frame open; that frame gets no record
+        frames = ingress.split(segment["beats"], geom["width"], geom["height"])
+        if frames and frames[-1].incomplete:
+            if index != len(segments) - 1:
+                raise ValueError(f"segment {index} ends inside a frame")
+            frames.pop()
+
+        for frame in frames:
+            results.append(_frame_result(frame, cfg, grid, lut, frame_count))
+            frame_count += 1
+    return results
+
+
+def _tables(writes, grid, lut):
+    """Apply host table words among register writes to the current tables."""
+    shading_words = {offset: value for offset, value in writes.items() if 0x4000 <= offset < 0x8000}
+    gamma_words = {offset: value for offset, value in writes.items() if 0x8000 <= offset < 0x8800}
+    if shading_words:
+        grid = regs.shading_from_words(shading_words, grid)
+    if gamma_words:
+        lut = regs.gamma_from_words(gamma_words, lut)
+    return grid, lut
+
+
+def _frame_result(frame, cfg, grid, lut, frame_count):
+    geom = cfg["geom"]
+    dma_cfg = cfg["dma"]
+    address = dma.record_address(dma_cfg["meta_base"], frame_count)
+    if frame.malformed:
+        fields = {
+            "frame_count": frame_count,
+            "status": dma.ST_ABORTED | dma.ST_MALFORMED,
+            "crc_y": None,
+            "crc_uv": None,
+            "corrected": 0,
+            "faults": FLT_MALFORMED,
+            "width": geom["width"],
+            "height": geom["height"],
+        }
+        return {
+            "frame_count": frame_count,
+            "malformed": frame.malformed,
+            "aborted": True,
+            "writes": [],
+            "record": None,
+            "record_fields": fields,
+            "record_address": address,
+        }
+
+    planes = pipeline(frame.image, cfg, grid, lut)
+    out = dma.run(planes["luma"], planes["chroma"], dma_cfg, frame_count, geom=geom)
+    out.update(
+        {
+            "frame_count": frame_count,
+            "malformed": "",
+            "aborted": False,
+            "record_fields": dma.parse_record(out["record"]),
+            "planes": planes,
+        }
+    )
+    return out
+
+
+def memory_image(results):
+    """Sparse byte memory (address to byte) after every frame's writes, in order."""
+    memory = {}
+    for result in results:
+        dma.apply(memory, result["writes"])
+    return memory
+
+
+def run_block(register_writes, frames, shading_grid=None, gamma_lut=None):
+    """Expected results for one configuration and a list of input frames.
+
+    Each frame is an (H, W) array of 12-bit codes or a list of
+    ingress.Beat (for a malformed frame); all of them form one stream.
+    """
+    beats = []
+    for frame in frames:
+        if isinstance(frame, np.ndarray):
+            beats.extend(ingress.beats_from_image(frame))
+        else:
+            beats.extend(frame)
+    segment = {"beats": beats, "regs": register_writes}
+    if shading_grid is not None:
+        segment["shading"] = shading_grid
+    if gamma_lut is not None:
+        segment["gamma"] = gamma_lut
+    return run([segment])
