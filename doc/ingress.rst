@@ -81,8 +81,9 @@ SOF                                        malformed, and the beat stays at
                                            the head as the SOF of the next
                                            frame
 pixels before the beat already W           malformed (line too long)
-``tlast`` and the line's pixel count,      malformed (line too short,
-this beat included, is not W               including a lane-0-only last beat)
+a lane-0-only beat anywhere in a line      malformed (line too short)
+``tlast`` and the line's pixel count,      malformed (line too short)
+this beat included, is not W
 ``tlast`` and the count is W               end of line, and after line H
                                            the frame ends
 otherwise                                  the beat passes

@@ -220,7 +220,7 @@ module klt_ingress
   assign lines_before = head.sof ? '0 : lines;
   assign pixels_next = pixels_before + (head.half ? WIDTH_W'(1) : WIDTH_W'(2));
   assign line_long = (pixels_before >= geom.width);
-  assign line_bad = line_long || (head.eol && pixels_next != geom.width);
+  assign line_bad = line_long || head.half || (head.eol && pixels_next != geom.width);
   assign frame_done = head.eol && (lines_before + 1'b1 == geom.height);
   assign leave = en && head_valid;
 

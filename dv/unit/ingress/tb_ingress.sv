@@ -132,7 +132,7 @@ module tb_ingress;
     pixels_before = sof ? 0 : model_pixels;
     lines_before = sof ? 0 : model_lines;
     pixels_next = pixels_before + (half ? 1 : 2);
-    bad = (pixels_before >= WIDTH) || (eol && pixels_next != WIDTH);
+    bad = (pixels_before >= WIDTH) || half || (eol && pixels_next != WIDTH);
     if (bad) begin
       want_malformed++;
       model_state = M_DROP;
