@@ -102,8 +102,9 @@ the block takes every beat with ``s_axis_tvalid`` high. Beats enter a
 A frame is a sequence of lines. The first beat of a frame has ``tuser[0]``
 set; the last beat of each line has ``tlast`` set. Lane 0 (``tdata[11:0]``) is
 the left pixel of the pair. A beat with ``tkeep`` of ``4'b0011`` carries only
-lane 0 and counts as one pixel; it is legal only as the last beat of a line
-and always makes the line one pixel short, so the frame is malformed. Any other
+lane 0 and counts as one pixel. Such a beat always makes the frame
+malformed, at that beat: as the last beat of a line it makes the line one
+pixel short, and anywhere else it breaks the pairing of the line. Any other
 ``tkeep`` value than ``4'b1111`` and ``4'b0011`` is treated as a full beat.
 Bits [15:12] and [31:28] of ``tdata`` are ignored.
 
@@ -188,6 +189,11 @@ concatenated rows.
 Statistics block
 ~~~~~~~~~~~~~~~~
 
+The statistics unit is not built yet. Until it is, ``DMA_CTRL.STATS`` is
+stored and read back but has no effect, no statistics block is written and
+status bit 4 of the record stays 0. The layout below is the one the unit
+will write.
+
 The statistics block is 4,096 bytes at ``STATS_BASE``: 192 zone records of 16
 bytes in row-major zone order (16 zones across, 12 down), then 256 histogram
 bins of 4 bytes. A zone record holds the 32-bit sums of R, G and B and the
@@ -206,13 +212,14 @@ offset  content (32-bit little-endian words)
 0x00    frame count of the frame
 0x04    status: [0] aborted, [1] bus error, [2] malformed,
         [3] recovery, [4] statistics written
-0x08    CRC-32 of the Y plane (of the rows written if aborted)
-0x0C    CRC-32 of the UV plane (of the rows written if aborted)
+0x08    CRC-32 of the Y plane (not defined if aborted)
+0x0C    CRC-32 of the UV plane (not defined if aborted)
 0x10    corrected-error count of the frame (single-bit errors
         corrected between this frame's grant and its end)
 0x14    fault flags: the fault status bits raised between this
         frame's grant and its end
-0x18    width [11:0] and height [27:16] of the frame
+0x18    width [11:0] and height [27:16] of the committed
+        geometry of the frame, also when it was malformed
 0x1C    0
 ======  ==========================================================
 
@@ -316,10 +323,10 @@ offset  name             fields                                        reset
 0x304   GRN_T1           [19:0] T1                                     see green
 0x308   GRN_T2           [19:0] T2                                     see green
 0x30C   GRN_DE           [19:0] De                                     see green
-0x340   CD_RATIO         [11:0] (8 fraction bits)                      see cdiff
-0x344   CD_T1            [19:0]                                        see cdiff
-0x348   CD_T2            [19:0]                                        see cdiff
-0x34C   CD_DE            [19:0]                                        see cdiff
+0x340   CD_RATIO         [11:0] R (8 fraction bits)                    0x180
+0x344   CD_T1            [19:0] T1                                     0x400
+0x348   CD_T2            [19:0] T2                                     0x2000
+0x34C   CD_DE            [19:0] De                                     0x400
 0x400   CCM[n]           at 0x400 + 4n, n = 3 x row + column:          0x1000 on
                          [15:0] signed coefficient (12 fraction bits)  the diagonal
 0x424   OFFSET[c]        at 0x424 + 4c, c = R, G, B: [14:0] signed     0
@@ -390,7 +397,9 @@ committed set stays in force, ``STATUS.COMMIT_FAILED`` and
 ``IRQ_STATUS.COMMIT_FAILED`` are set and the ``ECC_STAGING`` fault is raised.
 After a clean pass the new tables are written into the active copies, and at
 the next grant the shadow registers take the new values in one cycle. The
-commit (both table passes) takes at most 600 cycles. ``STATUS.COMMITTED`` and
+commit (both table passes) takes at most 800 cycles, because the gamma table
+reaches its unit through one lane of 512 words and may be written only after
+every staging word has passed its check. ``STATUS.COMMITTED`` and
 ``IRQ_STATUS.COMMIT_DONE`` are set at its end.
 
 A word in the working set that takes a double-bit error cannot be read back
@@ -417,7 +426,8 @@ Two faults in one cycle                 both bits are set; the fault pair and
 START and STOP in one write             STOP wins
 COMMIT and START in one write           the commit is taken first; START is
                                         accepted if a commit has completed
-                                        before
+                                        before, otherwise the write ends in
+                                        PSLVERR and neither takes effect
 ======================================  =======================================
 
 Frame control
