@@ -1,0 +1,17 @@
+rtl/common/klt_pkg.sv
+rtl/common/klt_frame_if.sv
+rtl/common/klt_pix_if.sv
+rtl/common/klt_fault_if.sv
+rtl/common/klt_secded_pkg.sv
+rtl/common/klt_secded_enc.sv
+rtl/common/klt_secded_dec.sv
+rtl/common/klt_ram_sp.sv
+rtl/common/models/fakeram7_2048x39.sv
+rtl/common/klt_linebuf.sv
+rtl/common/klt_skid.sv
+rtl/common/klt_recip_rom.sv
+rtl/common/klt_recip.sv
+-f rtl/cdiff/cdiff.f
+rtl/cdiff/klt_cdiff_chk.sv
+rtl/cdiff/klt_cdiff_bind.sv
+dv/unit/cdiff/tb_cdiff.sv
