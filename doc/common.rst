@@ -3,9 +3,11 @@ Common modules
 
 The modules in ``rtl/common`` are shared by every unit. They hold the error
 correction, the RAM wrappers, the line-buffer controller, the queues and the
-arithmetic blocks that more than one unit needs. All of them run on ``clk``
-and use the synchronous active-high ``rst`` from the reset synchronizer.
-Modules without ``rst`` keep no control state.
+arithmetic blocks that more than one unit needs. The clocked modules run on
+``clk`` and, where they keep control state, take the synchronous active-high
+``rst`` from the reset synchronizer. The pipelined arithmetic modules have no
+``rst`` because they hold only data, and they advance on their ``en`` input
+like the stall pipelines of the units.
 
 SECDED encoder and decoder
 --------------------------
@@ -82,7 +84,7 @@ en          in     1                      access this cycle
 we          in     1                      write when ``en`` is high, read otherwise
 addr        in     $clog2(DEPTH)          word address, below DEPTH
 wdata       in     WIDTH                  write data
-rdata       out    WIDTH                  read data
+rdata       out    WIDTH                  read data of the last read
 =========== ====== ====================== ==========================================
 
 A read (``en`` high, ``we`` low) in cycle *t* gives its word on ``rdata`` in
@@ -130,8 +132,8 @@ not allowed. Arrays of 4,096 bits or less are flops. Larger arrays use the
 platform's two-port register file ``fakeregfile_128x64`` (one read port and
 one write port, 128 words of 64 bits): words wider than 64 bits are split
 across macros and depths over 128 stack macros, with the read select
-registered. Both clock pins take ``clk`` and the write mask is tied high. The
-1,024-entry elastic buffer of 24-bit pairs with its check bits therefore takes
+registered. Both clock pins take ``clk`` and the write mask is tied high. A
+1,024-entry FIFO of up to 56 data bits with its check bits therefore takes
 eight macros. The project's own behavioural model is in
 ``rtl/common/models``.
 
@@ -209,3 +211,263 @@ never raise an error. During generated rows nothing is written and all K+1
 RAMs hold the last K+1 live rows, from which the reflected rows are taken.
 
 Column mirroring at the left and right edges stays in the units.
+
+The controller takes the row state of a new row from small counters in the
+cycle of its first word, so the first word needs no set-up cycle. Words of
+one frame run back to back, and a frame can start in the cycle after the last
+word of the previous frame because words in flight finish with the rows they
+were read from.
+
+To inject a fault for a latent-fault test, drive ``inject`` with one or two
+set bits in the cycle of a live word. The mask flips the stored codeword,
+which is then corrected or flagged each time a later window reads that word.
+
+FIFO
+----
+
+``klt_fifo`` is a first-word-fall-through FIFO on a ``klt_ram_1r1w``, with an
+optional SECDED code on every stored word.
+
+=========== ========= ================================================
+Parameter   Default   Meaning
+=========== ========= ================================================
+DEPTH       16        words, 2 or more
+WIDTH       32        data bits
+ECC         1         add 8 check bits to every stored word
+=========== ========= ================================================
+
+=============== ====== ========================= ==========================================
+Port            Dir    Width                     Meaning
+=============== ====== ========================= ==========================================
+clk             in     1                         clock
+rst             in     1                         synchronous reset, empties the FIFO
+clear           in     1                         synchronous flush, same effect as ``rst``
+push            in     1                         write ``wdata``, ignored while ``full``
+wdata           in     WIDTH                     write data
+inject          in     WIDTH + 8                 XOR mask on the stored codeword (WIDTH bits if ECC is 0)
+full            out    1                         ``count`` equals DEPTH
+pop             in     1                         take the head word, only while not ``empty``
+rdata           out    WIDTH                     head word, valid while ``empty`` is low
+empty           out    1                         no head word
+count           out    $clog2(DEPTH+1)           words pushed and not yet popped
+corrected       out    1                         one-cycle pulse, the word just loaded into the head was corrected
+uncorrectable   out    1                         one-cycle pulse, the word just loaded into the head has a double-bit error
+=============== ====== ========================= ==========================================
+
+``count`` and ``full`` change in the cycle after a push or pop. A pushed word
+reaches the head three cycles after the push: it is written, read from the
+RAM into its output register, then decoded and loaded into the head register.
+One push and one pop can happen in every cycle at full rate. A push while
+``full`` and a pop while ``empty`` are ignored, and the bound checker flags
+both as errors. A unit that must not stall (the elastic buffer) checks
+``full`` itself and treats a word it cannot push as an overflow. The FIFO
+never reads a RAM word that it has not written since ``rst`` or ``clear``,
+so power-up contents raise no error. A word with an uncorrectable error is
+still delivered, with its received data bits.
+
+Skid buffer
+-----------
+
+``klt_skid`` is a two-entry valid/ready buffer whose ``in_ready`` comes
+straight from a flop. It passes one word per cycle while ``out_ready`` stays
+high and holds up to two words when the output stalls. ``in_ready`` is low
+during reset and in the first cycle after it.
+
+=========== ====== ========= ==========================================
+Port        Dir    Width     Meaning
+=========== ====== ========= ==========================================
+clk         in     1         clock
+rst         in     1         synchronous reset, drops both entries
+in_valid    in     1         input word offered
+in_ready    out    1         input word taken when both are high
+in_data     in     WIDTH     input word
+out_valid   out    1         output word offered, held until taken
+out_ready   in     1         output word taken when both are high
+out_data    out    WIDTH     output word
+=========== ====== ========= ==========================================
+
+Piecewise-linear curve
+----------------------
+
+``klt_pwl`` evaluates a curve of 16 knees for decompanding (12 to 20 bits,
+SLOPE_FRAC 8) and for compression (20 to 14 bits, SLOPE_FRAC 12).
+
+=========== ========= ================================================
+Parameter   Default   Meaning
+=========== ========= ================================================
+IN_W        12        input bits
+OUT_W       20        output bits
+SLOPE_W     16        unsigned slope bits
+SLOPE_FRAC  8         fraction bits of the slope
+=========== ========= ================================================
+
+=========== ====== ================== ==========================================
+Port        Dir    Width              Meaning
+=========== ====== ================== ==========================================
+clk         in     1                  clock
+en          in     1                  stall enable, every stage advances only when high
+x           in     IN_W               input sample
+knee_x      in     16 x IN_W          knee inputs
+knee_y      in     16 x OUT_W         knee outputs
+slope       in     16 x SLOPE_W       segment slopes
+y           out    OUT_W              output sample
+=========== ====== ================== ==========================================
+
+The segment *k* is the largest index with ``x >= knee_x[k]``, so knees are
+normally ascending but need not be. The output is::
+
+    y = min(2**OUT_W - 1, knee_y[k] + ((x - knee_x[k]) * slope[k] + 2**(SLOPE_FRAC-1)) >> SLOPE_FRAC)
+
+which rounds half up. When ``x`` is below every knee the segment is 0 and
+the offset ``x - knee_x[0]`` is taken as zero, so ``y = knee_y[0]``. The
+latency is five ``en`` cycles: compare, select and subtract, multiply (a
+20-bit offset is split into 16-bit and 4-bit halves so that no stage holds
+more than one 16x16 multiply), join and round, then add and saturate. Knees
+must not change while samples are in the pipeline.
+
+Reciprocal
+----------
+
+``klt_recip`` gives a 10-bit floating-point reciprocal for the demosaic
+weights.
+
+=========== ====== ================== ==========================================
+Port        Dir    Width              Meaning
+=========== ====== ================== ==========================================
+clk         in     1                  clock
+en          in     1                  stall enable
+x           in     IN_W (24)          unsigned denominator
+mantissa    out    10                 reciprocal mantissa, 512 to 1023
+exponent    out    $clog2(IN_W)       position of the leading one of ``x``
+=========== ====== ================== ==========================================
+
+The result stands for ``mantissa * 2**-(exponent + 10)``. With *p* the
+position of the leading one of ``x``, the ten bits from the leading one down
+form the normalized mantissa *m* (512 to 1023, with zeros shifted in when *p*
+is below 9). The table holds ``round(2**19 / (m + 0.5))`` for each *m*, the
+reciprocal of the centre of the interval that the dropped bits can fill. An
+input of zero gives the result of an input of one (mantissa 1023, exponent
+0). The latency is three ``en`` cycles: leading-one detection, normalizing
+shift, and table look-up.
+
+Over every input from 1 to 2**24 - 1 the relative error
+``|mantissa * 2**-(exponent + 10) * x - 1|`` is at most 0.00145 (about
+2**-9.43), and it is reached at x = 16,416,767.
+
+The table is the module ``klt_recip_rom``, generated by
+``scripts/gen_recip_table.py``. Rerun the script after any change to it.
+
+CRC-32
+------
+
+``klt_crc32`` computes the zlib CRC-32 (reflected polynomial 0xEDB88320,
+initial value 0xFFFFFFFF, final inversion) over a stream of 128-bit words in
+byte address order. Byte *n* of a word is ``data[8n+7:8n]``, and only the
+first ``bytes`` bytes of a word count, so the last word of a plane row can be
+partial.
+
+=========== ====== ========= ==========================================
+Port        Dir    Width     Meaning
+=========== ====== ========= ==========================================
+clk         in     1         clock
+rst         in     1         synchronous reset
+valid       in     1         a word is presented
+start       in     1         the word is the first of a new stream
+data        in     128       word, byte 0 in bits 7:0
+bytes       in     5         bytes that count, 1 to 16 (0 adds nothing)
+crc         out    32        CRC-32 of the stream so far
+=========== ====== ========= ==========================================
+
+A word presented in cycle *t* is included in ``crc`` from cycle *t+2*, and
+one word can be presented in every cycle. The first stage computes the data
+term of the word from a cleared register, with the valid bytes moved to the
+top of the word. The second stage advances the running register by the byte
+count in binary steps of 1, 2, 4, 8 and 16 zero bytes and adds the data term.
+
+Reset synchronizer
+------------------
+
+``klt_rst_sync`` turns the pin ``rst_n`` into the core reset ``rst``. It
+asserts ``rst`` as soon as ``rst_n`` falls, without a clock, and releases it
+on the second rising clock edge after ``rst_n`` rises. It holds the only
+asynchronous flops of the design.
+
+======= ====== ========= ==========================================
+Port    Dir    Width     Meaning
+======= ====== ========= ==========================================
+clk     in     1         clock
+rst_n   in     1         external reset, active low, asynchronous
+rst     out    1         core reset, active high
+======= ====== ========= ==========================================
+
+Checkers
+--------
+
+The checkers are bound to every instance by ``rtl/common/klt_common_bind.sv``.
+
+=================== ==================================================================
+Checker             Properties
+=================== ==================================================================
+klt_fifo_chk        no push while full (except in a clear cycle), no pop while empty
+klt_skid_chk        output word and valid held until ready, the same on the input
+klt_linebuf_chk     no read of a RAM without its flag, no write to a RAM in the
+                    window, no write in a generated row, every window row taken from
+                    the RAM that holds that frame row or from the input word
+=================== ==================================================================
+
+Verification
+------------
+
+The unit tests are listed in ``dv/lists/common.tests``.
+
+======================= ===================================================================
+Test                    What it checks
+======================= ===================================================================
+common_secded           every single flip corrected and every double flip flagged, on four
+                        data words, for 32 bits with 7 check bits and 2, 8, 22, 24, 27, 28,
+                        30, 36, 40, 48, 56, 64, 88 and 120 bits with 8 (every width the
+                        units use)
+common_ram              both wrappers against a model: flops, one macro row, stacked and
+                        side-by-side macros
+common_linebuf          K = 1, 2, 4, 6 and 6 with words of 24, 88, 40, 28 and 56 bits at
+                        64-pixel lines, and K = 4 with full-width rows on macros, against a model of the window with reflection, under
+                        random stalls and gaps, a width increase, a frame of K+1 rows, and
+                        injected single and double flips
+common_linebuf_rand_*   the same from a random state of every flop and RAM model, where any
+                        error reported in a clean frame fails
+common_fifo, *_rand_*   FIFOs of 16, 5, 256 and 1,024 words under random pushes, pops and
+                        flushes against a queue, with injected flips, and the skid buffer
+                        under random backpressure
+common_pwl              both curve sizes against the formula on random and ascending knees
+common_recip            every input below 1,024, every mantissa at every wider exponent, and
+                        random inputs against exact 1/x and the error bound
+common_crc32            random streams of partial rows against zlib, one word per cycle
+common_rst_sync         asynchronous assertion, release after two edges, short pulses
+======================= ===================================================================
+
+The proofs are listed in ``formal/proofs.list``.
+
+====================== =====================================================================
+Proof                  Property and depth
+====================== =====================================================================
+secded_32_7            every single flip corrected, every double flip flagged, clean words
+                       untouched, 32 data bits with 7 check bits, depth 1 (no state)
+secded_56_8            the same for 56 data bits with 8 check bits, depth 1
+linebuf_order          K = 4 at 64-pixel lines (rows of 1 to 32 words, heights 5 to 15, free
+                       stalls, gaps, clears and aborts): no row read before it is written or
+                       overwritten before it is read, reads only from flagged RAMs, every
+                       word of a row at its own column address; unbounded, by k-induction
+                       with k = 4
+====================== =====================================================================
+
+The line-buffer proof states the placement of rows as invariants that tie the
+controller's counters, rotation and flags to the rows that the harness has
+written, which lets the induction close in four steps. The same properties run
+in simulation as the concurrent assertions of ``klt_linebuf_chk``, and the
+SECDED properties as those of ``dv/unit/common/klt_secded_chk.sv``, bound into
+the SECDED testbench.
+
+Every RTL file and testbench of the library is clean under
+``verilator --lint-only -Wall`` and ``slang``. The proof harnesses are checked
+by ``slang`` and read by Yosys. Verilator reports their free-running initial
+value and unused outputs, which are intended in a harness.

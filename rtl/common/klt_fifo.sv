@@ -5,19 +5,19 @@ module klt_fifo #(
     parameter int unsigned WIDTH = 32,
     parameter bit          ECC   = 1'b1
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst,
-    input  logic                                       clear,
-    input  logic                                       push,
-    input  logic [                          WIDTH-1:0] wdata,
+    input  logic                                              clk,
+    input  logic                                              rst,
+    input  logic                                              clear,
+    input  logic                                              push,
+    input  logic [                                 WIDTH-1:0] wdata,
     input  logic [WIDTH+(ECC ? klt_pkg::RAM_CHECK_W : 0)-1:0] inject,
-    output logic                                       full,
-    input  logic                                       pop,
-    output logic [                          WIDTH-1:0] rdata,
-    output logic                                       empty,
-    output logic [                $clog2(DEPTH+1)-1:0] count,
-    output logic                                       corrected,
-    output logic                                       uncorrectable
+    output logic                                              full,
+    input  logic                                              pop,
+    output logic [                                 WIDTH-1:0] rdata,
+    output logic                                              empty,
+    output logic [                       $clog2(DEPTH+1)-1:0] count,
+    output logic                                              corrected,
+    output logic                                              uncorrectable
 );
 
   localparam int unsigned CHECK_W = ECC ? klt_pkg::RAM_CHECK_W : 0;

@@ -5,22 +5,22 @@ module klt_linebuf #(
     parameter int unsigned WIDTH = 40,
     parameter int unsigned DEPTH = 1920
 ) (
-    input  logic                    clk,
-    input  logic                    rst,
-    input  logic                    clear,
-    input  logic                    en,
-    input  logic                    in_valid,
-    input  logic                    in_first,
-    input  logic                    in_last,
-    input  logic                    in_gen,
-    input  logic [       WIDTH-1:0] in_data,
-    input  logic [     WIDTH+7:0]   inject,
-    output logic                    out_valid,
-    output logic                    out_first,
-    output logic                    out_last,
-    output logic [K:0][WIDTH-1:0]   out_data,
-    output logic                    corrected,
-    output logic                    uncorrectable
+    input  logic                        clk,
+    input  logic                        rst,
+    input  logic                        clear,
+    input  logic                        en,
+    input  logic                        in_valid,
+    input  logic                        in_first,
+    input  logic                        in_last,
+    input  logic                        in_gen,
+    input  logic [WIDTH-1:0]            in_data,
+    input  logic [WIDTH+7:0]            inject,
+    output logic                        out_valid,
+    output logic                        out_first,
+    output logic                        out_last,
+    output logic [      K:0][WIDTH-1:0] out_data,
+    output logic                        corrected,
+    output logic                        uncorrectable
 );
 
   localparam int unsigned CHECK_W = klt_pkg::RAM_CHECK_W;

@@ -3,29 +3,30 @@
 module klt_linebuf_chk #(
     parameter int unsigned K = 4
 ) (
-    input logic                                clk,
-    input logic                                rst,
-    input logic                                clear,
-    input logic                                accept,
-    input logic                                in_first,
-    input logic                                in_gen,
-    input logic [K:0][$clog2(K+2)-1:0]         word_select,
-    input logic [K:0]                          word_selected,
-    input logic [K:0]                          word_write,
-    input logic [K:0]                          word_flags
+    input logic                        clk,
+    input logic                        rst,
+    input logic                        clear,
+    input logic                        accept,
+    input logic                        in_first,
+    input logic                        in_gen,
+    input logic [K:0][$clog2(K+2)-1:0] word_select,
+    input logic [K:0]                  word_selected,
+    input logic [K:0]                  word_write,
+    input logic [K:0]                  word_flags
 );
 
   localparam int unsigned SLOTS = K + 1;
   localparam int unsigned SEL_W = $clog2(K + 2);
   localparam logic [SEL_W-1:0] BYPASS = SEL_W'(SLOTS);
 
-  int live_rows;
-  int gen_rows;
-  int slot_row[SLOTS];
-  int row_slot;
-  int base_live;
-  int base_gen;
-  int word_row;
+  int   live_rows;
+  int   gen_rows;
+  int   slot_row  [SLOTS];
+  int   row_slot;
+  int   read_slot;
+  int   base_live;
+  int   base_gen;
+  int   word_row;
   logic word_live;
   logic select_ok;
 
@@ -50,7 +51,9 @@ module klt_linebuf_chk #(
           gen_rows <= base_gen + 1;
         end else begin
           live_rows <= base_live + 1;
-          slot_row[row_slot] <= base_live;
+          for (int slot = 0; slot < SLOTS; slot++) begin
+            if (slot == row_slot) slot_row[slot] <= base_live;
+          end
         end
       end
     end
@@ -72,14 +75,16 @@ module klt_linebuf_chk #(
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       if (word_write[slot]) write_slot = slot;
     end
-    row_slot = write_slot;
+    row_slot  = write_slot;
     select_ok = 1'b1;
+    read_slot = 0;
     for (int unsigned index = 0; index <= K; index++) begin
       expected = reflect(word_row - int'(K) + int'(index), base_live, in_gen);
       if (word_select[index] == BYPASS) begin
         if (!word_live || expected != word_row) select_ok = 1'b0;
       end else begin
-        if (slot_row[word_select[index]] != expected) select_ok = 1'b0;
+        read_slot = int'(word_select[index]);
+        if (read_slot >= SLOTS || slot_row[read_slot] != expected) select_ok = 1'b0;
       end
     end
   end

@@ -6,13 +6,13 @@ module klt_pwl #(
     parameter int unsigned SLOPE_W    = 16,
     parameter int unsigned SLOPE_FRAC = 8
 ) (
-    input  logic                                        clk,
-    input  logic                                        en,
-    input  logic [                            IN_W-1:0] x,
+    input  logic                                       clk,
+    input  logic                                       en,
+    input  logic [              IN_W-1:0]              x,
     input  logic [klt_pkg::PWL_KNEES-1:0][   IN_W-1:0] knee_x,
     input  logic [klt_pkg::PWL_KNEES-1:0][  OUT_W-1:0] knee_y,
     input  logic [klt_pkg::PWL_KNEES-1:0][SLOPE_W-1:0] slope,
-    output logic [                           OUT_W-1:0] y
+    output logic [             OUT_W-1:0]              y
 );
 
   localparam int unsigned KNEES = klt_pkg::PWL_KNEES;

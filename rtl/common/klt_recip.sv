@@ -3,11 +3,11 @@
 module klt_recip #(
     parameter int unsigned IN_W = 24
 ) (
-    input  logic                      clk,
-    input  logic                      en,
-    input  logic [          IN_W-1:0] x,
-    output logic [               9:0] mantissa,
-    output logic [$clog2(IN_W)-1:0]   exponent
+    input  logic                    clk,
+    input  logic                    en,
+    input  logic [        IN_W-1:0] x,
+    output logic [             9:0] mantissa,
+    output logic [$clog2(IN_W)-1:0] exponent
 );
 
   localparam int unsigned EXP_W = $clog2(IN_W);

@@ -57,7 +57,7 @@ package klt_secded_pkg;
         if (!found) column_weight += 2;
       end
       used[best_vector] = 1'b1;
-      columns[column] = MAX_CHECK_W'(best_vector);
+      columns[column]   = MAX_CHECK_W'(best_vector);
       for (int unsigned row = 0; row < check_w; row++) begin
         if (best_vector[row]) row_load[row]++;
       end

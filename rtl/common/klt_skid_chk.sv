@@ -14,15 +14,25 @@ module klt_skid_chk #(
 );
 
   // Output holds until taken
+  property output_held;
+    @(posedge clk) disable iff (rst) out_valid && !out_ready |=> out_valid && $stable(
+        out_data
+    );
+  endproperty
+
   a_out_stable :
-  assert property (@(posedge clk) disable iff (rst)
-      out_valid && !out_ready |=> out_valid && $stable(out_data))
+  assert property (output_held)
   else $error("skid output changed before ready");
 
   // Producer holds until taken
+  property input_held;
+    @(posedge clk) disable iff (rst) in_valid && !in_ready |=> in_valid && $stable(
+        in_data
+    );
+  endproperty
+
   a_in_stable :
-  assert property (@(posedge clk) disable iff (rst)
-      in_valid && !in_ready |=> in_valid && $stable(in_data))
+  assert property (input_held)
   else $error("skid input changed before ready");
 
 endmodule

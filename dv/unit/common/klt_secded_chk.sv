@@ -14,14 +14,14 @@ module klt_secded_chk #(
 
   // Clean words pass untouched
   a_clean :
-  assert property (@(posedge clk)
-      flips == '0 |-> decoded == data && !corrected && !uncorrectable)
+  assert property (@(posedge clk) flips == '0 |-> decoded == data && !corrected && !uncorrectable)
   else $error("clean word changed or flagged");
 
   // Single flips are corrected
   a_single :
-  assert property (@(posedge clk)
-      $countones(flips) == 1 |-> decoded == data && corrected && !uncorrectable)
+  assert property (@(posedge clk) $countones(
+      flips
+  ) == 1 |-> decoded == data && corrected && !uncorrectable)
   else $error("single flip not corrected");
 
   // Double flips are flagged

@@ -5,3 +5,4 @@ rtl/common/klt_secded_dec.sv
 dv/unit/common/klt_secded_chk.sv
 dv/unit/common/tb_secded_case.sv
 dv/unit/common/tb_klt_secded.sv
+dv/unit/common/tb_secded_bind.sv

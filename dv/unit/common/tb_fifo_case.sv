@@ -63,49 +63,53 @@ module tb_fifo_case #(
   int pop_pct;
 
   // Check outputs against the model, then update it
-  always @(negedge clk) begin
-    if (!rst) begin
-      if (count !== COUNT_W'(model.size())) begin
-        $error("FIFO %0dx%0d: count %0d, model %0d", DEPTH, WIDTH, count, model.size());
-        errors++;
+  initial
+    forever begin
+      @(negedge clk);
+      if (!rst) begin
+        if (count !== COUNT_W'(model.size())) begin
+          $error("FIFO %0dx%0d: count %0d, model %0d", DEPTH, WIDTH, count, model.size());
+          errors++;
+        end
+        if (full !== (model.size() == DEPTH)) begin
+          $error("FIFO %0dx%0d: full %b with %0d words", DEPTH, WIDTH, full, model.size());
+          errors++;
+        end
+        if (!empty && model.size() == 0) begin
+          $error("FIFO %0dx%0d: not empty with no words", DEPTH, WIDTH);
+          errors++;
+        end
+        if (corrected) corrected_seen++;
+        if (uncorrectable) uncorrectable_seen++;
       end
-      if (full !== (model.size() == DEPTH)) begin
-        $error("FIFO %0dx%0d: full %b with %0d words", DEPTH, WIDTH, full, model.size());
-        errors++;
-      end
-      if (!empty && model.size() == 0) begin
-        $error("FIFO %0dx%0d: not empty with no words", DEPTH, WIDTH);
-        errors++;
-      end
-      if (corrected) corrected_seen++;
-      if (uncorrectable) uncorrectable_seen++;
     end
-  end
 
-  always @(posedge clk) begin
-    if (!rst) begin
-      if (clear) begin
-        model.delete();
-      end else begin
-        if (pop && !empty) begin
-          entry_t head;
-          head = model.pop_front();
-          if (head.flips < 2 && rdata !== head.data) begin
-            $error("FIFO %0dx%0d: word %0d is %h, expected %h", DEPTH, WIDTH, popped, rdata,
-                   head.data);
-            errors++;
+  initial
+    forever begin
+      @(posedge clk);
+      if (!rst) begin
+        if (clear) begin
+          model.delete();
+        end else begin
+          if (pop && !empty) begin
+            entry_t head;
+            head = model.pop_front();
+            if (head.flips < 2 && rdata !== head.data) begin
+              $error("FIFO %0dx%0d: word %0d is %h, expected %h", DEPTH, WIDTH, popped, rdata,
+                     head.data);
+              errors++;
+            end
+            popped++;
           end
-          popped++;
-        end
-        if (push && !full) begin
-          model.push_back('{wdata, $countones(inject)});
-          pushed++;
-          if ($countones(inject) == 1) corrected_expected++;
-          if ($countones(inject) == 2) uncorrectable_expected++;
+          if (push && !full) begin
+            model.push_back('{wdata, $countones(inject)});
+            pushed++;
+            if ($countones(inject) == 1) corrected_expected++;
+            if ($countones(inject) == 2) uncorrectable_expected++;
+          end
         end
       end
     end
-  end
 
   // Drive random pushes and pops, never pushing into a full FIFO
   initial begin
@@ -136,8 +140,8 @@ module tb_fifo_case #(
       wdata  = WIDTH'({$urandom, $urandom});
       inject = '0;
       if (ECC && $urandom_range(19) == 0) begin
-        inject[$urandom_range(CODE_W-1)] = 1'b1;
-        if ($urandom_range(1) == 0) inject[$urandom_range(CODE_W-1)] ^= 1'b1;
+        inject = CODE_W'(1) << $urandom_range(CODE_W - 1);
+        if ($urandom_range(1) == 0) inject ^= CODE_W'(1) << $urandom_range(CODE_W - 1);
       end
       pop   = !empty && ($urandom_range(99) < pop_pct);
       clear = ($urandom_range(2999) == 0);

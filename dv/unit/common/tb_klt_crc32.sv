@@ -40,15 +40,17 @@ module tb_klt_crc32;
     expected_delay <= {expected_delay[LATENCY-2:0], presented};
   end
 
-  always @(negedge clk) begin
-    if (valid_delay[LATENCY-1]) begin
-      if (crc !== expected_delay[LATENCY-1]) begin
-        $error("word %0d: crc %h, expected %h", checked, crc, expected_delay[LATENCY-1]);
-        errors++;
+  initial
+    forever begin
+      @(negedge clk);
+      if (valid_delay[LATENCY-1]) begin
+        if (crc !== expected_delay[LATENCY-1]) begin
+          $error("word %0d: crc %h, expected %h", checked, crc, expected_delay[LATENCY-1]);
+          errors++;
+        end
+        checked++;
       end
-      checked++;
     end
-  end
 
   initial begin
     repeat (WATCHDOG) @(posedge clk);
@@ -60,7 +62,7 @@ module tb_klt_crc32;
     int file;
     int fields;
     int word_start;
-    int word_bytes;
+    logic [4:0] word_bytes;
     logic [127:0] word_data;
     logic [31:0] expected;
     int seed;
@@ -101,9 +103,9 @@ module tb_klt_crc32;
         @(negedge clk);
       end
       valid = 1'b1;
-      start = word_start[0];
+      start = (word_start != 0);
       data = word_data;
-      bytes = 5'(word_bytes);
+      bytes = word_bytes;
       presented = expected;
       words++;
     end

@@ -2,7 +2,7 @@
 
 module tb_klt_linebuf;
 
-  localparam int unsigned CASES = 5;
+  localparam int unsigned CASES = 6;
   localparam int unsigned WATCHDOG = 200000;
 
   logic clk;
@@ -48,7 +48,7 @@ module tb_klt_linebuf;
 
   tb_linebuf_case #(
       .K    (2),
-      .WIDTH(56),
+      .WIDTH(88),
       .DEPTH(32)
   ) u_pass2 (
       .clk   (clk),
@@ -66,6 +66,17 @@ module tb_klt_linebuf;
       .rst   (rst),
       .done  (done[3]),
       .errors(errors[3])
+  );
+
+  tb_linebuf_case #(
+      .K    (6),
+      .WIDTH(56),
+      .DEPTH(32)
+  ) u_pass1 (
+      .clk   (clk),
+      .rst   (rst),
+      .done  (done[5]),
+      .errors(errors[5])
   );
 
   // Full-size rows map to the RAM macros

@@ -55,19 +55,21 @@ module tb_klt_recip;
   // Check each output as it leaves the pipeline
   always_ff @(posedge clk) fresh <= en;
 
-  always @(negedge clk) begin
-    real error;
-    if (fresh && filled >= LATENCY) begin
-      error = relative_error(pipe[LATENCY-1], mantissa, exponent);
-      if (error > worst) worst = error;
-      if (error > BOUND || mantissa < 10'd512) begin
-        $error("x %0d: mantissa %0d exponent %0d, relative error %g", pipe[LATENCY-1], mantissa,
-               exponent, error);
-        errors++;
+  initial
+    forever begin
+      real error;
+      @(negedge clk);
+      if (fresh && filled >= LATENCY) begin
+        error = relative_error(pipe[LATENCY-1], mantissa, exponent);
+        if (error > worst) worst = error;
+        if (error > BOUND || mantissa < 10'd512) begin
+          $error("x %0d: mantissa %0d exponent %0d, relative error %g", pipe[LATENCY-1], mantissa,
+                 exponent, error);
+          errors++;
+        end
+        checked++;
       end
-      checked++;
     end
-  end
 
   always @(posedge clk) begin
     if (en) begin

@@ -2,7 +2,7 @@
 
 module tb_klt_secded;
 
-  localparam int unsigned CASES = 9;
+  localparam int unsigned CASES = 15;
   localparam int unsigned WATCHDOG = 200000;
 
   logic clk;
@@ -15,8 +15,12 @@ module tb_klt_secded;
     forever #5 clk = ~clk;
   end
 
-  // Run the widths one after another
-  assign start = 1'b1;
+  // Start every width together after two cycles
+  initial begin
+    start = 1'b0;
+    repeat (2) @(posedge clk);
+    start = 1'b1;
+  end
 
   tb_secded_case #(
       .DATA_W (32),
@@ -29,7 +33,23 @@ module tb_klt_secded;
   );
 
   for (genvar index = 1; index < CASES; index++) begin : g_ram
-    localparam int unsigned WIDTHS[CASES] = '{32, 24, 28, 30, 36, 40, 48, 56, 120};
+    localparam int unsigned WIDTHS[CASES] = '{
+        32,
+        2,
+        8,
+        22,
+        24,
+        27,
+        28,
+        30,
+        36,
+        40,
+        48,
+        56,
+        64,
+        88,
+        120
+    };
     tb_secded_case #(
         .DATA_W (WIDTHS[index]),
         .CHECK_W(8)

@@ -160,33 +160,35 @@ module tb_linebuf_case #(
   // Check every fresh output word
   always_ff @(posedge clk) fresh <= !rst && en;
 
-  always @(negedge clk) begin
-    if (!rst) begin
-      if (corrected) corrected_count++;
-      if (uncorrectable) uncorrectable_count++;
-      if ((corrected || uncorrectable) && !errors_allowed) begin
-        $error("K=%0d: error reported with no fault injected (corrected %b, uncorrectable %b)", K,
-               corrected, uncorrectable);
-        errors++;
-      end
-      if (fresh && out_valid) begin
-        if (expected.size() == 0) begin
-          $error("K=%0d: output word with none expected", K);
+  initial
+    forever begin
+      @(negedge clk);
+      if (!rst) begin
+        if (corrected) corrected_count++;
+        if (uncorrectable) uncorrectable_count++;
+        if ((corrected || uncorrectable) && !errors_allowed) begin
+          $error("K=%0d: error reported with no fault injected (corrected %b, uncorrectable %b)",
+                 K, corrected, uncorrectable);
           errors++;
-        end else begin
-          expect_t item;
-          item = expected.pop_front();
-          if (out_first !== item.first || out_last !== item.last ||
-              (item.check_data && out_data !== item.data)) begin
-            $error("K=%0d: word %0d mismatch: first %b/%b last %b/%b data %h expected %h", K,
-                   checked, out_first, item.first, out_last, item.last, out_data, item.data);
+        end
+        if (fresh && out_valid) begin
+          if (expected.size() == 0) begin
+            $error("K=%0d: output word with none expected", K);
             errors++;
+          end else begin
+            expect_t item;
+            item = expected.pop_front();
+            if (out_first !== item.first || out_last !== item.last ||
+              (item.check_data && out_data !== item.data)) begin
+              $error("K=%0d: word %0d mismatch: first %b/%b last %b/%b data %h expected %h", K,
+                     checked, out_first, item.first, out_last, item.last, out_data, item.data);
+              errors++;
+            end
+            checked++;
           end
-          checked++;
         end
       end
     end
-  end
 
   initial begin
     int start_corrected;

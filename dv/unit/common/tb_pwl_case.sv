@@ -78,15 +78,17 @@ module tb_pwl_case #(
   // Compare each output as it leaves the pipeline
   always_ff @(posedge clk) fresh <= en;
 
-  always @(negedge clk) begin
-    if (fresh && filled >= LATENCY) begin
-      if (y !== pipe[LATENCY-1]) begin
-        $error("PWL %0d to %0d: y %0d, expected %0d", IN_W, OUT_W, y, pipe[LATENCY-1]);
-        errors++;
+  initial
+    forever begin
+      @(negedge clk);
+      if (fresh && filled >= LATENCY) begin
+        if (y !== pipe[LATENCY-1]) begin
+          $error("PWL %0d to %0d: y %0d, expected %0d", IN_W, OUT_W, y, pipe[LATENCY-1]);
+          errors++;
+        end
+        checked++;
       end
-      checked++;
     end
-  end
 
   always @(posedge clk) begin
     if (en) begin
@@ -118,7 +120,7 @@ module tb_pwl_case #(
           3
       ))
         0: x = knee_x[$urandom_range(KNEES-1)] + IN_W'($urandom_range(2)) - IN_W'(1);
-        1: x = ($urandom_range(1)) ? '0 : '1;
+        1: x = ($urandom_range(1) == 0) ? '0 : '1;
         default: x = IN_W'($urandom);
       endcase
     end

@@ -38,18 +38,6 @@ module tb_secded_case #(
       .uncorrectable(uncorrectable)
   );
 
-  klt_secded_chk #(
-      .DATA_W (DATA_W),
-      .CHECK_W(CHECK_W)
-  ) u_chk (
-      .clk          (clk),
-      .data         (data),
-      .flips        (flips),
-      .decoded      (decoded),
-      .corrected    (corrected),
-      .uncorrectable(uncorrectable)
-  );
-
   // Apply one flip pattern for one cycle and check it
   task automatic apply(logic [CODE_W-1:0] mask, int weight);
     flips <= mask;

@@ -36,25 +36,27 @@ module tb_skid_case #(
   );
 
   // Score transfers on both sides
-  always @(posedge clk) begin
-    taken <= in_valid && in_ready;
-    if (!rst) begin
-      if (in_valid && in_ready) begin
-        model.push_back(in_data);
-        sent++;
-      end
-      if (out_valid && out_ready) begin
-        if (model.size() == 0 || out_data !== model[0]) begin
-          $error("skid: word %0d is %h, expected %h", received, out_data,
-                 model.size() ? model[0] : 'x);
-          errors++;
+  initial
+    forever begin
+      @(posedge clk);
+      taken <= in_valid && in_ready;
+      if (!rst) begin
+        if (in_valid && in_ready) begin
+          model.push_back(in_data);
+          sent++;
         end
-        if (model.size() != 0) void'(model.pop_front());
-        received++;
-        if (in_valid && in_ready && received > 100) full_rate++;
+        if (out_valid && out_ready) begin
+          if (model.size() == 0 || out_data !== model[0]) begin
+            $error("skid: word %0d is %h, expected %h", received, out_data,
+                   (model.size() != 0) ? model[0] : 'x);
+            errors++;
+          end
+          if (model.size() != 0) void'(model.pop_front());
+          received++;
+          if (in_valid && in_ready && received > 100) full_rate++;
+        end
       end
     end
-  end
 
   // Hold each word until taken; drop ready at random
   initial begin
