@@ -1,0 +1,20 @@
+rtl/common/klt_pkg.sv
+rtl/common/klt_secded_pkg.sv
+rtl/common/klt_frame_if.sv
+rtl/common/klt_pix_if.sv
+rtl/common/klt_fault_if.sv
+rtl/common/klt_secded_enc.sv
+rtl/common/klt_secded_dec.sv
+rtl/common/klt_ram_sp.sv
+rtl/common/models/fakeram7_2048x39.sv
+rtl/common/klt_skid.sv
+rtl/common/klt_linebuf.sv
+rtl/common/klt_recip_rom.sv
+rtl/common/klt_recip.sv
+rtl/green/klt_green_interp.sv
+rtl/green/klt_green.sv
+rtl/common/klt_skid_chk.sv
+rtl/common/klt_linebuf_chk.sv
+rtl/green/klt_green_chk.sv
+rtl/green/klt_green_bind.sv
+dv/unit/green/tb_klt_green.sv

@@ -1,0 +1,2 @@
+rtl/green/klt_green_interp.sv
+rtl/green/klt_green.sv
