@@ -58,6 +58,12 @@ PY
   elif [[ "$result" == FAIL* ]]; then
     echo "KILLED $id by $test"
     killed=$((killed + 1))
+  elif grep -q "^$id"$'\t' dv/mutants/equivalent.tsv 2>/dev/null; then
+    if scripts/prove_mutant_equivalent.sh "$id"; then
+      waived=$((waived + 1))
+    else
+      survived=$((survived + 1))
+    fi
   elif grep -q "^$id"$'\t' dv/mutants/waived.tsv 2>/dev/null; then
     echo "WAIVED $id ($test still passes; reason in dv/mutants/waived.tsv)"
     waived=$((waived + 1))
@@ -66,6 +72,6 @@ PY
     survived=$((survived + 1))
   fi
 done <"$table"
-echo "mutants: $killed killed, $waived waived, $survived survived, $broken not run"
+echo "mutants: $killed killed, $waived proved equivalent or waived, $survived survived, $broken not run"
 echo "$((killed + waived)) passed, $((survived + broken)) failed"
 [[ $survived -eq 0 && $broken -eq 0 ]]
