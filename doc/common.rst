@@ -442,7 +442,8 @@ common_pwl              both curve sizes against the formula on random and ascen
 common_recip            every input below 1,024, every mantissa at every wider exponent, and
                         random inputs against exact 1/x and the error bound
 common_crc32            random streams of partial rows against zlib, one word per cycle
-common_rst_sync         asynchronous assertion, release after two edges, short pulses
+common_rst_sync         a pin low from time zero, asynchronous assertion, release after two
+                        edges, short pulses
 ======================= ===================================================================
 
 The proofs are listed in ``formal/proofs.list``.

@@ -89,25 +89,27 @@ module klt_linebuf_chk #(
     end
   end
 
-  // Read only RAMs that hold a row of this frame
+  // Read only RAMs that hold a row of this frame. A word taken in a reset
+  // cycle is discarded, and disable iff sees only the value after the edge,
+  // so every antecedent excludes the reset cycle.
   a_read_flagged :
-  assert property (@(posedge clk) disable iff (rst) accept |-> (word_selected & ~word_flags) == '0)
+  assert property (@(posedge clk) disable iff (rst) !rst && accept |-> (word_selected & ~word_flags) == '0)
   else $error("line buffer reads a RAM with no row of this frame");
 
   // Never write a RAM that the window reads
   a_no_overwrite :
-  assert property (@(posedge clk) disable iff (rst) accept |-> (word_selected & word_write) == '0)
+  assert property (@(posedge clk) disable iff (rst) !rst && accept |-> (word_selected & word_write) == '0)
   else $error("line buffer overwrites a row still in the window");
 
   // Generated rows write nothing
   a_gen_no_write :
-  assert property (@(posedge clk) disable iff (rst) accept && in_gen |-> word_write == '0)
+  assert property (@(posedge clk) disable iff (rst) !rst && accept && in_gen |-> word_write == '0)
   else $error("line buffer writes during a generated row");
 
   // Every window row comes from the RAM that holds it
   a_window_rows :
   assert property (@(posedge clk) disable iff (rst)
-      accept && (word_selected != '0 || in_gen) |-> select_ok)
+      !rst && accept && (word_selected != '0 || in_gen) |-> select_ok)
   else $error("line buffer window takes a wrong row");
 
 endmodule

@@ -4,9 +4,6 @@ package klt_pkg;
 
   // Frame limits
   localparam int unsigned MAX_WIDTH = 3840;
-  localparam int unsigned MAX_HEIGHT = 2160;
-  localparam int unsigned MIN_WIDTH = 64;
-  localparam int unsigned MIN_HEIGHT = 16;
   localparam int unsigned MAX_PAIRS = MAX_WIDTH / 2;
   localparam int unsigned WIDTH_W = 12;
   localparam int unsigned HEIGHT_W = 12;

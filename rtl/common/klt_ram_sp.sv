@@ -41,13 +41,14 @@ module klt_ram_sp #(
     logic [PAD_W-1:0] wdata_padded;
     logic [MACRO_ADDR_W-1:0] macro_addr;
     logic [ROW_W-1:0] row;
-    logic [ROW_W-1:0] read_row;
     logic [ROWS-1:0][PAD_W-1:0] row_rdata;
 
     assign wdata_padded = PAD_W'(wdata);
 
     // Split address into macro row and word
     if (ROWS > 1) begin : g_stack
+      logic [ROW_W-1:0] read_row;
+
       assign macro_addr = addr[MACRO_ADDR_W-1:0];
       assign row = ROW_W'(addr >> MACRO_ADDR_W);
 
@@ -56,10 +57,12 @@ module klt_ram_sp #(
           read_row <= row;
         end
       end
+
+      assign rdata = row_rdata[read_row][WIDTH-1:0];
     end else begin : g_single
       assign macro_addr = MACRO_ADDR_W'(addr);
       assign row = '0;
-      assign read_row = '0;
+      assign rdata = row_rdata[0][WIDTH-1:0];
     end
 
     for (genvar row_index = 0; row_index < ROWS; row_index++) begin : g_row
@@ -74,8 +77,6 @@ module klt_ram_sp #(
         );
       end
     end
-
-    assign rdata = row_rdata[read_row][WIDTH-1:0];
 
   end
 

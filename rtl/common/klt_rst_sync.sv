@@ -18,6 +18,9 @@ module klt_rst_sync (
     end
   end
 
-  assign rst = stages[1];
+  // Also follow the pin directly. A pin that is low from time zero gives the
+  // simulator no falling edge, and the design must still reset at the first
+  // clock edge. Release still waits for the two stages.
+  assign rst = stages[1] || !rst_n;
 
 endmodule

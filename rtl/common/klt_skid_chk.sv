@@ -13,9 +13,10 @@ module klt_skid_chk #(
     input logic [WIDTH-1:0] out_data
 );
 
-  // Output holds until taken
+  // Output holds until taken. A synchronous reset pulse has already fallen
+  // when disable iff looks at it, so the antecedent excludes the reset cycle.
   property output_held;
-    @(posedge clk) disable iff (rst) out_valid && !out_ready |=> out_valid && $stable(
+    @(posedge clk) disable iff (rst) !rst && out_valid && !out_ready |=> out_valid && $stable(
         out_data
     );
   endproperty
@@ -26,7 +27,7 @@ module klt_skid_chk #(
 
   // Producer holds until taken
   property input_held;
-    @(posedge clk) disable iff (rst) in_valid && !in_ready |=> in_valid && $stable(
+    @(posedge clk) disable iff (rst) !rst && in_valid && !in_ready |=> in_valid && $stable(
         in_data
     );
   endproperty

@@ -3,7 +3,7 @@
 module tb_klt_rst_sync;
 
   logic clk;
-  logic rst_n;
+  logic rst_n = 1'b0;
   logic rst;
   int   errors;
 
@@ -42,8 +42,14 @@ module tb_klt_rst_sync;
   initial begin
     errors = 0;
     $display("reset synchronizer test");
-    rst_n = 1'b0;
-    #23;
+
+    // A pin low from time zero has no falling edge
+    #1;
+    if (rst !== 1'b1) begin
+      $error("rst not asserted before the first edge with rst_n low from time zero");
+      errors++;
+    end
+    #22;
     if (rst !== 1'b1) begin
       $error("rst not asserted during rst_n");
       errors++;

@@ -1,0 +1,2 @@
+rtl/dma/klt_dma_plane.sv
+rtl/dma/klt_dma.sv

@@ -1,0 +1,20 @@
+rtl/common/klt_pkg.sv
+rtl/common/klt_pix_if.sv
+rtl/common/klt_tbl_if.sv
+rtl/common/klt_fault_if.sv
+rtl/common/klt_frame_if.sv
+rtl/common/klt_seq_if.sv
+rtl/common/klt_desc_if.sv
+rtl/common/klt_stats_if.sv
+rtl/common/klt_ctl_if.sv
+-f rtl/common/common.f
+-f rtl/ingress/ingress.f
+-f rtl/frontend/frontend.f
+-f rtl/shading/shading.f
+-f rtl/green/green.f
+-f rtl/cdiff/cdiff.f
+-f rtl/color/color.f
+-f rtl/dma/dma.f
+-f rtl/regs/regs.f
+-f rtl/safety/safety.f
+rtl/klt_isp.sv

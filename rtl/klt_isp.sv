@@ -1,0 +1,300 @@
+// Kloten-ISP top level
+
+module klt_isp
+  import klt_pkg::*;
+(
+    input  logic                  clk,
+    input  logic                  rst_n,
+    // Sensor stream
+    input  logic                  s_axis_tvalid,
+    output logic                  s_axis_tready,
+    input  logic [          31:0] s_axis_tdata,
+    input  logic [           3:0] s_axis_tkeep,
+    input  logic [           0:0] s_axis_tuser,
+    input  logic                  s_axis_tlast,
+    // Memory write master
+    output logic [  AXI_ID_W-1:0] m_axi_awid,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [           7:0] m_axi_awlen,
+    output logic [           2:0] m_axi_awsize,
+    output logic [           1:0] m_axi_awburst,
+    output logic [           3:0] m_axi_awcache,
+    output logic [           2:0] m_axi_awprot,
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+    output logic [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [          15:0] m_axi_wstrb,
+    output logic                  m_axi_wlast,
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
+    input  logic [  AXI_ID_W-1:0] m_axi_bid,
+    input  logic [           1:0] m_axi_bresp,
+    input  logic                  m_axi_bvalid,
+    output logic                  m_axi_bready,
+    // Host
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic [          31:0] pwdata,
+    input  logic [           3:0] pstrb,
+    input  logic [           2:0] pprot,
+    output logic [          31:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
+    output logic                  irq,
+    // Safety
+    output logic                  fault_p,
+    output logic                  fault_n
+);
+
+  localparam int unsigned PIPE_UNITS = 6;
+  localparam int unsigned FAULT_UNITS = 8;
+
+  logic rst;
+  cfg_t cfg;
+  logic flush;
+  logic [PIPE_UNITS-1:0] unit_idle;
+  logic [FAULT_UNITS-1:0][FAULT_W-1:0] unit_fault;
+  logic [FAULT_UNITS-1:0][CORR_W-1:0] unit_corrected;
+
+  // Streams between units
+  klt_pix_if #(.LANE_W(RAW_W)) raw_pix ();
+  klt_pix_if #(.LANE_W(LIN_W)) lin_pix ();
+  klt_pix_if #(.LANE_W(PIX_W)) shd_pix ();
+  klt_pix_if #(.LANE_W(2 * PIX_W)) grn_pix ();
+  klt_pix_if #(.LANE_W(3 * PIX_W)) rgb_pix ();
+  klt_pix_if #(.LANE_W(YUV_W)) y_pix ();
+  klt_pix_if #(.LANE_W(YUV_W)) uv_pix ();
+
+  // Control links
+  klt_frame_if ingress_frame ();
+  klt_frame_if frontend_frame ();
+  klt_frame_if shading_frame ();
+  klt_frame_if green_frame ();
+  klt_frame_if cdiff_frame ();
+  klt_frame_if color_frame ();
+  klt_frame_if dma_frame ();
+  klt_fault_if ingress_fault ();
+  klt_fault_if frontend_fault ();
+  klt_fault_if shading_fault ();
+  klt_fault_if green_fault ();
+  klt_fault_if cdiff_fault ();
+  klt_fault_if color_fault ();
+  klt_fault_if dma_fault ();
+  klt_fault_if regs_fault ();
+  klt_seq_if seq ();
+  klt_desc_if desc ();
+  klt_stats_if stats ();
+  klt_ctl_if ctl ();
+  klt_tbl_if #(
+      .LANES (SHD_BANKS),
+      .ADDR_W(9),
+      .DATA_W(2 * SHD_GAIN_W)
+  ) shd_tbl ();
+  klt_tbl_if #(
+      .LANES (1),
+      .ADDR_W(9),
+      .DATA_W(2 * GAMMA_W)
+  ) gam_tbl ();
+
+  // Reset
+  klt_rst_sync u_rst_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .rst  (rst)
+  );
+
+  // Frame control fan-out; the ingress and the DMA end frames through seq and desc
+  assign ingress_frame.flush = 1'b0;
+  assign frontend_frame.flush = flush;
+  assign shading_frame.flush = flush;
+  assign green_frame.flush = flush;
+  assign cdiff_frame.flush = flush;
+  assign color_frame.flush = flush;
+  assign dma_frame.flush = 1'b0;
+
+  // Pixel units only. The DMA stays busy until the record of the frame is
+  // written, and that record waits for the frame end, so its idle must not
+  // hold the frame end or the grant.
+  assign unit_idle = {
+    color_frame.idle,
+    cdiff_frame.idle,
+    green_frame.idle,
+    shading_frame.idle,
+    frontend_frame.idle,
+    ingress_frame.idle
+  };
+
+  // Fault collection
+  assign unit_fault = {
+    regs_fault.fault,
+    dma_fault.fault,
+    color_fault.fault,
+    cdiff_fault.fault,
+    green_fault.fault,
+    shading_fault.fault,
+    frontend_fault.fault,
+    ingress_fault.fault
+  };
+  assign unit_corrected = {
+    regs_fault.corrected,
+    dma_fault.corrected,
+    color_fault.corrected,
+    cdiff_fault.corrected,
+    green_fault.corrected,
+    shading_fault.corrected,
+    frontend_fault.corrected,
+    ingress_fault.corrected
+  };
+
+  // Statistics are not built; the readout port stays empty
+  assign stats.bank_valid = 1'b0;
+  assign stats.bank = 1'b0;
+  assign stats.rd_data = '0;
+
+  klt_ingress u_ingress (
+      .clk          (clk),
+      .rst          (rst),
+      .geom         (cfg.geom),
+      .cfg          (cfg.ingress),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tkeep (s_axis_tkeep),
+      .s_axis_tuser (s_axis_tuser),
+      .s_axis_tlast (s_axis_tlast),
+      .seq          (seq),
+      .frame        (ingress_frame),
+      .out          (raw_pix),
+      .fault        (ingress_fault)
+  );
+
+  klt_frontend u_frontend (
+      .clk  (clk),
+      .rst  (rst),
+      .geom (cfg.geom),
+      .cfg  (cfg.frontend),
+      .frame(frontend_frame),
+      .in   (raw_pix),
+      .out  (lin_pix),
+      .fault(frontend_fault)
+  );
+
+  klt_shading u_shading (
+      .clk  (clk),
+      .rst  (rst),
+      .geom (cfg.geom),
+      .cfg  (cfg.shading),
+      .frame(shading_frame),
+      .tbl  (shd_tbl),
+      .in   (lin_pix),
+      .out  (shd_pix),
+      .fault(shading_fault)
+  );
+
+  klt_green u_green (
+      .clk  (clk),
+      .rst  (rst),
+      .geom (cfg.geom),
+      .cfg  (cfg.green),
+      .frame(green_frame),
+      .in   (shd_pix),
+      .out  (grn_pix),
+      .fault(green_fault)
+  );
+
+  klt_cdiff u_cdiff (
+      .clk  (clk),
+      .rst  (rst),
+      .geom (cfg.geom),
+      .cfg  (cfg.cdiff),
+      .frame(cdiff_frame),
+      .in   (grn_pix),
+      .out  (rgb_pix),
+      .fault(cdiff_fault)
+  );
+
+  klt_color u_color (
+      .clk   (clk),
+      .rst   (rst),
+      .geom  (cfg.geom),
+      .cfg   (cfg.color),
+      .frame (color_frame),
+      .tbl   (gam_tbl),
+      .in    (rgb_pix),
+      .y_out (y_pix),
+      .uv_out(uv_pix),
+      .fault (color_fault)
+  );
+
+  klt_dma u_dma (
+      .clk          (clk),
+      .rst          (rst),
+      .geom         (cfg.geom),
+      .cfg          (cfg.dma),
+      .frame        (dma_frame),
+      .desc         (desc),
+      .y_in         (y_pix),
+      .uv_in        (uv_pix),
+      .stats        (stats),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .fault        (dma_fault)
+  );
+
+  klt_regs u_regs (
+      .clk    (clk),
+      .rst    (rst),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr),
+      .cfg_out(cfg),
+      .shd_tbl(shd_tbl),
+      .gam_tbl(gam_tbl),
+      .ctl    (ctl),
+      .fault  (regs_fault)
+  );
+
+  klt_safety #(
+      .PIPE_UNITS (PIPE_UNITS),
+      .FAULT_UNITS(FAULT_UNITS)
+  ) u_safety (
+      .clk           (clk),
+      .rst           (rst),
+      .seq           (seq),
+      .desc          (desc),
+      .ctl           (ctl),
+      .flush         (flush),
+      .unit_idle     (unit_idle),
+      .unit_fault    (unit_fault),
+      .unit_corrected(unit_corrected),
+      .fault_p       (fault_p),
+      .fault_n       (fault_n),
+      .irq           (irq)
+  );
+
+endmodule

@@ -1,0 +1,22 @@
+rtl/common/klt_fifo_chk.sv
+rtl/common/klt_linebuf_chk.sv
+rtl/common/klt_skid_chk.sv
+rtl/common/klt_common_bind.sv
+rtl/ingress/klt_ingress_chk.sv
+rtl/ingress/klt_ingress_bind.sv
+rtl/frontend/klt_frontend_chk.sv
+rtl/frontend/klt_frontend_bind.sv
+rtl/shading/klt_shading_chk.sv
+rtl/shading/klt_shading_bind.sv
+rtl/green/klt_green_chk.sv
+rtl/green/klt_green_bind.sv
+rtl/cdiff/klt_cdiff_chk.sv
+rtl/cdiff/klt_cdiff_bind.sv
+rtl/color/klt_color_chk.sv
+rtl/color/klt_color_bind.sv
+rtl/dma/klt_dma_chk.sv
+rtl/dma/klt_dma_bind.sv
+rtl/regs/klt_regs_chk.sv
+rtl/regs/klt_regs_bind.sv
+rtl/safety/klt_safety_chk.sv
+rtl/safety/klt_safety_bind.sv
