@@ -37,10 +37,19 @@ klt_regs        flat APB ports, ``cfg_out`` (cfg_t), ``shd_tbl`` and
                 ``gam_tbl`` (klt_tbl_if.master), ``ctl`` (klt_ctl_if.regs),
                 ``fault``
 klt_safety      ``seq`` (klt_seq_if.ctrl), ``desc`` (klt_desc_if.ctrl),
-                ``ctl`` (klt_ctl_if.safety), ``flush``, ``unit_idle``,
-                ``unit_fault``, ``unit_corrected``, ``fault_p``, ``fault_n``,
+                ``ctl`` (klt_ctl_if.safety), ``flush``, ``unit_idle``
+                ([PIPE_UNITS-1:0]), ``unit_fault``
+                ([FAULT_UNITS-1:0][FAULT_W-1:0]), ``unit_corrected``
+                ([FAULT_UNITS-1:0][CORR_W-1:0]), ``fault_p``, ``fault_n``,
                 ``irq``
 ==============  ==================================================================
+
+``flush`` of ``klt_safety`` goes to the pixel units behind the ingress only.
+The ingress takes ``seq.drop`` and ``seq.restart`` and the DMA takes
+``desc.abort``, so the ``flush`` of their ``frame`` ports is tied low; a
+flush there would empty the elastic buffer or lose the record of an aborted
+frame. ``klt_ctl_if`` between the register block and the safety manager is
+described in :doc:`regs`.
 
 Pixel stream
 ------------
@@ -130,7 +139,9 @@ frame_start      from unit  pulse when the granted SOF leaves the buffer
 frame_end        from unit  pulse when the last beat of a well-formed frame has
                             passed the checks
 frame_abort      from unit  pulse when the ingress aborts a malformed frame
-frame_count      from unit  primary frame counter, advanced at each grant
+frame_count      from unit  primary frame counter, advanced in the cycle
+                            after each grant pulse and loaded from
+                            ``count_value`` in the cycle after ``count_load``
 line_count       from unit  primary line counter of the frame in flight
 ===============  =========  ========================================================
 

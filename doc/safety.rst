@@ -229,13 +229,19 @@ desc            klt_desc_if.ctrl                   descriptors, aborts, records
 ctl             klt_ctl_if.safety                  register block
 flush           logic                              pulse to the pixel units
                                                    behind the ingress
-unit_idle       logic [PIPE_UNITS-1:0]             idle of every unit
+unit_idle       logic [PIPE_UNITS-1:0]             idle of every pixel unit
 unit_fault      logic [FAULT_UNITS-1:0][15:0]      fault pulses of every unit
 unit_corrected  logic [FAULT_UNITS-1:0][3:0]       corrected counts
 fault_p,        logic                              fault pair
 fault_n
 irq             logic                              level interrupt
 ==============  =================================  ==============================
+
+``unit_idle`` carries the ``frame.idle`` of the pixel units, from the
+ingress to the colour unit (six bits in ``klt_isp``). The DMA is left out on
+purpose. Its idle stays low until the record of a frame has been answered,
+and that record is queued only at the frame end, so a frame end or grant that
+waited for it would never come. The DMA is instead gated by ``desc_ready``.
 
 Test plan
 ---------

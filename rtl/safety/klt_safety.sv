@@ -211,7 +211,9 @@ module klt_safety
     if (end_frame && status_count_q < 2'(STATUS_DEPTH)) begin
       status_tag[status_tail_q] <= tag_q;
       status_corrected[status_tail_q] <= frame_corrected_q;
-      status_faults[status_tail_q] <= frame_faults_q | detect_q;
+      // The ingress raises MALFORMED in the cycle of its abort, a cycle before
+      // detect_q holds it, so the reports of this cycle are taken as well.
+      status_faults[status_tail_q] <= frame_faults_q | detect_q | detect_d;
       status_aborted[status_tail_q] <= !frame_done;
     end
   end

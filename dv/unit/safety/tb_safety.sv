@@ -387,13 +387,21 @@ module tb_safety;
     fork
       run_lines();
       begin
+        // Report the fault in the cycle of the abort, as the ingress does
         wait_cycles(100);
-        pulse(frame_abort);
+        @(negedge clk);
+        frame_abort = 1'b1;
+        unit_fault[0][FLT_MALFORMED] = 1'b1;
+        @(negedge clk);
+        frame_abort   = 1'b0;
+        unit_fault[0] = '0;
       end
     join
     wait_cycles(3);
     check(flush_count == mark + 1 && drop_count == 0, "flush or drop for a malformed frame");
     check(last_abort_tag == tag && last_status_aborted && last_status_tag == tag, "abort record");
+    check(last_status_faults[FLT_MALFORMED], $sformatf(
+          "abort record faults %h without MALFORMED", last_status_faults));
     unit_idle = '1;
     dma_done(tag, 1'b1);
     wait_cycles(3);
