@@ -44,7 +44,8 @@ module klt_regs_file
     PASS_APPLY
   } pass_e;
 
-  localparam logic [CFG_WORDS-1:0] LOCKABLE = lockable_slots();
+  localparam int unsigned SLOTS = 1 << SLOT_W;
+  localparam logic [SLOTS-1:0] LOCKABLE = SLOTS'(lockable_slots());
   localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(WORDS - 1);
 
   code_t working[WORDS];
@@ -64,6 +65,7 @@ module klt_regs_file
   logic work_dbl, back_dbl, resv_dbl, shad_dbl;
   code_t work_fix, back_fix, resv_fix, shad_fix;
   code_t host_code, pass_code;
+  code_t work_code, back_code, resv_code, shad_code, host_read_code;
   logic [REG_W-1:0] pass_data;
   logic [WORDS-1:0] shadow_dbl_q;
   logic [WORDS-1:0] shadow_dbl_d;
@@ -84,12 +86,34 @@ module klt_regs_file
     );
   end
 
+  // Select the walked slot of every set and the host slot. An AND-OR over the
+  // real slots keeps the reads inside the arrays, which have no power-of-two
+  // length.
+  always_comb begin
+    host_read_code = '0;
+    work_code = '0;
+    back_code = '0;
+    resv_code = '0;
+    shad_code = '0;
+    for (int unsigned slot = 0; slot < WORDS; slot++) begin
+      if (walk_q == SLOT_W'(slot)) begin
+        work_code |= working[slot];
+        back_code |= backup[slot];
+        resv_code |= reserve[slot];
+        shad_code |= shadow_code[slot];
+      end
+      if (host_slot == SLOT_W'(slot)) begin
+        host_read_code |= working[slot];
+      end
+    end
+  end
+
   // Decode the walked slot of every set
   klt_secded_dec #(
       .DATA_W (REG_W),
       .CHECK_W(REG_CHECK_W)
   ) u_work_dec (
-      .code         (working[walk_q]),
+      .code         (work_code),
       .data         (work_data),
       .corrected    (work_corr),
       .uncorrectable(work_dbl)
@@ -99,7 +123,7 @@ module klt_regs_file
       .DATA_W (REG_W),
       .CHECK_W(REG_CHECK_W)
   ) u_back_dec (
-      .code         (backup[walk_q]),
+      .code         (back_code),
       .data         (back_data),
       .corrected    (back_corr),
       .uncorrectable(back_dbl)
@@ -109,7 +133,7 @@ module klt_regs_file
       .DATA_W (REG_W),
       .CHECK_W(REG_CHECK_W)
   ) u_resv_dec (
-      .code         (reserve[walk_q]),
+      .code         (resv_code),
       .data         (resv_data),
       .corrected    (resv_corr),
       .uncorrectable(resv_dbl)
@@ -119,7 +143,7 @@ module klt_regs_file
       .DATA_W (REG_W),
       .CHECK_W(REG_CHECK_W)
   ) u_shad_dec (
-      .code         (shadow_code[walk_q]),
+      .code         (shad_code),
       .data         (shad_data),
       .corrected    (shad_corr),
       .uncorrectable(shad_dbl)
@@ -179,7 +203,7 @@ module klt_regs_file
       .DATA_W (REG_W),
       .CHECK_W(REG_CHECK_W)
   ) u_host_dec (
-      .code         (working[host_slot]),
+      .code         (host_read_code),
       .data         (host_rdata),
       .corrected    (unused_host_corr),
       .uncorrectable(unused_host_dbl)
