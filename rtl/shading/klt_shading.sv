@@ -328,7 +328,8 @@ module klt_shading
     logic [SHD_GAIN_W+WB_GAIN_W:0] rounded;
     if (en) begin
       for (int lane = 0; lane < 2; lane++) begin
-        rounded = ({1'b0, s5_gain[lane]} + (SHD_GAIN_W + WB_GAIN_W + 1)'(2048)) >> 12;
+        rounded = ({1'b0, s5_gain[lane]} + (SHD_GAIN_W + WB_GAIN_W + 1)'(1 << (WB_GAIN_FRAC - 1)))
+            >> WB_GAIN_FRAC;
         s6_gain[lane] <= (rounded > (SHD_GAIN_W + WB_GAIN_W + 1)'(65535)) ? '1 : GAIN_W'(rounded);
       end
     end
@@ -349,7 +350,7 @@ module klt_shading
     if (en) begin
       for (int lane = 0; lane < 2; lane++) begin
         sum = ({{(SCALE_W - PART_W) {1'b0}}, s7_low[lane]} + ({{(SCALE_W - PART_W) {1'b0}}, s7_high[lane]} << HALF_W)
-               + SCALE_W'(2048)) >> 12;
+               + SCALE_W'(1 << (SHD_GAIN_FRAC - 1))) >> SHD_GAIN_FRAC;
         scaled[lane] <= (sum > SCALE_W'(20'hFFFFF)) ? '1 : LIN_W'(sum);
       end
     end
