@@ -19,10 +19,14 @@ lint:
 	slang --top $(TOP) -f $(SIM_LIST)
 
 test:
-	@$(TEST_RUNNER) $(T)
+	@$(TEST_RUNNER) '$(T)'
 
 elab:
 	@$(ELAB_CHECK)
+
+.PHONY: synth
+synth:
+	@$(SYNTH)
 
 formal:
 	@scripts/run_formal.sh
@@ -32,6 +36,10 @@ cpsnr:
 
 mutants: test
 	@tools/run_mutants.sh
+
+.PHONY: coverage
+coverage:
+	@scripts/coverage.sh
 
 versions:
 	@$(TOOL_VERSIONS)

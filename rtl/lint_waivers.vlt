@@ -1,1 +1,30 @@
 `verilator_config
+
+// Statistics fields wait for the statistics unit, and the safety manager
+// takes its committed fields from the register block over klt_ctl_if
+lint_off -rule UNUSEDSIGNAL -file "*rtl/klt_isp.sv" -match "*'cfg'\[345:316,105:0\]*"
+
+// Statistics readout is driven by the DMA and read by the statistics unit,
+// which is not built yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/klt_stats_if.sv" -match "*'rd_en'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/klt_stats_if.sv" -match "*'rd_addr'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/klt_stats_if.sv" -match "*'release_bank'*"
+
+// The sequencer times a frame from its grant, so frame_start is read only by
+// the unit testbenches and the safety proof
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/klt_seq_if.sv" -match "*'frame_start'*"
+
+// The sequencer waits on descriptors and records, never on the DMA draining
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/klt_desc_if.sv" -match "*'idle'*"
+
+// abort is the name the specification gives; no C++ model is built from
+// this interface
+lint_off -rule SYMRSVDWORD -file "*rtl/common/klt_desc_if.sv" -match "*'abort'*"
+
+// Read by the bound checker only
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cdiff/klt_cdiff.sv" -match "*'w2_tail_blocked'*"
+
+// Case numbers read by the unit testbench for its case coverage
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cdiff/klt_cdiff_pass1.sv" -match "*'est_case'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cdiff/klt_cdiff_pass2.sv" -match "*'red_case'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cdiff/klt_cdiff_pass2.sv" -match "*'blue_case'*"
