@@ -10,8 +10,11 @@ if ! command -v gatesyn >/dev/null; then
   exit 1
 fi
 echo "elaborate klt_isp"
-gatesyn lint --top klt_isp --rules chip --no-latches \
-  --ours rtl/common/models/fakeram7_2048x39.sv \
+ours=()
+for model in rtl/common/models/*.sv; do
+  ours+=(--ours "$model")
+done
+gatesyn lint --top klt_isp --rules chip --no-latches "${ours[@]}" \
   --lists "$out/" -f rtl/klt_isp.f >"$out/elab.log" 2>&1
 rc=$?
 tail -n 20 "$out/elab.log"
