@@ -4,3 +4,4 @@
 TEST_RUNNER := tools/run_tests.sh
 ELAB_CHECK := tools/elab.sh
 TOOL_VERSIONS := tools/versions.sh
+SYNTH := tools/synth.sh

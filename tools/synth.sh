@@ -1,0 +1,270 @@
+#!/usr/bin/env bash
+# Full-design synthesis and timing with gatesyn
+set -u
+cd "$(dirname "$0")/.."
+out=build/synth
+top=klt_isp
+design_list=rtl/klt_isp.f
+constraints=syn/klt_isp.sdc
+threads=${SYNTH_THREADS:-$(nproc)}
+mkdir -p "$out"
+
+fail() {
+  echo "FAIL: $*"
+  exit 1
+}
+
+command -v gatesyn >/dev/null || fail "gatesyn is not installed"
+[[ -n "${FLOW_HOME:-}" ]] || fail "FLOW_HOME is not set, so the ASAP7 libraries cannot be found"
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+[[ -f "$constraints" ]] || fail "no constraints at $constraints"
+
+# Slow-corner RVT cells first, since the first library sets the units,
+# and the RAM macros last
+libs=(
+  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
+  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
+  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/fakeram7_2048x39.lib"
+  "$lib_dir/fakeregfile_128x64.lib"
+)
+for lib in "${libs[@]}"; do
+  [[ -f "$lib" ]] || fail "missing library $lib"
+done
+
+# Cells the platform keeps out of synthesis
+dont_use=('*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*')
+
+# The register sets of the host block are arrays of 121 flop words (4,719
+# bits each) by design, because the shadow set is decoded every cycle, so
+# the limit on arrays built from registers is raised above the default 4,096
+memory_limit=8192
+
+# Expand the nested design lists into plain file names
+expand_list() {
+  local word rest
+  while read -r word rest; do
+    [[ -z "$word" || "$word" == //* || "$word" == \#* ]] && continue
+    if [[ "$word" == -f ]]; then
+      expand_list "$rest"
+    else
+      echo "$word"
+    fi
+  done <"$1"
+}
+mapfile -t sources < <(expand_list "$design_list")
+[[ ${#sources[@]} -gt 0 ]] || fail "no sources in $design_list"
+for source in "${sources[@]}"; do
+  [[ -f "$source" ]] || fail "missing source $source"
+done
+echo "synth: $top from ${#sources[@]} files, constraints $constraints, $threads threads"
+
+# Write the run script
+script=$out/synth.tcl
+{
+  echo "set_thread_count $threads"
+  for lib in "${libs[@]}"; do
+    echo "read_liberty {$lib}"
+  done
+  echo "set_dont_use {${dont_use[*]}}"
+  echo "set_design_rules -same_polarity"
+  echo "set_memory_limit $memory_limit"
+  echo "read_rtl -top $top {${sources[*]}}"
+  echo "read_sdc $constraints"
+  echo "synthesize"
+  echo "report_results > $out/results.rpt"
+  echo "report_cell_usage > $out/cells.rpt"
+  echo "report_memories > $out/memories.rpt"
+  echo "report_estimate -path_count 4 > $out/estimate.rpt"
+  echo "report_checks -path_count 10 -format end > $out/worst_ends.rpt"
+  echo "report_checks -path_count 10 > $out/worst_paths.rpt"
+  echo "report_checks -slack_max 0 -path_count 1000000 -format end > $out/failing_ends.rpt"
+  echo "set out $out"
+  cat <<'EOF'
+
+# Name a register or port by its bus, without bit, cell tag or pin
+proc bus_name {name} {
+  regsub {\$_[A-Za-z0-9_]+_/[A-Za-z]+$} $name {} name
+  regsub {/[A-Za-z]+$} $name {} name
+  regsub -all {\[[0-9]+\]} $name {[*]} name
+  return $name
+}
+
+# Group the failing endpoints by start and end bus
+set groups [dict create]
+set ends [open $out/failing_ends.rpt r]
+while {[gets $ends line] >= 0} {
+  if {$line eq "no path is found"} {
+    continue
+  }
+  if {![regexp {^Endpoint (\S+), slack (\S+), from (\S+)$} $line -> end slack start]} {
+    error "unparsed line in failing_ends.rpt: $line"
+  }
+  set key [list [bus_name $start] [bus_name $end]]
+  if {[dict exists $groups $key]} {
+    lassign [dict get $groups $key] worst count worst_end
+    incr count
+    if {$slack < $worst} {
+      set worst $slack
+      set worst_end $end
+    }
+    dict set groups $key [list $worst $count $worst_end]
+  } else {
+    dict set groups $key [list $slack 1 $end]
+  }
+}
+close $ends
+
+# Write one line and the worst path of each group
+set rows {}
+dict for {key value} $groups {
+  lappend rows [concat $value $key]
+}
+set table [open $out/failing_groups.txt w]
+close [open $out/failing_group_paths.rpt w]
+foreach row [lsort -real -index 0 $rows] {
+  lassign $row worst count worst_end start_bus end_bus
+  puts $table "$worst $count $start_bus $end_bus"
+  report_checks -to [list $worst_end] >> $out/failing_group_paths.rpt
+}
+close $table
+EOF
+  echo "write_netlist $out/$top.v"
+} >"$script"
+
+# Run synthesis
+rm -f "$out"/*.rpt "$out"/failing_groups.txt "$out/$top.v" "$out/run.json"
+echo "synth: running gatesyn, log in $out/synth.log"
+start=$(date +%s)
+gatesyn --run-record "$out/run.json" "$script" >"$out/synth.log" 2>&1
+rc=$?
+elapsed=$(($(date +%s) - start))
+echo "synth: gatesyn ended with exit code $rc after $elapsed s"
+grep -E '^(ERROR|Warning): ' "$out/synth.log" | cut -c1-160 | sort | uniq -c | sort -rn | head -n 20
+[[ $rc -eq 0 ]] || fail "synthesis did not complete (exit $rc, $out/synth.log)"
+
+# Refuse constraints that did not apply
+if grep -q 'SDC-002' "$out/synth.log"; then
+  grep 'SDC-002' "$out/synth.log"
+  fail "a constraint did not apply ($out/synth.log)"
+fi
+
+# Check every report section
+for report in results.rpt cells.rpt memories.rpt estimate.rpt worst_ends.rpt worst_paths.rpt \
+  "$top.v"; do
+  [[ -s "$out/$report" ]] || fail "$out/$report is missing or empty"
+done
+for report in failing_ends.rpt failing_groups.txt failing_group_paths.rpt; do
+  [[ -f "$out/$report" ]] || fail "$out/$report is missing"
+done
+
+# Summarize and judge the slack
+python3 - "$out" "$elapsed" <<'EOF'
+import re
+import sys
+
+out, elapsed = sys.argv[1], sys.argv[2]
+units = {
+    "u_ingress": "ingress", "u_frontend": "frontend", "u_shading": "shading",
+    "u_green": "green", "u_cdiff": "cdiff", "u_color": "color", "u_stats": "stats",
+    "u_dma": "dma", "u_regs": "regs", "u_safety": "safety",
+}
+
+
+ports = [
+    ("s_axis_", "ingress"), ("m_axi_", "dma"), ("fault_", "safety"), ("irq", "safety"),
+    ("p", "regs"),
+]
+
+
+def unit_of(name):
+    head = name.split(".")[0]
+    if head in units:
+        return units[head]
+    if "." in name or "$" in name:
+        return "top"
+    for prefix, unit in ports:
+        if name.startswith(prefix):
+            return unit
+    return "port"
+
+
+def stop(message):
+    print(f"FAIL: {message}")
+    sys.exit(1)
+
+
+# Read the results
+figures = {}
+for line in open(f"{out}/results.rpt"):
+    found = re.match(r"^(cells|registers|area|worst slack|total negative slack) (\S+)$", line)
+    if found:
+        figures[found.group(1)] = found.group(2)
+for key in ("cells", "registers", "area", "worst slack", "total negative slack"):
+    if key not in figures:
+        stop(f"no '{key}' line in results.rpt")
+log = open(f"{out}/synth.log").read()
+estimate = re.search(r"\[FLOW-040\] (.*)", log)
+if not estimate:
+    stop("no FLOW-040 result note in synth.log")
+
+missed = re.search(r"the clock of (\d+) ps is missed by (\d+) ps", estimate.group(1))
+met = re.search(r"the clock of (\d+) ps is met with (\d+) ps to spare", estimate.group(1))
+if missed:
+    estimate_slack = -int(missed.group(2))
+elif met:
+    estimate_slack = int(met.group(2))
+else:
+    stop(f"unparsed FLOW-040 note: {estimate.group(1)}")
+
+print("synth: results at the slow corner (ASAP7 RVT SS), clock period 3000 ps")
+print(f"  cells                 {figures['cells']}")
+print(f"  registers             {figures['registers']}")
+print(f"  area                  {figures['area']} um2")
+print(f"  worst setup slack     {figures['worst slack']} ps (ideal clock, wires by fan-out)")
+print(f"  total negative slack  {figures['total negative slack']} ps")
+print(f"  layout estimate       {estimate_slack} ps slack (estimated wires, clock tree and port buffers)")
+
+# List the ten worst endpoints
+pattern = re.compile(r"^Endpoint (\S+), slack (\S+), from (\S+)$")
+print("synth: ten worst endpoints")
+print(f"  {'slack ps':>10}  {'unit':8}  start -> end")
+rows = 0
+for line in open(f"{out}/worst_ends.rpt"):
+    if not line.strip() or line.startswith("#"):
+        continue
+    found = pattern.match(line.strip())
+    if not found:
+        stop(f"unparsed line in worst_ends.rpt: {line.strip()}")
+    end, slack, start = found.groups()
+    print(f"  {float(slack):10.1f}  {unit_of(end):8}  {start} -> {end}")
+    rows += 1
+if rows == 0:
+    stop("worst_ends.rpt lists no endpoint")
+
+# List the failing groups
+failing = 0
+groups = []
+for line in open(f"{out}/failing_ends.rpt"):
+    if line.strip() and not line.startswith("#") and line.strip() != "no path is found":
+        failing += 1
+for line in open(f"{out}/failing_groups.txt"):
+    worst, count, start, end = line.split()
+    groups.append((float(worst), int(count), start, end))
+if failing and not groups:
+    stop("failing endpoints were not grouped")
+if failing:
+    print(f"synth: {failing} failing endpoints in {len(groups)} groups, worst path of each in failing_group_paths.rpt")
+    print(f"  {'worst ps':>10}  {'ends':>5}  {'unit':8}  start -> end")
+    for worst, count, start, end in groups:
+        print(f"  {worst:10.1f}  {count:5d}  {unit_of(end):8}  {start} -> {end}")
+
+print(f"synth: synthesis took {elapsed} s")
+if figures["worst slack"] == "none":
+    stop("no path was timed")
+if float(figures["worst slack"]) < 0 or estimate_slack < 0:
+    stop(f"setup slack {figures['worst slack']} ps, {estimate_slack} ps by the layout estimate, at the 3000 ps clock")
+print("synth: PASS, every path meets the 3000 ps clock")
+EOF
