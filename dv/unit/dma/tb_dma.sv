@@ -1,0 +1,927 @@
+// DMA unit testbench
+
+module tb_dma;
+  import klt_pkg::*;
+
+  localparam int unsigned CLOCK_NS = 3;
+  localparam int unsigned META_BASE = 32'h0080_0000;
+  localparam int unsigned STATUS_ABORTED = 0;
+  localparam int unsigned STATUS_BUS = 1;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #(CLOCK_NS / 2.0) clk = !clk;
+
+  // Run settings
+  string mode;
+  int unsigned seed;
+  int unsigned watchdog_limit;
+  int unsigned drop_percent;
+  int unsigned latency_max;
+  int unsigned latency_min;
+  int unsigned gap_percent;
+  longint unsigned cycle;
+
+  // Design under test
+  cfg_t cfg;
+  klt_frame_if frame ();
+  klt_desc_if desc ();
+  klt_pix_if #(.LANE_W(YUV_W)) y_in ();
+  klt_pix_if #(.LANE_W(YUV_W)) uv_in ();
+  klt_stats_if stats ();
+  klt_fault_if fault ();
+
+  logic [  AXI_ID_W-1:0] awid;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [           7:0] awlen;
+  logic [           2:0] awsize;
+  logic [           1:0] awburst;
+  logic [           3:0] awcache;
+  logic [           2:0] awprot;
+  logic                  awvalid;
+  logic                  awready;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [          15:0] wstrb;
+  logic                  wlast;
+  logic                  wvalid;
+  logic                  wready;
+  logic [           1:0] bresp;
+  logic                  bvalid;
+  logic                  bready;
+
+  klt_dma u_dma (
+      .clk          (clk),
+      .rst          (rst),
+      .geom         (cfg.geom),
+      .cfg          (cfg.dma),
+      .frame        (frame),
+      .desc         (desc),
+      .y_in         (y_in),
+      .uv_in        (uv_in),
+      .stats        (stats),
+      .m_axi_awid   (awid),
+      .m_axi_awaddr (awaddr),
+      .m_axi_awlen  (awlen),
+      .m_axi_awsize (awsize),
+      .m_axi_awburst(awburst),
+      .m_axi_awcache(awcache),
+      .m_axi_awprot (awprot),
+      .m_axi_awvalid(awvalid),
+      .m_axi_awready(awready),
+      .m_axi_wdata  (wdata),
+      .m_axi_wstrb  (wstrb),
+      .m_axi_wlast  (wlast),
+      .m_axi_wvalid (wvalid),
+      .m_axi_wready (wready),
+      .m_axi_bid    ('0),
+      .m_axi_bresp  (bresp),
+      .m_axi_bvalid (bvalid),
+      .m_axi_bready (bready),
+      .fault        (fault)
+  );
+
+  assign frame.flush = 1'b0;
+  assign stats.bank_valid = 1'b0;
+  assign stats.bank = 1'b0;
+  assign stats.rd_data = '0;
+
+  // Cycle counter and watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog_limit) begin
+      $fatal(1, "watchdog: no finish after %0d cycles", cycle);
+    end
+  end
+
+  // Memory model
+  typedef struct {
+    longint unsigned addr;
+    int unsigned     len;
+    int unsigned     index;
+  } aw_t;
+
+  typedef struct {
+    longint unsigned time_due;
+    logic [1:0]      resp;
+  } b_t;
+
+  logic [7:0] memory[longint unsigned];
+  aw_t aw_queue[$];
+  logic [AXI_DATA_W-1:0] w_data_queue[$];
+  logic w_last_queue[$];
+  b_t b_queue[$];
+  int unsigned beat_in_burst;
+  int unsigned aw_count;
+  longint unsigned last_due;
+  logic hold_b;
+
+  // Error injection: the burst with this AW index gets this response
+  int error_index;
+  logic [1:0] error_resp;
+
+  function automatic logic chance(int unsigned percent);
+    return ($urandom_range(99) < percent);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      awready <= 1'b0;
+      wready  <= 1'b0;
+    end else begin
+      awready <= !chance(drop_percent) && !bus_stalled;
+      wready  <= !chance(drop_percent) && !bus_stalled;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      aw_queue.delete();
+      b_queue.delete();
+      w_data_queue.delete();
+      w_last_queue.delete();
+      beat_in_burst = 0;
+      bvalid <= 1'b0;
+    end else begin
+      // Address channel
+      if (awvalid && awready) begin
+        aw_t entry;
+        entry.addr  = awaddr;
+        entry.len   = awlen;
+        entry.index = aw_count;
+        aw_queue.push_back(entry);
+        aw_count++;
+      end
+
+      // Data channel, where W may run ahead of its address
+      if (wvalid && wready) begin
+        w_data_queue.push_back(wdata);
+        w_last_queue.push_back(wlast);
+      end
+      while (aw_queue.size() != 0 && w_data_queue.size() != 0) begin
+        aw_t head;
+        logic [AXI_DATA_W-1:0] beat;
+        logic last;
+        head = aw_queue[0];
+        beat = w_data_queue.pop_front();
+        last = w_last_queue.pop_front();
+        for (int byte_index = 0; byte_index < 16; byte_index++) begin
+          memory[head.addr+16*beat_in_burst+byte_index] = beat[8*byte_index+:8];
+        end
+        if (last != (beat_in_burst == head.len)) begin
+          $error("WLAST at beat %0d of a %0d-beat burst", beat_in_burst, head.len + 1);
+        end
+        if (beat_in_burst == head.len) begin
+          b_t response;
+          longint unsigned due;
+          due = cycle + $urandom_range(latency_max, latency_min);
+          if (due <= last_due) due = last_due + 1;
+          last_due = due;
+          response.time_due = due;
+          response.resp = (int'(head.index) == error_index) ? error_resp : 2'b00;
+          b_queue.push_back(response);
+          void'(aw_queue.pop_front());
+          beat_in_burst = 0;
+        end else begin
+          beat_in_burst++;
+        end
+      end
+
+      // Response channel
+      if (bvalid && bready) begin
+        void'(b_queue.pop_front());
+        bvalid <= 1'b0;
+      end
+      if ((!bvalid || bready) && b_queue.size() != 0 && !hold_b
+          && (b_queue[0].time_due <= cycle)) begin
+        bvalid <= 1'b1;
+        bresp  <= b_queue[0].resp;
+      end
+    end
+  end
+
+  // Sequencer side
+  logic [TAG_W-1:0] abort_request[$];
+  int unsigned records_done;
+  logic done_aborted[int unsigned];
+  logic bus_error_seen[int unsigned];
+  int unsigned timeout_faults;
+  int unsigned bus_faults;
+  int unsigned data_faults;
+  int unsigned corrected_total;
+  logic flipping;
+  logic bus_stalled;
+  int unsigned flip_bits;
+
+  // Flip bits in the words held by the Y FIFO, as an upset would
+  always @(negedge clk) begin
+    if (flipping && (cycle % 37 == 0)) begin
+      for (int word = 0; word < 128; word++) begin
+        u_dma.u_y.g_half[0].u_data.u_ram.g_macros.g_row[0].g_column[0].u_macro.mem[word][5] ^= 1'b1;
+        u_dma.u_y.g_half[0].u_data.u_ram.g_macros.g_row[1].g_column[0].u_macro.mem[word][5] ^= 1'b1;
+        if (flip_bits == 2) begin
+          u_dma.u_y.g_half[0].u_data.u_ram.g_macros.g_row[0].g_column[0].u_macro.mem[word][6] ^= 1'b1;
+          u_dma.u_y.g_half[0].u_data.u_ram.g_macros.g_row[1].g_column[0].u_macro.mem[word][6] ^= 1'b1;
+        end
+      end
+      if (flip_bits == 2) flipping = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (desc.done) begin
+        records_done++;
+        done_aborted[desc.done_tag] = desc.done_aborted;
+      end
+      if (desc.bus_error) begin
+        bus_error_seen[desc.error_tag] = 1'b1;
+        abort_request.push_back(desc.error_tag);
+      end
+      if (fault.fault[FLT_BUS_TIMEOUT]) timeout_faults++;
+      if (fault.fault[FLT_BUS_ERROR]) bus_faults++;
+      if (fault.fault[FLT_ECC_DATA]) data_faults++;
+      corrected_total += fault.corrected;
+    end
+  end
+
+  task automatic send_abort(input logic [TAG_W-1:0] tag);
+    @(negedge clk);
+    desc.abort     = 1'b1;
+    desc.abort_tag = tag;
+    @(negedge clk);
+    desc.abort = 1'b0;
+  endtask
+
+  // Forward bus errors as aborts, like the sequencer
+  initial begin
+    desc.abort = 1'b0;
+    desc.abort_tag = '0;
+    forever begin
+      @(posedge clk);
+      while (abort_request.size() != 0) begin
+        send_abort(abort_request.pop_front());
+      end
+    end
+  end
+
+  // Frame bookkeeping
+  typedef struct {
+    int unsigned     number;
+    int unsigned     width;
+    int unsigned     height;
+    format_e         format;
+    longint unsigned y_base;
+    longint unsigned uv_base;
+    int unsigned     y_stride;
+    int unsigned     uv_stride;
+    logic            aborted;
+  } frame_t;
+
+  frame_t frames[int unsigned];
+  logic [7:0] expected[longint unsigned];
+  logic [7:0] frame_expected[int unsigned][longint unsigned];
+  int unsigned current_frame;
+  int unsigned frame_number;
+  int unsigned errors_seen;
+  int unsigned beat_stall_run;
+  int unsigned beat_stall_max;
+  int unsigned fifo_max;
+
+  function automatic logic [31:0] crc32(input logic [7:0] data[$]);
+    logic [31:0] crc;
+    crc = 32'hFFFF_FFFF;
+    foreach (data[index]) begin
+      crc ^= 32'(data[index]);
+      for (int bit_index = 0; bit_index < 8; bit_index++) begin
+        crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
+      end
+    end
+    return ~crc;
+  endfunction
+
+  function automatic void put_sample(input format_e format, input longint unsigned addr,
+                                     input logic [9:0] sample, ref logic [7:0] bytes[$]);
+    int unsigned rounded;
+    if (format == FMT_P010) begin
+      frame_expected[current_frame][addr]   = {sample[1:0], 6'b0};
+      frame_expected[current_frame][addr+1] = sample[9:2];
+      bytes.push_back({sample[1:0], 6'b0});
+      bytes.push_back(sample[9:2]);
+    end else begin
+      rounded = (int'(sample) + 2) >> 2;
+      if (rounded > 255) rounded = 255;
+      frame_expected[current_frame][addr] = 8'(rounded);
+      bytes.push_back(8'(rounded));
+    end
+  endfunction
+
+  logic [7:0] y_bytes [int unsigned][$];
+  logic [7:0] uv_bytes[int unsigned][$];
+
+  // Stream one frame like the colour unit, stopping at an abort of its tag
+  task automatic stream_frame(input frame_t info, input int unsigned stop_row,
+                              input logic full_rate);
+    int unsigned sample_bytes;
+    logic [TAG_W-1:0] tag;
+    tag = TAG_W'(info.number);
+    current_frame = info.number;
+    sample_bytes = (info.format == FMT_P010) ? 2 : 1;
+    y_bytes[info.number] = {};
+    uv_bytes[info.number] = {};
+    for (int unsigned row = 0; row < info.height; row++) begin
+      if (row == stop_row) return;
+      for (int unsigned pair = 0; pair < info.width / 2; pair++) begin
+        logic [9:0] luma[2];
+        logic [9:0] chroma[2];
+        logic y_pending;
+        logic uv_pending;
+        // The flush that follows a bus error ends the stream between beats
+        if (bus_error_seen.exists(tag)) return;
+        if (!full_rate && chance(gap_percent)) begin
+          repeat ($urandom_range(1, 4)) @(negedge clk);
+        end
+        for (int lane = 0; lane < 2; lane++) begin
+          luma[lane]   = 10'($urandom());
+          chroma[lane] = 10'($urandom());
+          put_sample(info.format,
+                     info.y_base + row * info.y_stride + sample_bytes * (2 * pair + lane),
+                     luma[lane], y_bytes[info.number]);
+        end
+        y_in.valid = 1'b1;
+        y_in.sof   = (row == 0) && (pair == 0);
+        y_in.eol   = (pair == info.width / 2 - 1);
+        y_in.data  = {luma[1], luma[0]};
+        y_pending  = 1'b1;
+        uv_pending = row[0];
+        if (row[0]) begin
+          for (int lane = 0; lane < 2; lane++) begin
+            put_sample(info.format,
+                       info.uv_base + (row / 2) * info.uv_stride + sample_bytes * (2 * pair + lane),
+                       chroma[lane], uv_bytes[info.number]);
+          end
+          uv_in.valid = 1'b1;
+          uv_in.sof   = (row == 1) && (pair == 0);
+          uv_in.eol   = (pair == info.width / 2 - 1);
+          uv_in.data  = {chroma[1], chroma[0]};
+        end
+        while (y_pending || uv_pending) begin
+          @(posedge clk);
+          if (y_in.valid && y_in.ready) y_pending = 1'b0;
+          if (uv_in.valid && uv_in.ready) uv_pending = 1'b0;
+          if ((y_in.valid && !y_in.ready) || (uv_in.valid && !uv_in.ready)) begin
+            beat_stall_run++;
+            if (beat_stall_run > beat_stall_max) beat_stall_max = beat_stall_run;
+          end else begin
+            beat_stall_run = 0;
+          end
+          @(negedge clk);
+          if (!y_pending) y_in.valid = 1'b0;
+          if (!uv_pending) uv_in.valid = 1'b0;
+        end
+      end
+    end
+  endtask
+
+  // Hand a descriptor to the DMA
+  task automatic grant_frame(input frame_t info);
+    frames[info.number] = info;
+    @(negedge clk);
+    cfg.geom.width    = WIDTH_W'(info.width);
+    cfg.geom.height   = HEIGHT_W'(info.height);
+    cfg.dma.format    = info.format;
+    cfg.dma.y_base    = AXI_ADDR_W'(info.y_base);
+    cfg.dma.uv_base   = AXI_ADDR_W'(info.uv_base);
+    cfg.dma.y_stride  = 16'(info.y_stride);
+    cfg.dma.uv_stride = 16'(info.uv_stride);
+    desc.desc_valid   = 1'b1;
+    desc.desc_tag     = TAG_W'(info.number);
+    desc.desc_frame   = info.number;
+    do @(posedge clk); while (!desc.desc_ready);
+    @(negedge clk);
+    desc.desc_valid = 1'b0;
+  endtask
+
+  task automatic push_status(input int unsigned number, input logic aborted);
+    @(negedge clk);
+    desc.status_valid     = 1'b1;
+    desc.status_tag       = TAG_W'(number);
+    desc.status_corrected = 32'(number * 3);
+    desc.status_faults    = aborted ? FAULT_W'(1 << FLT_MALFORMED) : '0;
+    desc.status_aborted   = aborted;
+    do @(posedge clk); while (!desc.status_ready);
+    @(negedge clk);
+    desc.status_valid = 1'b0;
+  endtask
+
+  // Peak FIFO occupancy
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (u_dma.data_count[0] > fifo_max) fifo_max = u_dma.data_count[0];
+      if (u_dma.data_count[1] > fifo_max) fifo_max = u_dma.data_count[1];
+    end
+  end
+
+  // Check one frame's record and, if clean, its planes
+  task automatic check_frame(input int unsigned number, input logic expect_aborted,
+                             input logic expect_bus);
+    frame_t info;
+    longint unsigned record_addr;
+    logic [31:0] word[8];
+    info = frames[number];
+    record_addr = META_BASE + 32 * (number % 16);
+    for (int index = 0; index < 8; index++) begin
+      for (int byte_index = 0; byte_index < 4; byte_index++) begin
+        longint unsigned addr;
+        addr = record_addr + 4 * index + byte_index;
+        word[index][8*byte_index+:8] = memory.exists(addr) ? memory[addr] : 8'hxx;
+      end
+    end
+    if (word[0] !== number) begin
+      $error("frame %0d: record frame count %h", number, word[0]);
+      errors_seen++;
+    end
+    if (word[1][STATUS_ABORTED] !== expect_aborted || word[1][STATUS_BUS] !== expect_bus) begin
+      $error("frame %0d: record status %h, expected aborted %0d bus %0d", number, word[1],
+             expect_aborted, expect_bus);
+      errors_seen++;
+    end
+    if (word[4] !== number * 3 || word[6] !== {4'b0, 12'(info.height), 4'b0, 12'(info.width)}) begin
+      $error("frame %0d: record words 4 and 6 are %h %h", number, word[4], word[6]);
+      errors_seen++;
+    end
+    if (!expect_aborted && frame_expected.exists(number)) begin
+      foreach (frame_expected[number][addr]) expected[addr] = frame_expected[number][addr];
+      frame_expected.delete(number);
+    end
+    if (!expect_aborted) begin
+      if (word[2] !== crc32(y_bytes[number]) || word[3] !== crc32(uv_bytes[number])) begin
+        $error("frame %0d: CRC %h %h, expected %h %h", number, word[2], word[3], crc32(
+               y_bytes[number]), crc32(uv_bytes[number]));
+        errors_seen++;
+      end
+    end
+  endtask
+
+  // Compare every expected plane byte of clean frames
+  task automatic check_memory();
+    int unsigned mismatches;
+    mismatches = 0;
+    foreach (expected[addr]) begin
+      if (!memory.exists(addr) || memory[addr] !== expected[addr]) begin
+        if (mismatches < 8) begin
+          $error("memory at %h is %h, expected %h", addr, memory.exists(addr
+                 ) ? memory[addr] : 8'hxx, expected[addr]);
+        end
+        mismatches++;
+      end
+    end
+    if (mismatches != 0) errors_seen++;
+    $display("memory: %0d bytes compared, %0d mismatches", expected.size(), mismatches);
+  endtask
+
+  task automatic wait_records(input int unsigned count);
+    while (records_done < count) @(posedge clk);
+  endtask
+
+  function automatic frame_t make_frame(input int unsigned number, input int unsigned width,
+                                        input int unsigned height, input format_e format,
+                                        input int unsigned pad);
+    frame_t info;
+    int unsigned row_bytes;
+    row_bytes = (format == FMT_P010) ? 2 * width : width;
+    info.number = number;
+    info.width = width;
+    info.height = height;
+    info.format = format;
+    info.y_stride = row_bytes + 16 * pad;
+    info.uv_stride = row_bytes + 16 * (pad + 1);
+    info.y_base = 64'h1_0000_0000 + 64'h0010_0000 * number + 16 * $urandom_range(255);
+    info.uv_base = 64'h2_0000_0000 + 64'h0010_0000 * number + 16 * $urandom_range(255);
+    info.aborted = 1'b0;
+    return info;
+  endfunction
+
+  // Frames with the planes written out
+  task automatic run_clean(input int unsigned count, input logic full_rate);
+    int unsigned first;
+    first = frame_number;
+    for (int unsigned index = 0; index < count; index++) begin
+      frame_t info;
+      int unsigned width;
+      width = 64 + 32 * $urandom_range(3);
+      info = make_frame(
+          frame_number,
+          width,
+          16 + 2 * $urandom_range(
+              2
+          ),
+          format_e'($urandom_range(
+              1
+          )),
+          $urandom_range(
+              300)
+      );
+      grant_frame(info);
+      stream_frame(info, info.height, full_rate);
+      push_status(info.number, 1'b0);
+      frame_number++;
+      $display("[%0d] frame %0d: %0dx%0d %s streamed", cycle, info.number, info.width, info.height,
+               info.format == FMT_P010 ? "P010" : "NV12");
+    end
+    wait_records(frame_number);
+    for (int unsigned number = first; number < frame_number; number++) begin
+      check_frame(number, 1'b0, 1'b0);
+    end
+  endtask
+
+  initial begin
+    current_frame = 0;
+    if (!$value$plusargs("mode=%s", mode)) mode = "clean";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    drop_percent = 25;
+    latency_max  = 300;
+    latency_min  = 1;
+    void'($value$plusargs("latency=%d", latency_max));
+    gap_percent = 20;
+    watchdog_limit = 2_000_000;
+    error_index = -1;
+    error_resp = 2'b10;
+    hold_b = 1'b0;
+    cycle = 0;
+    last_due = 0;
+    aw_count = 0;
+    frame_number = 0;
+    records_done = 0;
+    errors_seen = 0;
+    beat_stall_run = 0;
+    beat_stall_max = 0;
+    fifo_max = 0;
+    timeout_faults = 0;
+    bus_faults = 0;
+    data_faults = 0;
+    corrected_total = 0;
+    flipping = 1'b0;
+    bus_stalled = 1'b0;
+    flip_bits = 1;
+    cfg = '0;
+    cfg.dma.meta_base = AXI_ADDR_W'(META_BASE);
+    cfg.dma.resp_limit = 16'hFFFF;
+    desc.desc_valid = 1'b0;
+    desc.desc_tag = '0;
+    desc.desc_frame = '0;
+    desc.status_valid = 1'b0;
+    desc.status_tag = '0;
+    desc.status_corrected = '0;
+    desc.status_faults = '0;
+    desc.status_aborted = 1'b0;
+    y_in.valid = 1'b0;
+    y_in.sof = 1'b0;
+    y_in.eol = 1'b0;
+    y_in.data = '0;
+    uv_in.valid = 1'b0;
+    uv_in.sof = 1'b0;
+    uv_in.eol = 1'b0;
+    uv_in.data = '0;
+    $display("tb_dma: mode %s seed %0d", mode, seed);
+
+    repeat (4) @(negedge clk);
+    rst = 1'b0;
+
+    case (mode)
+      "clean": begin
+        run_clean(6, 1'b0);
+        check_memory();
+      end
+      "errors": run_errors();
+      "abort": run_aborts();
+      "timeout": run_timeout();
+      "reset": run_reset();
+      "measure": run_measure();
+      "ecc": run_ecc();
+      default: $fatal(1, "unknown mode %s", mode);
+    endcase
+
+    repeat (20) @(negedge clk);
+    if (!u_dma.idle) begin
+      $error("DMA not idle at the end");
+      errors_seen++;
+    end
+    if (errors_seen != 0) $fatal(1, "%0d checks failed", errors_seen);
+    $display("%0d records, %0d cycles", records_done, cycle);
+    $display("PASS");
+    $finish;
+  end
+
+  // Error response on every burst position of a small frame
+  task automatic run_errors();
+    int unsigned positions;
+    // Count the bursts of one 64x16 NV12 frame: 16 Y, 8 UV and the record
+    positions = 25;
+    for (int unsigned position = 0; position < positions; position++) begin
+      frame_t info;
+      logic   on_record;
+      info = make_frame(frame_number, 64, 16, FMT_NV12, 0);
+      // Keep the frame in one 4 KB page so the burst count is fixed
+      info.y_base = 64'h1_0000_0000 + 64'h0010_0000 * frame_number;
+      info.uv_base = 64'h2_0000_0000 + 64'h0010_0000 * frame_number;
+      error_index = aw_count_base() + position;
+      error_resp = position[0] ? 2'b11 : 2'b10;
+      on_record = (position == positions - 1);
+      grant_frame(info);
+      stream_until_abort(info);
+      wait_records(frame_number + 1);
+      check_frame(frame_number, !on_record, !on_record);
+      if (!bus_error_seen.exists(TAG_W'(frame_number))) begin
+        $error("frame %0d: no bus error reported", frame_number);
+        errors_seen++;
+      end
+      bus_error_seen.delete();
+      $display("[%0d] frame %0d: error %0d on burst %0d checked", cycle, frame_number, error_resp,
+               position);
+      frame_number++;
+      error_index = -1;
+      run_clean(1, 1'b0);
+    end
+    if (bus_faults < positions) begin
+      $error("%0d bus faults for %0d errors", bus_faults, positions);
+      errors_seen++;
+    end
+  endtask
+
+  function automatic int unsigned aw_count_base();
+    return aw_count;
+  endfunction
+
+  // Stream, stop after a bus error of the frame, then push the status
+  task automatic stream_until_abort(input frame_t info);
+    logic stopped;
+    stream_frame(info, info.height, 1'b0);
+    stopped = bus_error_seen.exists(TAG_W'(info.number));
+    push_status(info.number, stopped);
+  endtask
+
+  // Upsets in the Y FIFO: single flips corrected, double flips reported
+  task automatic run_ecc();
+    frame_t info;
+    info = make_frame(frame_number, 64, 16, FMT_P010, 0);
+    grant_frame(info);
+    corrected_total = 0;
+    flip_bits = 1;
+    flipping = 1'b1;
+    stream_frame(info, info.height, 1'b0);
+    push_status(info.number, 1'b0);
+    frame_number++;
+    wait_records(frame_number);
+    flipping = 1'b0;
+    check_frame(info.number, 1'b0, 1'b0);
+    $display("[%0d] single flips: %0d corrected, %0d data faults", cycle, corrected_total,
+             data_faults);
+    if (corrected_total == 0 || data_faults != 0) begin
+      $error("single flips not corrected quietly");
+      errors_seen++;
+    end
+
+    // A double flip raises the fault, and the sequencer aborts the frame
+    info = make_frame(frame_number, 64, 16, FMT_P010, 0);
+    grant_frame(info);
+    flip_bits   = 2;
+    // Hold the bus so that words wait in the FIFO when they are hit
+    bus_stalled = 1'b1;
+    stream_frame(info, 6, 1'b0);
+    flipping = 1'b1;
+    while (flipping) @(negedge clk);
+    bus_stalled = 1'b0;
+    repeat (60) @(negedge clk);
+    if (data_faults == 0) begin
+      $error("double flips raised no fault");
+      errors_seen++;
+    end
+    send_abort(TAG_W'(info.number));
+    push_status(info.number, 1'b1);
+    frame_number++;
+    wait_records(frame_number);
+    check_frame(info.number, 1'b1, 1'b0);
+    $display("[%0d] double flips: %0d ECC_DATA pulses, frame aborted", cycle, data_faults);
+    run_clean(2, 1'b0);
+    check_memory();
+  endtask
+
+  // Aborts before any data and in the first rows
+  task automatic run_aborts();
+    for (int unsigned round = 0; round < 4; round++) begin
+      frame_t info;
+      run_clean(1, 1'b0);
+
+      // Abort before its data reaches the DMA
+      info = make_frame(frame_number, 64, 16, FMT_P010, 1);
+      grant_frame(info);
+      send_abort(TAG_W'(info.number));
+      push_status(info.number, 1'b1);
+      frame_number++;
+
+      // Abort in the second row
+      info = make_frame(frame_number, 96, 16, FMT_NV12, 2);
+      grant_frame(info);
+      stream_frame(info, 1 + round, 1'b0);
+      @(negedge clk);
+      y_in.valid  = 1'b0;
+      uv_in.valid = 1'b0;
+      send_abort(TAG_W'(info.number));
+      push_status(info.number, 1'b1);
+      frame_number++;
+
+      run_clean(1, 1'b0);
+      for (int unsigned number = frame_number - 3; number < frame_number - 1; number++) begin
+        check_frame(number, 1'b1, 1'b0);
+      end
+      $display("[%0d] abort round %0d checked", cycle, round);
+    end
+    check_memory_clean();
+  endtask
+
+  // Compare only bytes of frames that were not aborted
+  task automatic check_memory_clean();
+    check_memory();
+  endtask
+
+  // Withheld response raises the timeout fault
+  task automatic run_timeout();
+    frame_t info;
+    cfg.dma.resp_limit = 16'd400;
+    run_clean(1, 1'b0);
+    if (timeout_faults != 0) begin
+      $error("timeout fault with responses inside the limit");
+      errors_seen++;
+    end
+    hold_b = 1'b1;
+    info   = make_frame(frame_number, 64, 16, FMT_NV12, 0);
+    grant_frame(info);
+    stream_frame(info, info.height, 1'b0);
+    push_status(info.number, 1'b0);
+    frame_number++;
+    repeat (2000) @(posedge clk);
+    if (timeout_faults == 0) begin
+      $error("no timeout fault with BVALID withheld");
+      errors_seen++;
+    end
+    $display("[%0d] timeout faults %0d with BVALID withheld", cycle, timeout_faults);
+    hold_b = 1'b0;
+    wait_records(frame_number);
+    check_frame(info.number, 1'b0, 1'b0);
+    check_memory();
+  endtask
+
+  // Reset in mid-frame, then a frame whose first beat waits at reset release
+  task automatic run_reset();
+    frame_t info;
+    info = make_frame(frame_number, 64, 16, FMT_P010, 0);
+    grant_frame(info);
+    fork
+      stream_frame(info, info.height, 1'b0);
+      repeat (300) @(posedge clk);
+    join_any
+    disable fork;
+    @(negedge clk);
+    rst = 1'b1;
+    y_in.valid = 1'b0;
+    uv_in.valid = 1'b0;
+    repeat (3) @(negedge clk);
+    expected.delete();
+    memory.delete();
+    frame_number = 16;
+    records_done = frame_number;
+    frame_expected.delete();
+    last_due            = 0;
+    info                = make_frame(frame_number, 64, 16, FMT_NV12, 0);
+    frames[info.number] = info;
+    cfg.geom.width      = WIDTH_W'(info.width);
+    cfg.geom.height     = HEIGHT_W'(info.height);
+    cfg.dma.format      = info.format;
+    cfg.dma.y_base      = AXI_ADDR_W'(info.y_base);
+    cfg.dma.uv_base     = AXI_ADDR_W'(info.uv_base);
+    cfg.dma.y_stride    = 16'(info.y_stride);
+    cfg.dma.uv_stride   = 16'(info.uv_stride);
+    desc.desc_valid     = 1'b1;
+    desc.desc_tag       = TAG_W'(info.number);
+    desc.desc_frame     = info.number;
+    rst                 = 1'b0;
+    fork
+      begin
+        do @(posedge clk); while (!desc.desc_ready);
+        @(negedge clk);
+        desc.desc_valid = 1'b0;
+      end
+      stream_frame(info, info.height, 1'b0);
+    join
+    push_status(info.number, 1'b0);
+    frame_number++;
+    wait_records(frame_number);
+    check_frame(info.number, 1'b0, 1'b0);
+    $display("[%0d] first frame after reset checked", cycle);
+    run_clean(3, 1'b0);
+    check_memory();
+  endtask
+
+  // Full-width frame at full rate with blanking
+  task automatic run_measure();
+    frame_t info;
+    int unsigned rows;
+    if (!$value$plusargs("rows=%d", rows)) rows = 32;
+    latency_min = latency_max;
+    info = make_frame(frame_number, MAX_WIDTH, rows, FMT_P010, 1);
+    grant_frame(info);
+    fork
+      stream_measured(info);
+    join
+    push_status(info.number, 1'b0);
+    frame_number++;
+    wait_records(frame_number);
+    check_frame(info.number, 1'b0, 1'b0);
+    check_memory();
+    $display("measure: width %0d, %0d rows, P010, %0d%% ready drops, responses after %0d cycles",
+             MAX_WIDTH, rows, drop_percent, latency_max);
+    $display("measure: peak plane FIFO occupancy %0d of %0d words", fifo_max, DMA_FIFO_DEPTH);
+    $display("measure: longest input backpressure %0d cycles", beat_stall_max);
+    $display("measure: largest lag behind the sensor %0d pairs (elastic buffer %0d pairs)",
+             backlog_max, EB_DEPTH);
+    if (backlog_max >= EB_DEPTH) begin
+      $error("input fell %0d pairs behind, the elastic buffer would overflow", backlog_max);
+      errors_seen++;
+    end
+  endtask
+
+  // One line every 2,467 cycles with 1,920 pairs, as at 4400x2250 timing
+  longint unsigned schedule_start;
+  longint unsigned backlog_max;
+
+  task automatic stream_measured(input frame_t info);
+    gap_percent = 0;
+    backlog_max = 0;
+    schedule_start = cycle;
+    for (int unsigned row = 0; row < info.height; row++) begin
+      while (cycle < schedule_start + row * 2467) @(negedge clk);
+      stream_row(info, row);
+    end
+  endtask
+
+  task automatic stream_row(input frame_t info, input int unsigned row);
+    int unsigned sample_bytes;
+    sample_bytes  = (info.format == FMT_P010) ? 2 : 1;
+    current_frame = info.number;
+    if (row == 0) begin
+      y_bytes[info.number]  = {};
+      uv_bytes[info.number] = {};
+    end
+    for (int unsigned pair = 0; pair < info.width / 2; pair++) begin
+      logic [9:0] luma[2];
+      logic [9:0] chroma[2];
+      logic y_pending;
+      logic uv_pending;
+      for (int lane = 0; lane < 2; lane++) begin
+        luma[lane]   = 10'($urandom());
+        chroma[lane] = 10'($urandom());
+        put_sample(info.format,
+                   info.y_base + row * info.y_stride + sample_bytes * (2 * pair + lane), luma[lane],
+                   y_bytes[info.number]);
+      end
+      y_in.valid = 1'b1;
+      y_in.sof   = (row == 0) && (pair == 0);
+      y_in.eol   = (pair == info.width / 2 - 1);
+      y_in.data  = {luma[1], luma[0]};
+      y_pending  = 1'b1;
+      uv_pending = row[0];
+      if (row[0]) begin
+        for (int lane = 0; lane < 2; lane++) begin
+          put_sample(info.format,
+                     info.uv_base + (row / 2) * info.uv_stride + sample_bytes * (2 * pair + lane),
+                     chroma[lane], uv_bytes[info.number]);
+        end
+        uv_in.valid = 1'b1;
+        uv_in.sof   = (row == 1) && (pair == 0);
+        uv_in.eol   = (pair == info.width / 2 - 1);
+        uv_in.data  = {chroma[1], chroma[0]};
+      end
+      while (y_pending || uv_pending) begin
+        @(posedge clk);
+        if (y_in.valid && y_in.ready) y_pending = 1'b0;
+        if (uv_in.valid && uv_in.ready) uv_pending = 1'b0;
+        if ((y_in.valid && !y_in.ready) || (uv_in.valid && !uv_in.ready)) begin
+          beat_stall_run++;
+          if (beat_stall_run > beat_stall_max) beat_stall_max = beat_stall_run;
+        end else begin
+          beat_stall_run = 0;
+        end
+        @(negedge clk);
+        if (!y_pending) y_in.valid = 1'b0;
+        if (!uv_pending) uv_in.valid = 1'b0;
+      end
+      // Pairs a sensor would have added to the elastic buffer meanwhile
+      if (cycle > schedule_start + row * 2467 + pair + 1
+          && cycle - (schedule_start + row * 2467 + pair + 1) > backlog_max) begin
+        backlog_max = cycle - (schedule_start + row * 2467 + pair + 1);
+      end
+    end
+  endtask
+
+endmodule

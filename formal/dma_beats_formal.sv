@@ -1,0 +1,251 @@
+// DMA beat conservation harness
+
+module dma_beats_formal
+  import klt_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst,
+    input logic                        y_valid,
+    input logic                        y_sof,
+    input logic [      1:0][YUV_W-1:0] y_data,
+    input logic                        uv_valid,
+    input logic                        uv_sof,
+    input logic [      1:0][YUV_W-1:0] uv_data,
+    input logic                        desc_valid,
+    input logic [TAG_W-1:0]            desc_tag,
+    input logic                        abort,
+    input logic [TAG_W-1:0]            abort_tag,
+    input logic                        status_valid,
+    input logic [TAG_W-1:0]            status_tag,
+    input logic                        status_aborted,
+    input logic                        awready,
+    input logic                        wready,
+    input logic                        bvalid,
+    input logic [      1:0]            bresp
+);
+
+  localparam int unsigned FIFO_DEPTH = 8;
+  localparam int unsigned BURST_DEPTH = 4;
+  localparam int unsigned COUNT_W = 8;
+
+  // Free constants: registers that hold an arbitrary initial value
+  logic    [AXI_ADDR_W-1:0] y_base;
+  logic    [AXI_ADDR_W-1:0] uv_base;
+  format_e                  format;
+  logic                     watch_plane_bit;
+  logic    [           2:0] watch_index;
+
+  always_ff @(posedge clk) begin
+    y_base          <= y_base;
+    uv_base         <= uv_base;
+    format          <= format;
+    watch_plane_bit <= watch_plane_bit;
+    watch_index     <= watch_index;
+  end
+
+  // Frame of 64 pixels a line, NV12 or P010, free addresses
+  cfg_t cfg;
+
+  always_comb begin
+    cfg = '0;
+    cfg.geom.width = WIDTH_W'(64);
+    cfg.geom.height = HEIGHT_W'(16);
+    cfg.dma.y_base = {y_base[AXI_ADDR_W-1:4], 4'b0};
+    cfg.dma.uv_base = {uv_base[AXI_ADDR_W-1:4], 4'b0};
+    cfg.dma.y_stride = 16'd256;
+    cfg.dma.uv_stride = 16'd256;
+    cfg.dma.meta_base = '0;
+    cfg.dma.format = format;
+    cfg.dma.resp_limit = 16'hFFFF;
+  end
+
+  klt_frame_if frame ();
+  klt_desc_if desc ();
+  klt_pix_if #(.LANE_W(YUV_W)) y_in ();
+  klt_pix_if #(.LANE_W(YUV_W)) uv_in ();
+  klt_stats_if stats ();
+  klt_fault_if fault ();
+
+  assign frame.flush = 1'b0;
+  assign y_in.valid = y_valid;
+  assign y_in.sof = y_sof;
+  assign y_in.eol = 1'b0;
+  assign y_in.data = y_data;
+  assign uv_in.valid = uv_valid;
+  assign uv_in.sof = uv_sof;
+  assign uv_in.eol = 1'b0;
+  assign uv_in.data = uv_data;
+  assign desc.desc_valid = desc_valid;
+  assign desc.desc_tag = desc_tag;
+  assign desc.desc_frame = 32'(desc_tag);
+  assign desc.abort = abort;
+  assign desc.abort_tag = abort_tag;
+  assign desc.status_valid = status_valid;
+  assign desc.status_tag = status_tag;
+  assign desc.status_corrected = '0;
+  assign desc.status_faults = '0;
+  assign desc.status_aborted = status_aborted;
+  assign stats.bank_valid = 1'b0;
+  assign stats.bank = 1'b0;
+  assign stats.rd_data = '0;
+
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [           7:0] awlen;
+  logic                  awvalid;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic                  wlast;
+  logic                  wvalid;
+  logic                  bready;
+
+  klt_dma #(
+      .FIFO_DEPTH (FIFO_DEPTH),
+      .BURST_DEPTH(BURST_DEPTH)
+  ) u_dma (
+      .clk          (clk),
+      .rst          (rst),
+      .geom         (cfg.geom),
+      .cfg          (cfg.dma),
+      .frame        (frame),
+      .desc         (desc),
+      .y_in         (y_in),
+      .uv_in        (uv_in),
+      .stats        (stats),
+      .m_axi_awid   (),
+      .m_axi_awaddr (awaddr),
+      .m_axi_awlen  (awlen),
+      .m_axi_awsize (),
+      .m_axi_awburst(),
+      .m_axi_awcache(),
+      .m_axi_awprot (),
+      .m_axi_awvalid(awvalid),
+      .m_axi_awready(awready),
+      .m_axi_wdata  (wdata),
+      .m_axi_wstrb  (),
+      .m_axi_wlast  (wlast),
+      .m_axi_wvalid (wvalid),
+      .m_axi_wready (wready),
+      .m_axi_bid    ('0),
+      .m_axi_bresp  (bresp),
+      .m_axi_bvalid (bvalid),
+      .m_axi_bready (bready),
+      .fault        (fault)
+  );
+
+  // Start in reset
+  logic started;
+
+  initial started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started) assume (rst);
+  end
+
+  // Responses only for bursts in flight
+  logic [COUNT_W-1:0] in_flight;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      in_flight <= '0;
+    end else begin
+      in_flight <= in_flight + COUNT_W'(awvalid && awready) - COUNT_W'(bvalid && bready);
+    end
+  end
+
+  always_comb begin
+    if (in_flight == '0) assume (!bvalid);
+  end
+
+  // Count words through each plane
+  logic [        1:0][COUNT_W-1:0] pushed;
+  logic [        1:0][COUNT_W-1:0] sent;
+  logic [        1:0][COUNT_W-1:0] dropped;
+  logic [COUNT_W-1:0]              loaded;
+  logic [COUNT_W-1:0]              accepted;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pushed   <= '0;
+      sent     <= '0;
+      dropped  <= '0;
+      loaded   <= '0;
+      accepted <= '0;
+    end else begin
+      for (int plane = 0; plane < 2; plane++) begin
+        pushed[plane] <= pushed[plane] + COUNT_W'(u_dma.data_push[plane]);
+        sent[plane] <= sent[plane] + COUNT_W'(u_dma.beat_send && u_dma.burst_source == 2'(plane));
+        dropped[plane] <= dropped[plane]
+            + COUNT_W'(u_dma.beat_drop && u_dma.burst_source == 2'(plane));
+      end
+      loaded   <= loaded + COUNT_W'(u_dma.beat_send);
+      accepted <= accepted + COUNT_W'(wvalid && wready);
+    end
+  end
+
+  // Follow one chosen word of one plane from push to W
+  logic                  watch_taken;
+  logic [AXI_DATA_W-1:0] watch_word;
+  logic                  watch_loaded;
+  logic                  watch_check;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      watch_taken  <= 1'b0;
+      watch_loaded <= 1'b0;
+      watch_check  <= 1'b0;
+    end else begin
+      watch_check <= 1'b0;
+      if (u_dma.data_push[watch_plane_bit] && pushed[watch_plane_bit] == COUNT_W'(watch_index)) begin
+        watch_taken <= 1'b1;
+        watch_word  <= u_dma.u_y.word;
+        if (watch_plane_bit) watch_word <= u_dma.u_uv.word;
+      end
+      if (u_dma.beat_send && u_dma.burst_source == {1'b0, watch_plane_bit}
+          && sent[watch_plane_bit] + dropped[watch_plane_bit] == COUNT_W'(watch_index)) begin
+        watch_loaded <= 1'b1;
+        watch_check  <= 1'b1;
+      end
+    end
+  end
+
+`ifdef WATCH_DATA
+  // Number every beat so that words are distinct and known
+  logic [COUNT_W-1:0] y_beats;
+  logic [COUNT_W-1:0] uv_beats;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      y_beats  <= '0;
+      uv_beats <= '0;
+    end else begin
+      y_beats  <= y_beats + COUNT_W'(y_in.valid && y_in.ready);
+      uv_beats <= uv_beats + COUNT_W'(uv_in.valid && uv_in.ready);
+    end
+  end
+
+  always_comb begin
+    assume (y_data == {YUV_W'(y_beats), ~YUV_W'(y_beats)});
+    assume (uv_data == {~YUV_W'(uv_beats), YUV_W'(uv_beats)});
+  end
+`endif
+
+  // Properties
+  always_ff @(posedge clk) begin
+    if (started && !rst) begin
+      for (int plane = 0; plane < 2; plane++) begin
+        assert (pushed[plane] == sent[plane] + dropped[plane] + COUNT_W'(u_dma.data_count[plane]));
+      end
+      assert (loaded == accepted + COUNT_W'(wvalid));
+`ifdef WATCH_DATA
+      if (watch_check) begin
+        assert (watch_taken);
+        assert (wdata == watch_word);
+      end
+`endif
+    end
+  end
+
+endmodule

@@ -1,0 +1,197 @@
+// DMA checker
+
+module klt_dma_chk
+  import klt_pkg::*;
+(
+    input logic                                        clk,
+    input logic                                        rst,
+    input logic [AXI_ADDR_W-1:0]                       awaddr,
+    input logic [           7:0]                       awlen,
+    input logic                                        awvalid,
+    input logic                                        awready,
+    input logic [AXI_DATA_W-1:0]                       wdata,
+    input logic                                        wlast,
+    input logic                                        wvalid,
+    input logic                                        wready,
+    input logic                                        bvalid,
+    input logic                                        bready,
+    input logic                                        idle,
+    input logic                                        issue,
+    input logic [           1:0]                       issue_source,
+    input logic [           3:0]                       issue_len,
+    input logic [           1:0]                       word_push,
+    input logic [           1:0]                       data_pop,
+    input logic [           1:0][DMA_FIFO_COUNT_W-1:0] data_count,
+    input logic                                        beat_send,
+    input logic                                        beat_drop,
+    input logic [           1:0]                       burst_source,
+    input logic                                        burst_aborted
+);
+
+  localparam int unsigned PAGE_BEATS = 256;
+  localparam int unsigned COUNT_W = 32;
+
+  // No burst over 16 beats or across a 4 KB page
+  a_burst_length :
+  assert property (@(posedge clk) disable iff (rst) awvalid |-> awlen < 8'(DMA_MAX_BEATS))
+  else $error("burst of %0d beats", awlen + 1);
+
+  a_page :
+  assert property (@(posedge clk) disable iff (rst)
+      awvalid |-> (32'(awaddr[11:4]) + 32'(awlen)) < PAGE_BEATS)
+  else $error("burst at %h of %0d beats crosses 4 KB", awaddr, awlen + 1);
+
+  a_aligned :
+  assert property (@(posedge clk) disable iff (rst) awvalid |-> awaddr[3:0] == '0)
+  else $error("unaligned burst address %h", awaddr);
+
+  // Hold address and data until taken
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (rst) awvalid && !awready |=> awvalid && $stable(
+      awaddr
+  ) && $stable(
+      awlen
+  ))
+  else $error("AW changed before AWREADY");
+
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (rst) wvalid && !wready |=> wvalid && $stable(
+      wdata
+  ) && $stable(
+      wlast
+  ))
+  else $error("W changed before WREADY");
+
+  // Count bursts in flight
+  logic [COUNT_W-1:0] in_flight;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      in_flight <= '0;
+    end else begin
+      in_flight <= in_flight + COUNT_W'(awvalid && awready) - COUNT_W'(bvalid && bready);
+    end
+  end
+
+  a_outstanding :
+  assert property (@(posedge clk) disable iff (rst) in_flight <= DMA_MAX_OUTSTANDING)
+  else $error("%0d bursts outstanding", in_flight);
+
+  // WLAST closes each burst after AWLEN + 1 beats, in AW order
+  int unsigned address_lengths[$];
+  int unsigned data_lengths   [$];
+  int unsigned beat_index;
+  logic        wlast_wrong;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      address_lengths.delete();
+      data_lengths.delete();
+      beat_index  <= 0;
+      wlast_wrong <= 1'b0;
+    end else begin
+      wlast_wrong <= 1'b0;
+      if (awvalid && awready) begin
+        address_lengths.push_back(int'(awlen));
+      end
+      if (wvalid && wready) begin
+        if (wlast) begin
+          data_lengths.push_back(beat_index);
+          beat_index <= 0;
+        end else begin
+          beat_index <= beat_index + 1;
+        end
+      end
+      if (address_lengths.size() != 0 && data_lengths.size() != 0) begin
+        if (address_lengths[0] != data_lengths[0]) begin
+          wlast_wrong <= 1'b1;
+        end
+        void'(address_lengths.pop_front());
+        void'(data_lengths.pop_front());
+      end else if (address_lengths.size() != 0 && (wvalid && wready && !wlast)
+                   && beat_index >= address_lengths[0]) begin
+        wlast_wrong <= 1'b1;
+      end
+    end
+  end
+
+  a_wlast :
+  assert property (@(posedge clk) disable iff (rst) !wlast_wrong)
+  else $error("WLAST out of place");
+
+  // Issue a burst only when its words are queued
+  logic [1:0][COUNT_W-1:0] owed;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      owed <= '0;
+    end else begin
+      for (int plane = 0; plane < 2; plane++) begin
+        owed[plane] <= owed[plane]
+            + ((issue && issue_source == 2'(plane)) ? COUNT_W'(issue_len) + 1 : '0)
+            - COUNT_W'(data_pop[plane]);
+      end
+    end
+  end
+
+  for (genvar plane = 0; plane < 2; plane++) begin : g_plane
+    a_data_queued :
+    assert property (@(posedge clk) disable iff (rst) owed[plane] <= COUNT_W'(data_count[plane]))
+    else $error("plane %0d: burst granted before its %0d words were queued", plane, owed[plane]);
+  end
+
+  // Beat conservation between the FIFO input and W
+  logic [        1:0][COUNT_W-1:0] pushed;
+  logic [        1:0][COUNT_W-1:0] sent;
+  logic [        1:0][COUNT_W-1:0] dropped;
+  logic [COUNT_W-1:0]              loaded;
+  logic [COUNT_W-1:0]              accepted;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pushed   <= '0;
+      sent     <= '0;
+      dropped  <= '0;
+      loaded   <= '0;
+      accepted <= '0;
+    end else begin
+      for (int plane = 0; plane < 2; plane++) begin
+        pushed[plane] <= pushed[plane] + COUNT_W'(word_push[plane]);
+        sent[plane] <= sent[plane] + COUNT_W'(beat_send && burst_source == 2'(plane));
+        dropped[plane] <= dropped[plane] + COUNT_W'(beat_drop && burst_source == 2'(plane));
+      end
+      loaded   <= loaded + COUNT_W'(beat_send);
+      accepted <= accepted + COUNT_W'(wvalid && wready);
+    end
+  end
+
+  for (genvar plane = 0; plane < 2; plane++) begin : g_conserve
+    a_conserve :
+    assert property (@(posedge clk) disable iff (rst)
+        pushed[plane] == sent[plane] + dropped[plane] + COUNT_W'(data_count[plane]))
+    else
+      $error(
+          "plane %0d: %0d words pushed, %0d sent, %0d dropped, %0d held",
+          plane,
+          pushed[plane],
+          sent[plane],
+          dropped[plane],
+          data_count[plane]
+      );
+  end
+
+  a_w_once :
+  assert property (@(posedge clk) disable iff (rst) loaded == accepted + COUNT_W'(wvalid))
+  else $error("W beats loaded %0d, accepted %0d", loaded, accepted);
+
+  // Only words of aborted frames are dropped
+  a_drop_aborted :
+  assert property (@(posedge clk) disable iff (rst) beat_drop |-> burst_aborted)
+  else $error("words of a live frame dropped");
+
+  // Nothing moves while idle
+  a_idle :
+  assert property (@(posedge clk) disable iff (rst) idle |-> !awvalid && !wvalid)
+  else $error("bus active while idle");
+
+endmodule
