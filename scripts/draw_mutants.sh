@@ -47,6 +47,10 @@ for file in rtl/"$unit"/*.sv; do
     new=${rest%%|*}
     class=${rest#*|}
     grep -n -F -e "$old" "$file" | grep -v -E '^[0-9]+:[[:space:]]*//' | while IFS= read -r hit; do
+      text=${hit#*:}
+      text=${text#"${text%%[![:space:]]*}"}
+      # Keep only hits that the stripped line itself holds
+      [[ "$text" == *"$old"* ]] || continue
       printf '%s\t%s\t%s\t%s\t%s\n' "$class" "$file" "${hit%%:*}" "$old" "$new"
     done >>"$candidates"
   done
