@@ -25,9 +25,14 @@ while IFS=$'\t' read -r id unit file line old new test; do
   cp -r rtl dv tools scripts Makefile "$copy"/
   current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
   if [[ "$current" != "$old" ]]; then
-    echo "GONE $id ($file:$line no longer holds the drawn line)"
-    broken=$((broken + 1))
-    continue
+    # Follow a line that moved: take it where the file holds it exactly once
+    matches=$(grep -n -x -F -e "$old" <(sed 's/^[[:space:]]*//' "$copy/$file") | cut -d: -f1)
+    if [[ $(wc -w <<<"$matches") -ne 1 ]]; then
+      echo "GONE $id ($file no longer holds the drawn line once)"
+      broken=$((broken + 1))
+      continue
+    fi
+    line=$matches
   fi
   python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
 import sys
