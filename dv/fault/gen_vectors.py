@@ -1,0 +1,222 @@
+#!/usr/bin/env python3
+# Fault and recovery test vectors from the reference model
+
+import argparse
+import os
+import shutil
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "model"))
+sys.path.insert(0, os.path.join(HERE, "..", "top"))
+
+from klt_model import cfa, dma, regs, top  # noqa: E402
+import gen_vectors as top_vectors  # noqa: E402
+
+# Fault bits of the interface specification
+FLT_ECC_DATA = 1 << 2
+FLT_ECC_CONFIG = 1 << 3
+FLT_ECC_STAGING = 1 << 4
+FLT_COUNTER = 1 << 9
+
+# The model has no ECC. A green line-buffer word upset at a read in line 8
+# of a 64x16 frame is read this many times before it is overwritten, and
+# each read is corrected and counted; the testbench counts the reads again.
+SINGLE_UPSET_READS = 3
+
+LOCK_OFFSET = 0x718
+
+
+def frame(set_index, image, recovery=0, faults=0, corrected=0):
+    """One input frame; recovery gives the fault bits that abort it."""
+    return {"set": set_index, "image": image, "recovery": recovery, "faults": faults,
+            "corrected": corrected}
+
+
+def other_gamma():
+    """A power-law gamma LUT unlike the square root of the first set."""
+    entries = np.arange(1024)
+    return np.rint(4095 * (entries / 1023) ** 0.7).astype(np.int64)
+
+
+def shaded_grid():
+    """A grid that lifts the corners against the centre, per channel."""
+    grid = np.empty((4, regs.SHD_GRID, regs.SHD_GRID), dtype=np.int64)
+    axis = np.arange(regs.SHD_GRID) - regs.SHD_GRID // 2
+    radius = axis[None, :] ** 2 + axis[:, None] ** 2
+    for channel in range(4):
+        grid[channel] = 0x1000 + (radius * (6 + channel)) // 4
+    return grid
+
+
+def scenarios():
+    """Configurations and input frames of every fault test, in send order."""
+    tests = {}
+    plain = top_vectors.register_set(64, 16, cfa.RGGB, gamma=top_vectors.gamma_curve())
+
+    old = top_vectors.register_set(64, 16, cfa.RGGB, gamma=top_vectors.gamma_curve())
+    new = top_vectors.register_set(64, 16, cfa.RGGB, full_range=False, gamma=other_gamma())
+    new["shading"] = shaded_grid()
+    tests["staging_ecc"] = {
+        "sets": [old, new],
+        "frames": [frame(0, 0), frame(0, 1), frame(0, 2), frame(1, 3)],
+    }
+
+    tests["linebuf_double"] = {
+        "sets": [plain],
+        "frames": [frame(0, 0), frame(0, 1, recovery=FLT_ECC_DATA), frame(0, 2), frame(0, 3)],
+    }
+
+    tests["shadow_double"] = {
+        "sets": [plain],
+        "frames": [frame(0, 0), frame(0, 1, recovery=FLT_ECC_CONFIG), frame(0, 2), frame(0, 3)],
+    }
+
+    tests["counter_upset"] = {
+        "sets": [plain],
+        "frames": [
+            frame(0, 0),
+            frame(0, 1, recovery=FLT_COUNTER),
+            frame(0, 2),
+            frame(0, 3),
+            frame(0, 4, recovery=FLT_COUNTER),
+            frame(0, 5),
+            frame(0, 0),
+        ],
+    }
+
+    locked = top_vectors.register_set(64, 16, cfa.GBRG, gamma=top_vectors.gamma_curve())
+    locked["regs"][LOCK_OFFSET] = 1
+    tests["locked_double"] = {
+        "sets": [locked],
+        "frames": [frame(0, 0), frame(0, 1, faults=FLT_ECC_STAGING), frame(0, 2), frame(0, 3)],
+    }
+
+    first = top_vectors.register_set(64, 16, cfa.RGGB)
+    second = top_vectors.register_set(64, 16, cfa.GRBG, full_range=False,
+                                      gamma=top_vectors.gamma_curve())
+    tests["backup_double"] = {
+        "sets": [first, second],
+        "frames": [frame(0, 0), frame(1, 1), frame(1, 2)],
+    }
+
+    tests["linebuf_single"] = {
+        "sets": [plain],
+        "frames": [frame(0, 0), frame(0, 1, corrected=SINGLE_UPSET_READS), frame(0, 2)],
+    }
+    return tests
+
+
+def register_lines(entry):
+    """Register and table writes of one set, as the host makes them."""
+    lines = dict(regs.image(entry["regs"]))
+    if entry.get("gamma") is not None:
+        lines.update(regs.gamma_words(entry["gamma"]))
+    if entry.get("shading") is not None:
+        lines.update(regs.shading_words(entry["shading"]))
+    return lines
+
+
+def write_test(directory, test):
+    # Start from an empty folder so that no stale expectation survives a failure
+    shutil.rmtree(directory, ignore_errors=True)
+    os.makedirs(directory)
+    sets = test["sets"]
+
+    # Write every register that any set writes, so staging equals the model's image
+    register_offsets = sorted(set().union(*(regs.image(entry["regs"]) for entry in sets)))
+    for index, entry in enumerate(sets):
+        lines = register_lines(entry)
+        with open(os.path.join(directory, f"regs_{index}.txt"), "w") as out:
+            for offset in register_offsets:
+                out.write(f"{offset:04x} {lines.get(offset, 0):08x}\n")
+            for offset in sorted(set(lines) - set(register_offsets)):
+                out.write(f"{offset:04x} {lines[offset]:08x}\n")
+
+    # Input frames and model segments
+    segments = []
+    with open(os.path.join(directory, "frames.txt"), "w") as listing:
+        for index, item in enumerate(test["frames"]):
+            entry = sets[item["set"]]
+            raw, geom = top_vectors.raw_frame(entry, item["image"])
+            listing.write(f"{index} {geom['width']} {geom['height']}\n")
+            with open(os.path.join(directory, f"frame_{index}.hex"), "w") as out:
+                out.write("".join(f"{value:03x}\n" for value in raw.reshape(-1)))
+            beats = top_vectors.beats_of(raw, geom, None)
+            if segments and segments[-1]["set"] == item["set"]:
+                segments[-1]["beats"].extend(beats)
+            else:
+                segment = {"set": item["set"], "beats": beats, "regs": entry["regs"]}
+                for table in ("gamma", "shading"):
+                    if entry.get(table) is not None:
+                        segment[table] = entry[table]
+                segments.append(segment)
+
+    results = top.run([{key: value for key, value in seg.items() if key != "set"} for seg in segments])
+    if len(results) != len(test["frames"]):
+        raise RuntimeError(f"model granted {len(results)} frames for {len(test['frames'])} sent")
+
+    # Expected records and planes; the model has no ECC, so faults come from the test plan
+    with open(os.path.join(directory, "expect.txt"), "w") as listing:
+        for slot, (item, result) in enumerate(zip(test["frames"], results)):
+            cfg = regs.decode(regs.image(sets[item["set"]]["regs"]))
+            geom, dma_cfg = cfg["geom"], cfg["dma"]
+            fields = dict(result["record_fields"])
+            aborted = bool(item["recovery"])
+            fields["faults"] |= item["faults"] | item["recovery"]
+            fields["corrected"] = item["corrected"]
+            if aborted:
+                fields["status"] = dma.ST_ABORTED | dma.ST_RECOVERY
+                fields["crc_y"] = 0
+                fields["crc_uv"] = 0
+            else:
+                top_vectors.write_bytes(os.path.join(directory, f"y_{slot}.hex"),
+                                        b"".join(result["y_rows"]))
+                top_vectors.write_bytes(os.path.join(directory, f"uv_{slot}.hex"),
+                                        b"".join(result["uv_rows"]))
+            record = dma.record_bytes(
+                fields["frame_count"],
+                fields["status"],
+                fields["crc_y"],
+                fields["crc_uv"],
+                fields["corrected"],
+                fields["faults"],
+                fields["width"],
+                fields["height"],
+            )
+            top_vectors.write_bytes(os.path.join(directory, f"rec_{slot}.hex"), record)
+            listing.write(
+                f"{slot} {result['frame_count']:08x} {int(aborted)} {dma_cfg['format']} "
+                f"{geom['width']} {geom['height']} {dma_cfg['y_base']:010x} {dma_cfg['y_stride']} "
+                f"{dma_cfg['uv_base']:010x} {dma_cfg['uv_stride']} {result['record_address']:010x}\n"
+            )
+            state = "aborted by recovery" if aborted else "good"
+            print(f"  frame {result['frame_count']}: {geom['width']}x{geom['height']} {state}, "
+                  f"faults {fields['faults']:#x}, corrected {fields['corrected']}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description="write the fault and recovery test vectors")
+    parser.add_argument("outdir")
+    parser.add_argument("--only", help="write one test's vectors")
+    args = parser.parse_args()
+    failed = []
+    for name, test in scenarios().items():
+        if args.only and name != args.only:
+            continue
+        print(f"vectors for {name}")
+        try:
+            write_test(os.path.join(args.outdir, name), test)
+        except Exception as error:  # noqa: BLE001
+            print(f"  FAIL {name}: {type(error).__name__}: {error}")
+            failed.append(name)
+    if failed:
+        print(f"no expected data for {len(failed)} tests: {' '.join(failed)}")
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
