@@ -1,0 +1,169 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and
+reported faults they could show. A second review of the plan added six
+cases. Each row gives the failing case, its severity, the fix now in the
+design or the reason for none, and the test or run that covers it. A
+covering test marked *known* is in the suite but does not pass yet; it is
+listed in :doc:`known_issues`.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 1
+     - Tables copied from master to active after the grant, one entry a
+       cycle, let entries staged right after the grant reach the running
+       frame, and recovery re-copied uncommitted staging.
+     - high
+     - Staging, committed set and backup. A commit is taken only with the
+       pipeline idle, staging writes during a commit end in PSLVERR, and
+       recovery repairs only from the backup.
+     - ``top_staging_rewrite`` (known, see :doc:`known_issues`), ``regs_directed`` (writes during a commit), ``fault_staging_ecc``
+   * - 2
+     - A double-bit error in a master word found halfway through the copy
+       left the active table half new and half old.
+     - high
+     - Staging is copied into the backup first and checked word by word. A
+       double-bit error cancels the commit. No copy writes both holders of
+       the committed content in one pass.
+     - ``fault_staging_ecc`` (grid and gamma staging), ``regs_directed`` (double-bit errors in a working register and in table staging, backup upsets during the apply pass)
+   * - 3
+     - Line-buffer RAMs never written since power-up decoded as double-bit
+       errors in the first frame, and again after each recovery. The
+       scrubber met unwritten table words the same way.
+     - high
+     - A per-RAM flag marks rows of the current frame; unflagged RAMs are
+       never decoded. A hardware pass writes every table RAM after reset.
+     - ``common_linebuf_rand_init``, every unit's ``*_rand_init`` test, ``top_reset_midframe`` (random start state of the whole block)
+   * - 4
+     - No stopped state: the first SOF after reset ran with reset-value
+       addresses, and a held SOF overflowed the buffer while the host was
+       still programming.
+     - high
+     - Reset leaves the block stopped. Input is dropped without faults until
+       the host commits and starts, then the next SOF at the input is taken.
+     - ``top_reset_midframe``, ``ingress_checks`` (stopped state), ``safety_directed`` (stopped state)
+   * - 5
+     - A line one pixel short followed at once by SOF: recovery discarded
+       input after the early SOF was buffered, so the truncated next frame
+       entered and a second fault followed.
+     - high
+     - Malformed frames take a frame abort checked in stream order at the
+       buffer output, dropping beats only up to the next buffered SOF.
+     - ``top_short_line_sof``, ``ingress_checks``
+   * - 6
+     - The metadata record could be issued before earlier bursts of the
+       frame were answered, so an error on the last burst left a clean
+       record.
+     - high
+     - The record is issued only after every earlier burst of the frame has
+       been answered, and its status comes from those responses.
+     - ``top_slverr_last_burst``, ``dma_errors`` (an error on every burst position, the record included)
+   * - 7
+     - With short blanking the DMA tail overlaps the next grant, and the
+       record took the next frame's count and flags.
+     - medium
+     - Frame count, corrected-error count, fault flags and status are
+       captured per frame into a two-entry queue read by the DMA.
+     - ``top_minimum_blanking``, ``dma_aborts``
+   * - 8
+     - The histogram needs a data-dependent read-modify-write of two bins
+       every cycle, which one port of a single-port macro cannot give.
+     - high
+     - Histogram banks in flops; zone sums for the current zone row in flops,
+       written once per zone row.
+     - Not built: the statistics unit is not part of the design yet.
+   * - 9
+     - A withheld BVALID stopped the DMA abort forever, so the recovery
+       bound had a trivial counterexample.
+     - medium
+     - A response overdue past a programmed limit raises its own bus fault;
+       the recovery bound excludes the DMA abort and the proofs assume the
+       limit.
+     - ``top_bvalid_withheld``, ``dma_timeout``; the ``safety_recovery`` proof states the response limit as an assumption
+   * - 10
+     - With short blanking a new frame could swap statistics into the bank
+       the DMA was still reading.
+     - medium
+     - The grant also waits until the DMA has read out the bank the new
+       frame will fill.
+     - Not built: the statistics unit is not part of the design yet.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 11
+     - A double-bit error in a backup word between a passed commit and the
+       grant was repaired from the old committed set, so the grant loaded
+       one old word among new ones with no error left. A commit cancelled
+       before the grant did the same.
+     - high
+     - A fourth copy, the reserve, is written only after the whole staging
+       set has passed its check. A cancelled commit or a backup repair
+       restores from it, and the grant loads the shadow from it. A backup
+       word that fails during the copy takes the unchanged staging word.
+     - ``fault_backup_double``, ``regs_directed`` (backup repair and
+       cancelled commit before the grant), the ``regs_atomic`` proof
+   * - 12
+     - With two frame counters, one flipped bit repeats the mismatch and
+       the recovery forever, and neither copy can be trusted.
+     - high
+     - Three copies; recovery loads the majority into all three.
+       Injection flips a stored counter bit.
+     - ``fault_counter_upset``, ``safety_directed`` (frame counter upset in
+       each copy)
+   * - 13
+     - A double-bit error in a locked working register could be cleared
+       only by reset: the host cannot rewrite it and every commit was
+       cancelled.
+     - high
+     - The lock acts only once committed. A locked working register is
+       repaired from the committed set.
+     - ``fault_locked_double``, ``regs_directed`` (lock)
+   * - 14
+     - A frame aborted in its first rows never reached the DMA, which then
+       wrote its record with the previous frame's addresses or shifted
+       every later record by one frame.
+     - high
+     - A descriptor is queued to the DMA at each grant, aborts go by tag,
+       and every descriptor gets exactly one record.
+     - ``top_abort_early``, ``dma_aborts``
+   * - 15
+     - The table pass after reset could overwrite a table word the host
+       had already written.
+     - medium
+     - Table accesses and START or COMMIT wait with ``pready`` low until
+       the pass ends.
+     - ``regs_directed`` (table writes during the hardware pass)
+   * - 16
+     - A commit pending when a frame is aborted runs while the next SOF is
+       held; unbanked table passes took longer than the elastic buffer
+       can hold.
+     - high
+     - Staging and backup are banked, so both passes take at most 800
+       cycles (792 measured); at most about 810 pairs arrive meanwhile,
+       against 1,024. The suggested 600 cycles is not reached, because
+       the gamma copy writes 512 words through one lane after the
+       273-cycle check of the staging.
+     - ``safety_directed`` (pending commit after an aborted frame); not
+       yet run at the top level at full width
