@@ -1,0 +1,139 @@
+// Testbench shared definitions
+
+`timescale 1ns / 1ps
+
+package klt_tb_pkg;
+
+  // Direct register offsets
+  localparam logic [15:0] REG_ID = 16'h000;
+  localparam logic [15:0] REG_CTRL = 16'h004;
+  localparam logic [15:0] REG_STATUS = 16'h008;
+  localparam logic [15:0] REG_FRAME_COUNT = 16'h00C;
+  localparam logic [15:0] REG_CORR_COUNT = 16'h010;
+  localparam logic [15:0] REG_IRQ_STATUS = 16'h014;
+  localparam logic [15:0] REG_IRQ_ENABLE = 16'h018;
+  localparam logic [15:0] REG_FAULT_STATUS = 16'h020;
+  localparam logic [15:0] REG_WDG_SERVICE = 16'h028;
+  localparam logic [15:0] REG_INJ_CTRL = 16'h030;
+
+  // Configuration registers the tests touch by name
+  localparam logic [15:0] REG_FRAME_SIZE = 16'h100;
+  localparam logic [15:0] REG_BAYER = 16'h104;
+  localparam logic [15:0] REG_COLOR_CTRL = 16'h430;
+  localparam logic [15:0] REG_Y_BASE_LO = 16'h600;
+  localparam logic [15:0] REG_DMA_CTRL = 16'h628;
+  localparam logic [15:0] REG_PAIR_MASK = 16'h710;
+  localparam logic [15:0] REG_GAMMA_BASE = 16'h8000;
+
+  localparam logic [31:0] ID_VALUE = 32'h4B4C5449;
+
+  // Register fields
+  localparam int unsigned CTRL_START = 0;
+  localparam int unsigned CTRL_STOP = 1;
+  localparam int unsigned CTRL_COMMIT = 2;
+  localparam int unsigned STATUS_RUNNING = 0;
+  localparam int unsigned STATUS_BUSY = 1;
+  localparam int unsigned STATUS_COMMITTED = 2;
+  localparam int unsigned STATUS_INIT_BUSY = 3;
+  localparam int unsigned STATUS_FRAME_ACTIVE = 6;
+  localparam int unsigned IRQ_FRAME_DONE = 0;
+  localparam int unsigned IRQ_FRAME_ABORTED = 1;
+  localparam int unsigned IRQ_FAULT = 2;
+
+  // Record status bits
+  localparam int unsigned REC_ABORTED = 0;
+  localparam int unsigned REC_BUS_ERROR = 1;
+  localparam int unsigned REC_MALFORMED = 2;
+  localparam int unsigned REC_RECOVERY = 3;
+
+  localparam int unsigned RECORD_BYTES = 32;
+  localparam int unsigned BEAT_BYTES = 16;
+  localparam int unsigned MAX_BURST = 16;
+
+  // AXI responses
+  localparam logic [1:0] RESP_OKAY = 2'd0;
+  localparam logic [1:0] RESP_SLVERR = 2'd2;
+  localparam logic [1:0] RESP_DECERR = 2'd3;
+
+  // Sensor malformations
+  typedef enum int {
+    MAL_NONE,
+    MAL_SHORT_LINE,
+    MAL_LONG_LINE,
+    MAL_NO_SOF,
+    MAL_EARLY_SOF,
+    MAL_STALL
+  } malformation_e;
+
+  // One completed write burst as the memory model saw it
+  typedef struct packed {
+    logic [39:0]        addr;
+    logic [7:0]         len;
+    logic [1:0]         resp;
+    longint unsigned    aw_cycle;
+    longint unsigned    b_cycle;
+    logic [15:0][127:0] data;
+  } burst_t;
+
+  // Every checker failure goes through here so that the end of a test can
+  // tell whether anything failed
+  int unsigned error_count = 0;
+
+  function automatic void tb_error(input string message);
+    error_count++;
+    $error("%s", message);
+  endfunction
+
+  // Read a file of hex values, one a line; returns how many were read
+  function automatic int read_hex(input string file_name, output logic [31:0] values[$]);
+    int file;
+    logic [31:0] value;
+    values.delete();
+    file = $fopen(file_name, "r");
+    if (file == 0) return -1;
+    while ($fscanf(file, "%h\n", value) == 1) values.push_back(value);
+    $fclose(file);
+    return values.size();
+  endfunction
+
+  function automatic string plane_name(input bit uv);
+    if (uv) return "UV";
+    return "Y";
+  endfunction
+
+  // Advance a xorshift32 state; every model draws from its own
+  function automatic logic [31:0] next_random(inout logic [31:0] state);
+    logic [31:0] x;
+    x = (state == 32'd0) ? 32'h1234_5678 : state;
+    x = x ^ (x << 13);
+    x = x ^ (x >> 17);
+    x = x ^ (x << 5);
+    state = x;
+    return x;
+  endfunction
+
+  // Draw true with a probability given in percent
+  function automatic bit chance(inout logic [31:0] state, input int unsigned percent);
+    return (next_random(state) % 100) < percent;
+  endfunction
+
+  // Mix a seed and a stream number into a start state
+  function automatic logic [31:0] seed_state(input int unsigned seed, input int unsigned stream);
+    logic [31:0] x;
+    x = seed * 32'h9E37_79B9 + stream * 32'h85EB_CA6B + 32'h2545_F491;
+    void'(next_random(x));
+    return x;
+  endfunction
+
+  // Update a reflected CRC-32 (zlib polynomial) with one byte; the caller
+  // starts from 0xFFFFFFFF and inverts the result
+  function automatic logic [31:0] crc32_byte(input logic [31:0] crc, input logic [7:0] value);
+    logic [31:0] c;
+    c = crc ^ {24'd0, value};
+    for (int bit_index = 0; bit_index < 8; bit_index++) begin
+      c = c[0] ? ((c >> 1) ^ 32'hEDB8_8320) : (c >> 1);
+    end
+    return c;
+  endfunction
+
+endpackage

@@ -1,0 +1,430 @@
+// Memory image scoreboard
+
+`timescale 1ns / 1ps
+
+module klt_tb_scoreboard
+  import klt_tb_pkg::*;
+#(
+    parameter int unsigned MAX_SLOTS = 32
+) ();
+
+  localparam int unsigned META_SLOTS = 16;
+
+  typedef struct packed {
+    int unsigned     slot;
+    bit              uv;
+    longint unsigned start_cycle;
+    longint unsigned last_b_cycle;
+    int unsigned     bytes;
+    bit              claimed;
+    bit              error_seen;
+  } group_t;
+
+  // Expected frames in grant order
+  int unsigned slots = 0;
+  logic [31:0] slot_count[MAX_SLOTS];
+  bit slot_aborted[MAX_SLOTS];
+  bit slot_p010[MAX_SLOTS];
+  int unsigned slot_width[MAX_SLOTS];
+  int unsigned slot_height[MAX_SLOTS];
+  logic [39:0] slot_y_base[MAX_SLOTS];
+  logic [39:0] slot_uv_base[MAX_SLOTS];
+  int unsigned slot_y_stride[MAX_SLOTS];
+  int unsigned slot_uv_stride[MAX_SLOTS];
+  logic [39:0] slot_meta[MAX_SLOTS];
+  bit slot_recorded[MAX_SLOTS];
+  string directory;
+
+  // Captured plane bytes, keyed by group and offset
+  group_t groups[$];
+  logic [7:0] image[longint unsigned];
+  int unsigned next_slot[2] = '{0, 0};
+
+  logic [31:0] expected[$];
+  logic [31:0] expected_record[$];
+
+  // Results
+  int unsigned records = 0;
+  int unsigned good_records = 0;
+  int unsigned aborted_records = 0;
+  int unsigned failures = 0;
+  int unsigned plane_bursts = 0;
+  logic [31:0] last_status = 0;
+  logic [31:0] last_flags = 0;
+
+  function automatic void fail(input string message);
+    failures++;
+    tb_error($sformatf("scoreboard: %s", message));
+  endfunction
+
+  function automatic int unsigned row_bytes(input int unsigned slot);
+    return slot_p010[slot] ? 2 * slot_width[slot] : slot_width[slot];
+  endfunction
+
+  function automatic int unsigned plane_rows(input int unsigned slot, input bit uv);
+    return uv ? slot_height[slot] / 2 : slot_height[slot];
+  endfunction
+
+  function automatic logic [39:0] plane_base(input int unsigned slot, input bit uv);
+    return uv ? slot_uv_base[slot] : slot_y_base[slot];
+  endfunction
+
+  function automatic int unsigned plane_stride(input int unsigned slot, input bit uv);
+    return uv ? slot_uv_stride[slot] : slot_y_stride[slot];
+  endfunction
+
+  // Read the expected frame list written by the generator
+  task automatic load(input string vector_directory);
+    int file;
+    int fields;
+    int unsigned slot, aborted, p010, width, height, y_stride, uv_stride;
+    logic [31:0] count;
+    logic [39:0] y_base, uv_base, meta;
+    directory = vector_directory;
+    file = $fopen({directory, "/expect.txt"}, "r");
+    if (file == 0) $fatal(1, "scoreboard: cannot open %s/expect.txt", directory);
+    slots = 0;
+    while (!$feof(
+        file
+    )) begin
+      fields = $fscanf(
+          file,
+          "%d %h %d %d %d %d %h %d %h %d %h\n",
+          slot,
+          count,
+          aborted,
+          p010,
+          width,
+          height,
+          y_base,
+          y_stride,
+          uv_base,
+          uv_stride,
+          meta
+      );
+      if (fields <= 0) break;
+      if (fields != 11 || slot != slots || slot >= MAX_SLOTS)
+        $fatal(1, "scoreboard: line %0d of expect.txt does not parse", slots + 1);
+      slot_count[slot] = count;
+      slot_aborted[slot] = aborted != 0;
+      slot_p010[slot] = p010 != 0;
+      slot_width[slot] = width;
+      slot_height[slot] = height;
+      slot_y_base[slot] = y_base;
+      slot_y_stride[slot] = y_stride;
+      slot_uv_base[slot] = uv_base;
+      slot_uv_stride[slot] = uv_stride;
+      slot_meta[slot] = meta;
+      slot_recorded[slot] = 0;
+      slots++;
+    end
+    $fclose(file);
+    if (slots == 0) $fatal(1, "scoreboard: %s/expect.txt lists no frame", directory);
+    $display("scoreboard: %0d expected frames from %s", slots, directory);
+  endtask
+
+  function automatic int find_group(input bit uv);
+    for (int index = groups.size() - 1; index >= 0; index--)
+    if (groups[index].uv == uv) return index;
+    return -1;
+  endfunction
+
+  // Place a plane burst into its group; returns 0 if it is not in a plane
+  function automatic bit take_plane(input burst_t burst, input bit uv);
+    int index;
+    int unsigned slot;
+    longint unsigned offset;
+    longint unsigned key;
+    int unsigned beats;
+    group_t group;
+    beats = burst.len + 1;
+    index = find_group(uv);
+
+    // Start a group at the first byte of the plane
+    if (next_slot[uv] < slots && burst.addr == plane_base(next_slot[uv], uv)) begin
+      group = '0;
+      group.slot = next_slot[uv];
+      group.uv = uv;
+      group.start_cycle = burst.aw_cycle;
+      groups.push_back(group);
+      index = groups.size() - 1;
+      next_slot[uv]++;
+    end
+    if (index < 0) return 0;
+    slot = groups[index].slot;
+    if (burst.addr < plane_base(slot, uv)) return 0;
+    offset = burst.addr - plane_base(slot, uv);
+    if (offset >= plane_rows(slot, uv) * plane_stride(slot, uv)) return 0;
+    if (offset % plane_stride(slot, uv) + beats * BEAT_BYTES > row_bytes(slot))
+      fail($sformatf(
+           "%s burst at %h of %0d beats runs past the row end", plane_name(uv), burst.addr, beats));
+    if (groups[index].claimed)
+      fail($sformatf("%s burst at %h arrived after the frame's record", plane_name(uv), burst.addr
+           ));
+    for (int beat = 0; beat < int'(beats); beat++) begin
+      for (int lane = 0; lane < int'(BEAT_BYTES); lane++) begin
+        key = (longint'(index) << 32) | (offset + beat * BEAT_BYTES + lane);
+        if (image.exists(key))
+          fail($sformatf(
+               "%s byte at %h written twice in one frame",
+               plane_name(
+                   uv
+               ),
+               burst.addr + beat * BEAT_BYTES + lane
+               ));
+        image[key] = burst.data[beat][8*lane+:8];
+      end
+    end
+    groups[index].bytes += beats * BEAT_BYTES;
+    if (burst.b_cycle > groups[index].last_b_cycle) groups[index].last_b_cycle = burst.b_cycle;
+    if (burst.resp[1]) groups[index].error_seen = 1;
+    plane_bursts++;
+    return 1;
+  endfunction
+
+  // Oldest unclaimed group of a plane issued before a record
+  function automatic int claim(input bit uv, input longint unsigned limit_cycle);
+    foreach (groups[index])
+    if (!groups[index].claimed && groups[index].uv == uv &&
+          groups[index].start_cycle < limit_cycle) begin
+      groups[index].claimed = 1;
+      return index;
+    end
+    return -1;
+  endfunction
+
+  // CRC-32 of the captured rows in address order, padding excluded
+  function automatic logic [31:0] group_crc(input int index);
+    logic [31:0] crc;
+    int unsigned slot;
+    longint unsigned key;
+    crc = 32'hFFFF_FFFF;
+    if (index < 0) return 32'd0;
+    slot = groups[index].slot;
+    for (int row = 0; row < int'(plane_rows(slot, groups[index].uv)); row++)
+    for (int column = 0; column < int'(row_bytes(slot)); column++) begin
+      key = (longint'(index) << 32) | longint'(row * plane_stride(slot, groups[index].uv) + column);
+      if (image.exists(key)) crc = crc32_byte(crc, image[key]);
+    end
+    return ~crc;
+  endfunction
+
+  // Compare a complete plane with the model
+  function automatic void compare_plane(input int index, input int unsigned slot, input bit uv);
+    string file;
+    int unsigned size;
+    int unsigned mismatches;
+    longint unsigned key;
+    logic [7:0] seen;
+    size = plane_rows(slot, uv) * row_bytes(slot);
+    file = $sformatf("%s/%s_%0d.hex", directory, plane_name(uv).tolower(), slot);
+    if (read_hex(file, expected) != int'(size)) begin
+      fail($sformatf("%s does not hold %0d bytes", file, size));
+      return;
+    end
+    if (index < 0) begin
+      fail($sformatf("frame %0d wrote no %s plane", slot_count[slot], plane_name(uv)));
+      return;
+    end
+    if (groups[index].slot != slot)
+      fail($sformatf(
+           "frame %0d took the %s data of expected frame %0d",
+           slot_count[slot],
+           plane_name(
+               uv
+           ),
+           groups[index].slot
+           ));
+    if (groups[index].bytes != size)
+      fail($sformatf(
+           "frame %0d wrote %0d %s bytes, expected %0d",
+           slot_count[slot],
+           groups[index].bytes,
+           plane_name(
+               uv
+           ),
+           size
+           ));
+    mismatches = 0;
+    for (int row = 0; row < int'(plane_rows(slot, uv)); row++)
+    for (int column = 0; column < int'(row_bytes(slot)); column++) begin
+      key  = (longint'(index) << 32) | longint'(row * plane_stride(slot, uv) + column);
+      seen = image.exists(key) ? image[key] : 8'hxx;
+      if (seen !== expected[row*row_bytes(slot)+column][7:0]) begin
+        if (mismatches < 8)
+          $display(
+              "scoreboard: frame %0d %s row %0d byte %0d is %h, expected %h",
+              slot_count[slot],
+              plane_name(
+                  uv
+              ),
+              row,
+              column,
+              seen,
+              expected[row*row_bytes(
+                  slot
+              )+column][7:0]
+          );
+        mismatches++;
+      end
+    end
+    if (mismatches != 0)
+      fail($sformatf(
+           "frame %0d %s plane differs from the model in %0d bytes",
+           slot_count[slot],
+           plane_name(
+               uv
+           ),
+           mismatches
+           ));
+  endfunction
+
+  // Check one metadata record against the model and the captured planes
+  function automatic void take_record(input burst_t burst);
+    logic [7:0] bytes[RECORD_BYTES];
+    logic [31:0] words[8];
+    int slot;
+    int y_group, uv_group;
+    logic [31:0] y_crc, uv_crc;
+    string file;
+    for (int index = 0; index < int'(RECORD_BYTES); index++)
+    bytes[index] = burst.data[index/BEAT_BYTES][8*(index%BEAT_BYTES)+:8];
+    for (int word = 0; word < 8; word++)
+    words[word] = {bytes[4*word+3], bytes[4*word+2], bytes[4*word+1], bytes[4*word]};
+    records++;
+    last_status = words[1];
+    last_flags  = words[5];
+    if (burst.len != 8'd1) fail($sformatf("record at %h has %0d beats", burst.addr, burst.len + 1));
+    if (burst.resp[1]) $display("scoreboard: record at %h was answered with an error", burst.addr);
+
+    slot = -1;
+    for (int index = 0; index < int'(slots); index++)
+    if (slot_count[index] == words[0] && !slot_recorded[index]) begin
+      slot = index;
+      break;
+    end
+    if (slot < 0) begin
+      fail($sformatf(
+           "record at %h for frame %0d matches no expected frame or is a second one",
+           burst.addr,
+           words[0]
+           ));
+      return;
+    end
+    slot_recorded[slot] = 1;
+    if (burst.addr != slot_meta[slot])
+      fail($sformatf("record of frame %0d at %h, expected %h", words[0], burst.addr, slot_meta[slot]
+           ));
+
+    // Claim the planes and check the record came after their responses
+    y_group  = claim(0, burst.aw_cycle);
+    uv_group = claim(1, burst.aw_cycle);
+    if (y_group < 0 && next_slot[0] == slot) next_slot[0]++;
+    if (uv_group < 0 && next_slot[1] == slot) next_slot[1]++;
+    if (y_group >= 0 && groups[y_group].last_b_cycle >= burst.aw_cycle)
+      fail($sformatf("record of frame %0d issued before its Y responses", words[0]));
+    if (uv_group >= 0 && groups[uv_group].last_b_cycle >= burst.aw_cycle)
+      fail($sformatf("record of frame %0d issued before its UV responses", words[0]));
+
+    // Compare the record with the model
+    file = $sformatf("%s/rec_%0d.hex", directory, slot);
+    if (read_hex(file, expected_record) != int'(RECORD_BYTES)) begin
+      fail($sformatf("%s does not hold a record", file));
+      return;
+    end
+    for (int index = 0; index < int'(RECORD_BYTES); index++) begin
+      if (slot_aborted[slot] && index >= 8 && index < 16) continue;
+      if (bytes[index] !== expected_record[index][7:0]) begin
+        fail($sformatf(
+             "record of frame %0d byte %0d is %h, expected %h",
+             words[0],
+             index,
+             bytes[index],
+             expected_record[index][7:0]
+             ));
+        break;
+      end
+    end
+
+    // Check the CRCs against the captured bytes; an aborted record has none
+    y_crc  = group_crc(y_group);
+    uv_crc = group_crc(uv_group);
+    if (!slot_aborted[slot] && words[2] !== y_crc)
+      fail(
+          $sformatf(
+          "record of frame %0d gives Y CRC %h, the bytes written give %h", words[0], words[2], y_crc
+          ));
+    if (!slot_aborted[slot] && words[3] !== uv_crc)
+      fail($sformatf(
+           "record of frame %0d gives UV CRC %h, the bytes written give %h",
+           words[0],
+           words[3],
+           uv_crc
+           ));
+
+    if (slot_aborted[slot]) begin
+      aborted_records++;
+      if (!words[1][REC_ABORTED]) fail($sformatf("frame %0d is not marked aborted", words[0]));
+    end else begin
+      good_records++;
+      compare_plane(y_group, slot, 0);
+      compare_plane(uv_group, slot, 1);
+    end
+    $display("scoreboard: frame %0d record status %h flags %h CRC %h %h, %0d failures so far",
+             words[0], words[1], words[5], words[2], words[3], failures);
+  endfunction
+
+  // Route one answered burst
+  function automatic void take(input burst_t burst);
+    logic [39:0] meta_base;
+    if (slots == 0) begin
+      fail($sformatf("burst at %h before any expectation was loaded", burst.addr));
+      return;
+    end
+    meta_base = slot_meta[0] - 40'((slot_count[0] % META_SLOTS) * RECORD_BYTES);
+    if (burst.addr >= meta_base && burst.addr < meta_base + META_SLOTS * RECORD_BYTES) begin
+      if (burst.addr[4:0] != 5'd0) fail($sformatf("record at %h is not aligned", burst.addr));
+      take_record(burst);
+    end else if (!take_plane(burst, 0) && !take_plane(burst, 1)) begin
+      fail($sformatf(
+           "burst at %h of %0d beats is outside every plane and record", burst.addr, burst.len + 1
+           ));
+    end
+  endfunction
+
+  // Compare the complete planes that still wait for their record, so that a
+  // test that ends without a record still tells whether the data was right
+  function automatic void check_waiting_planes();
+    int unsigned failures_before;
+    int unsigned size;
+    foreach (groups[index]) begin
+      if (groups[index].claimed || slot_aborted[groups[index].slot]) continue;
+      $display("scoreboard: %s plane of expected frame %0d without a record, %0d bytes",
+               plane_name(groups[index].uv), slot_count[groups[index].slot], groups[index].bytes);
+      size = plane_rows(groups[index].slot, groups[index].uv) * row_bytes(groups[index].slot);
+      if (groups[index].bytes != size) continue;
+      failures_before = failures;
+      compare_plane(index, groups[index].slot, groups[index].uv);
+      if (failures == failures_before) $display("scoreboard: that plane matches the model");
+    end
+  endfunction
+
+  // Forget every frame after a reset of the block; frame counts start again
+  function automatic void restart();
+    groups.delete();
+    image.delete();
+    next_slot = '{0, 0};
+    for (int index = 0; index < int'(slots); index++) slot_recorded[index] = 0;
+    records = 0;
+    $display("scoreboard: restarted after reset");
+  endfunction
+
+  // Report frames still without a record
+  function automatic int unsigned missing_records();
+    int unsigned missing;
+    missing = 0;
+    for (int index = 0; index < int'(slots); index++) if (!slot_recorded[index]) missing++;
+    return missing;
+  endfunction
+
+endmodule
