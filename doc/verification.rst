@@ -1,0 +1,623 @@
+Verification
+============
+
+Kloten-ISP is checked against one transaction-level reference model written
+in Python from the specification. The model gives the expected memory
+contents of every frame: the Y and UV planes, the metadata record and the
+addresses they go to. The unit testbenches take their vectors from the same
+model, one function per unit, and the top-level testbench compares the
+memory image of each frame with it. A floating-point model of the demosaic
+and the bilinear and ECI interpolators of the thesis "Effective
+color-difference-based interpolation algorithm for CFA images demosaicking"
+(Sections 2.1 and 2.3) run beside the bit-exact model on a synthetic image
+set, and the CPSNR table below comes from them.
+
+Reference model
+---------------
+
+The model lives in ``dv/model/klt_model``. It uses NumPy and the standard
+library only, has no state between calls and needs no seed. Each unit has
+one module with a ``run`` function that takes whole frames as integer
+arrays and its configuration as a dict keyed by the field names of the
+unit's struct in ``klt_pkg`` (for example ``cfg["green"]["t1"]``).
+``regs.decode`` builds these dicts from a register image, so a test can
+program the model exactly as it programs the block.
+
+============  ==================================  ==================================================
+module        function                            result
+============  ==================================  ==================================================
+regs          ``decode(image)``                   committed configuration, one dict per struct, from
+                                                  a register image (offset to value)
+regs          ``image(writes)``                   reset values with the given writes applied
+ingress       ``split(beats, W, H)``              granted frames in stream order, each well formed
+                                                  with its pixels or malformed with its reason
+frontend      ``run(raw, cfg, geom)``             20-bit linear frame from 12-bit codes
+shading       ``run(linear, cfg, geom, grid)``    14-bit frame
+green         ``run(raw, cfg, geom)``             green plane, the sample at green sites
+cdiff         ``run(raw, green, cfg, geom)``      R, G and B, shape (H, W, 3)
+color         ``run(rgb, cfg, lut)``              luma (H, W) and chroma (H/2, W/2, 2), 10 bits
+dma           ``run(luma, chroma, cfg, n)``       plane rows, CRCs, record and the list of writes
+check         ``check_record(memory, cfg, a)``    mismatches between a record and the planes read
+                                                  back from a memory image
+top           ``run(segments)``                   one result per granted frame
+top           ``run_block(writes, frames)``       the same for one configuration and a list of
+                                                  frames
+============  ==================================  ==================================================
+
+``green`` and ``cdiff`` also have ``run_float``, the floating-point form of
+the same equations, and ``cases``, which returns the case chosen at every
+pixel for coverage. ``cdiff.differences`` returns the R-G and B-G planes
+after both passes. ``pwl.evaluate`` is the shared PWL evaluator and
+``recip.lookup`` the reciprocal behind every demosaic weight.
+
+Arrays are ``int64``. Shifts of negative values round towards minus
+infinity, as in the hardware. Frame edges are mirrored about the edge pixel
+in every windowed unit, which keeps the Bayer phase.
+
+A unit vector generator puts ``dv/model`` on its path and calls its unit's
+function with the configuration decoded from the same register writes that
+its testbench applies:
+
+.. code-block:: python
+
+   sys.path.insert(0, os.path.join(REPO, "dv", "model"))
+   from klt_model import green, regs
+
+   cfg = regs.decode(regs.image({0x100: 16 << 16 | 64, 0x104: 1}))
+   expected = green.run(raw, cfg["green"], cfg["geom"])
+
+Whole block
+~~~~~~~~~~~
+
+``top.run`` takes a list of segments. A segment holds a list of sensor beats
+(``ingress.Beat``: two pixels, ``tkeep``, SOF and end of line) and
+optionally the register writes, shading grid and gamma LUT that are
+committed for the frames granted from it. Table words among the register
+writes (offsets from 0x4000) are written into the tables, so the register
+sequence that a testbench sends over APB can be given as it is. ``ingress``
+has helpers that turn an image into beats and make a line short, a line
+long, or a frame end early. The beats of a segment are checked in stream
+order as the input checker does, every SOF is granted, and frame counts
+start at 1.
+
+Each result holds the frame count, the checker's verdict, and for a
+well-formed frame the plane rows, their writes (address and bytes, with the
+strides applied) and the record with its address. ``top.memory_image``
+merges the writes of a run into a sparse byte memory. ``check.check_record``
+reads a record back from such a memory (the model's or a dump of the
+testbench's), recomputes the CRC-32 of both planes over the rows it finds
+and lists every mismatch. A missing byte or an aborted record is listed as
+a mismatch, because its CRCs cannot be checked.
+
+The model leaves out everything that depends on timing. It has no elastic
+buffer overflow, stopped state, commit, ECC error, recovery or progress
+timeout, and the corrected-error count of every record is 0. An aborted
+frame gets its record fields (count, status, fault flags and geometry) but
+no CRCs and no plane writes, because how much of it reached memory depends
+on when the abort came. Statistics are not modelled, because the statistics
+unit is not built and the DMA never writes them.
+
+Synthetic image set
+-------------------
+
+``dv/gen/klt_images.py`` draws the test images. Every image is full RGB
+ground truth with 14-bit linear samples. They are drawn from formulas,
+with 4 or 8 samples a pixel in each direction where an edge or a wave would
+otherwise alias in the truth itself, and the only random image uses the
+fixed seed 0x4B4C, which the scripts print. No outside image is used.
+
+==============  ===========================================================
+image           content
+==============  ===========================================================
+zone_grey       grey circular zone plate, 0.45 cycles a pixel at the
+                corners
+zone_colour     zone plate with a different phase in R, G and B, 0.3
+                cycles a pixel at the corners
+fence_v8        light vertical pickets on a dark ground, pitch 8 pixels
+fence_v5        the same, pitch 5
+fence_v3p5      the same, pitch 3.5
+fence_v2p5      the same, pitch 2.5, near the Nyquist limit of green
+fence_h3        horizontal pickets, pitch 3
+fence_d4        diagonal pickets, pitch 4
+edges           tiles of saturated colours with a disk and a diagonal band,
+                hard edges
+noise           smooth colour ramp with Gaussian noise of 2.5% of full scale
+==============  ===========================================================
+
+``cfa.mosaic`` samples an image in any of the four Bayer phases. For the
+sensor stream the 14-bit samples are scaled by 16 and companded to 12 bits
+through the inverse of the test decompanding curve, which maps code ``c`` to
+about ``c * c / 64`` with 16 knees at every 256 codes. The matching
+compression curve has one slope of 1/16. Both are in
+``klt_model/curves.py`` with the register writes that program them. A
+sample goes through companding, decompanding and compression within half a
+companding step (at most 4 codes), and samples above 16,376 saturate at code
+4095.
+
+Run ``python3 dv/gen/klt_images.py DIR`` to write each image as a NumPy
+archive with its truth, the four mosaics and the four companded mosaics.
+The default size is 256 x 192, and ``--width`` and ``--height`` change it.
+
+CPSNR
+-----
+
+CPSNR compares a demosaiced image with its ground truth over all three
+colour planes at once:
+
+.. code-block:: text
+
+   CPSNR = 10 log10(16383^2 / MSE)
+
+MSE is the mean squared error over the R, G and B samples of every pixel
+except a border of 8 pixels on each side. The border is excluded because the
+reference interpolators and the project's demosaic treat the frame edge
+differently, and 8 pixels is more than the reach of the demosaic cascade.
+The edges are checked bit-exactly by the unit tests instead. For each image
+the errors of all four Bayer phases are pooled into one MSE, and the average
+row is the mean of the per-image values in dB. Bilinear and ECI outputs are
+clipped to 0 to 16,383 before the comparison. The floating-point demosaic
+runs green and colour-difference reconstruction in double precision, the
+second on the real-valued greens of the first.
+
+``make cpsnr`` prints the table for the full set at 256 x 192 and fails if
+the fixed-point demosaic is not within 0.1 dB of the floating-point model on
+the average. The demosaic thresholds are the reset values.
+
+Results
+~~~~~~~
+
+``make cpsnr`` on the full set at 256 x 192 gave:
+
+==============  =======  =======  =======  =======
+image           BI       ECI      float    fixed
+==============  =======  =======  =======  =======
+zone_grey       16.39    30.73    32.40    32.40
+zone_colour     24.42    22.29    25.06    25.06
+fence_v8        22.57    29.18    47.95    47.94
+fence_v5        16.55    25.11    42.19    42.19
+fence_v3p5      13.70    28.75    39.34    39.34
+fence_v2p5      11.43    15.35    37.07    37.07
+fence_h3        11.79    20.90    37.43    37.43
+fence_d4        16.31    24.09    25.48    25.47
+edges           24.33    21.57    21.67    21.67
+noise           32.40    31.44    31.15    31.15
+average         18.99    24.94    33.97    33.97
+==============  =======  =======  =======  =======
+
+The fixed-point demosaic is 0.001 dB below the floating-point model on the
+average and at most 0.009 dB below it on one image (fence_v8), so the target
+of 0.1 dB is met. Note that on the hard colour edges both colour-difference
+methods (ECI and the project's demosaic) score below bilinear interpolation
+in R and B, because a difference plane is not smooth across an edge between
+saturated colours. Green alone is within 0.5 dB of bilinear there.
+
+Self-tests
+----------
+
+The model's own tests are listed in ``dv/lists/model.tests`` and run with
+``make test``. Each prints its progress and any seed it uses.
+
+====================  ======================================================
+test                  checks
+====================  ======================================================
+model_crc             the bitwise CRC-32 and the plane CRCs against zlib on
+                      random buffers, and the record check on NV12 and P010
+                      memory images, with a corrupted byte caught,
+                      padding ignored, and a missing byte or an aborted
+                      record reported
+model_pwl             the PWL evaluator against a plain loop on random
+                      curves, the reset curves, and the companding round
+                      trip of the test curves
+model_mosaic          the site colours of all four phases, their shifts,
+                      phase-keeping mirroring and the determinism of the
+                      image set
+model_images          the image set generator writes a reduced set
+model_units           the front end, shading and colour models against
+                      pixel-at-a-time forms of their equations, with random
+                      curves, black levels, defects, grid, gains, a signed
+                      matrix and a gamma curve, in both ranges and gamma
+                      modes
+model_demosaic        the reciprocal's error bound over every 24-bit
+                      input, flat frames exact in
+                      every model, linear ramps exact in bilinear and ECI,
+                      known samples passed through,
+                      the phases agreeing after a shift, every case of
+                      green and of both cdiff passes reached, the
+                      vectorized fixed-point model equal to a
+                      pixel-at-a-time one written from the equations, and
+                      the fixed-point demosaic close to the floating-point
+                      one
+model_top             records and CRCs of clean frames in NV12 and P010,
+                      neutral chroma on grey, a line one pixel short
+                      followed at once by SOF, a long line, an early SOF,
+                      stray beats, record slots wrapping after 16 frames,
+                      tables given as host words, and a change from RGGB
+                      to GRBG between frames
+model_cpsnr_reduced   the CPSNR table and its target on the set at 64 x 48
+====================  ======================================================
+
+Top-level testbench
+-------------------
+
+The top-level testbench (``dv/top/klt_top_tb.sv``) connects ``klt_isp`` by
+its flat ports to four models of its surroundings and a scoreboard, all in
+``dv/tb``. One build serves every top-level test. You choose the test with
+``+TEST``, its vector folder with ``+VEC`` and its seed with ``+SEED``. The
+testbench runs in the simulator and also builds in Verilator 5.052
+(``--binary --timing``), which measures line and branch coverage. It uses no
+UVM, no sequence operators and no ``randomize()``.
+
+Every random choice (valid gaps, ready drops, response jitter) is drawn from
+a xorshift generator of its own model, seeded from ``+SEED``, so a run gives
+the same traffic in both simulators. Each test prints its seed and its
+progress, and a cycle watchdog (``+WATCHDOG``, 4,000,000 cycles by default)
+ends a hung test with ``$fatal``. A test prints ``PASS`` only when no check
+has failed.
+
+Models
+~~~~~~
+
+=================  ==========================================================
+model              behaviour
+=================  ==========================================================
+klt_tb_sensor      Plays a frame file as the CSI-2 receiver, two pixels a
+                   beat, with programmable line and frame blanking and random
+                   valid gaps. It can make the next frame malformed: a line
+                   one pixel short (last beat with ``tkeep`` 4'b0011) or
+                   short by whole beats, a line one beat long, no SOF, a
+                   frame cut after a given line with the next SOF at once,
+                   and a stall in mid-line. It never
+                   waits for ``s_axis_tready``, but checks that it is low in
+                   reset and high in every cycle after it.
+klt_tb_axi_mem     Sparse byte memory behind the AXI4 write port. It drops
+                   ``awready`` and ``wready`` each cycle with a set
+                   probability, answers in order after a set latency (300
+                   cycles in the tests, any value allowed) plus optional
+                   jitter, answers SLVERR or DECERR on the burst that covers
+                   a chosen address, and can withhold ``bvalid``.
+klt_tb_apb_host    Runs register sequences with ``write``, ``read``,
+                   ``read_check`` and ``expect_error``. A write or read that
+                   ends in PSLVERR is an error, and ``expect_error`` fails
+                   when PSLVERR is missing. It checks that ``prdata`` is 0 on
+                   writes and errors, and stops the test when ``pready``
+                   stays low for 20,000 cycles.
+klt_tb_safety_mon  Watches the fault pair as the safety controller does. It
+                   flags equal or unknown rails out of reset, checks (1, 0)
+                   in reset and (0, 1) in the first cycle after it, and
+                   counts the cycles from a detection to the first edge at
+                   which the pair shows fault.
+klt_tb_scoreboard  Takes every answered burst from the memory model and
+                   checks the planes, records and CRCs of each frame against
+                   the expected files.
+=================  ==========================================================
+
+The memory model checks the AXI rules of the interface specification on
+every burst: ``awid`` 0, ``awsize`` 4, INCR, ``awcache`` 4'b0011,
+``awprot`` 0, 16-byte aligned addresses, at most 16 beats, no burst across
+a 4 KB boundary, ``wlast`` on exactly the last beat, ``wstrb`` all ones,
+``awvalid`` and ``wvalid`` with their payloads stable until accepted, no
+``wvalid`` gap inside a burst and at most 16 bursts outstanding. The top
+also checks ``pready``, ``awvalid``, ``wvalid``, ``bready`` and ``irq``
+against the reset table, and ``bready`` high in every cycle out of reset.
+
+Expected data
+~~~~~~~~~~~~~
+
+``dv/top/gen_vectors.py`` runs as the ``gen`` step of ``dv/lists/top.tests``
+and writes one folder a test under ``build/vectors/top``. It draws the input
+frames from the project's image set (``dv/gen/klt_images.py``), mosaics and
+compands them with the model's test curves, and runs ``top.run`` of the
+reference model on the same register writes and beats that the testbench
+sends. A frame that the testbench aborts with a bus error is marked aborted
+with status bits 0 and 1 and fault bit ``BUS_ERROR``, because the model has
+no bus.
+
+====================  ======================================================
+file                  content
+====================  ======================================================
+regs_N.txt            register set N as APB writes (offset and value in
+                      hex), every register that any set of the test writes,
+                      and the gamma words where the set has its own curve
+frames.txt            input frame number, width and height
+frame_N.hex           input frame N, one 12-bit code a line in raster order
+expect.txt            one line a granted frame in grant order: slot, frame
+                      count, aborted, format, W, H, Y base, Y stride, UV
+                      base, UV stride and record address
+y_N.hex, uv_N.hex     rows of each plane without padding, one byte a line,
+                      for frames that complete
+rec_N.hex             the 32 record bytes
+====================  ======================================================
+
+Scoreboard
+~~~~~~~~~~
+
+The scoreboard sorts bursts by address. A burst at the base of a plane
+starts that plane of the next expected frame, and the bursts after it belong
+to the same frame until the next one starts. A burst must lie inside one
+row, never in the padding between row and stride, and no byte may be
+written twice in a frame. A burst that hits no plane row and no record slot
+is an error.
+
+A record burst (two beats at ``META_BASE + 32 x (count mod 16)``) is
+matched with the expected frame of the same count. It claims the oldest
+planes issued before it and must be issued after every response of those
+planes. The testbench then checks:
+
+* exactly one record for every expected frame, at the expected address;
+* every record byte against the model, except the CRC words of an aborted
+  frame;
+* for a frame that completes, both CRC words against a CRC-32 that the
+  testbench computes in SystemVerilog over the bytes it saw written, in
+  address order and without padding (the CRC words of an aborted record are
+  not defined);
+* for a frame that completes, every byte of both planes against the model
+  and exactly one write of each byte, so a well-formed frame gives exactly
+  one output pixel per input pixel.
+
+The zlib check therefore runs in the testbench, not on a dump.
+
+Tests
+~~~~~
+
+=========================  ==================================================
+test                       stimulus and checks
+=========================  ==================================================
+top_frames_nv12,           Four frames of 64x16, 128x32, 256x16 and 96x24,
+top_frames_p010            one in each Bayer phase, full and limited range
+                           alternating, each after its own commit. 25%
+                           ``awready`` and ``wready`` drops, 300-cycle
+                           responses, 5% valid gaps. Strides are the row size
+                           plus 32 bytes, so 4 KB boundaries fall inside
+                           rows.
+top_back_to_back_commit    Two 64x16 frames back to back. While the first
+                           runs, BAYER is changed from RGGB to GRBG and
+                           COMMIT is written (``STATUS.BUSY`` read back). The
+                           first frame must show RGGB and the second GRBG.
+top_minimum_blanking       Six different 64x16 frames with 2 cycles of line
+                           blanking and 12 line times of frame blanking,
+                           with the bus load above. Records checked against
+                           the model.
+top_reset_midframe         From a random start of every flop and RAM model
+                           of ``klt_isp``. The sensor streams through reset,
+                           which ends in mid-frame. An ID read starts in the
+                           first cycle after reset. For two more frames the
+                           block must raise no fault and write nothing, and
+                           after a commit and START in mid-frame the first
+                           full frame must match the model. Reset is then
+                           asserted again while the next frame is being
+                           written, ID and ``FRAME_COUNT`` (0) are read in
+                           the first cycle after it, nothing may be written
+                           before the next START, and the next frame must
+                           match the model with frame count 1.
+top_short_line_sof         Line 5 one pixel short, followed at once by the
+                           SOF of a good frame. The first frame gets an
+                           aborted, malformed record, the second matches the
+                           model, and ``FAULT_STATUS.MALFORMED``,
+                           ``FRAME_ABORTED`` and ``FRAME_DONE`` are set.
+top_slverr_last_burst      SLVERR on the last burst of the Y plane, a good
+                           frame, SLVERR on the last burst of the UV plane,
+                           a good frame. One record for each, issued after
+                           every response of its frame, with the aborted and
+                           bus error bits where the error hit.
+top_staging_rewrite        As soon as ``FRAME_COUNT`` shows the grant of
+                           frame 1, a new set with a gamma curve is written
+                           and committed. Writes to BAYER, FRAME_SIZE,
+                           Y_BASE_LO and a gamma word must end in PSLVERR
+                           while ``STATUS.BUSY`` is set. A third set written
+                           after the commit is never committed. Frame 1 must
+                           match set 0 and frames 2 and 3 set 1.
+top_abort_early            A good frame, a frame whose line 3 is one pixel
+                           short followed at once by SOF, and a good frame.
+                           Each gets its own correct record.
+top_fault_latency          SLVERR on the first Y burst, a good frame, a frame
+                           with line 6 one beat long, a good frame. Prints
+                           the cycles from the SLVERR response and from the
+                           malformed beat at the input to the fault pair,
+                           checks both against 16 (see `Top-level
+                           results`_), and checks that the pair clears after
+                           each good frame.
+top_bvalid_withheld        ``RESP_LIMIT`` of 2,000 cycles. Responses are
+                           withheld from the first burst on for 4,000 cycles:
+                           ``FAULT_STATUS.BUS_TIMEOUT`` must be set and no
+                           record written meanwhile. After the release the
+                           frame must match the model, with ``BUS_TIMEOUT``
+                           in its fault word, and the pair must clear after a
+                           second good frame.
+top_midline_stall          ``PROGRESS`` of 4,000 cycles and a stall of
+                           10,000 cycles in line 6. The frame must be
+                           recorded as aborted through recovery with fault
+                           bit ``PROGRESS``, and the next two frames must
+                           match the model, with the pair clear after them.
+=========================  ==================================================
+
+Top-level results
+~~~~~~~~~~~~~~~~~
+
+All twelve top-level tests pass in the simulator on the integrated top level
+with their listed seeds, with every record, plane byte and CRC as the model
+and the bus give them, and no protocol or reset check failing. They also
+passed at seeds 301 to 303 for ``top_frames_p010``,
+``top_minimum_blanking``, ``top_staging_rewrite``, ``top_abort_early`` and
+``top_slverr_last_burst``, and at seeds 305 to 307 (with their random start)
+for ``top_reset_midframe``.
+
+=======================================  =========  ======
+fault pair latency                       measured   target
+=======================================  =========  ======
+SLVERR response to fault pair            3 cycles   16
+malformed beat at the input to fault     21 cycles  16
+pair (``top_fault_latency``, line 6)
+the same, less the 6-cycle transit of    15 cycles  16
+the empty elastic buffer
+=======================================  =========  ======
+
+The malformed-frame check of ``top_fault_latency`` takes the transit from
+:doc:`ingress` and assumes that the buffer is empty at line 6, which holds
+while the pipeline keeps up with the input. The same figure was seen with a
+short line at line 6. Where the buffer still holds beats, the figure from
+the input grows by their number: a short line in the first frame after START
+(``top_short_line_sof``) gave 28 cycles, and one in a frame that waited for
+its grant (``top_abort_early``) gave 42. Built with the design in Verilator
+5.052, the testbench passes all twelve tests there too, each from a
+two-state start of zeros. No coverage was measured.
+
+Running
+~~~~~~~
+
+``make test T=top_`` runs the list. Each test writes its log to
+``build/test``. To build the testbench in Verilator, give it
+``dv/top/klt_top_tb.f`` with ``--binary --timing -Wno-TIMESCALEMOD``, because
+the testbench sets a time unit and the design files do not, and run it with
+``+verilator+error+limit+1000`` so that a failed check does not end the run.
+The memory model's knobs (drop rates, latency, jitter, errors, withheld
+responses) and the sensor's (blanking, gaps, malformations) are variables
+and tasks of the models, set by the test procedures in ``klt_top_tb.sv``.
+You can override the bus load of a run with ``+DROP`` (percent) and
+``+LATENCY`` (cycles) to narrow down a failure.
+
+Settled questions
+-----------------
+
+Four questions came up while the model was written from the specification.
+Each has been settled in the specification, and the model follows it.
+
+* The CRC words of an aborted record are not defined, so the model gives
+  none and the scoreboard skips them (:doc:`interface`, metadata record).
+* A lane-0-only beat makes its frame malformed wherever it stands in a line
+  (:doc:`interface`, sensor input). The model marks the line at its
+  ``tlast`` beat, the input checker at the lane-0-only beat itself; both
+  abort the frame, and nothing of an aborted frame is compared.
+* No statistics block is written and status bit 4 stays 0 until the
+  statistics unit exists (:doc:`interface`, statistics block).
+* The record of a malformed frame holds the committed ``FRAME_SIZE``
+  (:doc:`interface`, metadata record).
+
+Fault and recovery tests
+------------------------
+
+A second top-level testbench, ``dv/fault/klt_fault_tb.sv``, checks how the
+block detects and recovers from upsets in its own storage. It uses the same
+sensor, memory, host and safety controller models and the same scoreboard as
+``klt_top_tb``, so every frame is still compared byte for byte with the
+model. The upsets are made in the testbench by flipping bits of the RAM and
+register models through hierarchical paths, or by ``INJ_CTRL`` where the
+block offers an injection.
+
+=========================  ==================================================
+upset target               path under ``dut``
+=========================  ==================================================
+green line-buffer word     ``u_green.u_linebuf.g_slot[s].u_ram`` macro model
+                           ``mem``, flipped between edges just before a read
+                           of that word
+working, backup, reserve   ``u_regs.u_file.working``, ``backup``,
+and shadow register words  ``reserve`` and ``shadow_code``
+frame counter copy B       ``u_safety.frame_b_q``
+=========================  ==================================================
+
+Expected data
+~~~~~~~~~~~~~
+
+``dv/fault/gen_vectors.py`` writes the vectors into ``build/vectors/fault``
+with the model and the helpers of ``dv/top/gen_vectors.py``. The model has
+no ECC and no recovery, so the generator adds what the specification
+requires. A frame that a recovery aborts gets the status aborted and
+recovery, and the fault bit that started the recovery. A good frame gets the
+fault bits raised while it was in flight and the single-bit corrections read
+in it. One figure comes from the line-buffer schedule and not from the
+model. A green line-buffer word upset at a read in line 8 of a 64x16 frame
+is read three times before it is overwritten. The testbench counts these
+reads itself and checks ``CORR_COUNT`` against its count.
+
+Tests
+~~~~~
+
+Every test runs a 64x16 frame first, with 25% ready drops and 300-cycle
+responses, and checks the fault pair with the safety controller model.
+
+=========================  ==================================================
+test                       stimulus and checks
+=========================  ==================================================
+fault_staging_ecc          A new set (other gamma curve, shading grid that
+                           lifts the corners, limited range) is written.
+                           A double flip is armed through ``INJ_CTRL`` for
+                           shading word 300 and the commit is written. The
+                           commit must end with ``STATUS.COMMIT_FAILED``,
+                           ``IRQ_STATUS.COMMIT_FAILED`` and
+                           ``FAULT_STATUS.ECC_STAGING`` set and the pair at
+                           fault. The word is rewritten and the next frame
+                           must match the old set, with the pair clear. The
+                           same is done for gamma word 200. A clean commit
+                           then brings the new set into the last frame.
+fault_linebuf_double       Two data bits of a green line-buffer word are
+                           flipped just before it is read in line 8 of the
+                           second frame. The cycles from the decoder's
+                           uncorrectable report to the pair must be at most
+                           16. The frame is recorded as aborted by recovery
+                           with ``ECC_DATA``, and the next two frames must
+                           match the model, with the pair clear.
+fault_shadow_double        A commit of the same set marks the shadow set for
+                           loading. In the cycle of the grant that loads it,
+                           two data bits of the reserve word of BAYER (or of
+                           COLOR_CTRL when the scrubber is less than 24
+                           slots from BAYER) are flipped, so the shadow takes
+                           a double-bit error. The frame is recorded as
+                           aborted by recovery with ``ECC_CONFIG``. The
+                           shadow word must equal its backup one cycle after
+                           the repair starts, and the next two frames must
+                           match the model.
+fault_shadow_load_double   As ``fault_shadow_double``, with the two bits
+                           flipped in the shadow word in the cycle after the
+                           grant loads it (``+UPSET=shadow``).
+fault_counter_upset        ``INJ_CTRL`` kind 2 flips bit 1 of frame counter
+                           copy A in line 6 of the second frame, and later
+                           bit 2 of copy B is flipped directly in line 6 of
+                           the fifth. Each frame is recorded as aborted by
+                           recovery with ``COUNTER``, and every later record
+                           must hold the model's frame count. At the end
+                           ``FRAME_COUNT`` and both copies must be 7, and no
+                           fault may appear in the next 2,000 cycles.
+fault_locked_double        The set carries ``LOCK``. Two data bits of the
+                           working ``PAIR_MASK`` word are flipped in line 3
+                           of the second frame. The pair must rise, the word
+                           must equal its reserve again, the frame's record
+                           must hold ``ECC_STAGING``, and the pair must drop
+                           after the next clean frame without a reset and
+                           never rise again.
+fault_backup_double        A new set (GRBG, limited range, gamma) is
+                           committed, and two data bits of the backup word
+                           of BAYER are flipped at once. Within 400 cycles
+                           ``ECC_BACKUP`` must be set and the word rewritten
+                           from the reserve. The next two frames must match
+                           the whole new set, and the pair must clear.
+fault_linebuf_single       One bit of a green line-buffer word is flipped
+                           just before it is read in line 8. The frame must
+                           match the model, ``CORR_COUNT`` and the record
+                           must hold the reads of that word, and no fault
+                           may be raised.
+=========================  ==================================================
+
+Results
+~~~~~~~
+
+The tests were run on the top level as it stood when this section was
+written, at the seeds of the list and at seeds 311 and 412. Every test
+passes except ``fault_shadow_double``, which is marked ``known``. The block
+itself recovers in that test (aborted record, repaired shadow word, both
+later frames bit-exact), but the register checker fails at the edge of the
+upset. Its property that only an apply pass writes the reserve allows no
+upset of the reserve, although the scrubber reports one as ``ECC_BACKUP``.
+
+=======================================  =========  ======
+fault pair latency                       measured   target
+=======================================  =========  ======
+green line-buffer uncorrectable report   2 cycles   16
+shadow decoder report (``ECC_CONFIG``)   3 cycles   16
+=======================================  =========  ======
+
+The counter upsets are not timed, because the comparison of the counters is
+internal to the safety manager. The fault testbench was not built in
+Verilator and no coverage was measured for it.
+
+You run the list with ``make test T=fault_``. The fault tests depend on the
+hierarchical paths in the table above, so a change of those names in the
+RTL must be followed in the testbench.
