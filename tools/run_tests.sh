@@ -21,7 +21,9 @@ if [[ ! -e "${lists[0]}" ]]; then
 fi
 
 # Strip comments and blank lines
-grep -hv '^\s*\(#\|$\)' "${lists[@]}" >"$out/all.lines"
+lines="$out/all.$$.lines"
+results="$out/results.$$.txt"
+grep -hv '^\s*\(#\|$\)' "${lists[@]}" >"$lines"
 
 # Run generators first, in list order
 gen_failed=0
@@ -34,21 +36,22 @@ while read -r kind name script rest; do
     echo "FAIL generator $name ($out/gen_$name.log)"
     gen_failed=$((gen_failed + 1))
   fi
-done <"$out/all.lines"
+done <"$lines"
 
 # Run the tests in parallel
-grep -E '^(sv|py)\s' "$out/all.lines" | awk -v f="$filter" 'f == "" || $2 ~ f' >"$out/run.lines"
-total=$(wc -l <"$out/run.lines")
+grep -E '^(sv|py)\s' "$lines" | awk -v f="$filter" 'f == "" || $2 ~ f' >"$lines.run"
+total=$(wc -l <"$lines.run")
 echo "running $total tests on $jobs jobs"
-tr '\n' '\0' <"$out/run.lines" |
+tr '\n' '\0' <"$lines.run" |
   xargs -0 -P "$jobs" -I{} bash -c 'tools/run_one.sh "$0" $1' "$out" {} |
-  tee "$out/results.txt"
+  tee "$results"
 
-passed=$(grep -c '^PASS ' "$out/results.txt")
-failed=$(grep -c '^FAIL ' "$out/results.txt")
-known=$(grep -c '^KNOWN ' "$out/results.txt")
-fixed=$(grep -c '^KNOWN-NOW-PASSES ' "$out/results.txt")
+passed=$(grep -c '^PASS ' "$results")
+failed=$(grep -c '^FAIL ' "$results")
+known=$(grep -c '^KNOWN ' "$results")
+fixed=$(grep -c '^KNOWN-NOW-PASSES ' "$results")
 failed=$((failed + gen_failed))
+rm -f "$lines" "$lines.run"
 echo "known issues: $known failing as listed, $fixed listed but now passing"
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 && $total -gt 0 ]]
