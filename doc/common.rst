@@ -381,8 +381,9 @@ crc         out    32        CRC-32 of the stream so far
 A word presented in cycle *t* is included in ``crc`` from cycle *t+2*, and
 one word can be presented in every cycle. The first stage computes the data
 term of the word from a cleared register, with the valid bytes moved to the
-top of the word. The second stage advances the running register by the byte
-count in binary steps of 1, 2, 4, 8 and 16 zero bytes and adds the data term.
+top of the word. The second stage advances the running register over the given number of
+zero bytes with a constant matrix chosen by the byte count, and adds the
+data term. Both matrices are computed at elaboration.
 
 Reset synchronizer
 ------------------

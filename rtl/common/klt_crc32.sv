@@ -14,6 +14,10 @@ module klt_crc32 (
   localparam logic [31:0] INIT = 32'hFFFF_FFFF;
   localparam int unsigned WORD_BYTES = 16;
 
+  typedef logic [31:0][127:0] absorb_matrix_t;
+  typedef logic [31:0][31:0] shift_matrix_t;
+  typedef shift_matrix_t [31:0] shift_table_t;
+
   logic [127:0] aligned;
   logic s1_valid;
   logic s1_start;
@@ -21,6 +25,7 @@ module klt_crc32 (
   logic [31:0] s1_contribution;
   logic [31:0] state;
   logic [31:0] advanced;
+  shift_matrix_t shift;
 
   // Shift the register through zero bits
   function automatic logic [31:0] shift_zeros(logic [31:0] value, int unsigned bits);
@@ -30,12 +35,53 @@ module klt_crc32 (
     return value;
   endfunction
 
-  // Feed a whole word into a cleared register
-  function automatic logic [31:0] absorb(logic [127:0] word);
+  // Build the data term matrix, one row per register bit. A lone data bit
+  // leaves POLY in a cleared register, which then shifts through the rest of
+  // the word.
+  function automatic absorb_matrix_t absorb_matrix();
+    absorb_matrix_t matrix;
     logic [31:0] value;
-    value = '0;
-    for (int unsigned step = 0; step < 128; step++) begin
-      value = (value >> 1) ^ (POLY & {32{value[0] ^ word[step]}});
+    for (int unsigned column = 0; column < 128; column++) begin
+      value = shift_zeros(POLY, 127 - column);
+      for (int unsigned row = 0; row < 32; row++) begin
+        matrix[row][column] = value[row];
+      end
+    end
+    return matrix;
+  endfunction
+
+  // Build the zero-byte advance matrix of every byte count. Counts above a
+  // word get the matrix of a whole word, as the clamp on entry does.
+  function automatic shift_table_t shift_table();
+    shift_table_t matrices;
+    logic [31:0] value;
+    for (int unsigned count = 0; count < 32; count++) begin
+      for (int unsigned column = 0; column < 32; column++) begin
+        value = shift_zeros(32'(1) << column, 8 * ((count > WORD_BYTES) ? WORD_BYTES : count));
+        for (int unsigned row = 0; row < 32; row++) begin
+          matrices[count][row][column] = value[row];
+        end
+      end
+    end
+    return matrices;
+  endfunction
+
+  localparam absorb_matrix_t ABSORB = absorb_matrix();
+  localparam shift_table_t SHIFT = shift_table();
+
+  // Multiply by a matrix over GF(2)
+  function automatic logic [31:0] apply_absorb(logic [127:0] word);
+    logic [31:0] value;
+    for (int unsigned row = 0; row < 32; row++) begin
+      value[row] = ^(ABSORB[row] & word);
+    end
+    return value;
+  endfunction
+
+  function automatic logic [31:0] apply_shift(shift_matrix_t matrix, logic [31:0] word);
+    logic [31:0] value;
+    for (int unsigned row = 0; row < 32; row++) begin
+      value[row] = ^(matrix[row] & word);
     end
     return value;
   endfunction
@@ -57,17 +103,13 @@ module klt_crc32 (
     if (valid) begin
       s1_start        <= start;
       s1_bytes        <= (bytes > 5'(WORD_BYTES)) ? 5'(WORD_BYTES) : bytes;
-      s1_contribution <= absorb(aligned);
+      s1_contribution <= apply_absorb(aligned);
     end
   end
 
-  // Advance the register by the byte count in binary steps
-  always_comb begin
-    advanced = s1_start ? INIT : state;
-    for (int unsigned power = 0; power < 5; power++) begin
-      if (s1_bytes[power]) advanced = shift_zeros(advanced, 8 << power);
-    end
-  end
+  // Advance the register by the byte count
+  assign shift = SHIFT[s1_bytes];
+  assign advanced = s1_start ? apply_shift(shift, INIT) : apply_shift(shift, state);
 
   always_ff @(posedge clk) begin
     if (rst) begin
