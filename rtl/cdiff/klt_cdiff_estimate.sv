@@ -313,23 +313,29 @@ module klt_cdiff_estimate
     end
   end
 
-  // Round the weight
-  logic [QUOTIENT_W:0] rounded;
-  logic [QUOTIENT_W:0] scaled;
+  // Round the weight. The quotient is shifted one place short, so rounding
+  // is an increment of the kept half bit and no rounding constant is built.
+  localparam int unsigned HALVES_W = QUOTIENT_W + 1;
+  localparam logic [HALVES_W-1:0] HALVES_LIMIT = HALVES_W'(2 * WEIGHT_ONE);
+
+  logic [HALVES_W-1:0] halves;
+  logic [WEIGHT_W-1:0] rounded;
+  logic                saturated;
   logic [WEIGHT_W-1:0] weight;
 
+  assign halves = {s4_quotient, 1'b0} >> s4_shift;
+  assign saturated = halves > HALVES_LIMIT;
+  assign rounded = WEIGHT_W'((halves[WEIGHT_W:0] + 1'b1) >> 1);
+
   always_comb begin
-    rounded = {1'b0, s4_quotient};
-    if (s4_shift != '0) rounded = rounded + ((QUOTIENT_W + 1)'(1) << (s4_shift - 1'b1));
-    scaled = rounded >> s4_shift;
     if (s4_case == CASE_TWO_A || s4_case == CASE_TWO_B) begin
       weight = '0;
     end else if (s4_den_zero) begin
       weight = WEIGHT_HALF;
-    end else if (scaled > (QUOTIENT_W + 1)'(WEIGHT_ONE)) begin
+    end else if (saturated) begin
       weight = WEIGHT_ONE;
     end else begin
-      weight = WEIGHT_W'(scaled);
+      weight = rounded;
     end
   end
 

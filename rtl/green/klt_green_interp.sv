@@ -312,19 +312,26 @@ module klt_green_interp
     end
   end
 
-  // Round and limit the weight
-  logic [NUM_PRODUCT_W:0] rounded;
-  logic [NUM_PRODUCT_W:0] scaled;
+  // Round and limit the weight. The product is shifted one place short, so
+  // rounding is an increment of the kept half bit and no rounding constant
+  // is built.
+  localparam int unsigned HALVES_W = NUM_PRODUCT_W + 1;
+  localparam logic [HALVES_W-1:0] HALVES_LIMIT = HALVES_W'(2 * WEIGHT_ONE);
+
+  logic [HALVES_W-1:0] halves;
+  logic [WEIGHT_W-1:0] rounded;
+  logic saturated;
   logic [WEIGHT_W-1:0] weight;
 
-  assign rounded = {1'b0, s5_product} + ((NUM_PRODUCT_W + 1)'(1) << s5_shift >> 1);
-  assign scaled  = rounded >> s5_shift;
+  assign halves = {s5_product, 1'b0} >> s5_shift;
+  assign saturated = halves > HALVES_LIMIT;
+  assign rounded = WEIGHT_W'((halves[WEIGHT_W:0] + 1'b1) >> 1);
 
   always_comb begin
     if (s5_case == CASE_H_TWO || s5_case == CASE_V_TWO) weight = '0;
     else if (s5_zero) weight = WEIGHT_HALF;
-    else if (scaled > (NUM_PRODUCT_W + 1)'(WEIGHT_ONE)) weight = WEIGHT_ONE;
-    else weight = WEIGHT_W'(scaled);
+    else if (saturated) weight = WEIGHT_ONE;
+    else weight = rounded;
   end
 
   logic s6_valid;
