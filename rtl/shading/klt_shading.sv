@@ -87,7 +87,7 @@ module klt_shading
   logic [1:0][OFFSET_W-1:0] s1_ox;
   logic [1:0][FRAC_W-1:0] s2_fx;
   gain_t [1:0] s2_left;
-  gain_t [1:0] s2_right;
+  logic signed [SHD_GAIN_W:0] s2_difference[2];
   logic signed [MIX_W-1:0] s3_mix[2];
   gain_t [1:0] s3_left;
   gain_t [1:0] s4_shade;
@@ -277,27 +277,28 @@ module klt_shading
     end
   end
 
-  // Fetch row gains and form the column fraction
+  // Fetch row gains, their difference and the column fraction
   always_ff @(posedge clk) begin
     logic [OFFSET_W+FRAC_W-1:0] fraction;
+    gain_t left;
+    gain_t right;
     if (en) begin
       for (int lane = 0; lane < 2; lane++) begin
         fraction = s1_ox[lane] * cfg.step_x;
+        left = row_gains[row_odd[0]][lane][s1_gx[lane]];
+        right = row_gains[row_odd[0]][lane][{1'b0, s1_gx[lane]}+1'b1];
         s2_fx[lane] <= (fraction[OFFSET_W+FRAC_W-1:FRAC_W] != '0) ? '1 : fraction[FRAC_W-1:0];
-        s2_left[lane] <= row_gains[row_odd[0]][lane][s1_gx[lane]];
-        s2_right[lane] <= row_gains[row_odd[0]][lane][{1'b0, s1_gx[lane]}+1'b1];
+        s2_left[lane] <= left;
+        s2_difference[lane] <= $signed({1'b0, right}) - $signed({1'b0, left});
       end
     end
   end
 
   // Interpolate along the row
   always_ff @(posedge clk) begin
-    logic signed [MIX_W-1:0] difference;
     if (en) begin
       for (int lane = 0; lane < 2; lane++) begin
-        difference = $signed({{(MIX_W - SHD_GAIN_W) {1'b0}}, s2_right[lane]}) -
-            $signed({{(MIX_W - SHD_GAIN_W) {1'b0}}, s2_left[lane]});
-        s3_mix[lane]  <= difference * $signed({{(MIX_W - FRAC_W) {1'b0}}, s2_fx[lane]});
+        s3_mix[lane]  <= s2_difference[lane] * $signed({1'b0, s2_fx[lane]});
         s3_left[lane] <= s2_left[lane];
       end
     end

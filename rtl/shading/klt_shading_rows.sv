@@ -70,7 +70,7 @@ module klt_shading_rows
   gain_t [1:0] multiply_top;
   logic signed [PRODUCT_W-1:0] product[2];
   gain_t [1:0][SHD_GRID-1:0] store[2];
-  logic signed [PRODUCT_W-1:0] difference[2];
+  logic signed [SHD_GAIN_W:0] paired_difference[2];
   logic [2*FRAC_W-1:0] fraction_product;
 
   // Step the row position by two rows
@@ -202,7 +202,9 @@ module klt_shading_rows
     end
   end
 
-  // Register the paired gains, because the decoder sits before the pairing
+  // Register the paired gains and their difference, because the decoder sits
+  // before the pairing. The difference is taken here to keep the subtract
+  // out of the multiply stage.
   always_ff @(posedge clk) begin
     if (rst) begin
       paired <= '0;
@@ -211,14 +213,14 @@ module klt_shading_rows
     end
   end
 
-  // Multiply the difference by the row fraction
-  always_comb begin
+  always_ff @(posedge clk) begin
     for (int column = 0; column < 2; column++) begin
-      difference[column] = $signed({{(PRODUCT_W - SHD_GAIN_W) {1'b0}}, paired[column].bottom}) -
-          $signed({{(PRODUCT_W - SHD_GAIN_W) {1'b0}}, paired[column].top});
+      paired_difference[column] <= $signed({1'b0, multiply_in[column].bottom}) -
+          $signed({1'b0, multiply_in[column].top});
     end
   end
 
+  // Multiply the difference by the row fraction
   always_ff @(posedge clk) begin
     if (rst) begin
       multiply_valid <= 1'b0;
@@ -231,7 +233,7 @@ module klt_shading_rows
     multiply_gx <= paired[0].gx;
     for (int column = 0; column < 2; column++) begin
       multiply_top[column] <= paired[column].top;
-      product[column] <= difference[column] * $signed({{(PRODUCT_W - FRAC_W) {1'b0}}, fy});
+      product[column] <= paired_difference[column] * $signed({1'b0, fy});
     end
   end
 
