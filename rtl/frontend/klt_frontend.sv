@@ -100,8 +100,8 @@ module klt_frontend
   logic range_eol;
   logic range_final;
   logic [1:0][LIN_W-1:0] range_centre;
-  logic [1:0][LIN_W-1:0] range_high;
-  logic [1:0][LIN_W-1:0] range_low;
+  logic [1:0][1:0][LIN_W-1:0] range_high;
+  logic [1:0][1:0][LIN_W-1:0] range_low;
   logic [1:0][LIN_W-1:0] fixed;
 
   // Output
@@ -349,7 +349,8 @@ module klt_frontend
     end
   end
 
-  // Reduce the eight neighbours in a tree of three compare levels
+  // Reduce the eight neighbours to two candidates each way. The last level
+  // of the tree is folded into the replacement test of the next stage.
   always_ff @(posedge clk) begin
     logic [NEIGHBOURS-1:0][LIN_W-1:0] high;
     logic [NEIGHBOURS-1:0][LIN_W-1:0] low;
@@ -361,29 +362,45 @@ module klt_frontend
       for (int lane = 0; lane < 2; lane++) begin
         high = win_near[lane];
         low  = win_near[lane];
-        for (int span = NEIGHBOURS / 2; span >= 1; span = span / 2) begin
+        for (int span = NEIGHBOURS / 2; span >= 2; span = span / 2) begin
           for (int n = 0; n < span; n++) begin
             high[n] = (high[n+span] > high[n]) ? high[n+span] : high[n];
             low[n]  = (low[n+span] < low[n]) ? low[n+span] : low[n];
           end
         end
-        range_high[lane] <= high[0];
-        range_low[lane]  <= low[0];
+        range_high[lane] <= high[1:0];
+        range_low[lane]  <= low[1:0];
       end
     end
   end
 
-  // Replace samples outside the range by more than the threshold
+  // Replace samples outside the range by more than the threshold. A sample
+  // beyond the range clears the threshold against both candidates, so both
+  // tests run beside the last compare.
   always_comb begin
+    logic [LIN_W-1:0] centre;
+    logic [LIN_W-1:0] high;
+    logic [LIN_W-1:0] low;
+    logic above;
+    logic below;
     for (int lane = 0; lane < 2; lane++) begin
-      fixed[lane] = range_centre[lane];
+      centre = range_centre[lane];
+      high = (range_high[lane][1] > range_high[lane][0]) ? range_high[lane][1] : range_high[lane][0];
+      low = (range_low[lane][1] < range_low[lane][0]) ? range_low[lane][1] : range_low[lane][0];
+      above = 1'b1;
+      below = 1'b1;
+      for (int candidate = 0; candidate < 2; candidate++) begin
+        above &= centre > range_high[lane][candidate] &&
+            centre - range_high[lane][candidate] > cfg.dpc_threshold;
+        below &= centre < range_low[lane][candidate] &&
+            range_low[lane][candidate] - centre > cfg.dpc_threshold;
+      end
+      fixed[lane] = centre;
       if (cfg.dpc_enable) begin
-        if (range_centre[lane] > range_high[lane] &&
-            range_centre[lane] - range_high[lane] > cfg.dpc_threshold) begin
-          fixed[lane] = range_high[lane];
-        end else if (range_centre[lane] < range_low[lane] &&
-                     range_low[lane] - range_centre[lane] > cfg.dpc_threshold) begin
-          fixed[lane] = range_low[lane];
+        if (above) begin
+          fixed[lane] = high;
+        end else if (below) begin
+          fixed[lane] = low;
         end
       end
     end
