@@ -17,6 +17,8 @@ lint:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt -f $(SIM_LIST)
 	@echo "lint: slang on $(SIM_LIST)"
 	slang --top $(TOP) -f $(SIM_LIST)
+	@echo "lint: C register header"
+	gcc -fsyntax-only -Wall -Wextra -x c sw/klt_isp_regs.h
 
 test:
 	@$(TEST_RUNNER) '$(T)'
