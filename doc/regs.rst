@@ -58,9 +58,11 @@ Each shadow word has its own decoder, and the corrected data is registered
 into ``cfg_out`` in every cycle. The decoders take the value that the shadow
 word will hold after the current edge, so ``cfg_out`` changes in the same
 cycle as the shadow: a shadow load at a grant in cycle *t* shows on
-``cfg_out`` in cycle *t+1*. A single-bit error in a shadow word never reaches
-``cfg_out``. A double-bit error raises ``ECC_CONFIG`` in every cycle in which
-the word holds it.
+``cfg_out`` in cycle *t+1*. A scrub repair of a shadow word writes a fresh
+codeword, so its data is taken from the scrubber's own decoder instead of
+being encoded and decoded again. A single-bit error in a shadow word never
+reaches ``cfg_out``. A double-bit error raises ``ECC_CONFIG`` in every cycle
+in which the word holds it.
 
 APB timing
 ----------
@@ -84,6 +86,18 @@ A write that sets ``START`` without ``STOP`` before any commit has completed
 ends in PSLVERR, even when it also sets ``COMMIT``, and has no effect. A
 ``COMMIT`` written while a commit is pending adds nothing. A write to
 ``WDG_SERVICE`` with any value other than 0x5AA5C33C is ignored.
+
+The address is decoded one cycle ahead. In every cycle the block registers
+the decode of ``paddr`` (the access kind, the configuration slot and its bit
+mask, the lock and read-only flags, and the table bank and word), and the
+access phase works from these registers. APB4 holds ``paddr`` from the setup
+phase to the end of the access, so the registered decode is always that of
+the current access, including an access that waits through reset. The word
+itself is read in the access phase, so a read returns the working word as it
+is in the cycle that completes the access. Write data and ``pstrb`` are taken
+in the access phase. Note that a master that raises ``penable`` without a
+setup phase, or changes ``paddr`` between the phases, breaks the protocol and
+gets the decode of the previous address.
 
 Write data is masked to the listed bits and encoded before it is stored. A
 read of a configuration register returns the corrected working word. A read
@@ -164,11 +178,13 @@ Scrubbing
 ---------
 
 The register scrubber visits one slot a cycle, 0 to 120 in turn, and decodes
-the working, backup, reserve and shadow word of that slot. It pauses during
-a commit. The table scrubber reads one address of every staging and backup
-bank of both tables, and in the next cycle writes back each word that had a
-single-bit error. It runs only in cycles in which the table RAMs have no
-other user, and it drops a step in which the host touched a table RAM.
+the working, backup, reserve and shadow word of that slot. The slot is held
+both as a number and as a one-hot vector, which selects the four words without
+a compare. It pauses during a commit. The table scrubber reads one address of
+every staging and backup bank of both tables, and in the next cycle writes
+back each word that had a single-bit error. It runs only in cycles in which
+the table RAMs have no other user, and it drops a step in which the host
+touched a table RAM.
 
 ================  =============================  ===============================
 set               single-bit error               double-bit error

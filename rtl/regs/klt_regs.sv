@@ -27,6 +27,8 @@ module klt_regs
 
   localparam int unsigned SHD_WORD_W = $clog2(SHD_BANK_WORDS);
   localparam int unsigned GAM_WORD_W = $clog2(GAM_BANK_WORDS);
+  localparam int unsigned SHD_BANK_W = $clog2(SHD_BANKS);
+  localparam int unsigned GAM_BANK_W = $clog2(GAM_BANKS);
   localparam int unsigned SHD_DATA_W = 2 * SHD_GAIN_W;
   localparam int unsigned GAM_DATA_W = 2 * GAMMA_W;
   localparam int unsigned SHD_CODE_W = SHD_DATA_W + RAM_CHECK_W;
@@ -83,14 +85,29 @@ module klt_regs
   logic [11:0] shd_index;
   logic [9:0] shd_word;
   logic [8:0] gam_word;
+  logic [APB_ADDR_W-1:0] offset_q;
+  access_e kind_q;
+  logic [SLOT_W-1:0] slot_q;
+  logic [REG_W-1:0] slot_mask_hit;
+  logic lockable_hit;
+  logic [REG_W-1:0] slot_mask_q;
+  logic lockable_q;
+  logic ro_write_q;
+  logic [SHD_BANK_W-1:0] shd_bank_q;
+  logic [SHD_WORD_W-1:0] shd_addr_q;
+  logic [GAM_BANK_W-1:0] gam_bank_q;
+  logic [GAM_WORD_W-1:0] gam_addr_q;
   logic table_access;
   logic table_busy;
   logic [1:0] table_phase_q;
   logic [31:0] table_rdata_q;
   logic error;
+  logic strobe_error, direct_error, config_error, table_error;
+  logic table_start;
   logic wait_state;
   logic accept;
   logic [31:0] direct_rdata;
+  logic read_done;
   logic ro_write;
   logic direct_write;
   logic ctrl_write;
@@ -126,13 +143,18 @@ module klt_regs
   assign access = psel && penable;
   assign offset = {paddr[APB_ADDR_W-1:2], 2'b00};
 
+  // Encode the slot, its mask and its lock flag from the hits, which are
+  // one-hot because the slot offsets differ, so OR trees replace a priority
+  // chain and a second compare on the slot number
   always_comb begin
+    slot = '0;
+    slot_mask_hit = '0;
+    lockable_hit = 1'b0;
     for (int unsigned index = 0; index < CFG_WORDS; index++) begin
       slot_hit[index] = offset == slot_offset(index);
-    end
-    slot = '0;
-    for (int unsigned index = 0; index < CFG_WORDS; index++) begin
-      if (slot_hit[index]) slot = SLOT_W'(index);
+      slot |= slot_hit[index] ? SLOT_W'(index) : '0;
+      slot_mask_hit |= slot_hit[index] ? slot_mask(index) : '0;
+      lockable_hit |= slot_hit[index] && slot_lockable(index);
     end
   end
 
@@ -175,24 +197,45 @@ module klt_regs
     endcase
   end
 
-  // Check the access
   assign ro_write = offset == ADDR_ID || offset == ADDR_STATUS || offset == ADDR_FRAME_COUNT ||
       offset == ADDR_CORR_COUNT;
-  assign table_access = kind == KIND_SHADING || kind == KIND_GAMMA;
+
+  // Register the decode for the access phase. APB holds paddr from the setup
+  // phase to the end of the access, so the decode of the previous cycle is
+  // always that of the current access, also for one held through reset.
+  always_ff @(posedge clk) begin
+    offset_q <= offset;
+    kind_q <= kind;
+    slot_q <= slot;
+    slot_mask_q <= slot_mask_hit;
+    lockable_q <= lockable_hit;
+    ro_write_q <= ro_write;
+    shd_bank_q <= {shd_channel_sel, shd_word >= 10'(SHD_BANK_WORDS)};
+    shd_addr_q <= SHD_WORD_W'((shd_word >= 10'(SHD_BANK_WORDS)) ?
+                              shd_word - 10'(SHD_BANK_WORDS) : shd_word);
+    gam_bank_q <= gam_word[GAM_BANK_W-1:0];
+    gam_addr_q <= GAM_WORD_W'(gam_word >> GAM_BANK_W);
+  end
+
+  // Check the access
+  assign table_access = kind_q == KIND_SHADING || kind_q == KIND_GAMMA;
   assign table_busy = state_q != CMT_IDLE || shd_busy || gam_busy;
 
+  // Check writes by kind, so the checks on pwdata stay off the write enables
+  // of the register sets and the tables
+  assign strobe_error = pwrite && pstrb != 4'hF;
+  assign direct_error = pwrite && (ro_write_q ||
+      (offset_q == ADDR_CTRL && pwdata[0] && !pwdata[1] && !committed_q));
+  assign config_error = pwrite && (busy_q || (locked_q && lockable_q));
+  assign table_error = pwrite && busy_q;
+
   always_comb begin
-    error = 1'b0;
-    if (kind == KIND_NONE) error = 1'b1;
-    if (pwrite) begin
-      if (pstrb != 4'hF) error = 1'b1;
-      if (kind == KIND_DIRECT && ro_write) error = 1'b1;
-      if ((kind == KIND_CONFIG || table_access) && busy_q) error = 1'b1;
-      if (kind == KIND_CONFIG && locked_q && slot_lockable(int'(slot))) error = 1'b1;
-      if (kind == KIND_DIRECT && offset == ADDR_CTRL && pwdata[0] && !pwdata[1] && !committed_q) begin
-        error = 1'b1;
-      end
-    end
+    case (kind_q)
+      KIND_DIRECT: error = strobe_error || direct_error;
+      KIND_CONFIG: error = strobe_error || config_error;
+      KIND_SHADING, KIND_GAMMA: error = strobe_error || table_error;
+      default: error = 1'b1;
+    endcase
   end
 
   // Hold table accesses and early control writes
@@ -205,7 +248,7 @@ module klt_regs
         wait_state = 1'b1;
       end
     end
-    if (kind == KIND_DIRECT && offset == ADDR_CTRL && pwrite && !error &&
+    if (kind_q == KIND_DIRECT && offset_q == ADDR_CTRL && pwrite && !error &&
         (pwdata[0] || pwdata[2]) && ctl.init_busy) begin
       wait_state = 1'b1;
     end
@@ -220,8 +263,10 @@ module klt_regs
   assign pslverr = accept && error;
 
   // Step a table access
-  assign shd_req = access && kind == KIND_SHADING && !error && table_phase_q == 2'd0 && !table_busy;
-  assign gam_req = access && kind == KIND_GAMMA && !error && table_phase_q == 2'd0 && !table_busy;
+  assign table_start = access && !strobe_error && !table_error && table_phase_q == 2'd0 &&
+      !table_busy;
+  assign shd_req = table_start && kind_q == KIND_SHADING;
+  assign gam_req = table_start && kind_q == KIND_GAMMA;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -234,7 +279,7 @@ module klt_regs
         table_phase_q <= 2'd1;
       end else if (table_phase_q == 2'd1) begin
         table_phase_q <= 2'd2;
-        table_rdata_q <= (kind == KIND_SHADING) ? 32'(shd_rdata) : 32'(gam_rdata);
+        table_rdata_q <= (kind_q == KIND_SHADING) ? 32'(shd_rdata) : 32'(gam_rdata);
       end
     end
   end
@@ -242,7 +287,7 @@ module klt_regs
   // Read data
   always_comb begin
     direct_rdata = '0;
-    case (offset)
+    case (offset_q)
       ADDR_ID: direct_rdata = ID_VALUE;
       ADDR_STATUS:
       direct_rdata = {
@@ -266,10 +311,15 @@ module klt_regs
     endcase
   end
 
+  // Gate the read data without the write checks, which never fail a read and
+  // would put pwdata and pstrb on the path to prdata
+  assign read_done = access && !rst && !pwrite && kind_q != KIND_NONE &&
+      !(table_access && (table_phase_q == 2'd0 || table_phase_q == 2'd1));
+
   always_comb begin
     prdata = '0;
-    if (accept && !error && !pwrite) begin
-      case (kind)
+    if (read_done) begin
+      case (kind_q)
         KIND_DIRECT: prdata = direct_rdata;
         KIND_CONFIG: prdata = file_rdata;
         KIND_SHADING, KIND_GAMMA: prdata = table_rdata_q;
@@ -279,7 +329,7 @@ module klt_regs
   end
 
   // Apply direct writes
-  assign direct_write = accept && !error && pwrite && kind == KIND_DIRECT;
+  assign direct_write = accept && !error && pwrite && kind_q == KIND_DIRECT;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -289,10 +339,10 @@ module klt_regs
       inj_target_q <= '0;
       inj_bit_q <= '0;
     end else begin
-      if (direct_write && offset == ADDR_IRQ_ENABLE) begin
+      if (direct_write && offset_q == ADDR_IRQ_ENABLE) begin
         irq_enable_q <= pwdata[4:0];
       end
-      if (direct_write && offset == ADDR_INJ_CTRL) begin
+      if (direct_write && offset_q == ADDR_INJ_CTRL) begin
         inj_arm_q <= pwdata[0];
         inj_kind_q <= pwdata[2:1];
         inj_target_q <= pwdata[15:8];
@@ -318,16 +368,19 @@ module klt_regs
   assign ctl.inj_target = inj_target_q;
   assign ctl.inj_bit = inj_bit_q;
   assign ctl.irq_enable = irq_enable_q;
-  assign ctl.irq_clear = (direct_write && offset == ADDR_IRQ_STATUS) ? pwdata[4:0] : '0;
-  assign ctl.fault_clear = (direct_write && offset == ADDR_FAULT_STATUS) ? pwdata[FAULT_W-1:0] : '0;
-  assign ctl.wdg_service = direct_write && offset == ADDR_WDG_SERVICE && pwdata == WDG_MAGIC;
+  assign ctl.irq_clear = (direct_write && offset_q == ADDR_IRQ_STATUS) ? pwdata[4:0] : '0;
+  assign ctl.fault_clear = (direct_write && offset_q == ADDR_FAULT_STATUS) ?
+      pwdata[FAULT_W-1:0] : '0;
+  assign ctl.wdg_service = direct_write && offset_q == ADDR_WDG_SERVICE && pwdata == WDG_MAGIC;
 
   // Control writes; STOP wins over START
-  assign ctrl_write = direct_write && offset == ADDR_CTRL;
+  assign ctrl_write = direct_write && offset_q == ADDR_CTRL;
   assign ctl.stop = ctrl_write && pwdata[1];
   assign ctl.start = ctrl_write && pwdata[0] && !pwdata[1];
 
-  assign file_we = accept && !error && pwrite && kind == KIND_CONFIG;
+  // A configuration access never waits, so its write needs no accept
+  assign file_we = access && !rst && pwrite && kind_q == KIND_CONFIG && !strobe_error &&
+      !config_error;
 
   // Run the commit, the hardware pass, the repair and the restore
   assign all_done = (file_done_q || !file_busy) && shd_done_q && gam_done_q;
@@ -464,8 +517,8 @@ module klt_regs
       .clk         (clk),
       .rst         (rst),
       .host_we     (file_we),
-      .host_slot   (slot),
-      .host_wdata  (pwdata & slot_mask_of(slot)),
+      .host_slot   (slot_q),
+      .host_wdata  (pwdata & slot_mask_q),
       .host_flip   (file_flip),
       .host_rdata  (file_rdata),
       .stage_start (file_stage),
@@ -485,16 +538,6 @@ module klt_regs
       .ecc_backup  (file_ecc_backup),
       .corrected   (file_corrected)
   );
-
-  // Mask of a slot chosen at run time
-  function automatic logic [REG_W-1:0] slot_mask_of(logic [SLOT_W-1:0] index);
-    logic [REG_W-1:0] mask;
-    mask = '0;
-    for (int unsigned entry = 0; entry < CFG_WORDS; entry++) begin
-      if (index == SLOT_W'(entry)) mask = slot_mask(entry);
-    end
-    return mask;
-  endfunction
 
   // Shading grid tables
   klt_regs_table #(
@@ -518,9 +561,8 @@ module klt_regs
       .stage_failed(shd_failed),
       .host_req(shd_req),
       .host_we(pwrite),
-      .host_bank({shd_channel_sel, shd_word >= 10'(SHD_BANK_WORDS)}),
-      .host_addr     (SHD_WORD_W'((shd_word >= 10'(SHD_BANK_WORDS)) ?
-                                  shd_word - 10'(SHD_BANK_WORDS) : shd_word)),
+      .host_bank(shd_bank_q),
+      .host_addr(shd_addr_q),
       .host_wdata(pwdata[SHD_DATA_W-1:0]),
       .host_flip(shd_flip),
       .host_rdata(shd_rdata),
@@ -555,8 +597,8 @@ module klt_regs
       .stage_failed  (gam_failed),
       .host_req      (gam_req),
       .host_we       (pwrite),
-      .host_bank     (gam_word[2:0]),
-      .host_addr     (GAM_WORD_W'(gam_word >> 3)),
+      .host_bank     (gam_bank_q),
+      .host_addr     (gam_addr_q),
       .host_wdata    (pwdata[GAM_DATA_W-1:0]),
       .host_flip     (gam_flip),
       .host_rdata    (gam_rdata),

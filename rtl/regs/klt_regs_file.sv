@@ -47,16 +47,19 @@ module klt_regs_file
   localparam int unsigned SLOTS = 1 << SLOT_W;
   localparam logic [SLOTS-1:0] LOCKABLE = SLOTS'(lockable_slots());
   localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(WORDS - 1);
+  localparam logic [WORDS-1:0] FIRST_HOT = WORDS'(1);
 
   code_t working[WORDS];
   code_t backup[WORDS];
   code_t reserve[WORDS];
   code_t shadow_code[WORDS];
   code_t shadow_next[WORDS];
+  code_t shadow_load[WORDS];
   code_t reset_code[WORDS];
 
   pass_e pass_q;
   logic [SLOT_W-1:0] walk_q;
+  logic [WORDS-1:0] walk_hot_q;
   logic stage_failed_q;
   logic scrubbing;
 
@@ -66,10 +69,15 @@ module klt_regs_file
   code_t work_fix, back_fix, resv_fix, shad_fix;
   code_t host_code, pass_code;
   code_t work_code, back_code, resv_code, shad_code, host_read_code;
-  logic [REG_W-1:0] pass_data;
   logic [WORDS-1:0] shadow_dbl_q;
   logic [WORDS-1:0] shadow_dbl_d;
   logic [WORDS-1:0][REG_W-1:0] shadow_dec;
+  logic [WORDS-1:0][REG_W-1:0] shadow_load_dec;
+  logic [WORDS-1:0] shadow_load_dbl;
+  logic [WORDS-1:0] scrub_hit;
+  logic shadow_scrub;
+  code_t scrub_code;
+  logic [REG_W-1:0] scrub_data;
   logic [WORDS-1:0] unused_shadow_corr;
   logic unused_host_corr, unused_host_dbl, unused_lock_corr, unused_lock_dbl;
   logic unused_lock_bits;
@@ -88,7 +96,7 @@ module klt_regs_file
 
   // Select the walked slot of every set and the host slot. An AND-OR over the
   // real slots keeps the reads inside the arrays, which have no power-of-two
-  // length.
+  // length. The walk is also kept one-hot, so the select needs no compare.
   always_comb begin
     host_read_code = '0;
     work_code = '0;
@@ -96,7 +104,7 @@ module klt_regs_file
     resv_code = '0;
     shad_code = '0;
     for (int unsigned slot = 0; slot < WORDS; slot++) begin
-      if (walk_q == SLOT_W'(slot)) begin
+      if (walk_hot_q[slot]) begin
         work_code |= working[slot];
         back_code |= backup[slot];
         resv_code |= reserve[slot];
@@ -190,14 +198,6 @@ module klt_regs_file
       .code(host_code)
   );
 
-  klt_secded_enc #(
-      .DATA_W (REG_W),
-      .CHECK_W(REG_CHECK_W)
-  ) u_pass_enc (
-      .data(pass_data),
-      .code(pass_code)
-  );
-
   // Read the working word for the host
   klt_secded_dec #(
       .DATA_W (REG_W),
@@ -224,13 +224,14 @@ module klt_regs_file
   assign reserve_lock = lock_word[0];
   assign unused_lock_bits = ^lock_word[REG_W-1:1];
 
-  // Choose the word a pass writes
+  // Choose the word a pass writes from the re-encoded words, so the choice
+  // comes after the encoders rather than before one
   always_comb begin
-    pass_data = work_data;
+    pass_code = work_fix;
     if (pass_q == PASS_STAGE && work_dbl && locked && LOCKABLE[walk_q]) begin
-      pass_data = resv_data;
+      pass_code = resv_fix;
     end else if (pass_q == PASS_APPLY) begin
-      pass_data = back_dbl ? work_data : back_data;
+      pass_code = back_dbl ? work_fix : back_fix;
     end
   end
 
@@ -241,17 +242,21 @@ module klt_regs_file
     if (rst) begin
       pass_q <= PASS_IDLE;
       walk_q <= '0;
+      walk_hot_q <= FIRST_HOT;
       stage_failed_q <= 1'b0;
     end else begin
       if (stage_start) begin
         pass_q <= PASS_STAGE;
         walk_q <= '0;
+        walk_hot_q <= FIRST_HOT;
         stage_failed_q <= 1'b0;
       end else if (apply_start) begin
         pass_q <= PASS_APPLY;
         walk_q <= '0;
+        walk_hot_q <= FIRST_HOT;
       end else if (pass_q != PASS_IDLE || scrubbing) begin
         walk_q <= (walk_q == LAST_SLOT) ? '0 : walk_q + 1'b1;
+        walk_hot_q <= {walk_hot_q[WORDS-2:0], walk_hot_q[WORDS-1]};
         if (pass_q != PASS_IDLE && walk_q == LAST_SLOT) begin
           pass_q <= PASS_IDLE;
         end
@@ -275,36 +280,40 @@ module klt_regs_file
         reserve[slot] <= reset_code[slot];
       end
     end else begin
-      // Scrub the walked slot
-      if (scrubbing) begin
-        if (work_corr) begin
-          working[walk_q] <= work_fix;
-        end else if (work_dbl && locked && LOCKABLE[walk_q] && !resv_dbl) begin
-          working[walk_q] <= resv_fix;
-        end
-        if (back_corr) begin
-          backup[walk_q] <= back_fix;
-        end else if (back_dbl && !resv_dbl) begin
-          backup[walk_q] <= resv_fix;
-        end
-        if (resv_corr) begin
-          reserve[walk_q] <= resv_fix;
-        end else if (resv_dbl && !back_dbl) begin
-          reserve[walk_q] <= back_fix;
-        end
-      end
+      for (int unsigned slot = 0; slot < WORDS; slot++) begin
+        if (walk_hot_q[slot]) begin
+          // Scrub the walked slot
+          if (scrubbing) begin
+            if (work_corr) begin
+              working[slot] <= work_fix;
+            end else if (work_dbl && locked && LOCKABLE[slot] && !resv_dbl) begin
+              working[slot] <= resv_fix;
+            end
+            if (back_corr) begin
+              backup[slot] <= back_fix;
+            end else if (back_dbl && !resv_dbl) begin
+              backup[slot] <= resv_fix;
+            end
+            if (resv_corr) begin
+              reserve[slot] <= resv_fix;
+            end else if (resv_dbl && !back_dbl) begin
+              reserve[slot] <= back_fix;
+            end
+          end
 
-      // Copy through the passes
-      if (pass_q == PASS_STAGE) begin
-        backup[walk_q] <= pass_code;
-        if (work_dbl && locked && LOCKABLE[walk_q]) begin
-          working[walk_q] <= resv_fix;
-        end
-      end
-      if (pass_q == PASS_APPLY) begin
-        reserve[walk_q] <= pass_code;
-        if (back_dbl || back_corr) begin
-          backup[walk_q] <= pass_code;
+          // Copy through the passes
+          if (pass_q == PASS_STAGE) begin
+            backup[slot] <= pass_code;
+            if (work_dbl && locked && LOCKABLE[slot]) begin
+              working[slot] <= resv_fix;
+            end
+          end
+          if (pass_q == PASS_APPLY) begin
+            reserve[slot] <= pass_code;
+            if (back_dbl || back_corr) begin
+              backup[slot] <= pass_code;
+            end
+          end
         end
       end
 
@@ -322,35 +331,43 @@ module klt_regs_file
     end
   end
 
+  // Choose the scrub repair of the walked shadow word
+  assign shadow_scrub = scrubbing && (shad_corr || (shad_dbl && !back_dbl));
+  assign scrub_code   = shad_corr ? shad_fix : back_fix;
+  assign scrub_data   = shad_corr ? shad_data : back_data;
+
   // Next shadow value
   always_comb begin
     for (int unsigned slot = 0; slot < WORDS; slot++) begin
-      shadow_next[slot] = shadow_code[slot];
+      shadow_load[slot] = shadow_code[slot];
+      scrub_hit[slot]   = 1'b0;
       if (grant_load) begin
-        shadow_next[slot] = reserve[slot];
+        shadow_load[slot] = reserve[slot];
       end else if (repair && shadow_dbl_q[slot]) begin
-        shadow_next[slot] = backup[slot];
-      end else if (scrubbing && walk_q == SLOT_W'(slot)) begin
-        if (shad_corr) begin
-          shadow_next[slot] = shad_fix;
-        end else if (shad_dbl && !back_dbl) begin
-          shadow_next[slot] = back_fix;
-        end
+        shadow_load[slot] = backup[slot];
+      end else begin
+        scrub_hit[slot] = shadow_scrub && walk_hot_q[slot];
       end
+      shadow_next[slot] = scrub_hit[slot] ? scrub_code : shadow_load[slot];
     end
   end
 
-  // Decode the next shadow value of every slot
+  // Decode the next shadow value of every slot. A scrub repair writes a fresh
+  // codeword, so its decoded data is taken straight from the scrub decoders to
+  // keep the re-encode and a second decode off the walk path.
   for (genvar slot = 0; slot < WORDS; slot++) begin : g_shadow
     klt_secded_dec #(
         .DATA_W (REG_W),
         .CHECK_W(REG_CHECK_W)
     ) u_shadow_dec (
-        .code         (shadow_next[slot]),
-        .data         (shadow_dec[slot]),
+        .code         (shadow_load[slot]),
+        .data         (shadow_load_dec[slot]),
         .corrected    (unused_shadow_corr[slot]),
-        .uncorrectable(shadow_dbl_d[slot])
+        .uncorrectable(shadow_load_dbl[slot])
     );
+
+    assign shadow_dec[slot]   = scrub_hit[slot] ? scrub_data : shadow_load_dec[slot];
+    assign shadow_dbl_d[slot] = !scrub_hit[slot] && shadow_load_dbl[slot];
   end
 
   always_ff @(posedge clk) begin
