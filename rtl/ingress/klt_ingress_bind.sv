@@ -16,5 +16,16 @@ bind klt_ingress klt_ingress_chk u_ingress_chk (
     .push         (push),
     .overflow     (overflow),
     .held         (held),
-    .stored       (stored)
+    .stored       (stored),
+    .width        (geom.width),
+    .height       (geom.height),
+    .drop         (seq.drop),
+    .head_valid   (head_valid),
+    .head_sof     (head.sof),
+    .head_eol     (head.eol),
+    .head_half    (head.half),
+    .head_enable  (en),
+    .frame_end    (seq.frame_end),
+    .frame_abort  (seq.frame_abort),
+    .malformed    (fault.fault[FLT_MALFORMED])
 );

@@ -18,7 +18,18 @@ module klt_ingress_chk
     input logic                      push,
     input logic                      overflow,
     input logic [$clog2(EB_DEPTH):0] held,
-    input logic [$clog2(EB_DEPTH):0] stored
+    input logic [$clog2(EB_DEPTH):0] stored,
+    input logic [       WIDTH_W-1:0] width,
+    input logic [      HEIGHT_W-1:0] height,
+    input logic                      drop,
+    input logic                      head_valid,
+    input logic                      head_sof,
+    input logic                      head_eol,
+    input logic                      head_half,
+    input logic                      head_enable,
+    input logic                      frame_end,
+    input logic                      frame_abort,
+    input logic                      malformed
 );
 
   localparam logic [$clog2(EB_DEPTH):0] FULL = ($clog2(EB_DEPTH) + 1)'(EB_DEPTH);
@@ -56,5 +67,76 @@ module klt_ingress_chk
   assert property (@(posedge clk) disable iff (rst || restart)
       sof_waiting && !grant && !restart |=> sof_waiting)
   else $error("waiting SOF left without a grant");
+
+  // Judge each granted frame at the buffer head
+  logic frame_active_q;
+  logic [WIDTH_W-1:0] line_pixels_q;
+  logic [HEIGHT_W-1:0] frame_lines_q;
+  logic [WIDTH_W-1:0] pixels_before;
+  logic [HEIGHT_W-1:0] lines_before;
+  logic head_leave;
+  logic head_early_sof;
+  logic head_judged;
+  logic head_bad;
+  logic frame_complete;
+  logic frame_bad;
+
+  assign head_leave = head_enable && head_valid;
+  assign head_early_sof = head_valid && head_sof && frame_active_q;
+  assign head_judged = head_leave && (head_sof || frame_active_q) && !head_early_sof;
+  assign pixels_before = head_sof ? '0 : line_pixels_q;
+  assign lines_before = head_sof ? '0 : frame_lines_q;
+  assign head_bad = head_half || pixels_before >= width ||
+      (head_eol && pixels_before + WIDTH_W'(2) != width);
+  assign frame_bad = (head_judged && head_bad) || head_early_sof;
+  assign frame_complete = head_judged && !head_bad && head_eol && lines_before + 1'b1 == height;
+
+  always_ff @(posedge clk) begin
+    if (rst || restart) begin
+      frame_active_q <= 1'b0;
+      line_pixels_q  <= '0;
+      frame_lines_q  <= '0;
+    end else begin
+      if (head_early_sof) begin
+        frame_active_q <= 1'b0;
+      end else if (head_judged) begin
+        frame_active_q <= !head_bad && !frame_complete;
+        if (head_eol) begin
+          line_pixels_q <= '0;
+          frame_lines_q <= lines_before + 1'b1;
+        end else begin
+          line_pixels_q <= pixels_before + WIDTH_W'(2);
+          frame_lines_q <= lines_before;
+        end
+      end
+
+      // An outside drop ends the frame without a fault
+      if (drop && frame_active_q) frame_active_q <= 1'b0;
+    end
+  end
+
+  // Abort and MALFORMED pulse together
+  a_abort_fault :
+  assert property (@(posedge clk) disable iff (rst) frame_abort == malformed)
+  else $error("frame abort and MALFORMED differ");
+
+  // A malformed frame always raises MALFORMED
+  a_malformed :
+  assert property (@(posedge clk) disable iff (rst || restart) frame_bad |=> malformed)
+  else $error("malformed frame not flagged");
+
+  // A well-formed frame never does
+  a_well_formed :
+  assert property (@(posedge clk) disable iff (rst || restart) !frame_bad |=> !malformed)
+  else $error("MALFORMED raised on a well-formed beat");
+
+  // Only a complete frame ends
+  a_frame_end :
+  assert property (@(posedge clk) disable iff (rst || restart) frame_complete |=> frame_end)
+  else $error("complete frame did not end");
+
+  a_frame_end_only :
+  assert property (@(posedge clk) disable iff (rst || restart) !frame_complete |=> !frame_end)
+  else $error("frame end without a complete frame");
 
 endmodule

@@ -16,5 +16,10 @@ bind klt_safety klt_safety_chk u_safety_chk (
     .desc_tag    (desc.desc_tag),
     .status_valid(desc.status_valid),
     .status_ready(desc.status_ready),
-    .status_tag  (desc.status_tag)
+    .status_tag  (desc.status_tag),
+    .wdg_enable  (ctl.safety_cfg.wdg_enable),
+    .wdg_service (ctl.wdg_service),
+    .wdg_open    (ctl.safety_cfg.wdg_open),
+    .wdg_close   (ctl.safety_cfg.wdg_close),
+    .wdg_fault   (watchdog_fault)
 );

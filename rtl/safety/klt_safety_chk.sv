@@ -20,7 +20,12 @@ module klt_safety_chk
     input logic [  TAG_W-1:0] desc_tag,
     input logic               status_valid,
     input logic               status_ready,
-    input logic [  TAG_W-1:0] status_tag
+    input logic [  TAG_W-1:0] status_tag,
+    input logic               wdg_enable,
+    input logic               wdg_service,
+    input logic [       23:0] wdg_open,
+    input logic [       23:0] wdg_close,
+    input logic               wdg_fault
 );
 
   // Rails differ out of reset and show fault in reset
@@ -47,5 +52,37 @@ module klt_safety_chk
                    status_valid && !status_ready |=> status_valid && $stable(
       status_tag
   ));
+
+  // Count cycles since the last service, enable or watchdog fault
+  logic [23:0] wdg_count_q;
+  logic wdg_early;
+  logic wdg_late;
+
+  assign wdg_early = wdg_enable && wdg_service && wdg_count_q < wdg_open;
+  assign wdg_late  = wdg_enable && !wdg_service && wdg_count_q >= wdg_close;
+
+  always_ff @(posedge clk) begin
+    if (rst || !wdg_enable || wdg_service || wdg_early || wdg_late) begin
+      wdg_count_q <= '0;
+    end else if (wdg_count_q != '1) begin
+      wdg_count_q <= wdg_count_q + 1'b1;
+    end
+  end
+
+  // Service inside the window never faults
+  a_wdg_inside :
+  assert property (@(posedge clk) disable iff (rst)
+      wdg_enable && wdg_service && wdg_count_q >= wdg_open |-> !wdg_fault)
+  else $error("watchdog serviced inside its window faulted");
+
+  // Service before the window, or none by its close, always faults
+  a_wdg_outside :
+  assert property (@(posedge clk) disable iff (rst) wdg_early || wdg_late |-> wdg_fault)
+  else $error("watchdog serviced outside its window did not fault");
+
+  // No watchdog fault otherwise
+  a_wdg_only :
+  assert property (@(posedge clk) disable iff (rst) wdg_fault |-> wdg_early || wdg_late)
+  else $error("watchdog fault without a missed window");
 
 endmodule

@@ -1,0 +1,34 @@
+# Malformed frames at 64-pixel lines, 2 to 4 lines a frame, with the real
+# 1,024-pair buffer. Sensor beats (valid, SOF, tlast, tkeep, data), grants and
+# output stalls are free, the sequencer runs and never restarts, drops or
+# flushes. The harness judges each granted frame from the beats that leave the
+# buffer head (an early SOF judges it when it reaches the head) and numbers
+# frames by their grants. For a watched frame (any of the first four),
+# MALFORMED and the abort pulse exactly in the cycle after the beat that makes
+# it malformed, and frame_end exactly after the last beat of a well-formed
+# one; neither pulses otherwise. Unbounded proof by k-induction at depth 20,
+# with invariants that tie the judge to the checker state.
+[options]
+mode prove
+depth 20
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top klt_ingress_formal klt_pkg.sv klt_secded_pkg.sv klt_pix_if.sv klt_fault_if.sv klt_frame_if.sv klt_seq_if.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_1r1w.sv fakeregfile_128x64.sv klt_ingress.sv klt_ingress_formal.sv
+prep -top klt_ingress_formal
+
+[files]
+rtl/common/klt_pkg.sv
+rtl/common/klt_secded_pkg.sv
+rtl/common/klt_pix_if.sv
+rtl/common/klt_fault_if.sv
+rtl/common/klt_frame_if.sv
+rtl/common/klt_seq_if.sv
+rtl/common/klt_secded_enc.sv
+rtl/common/klt_secded_dec.sv
+rtl/common/klt_ram_1r1w.sv
+rtl/common/models/fakeregfile_128x64.sv
+rtl/ingress/klt_ingress.sv
+formal/klt_ingress_formal.sv
