@@ -503,8 +503,9 @@ bit    name             cause
                         staging word
 5      BUS_ERROR        SLVERR or DECERR response
 6      BUS_TIMEOUT      write response later than RESP_LIMIT cycles
-7      WATCHDOG         watchdog serviced before WDG_OPEN or not before
-                        WDG_CLOSE
+7      WATCHDOG         watchdog serviced before WDG_OPEN, or not
+                        serviced by WDG_CLOSE (a service at WDG_CLOSE is
+                        in time)
 8      PROGRESS         no frame progress for PROGRESS cycles in a frame
 9      COUNTER          duplicated frame or line counters disagree
 10     ECC_BACKUP       double-bit error in a backup word

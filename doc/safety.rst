@@ -195,8 +195,11 @@ feature          rule
 ===============  ==============================================================
 watchdog         With ``WDG_CTRL`` set, a counter counts cycles since the last
                  service (or since the enable). A service when the count is
-                 below ``WDG_OPEN``, or a count that reaches ``WDG_CLOSE``,
-                 raises ``WATCHDOG`` and restarts the count.
+                 below ``WDG_OPEN`` raises ``WATCHDOG``. A service at a count
+                 from ``WDG_OPEN`` to ``WDG_CLOSE``, both included, is in the
+                 window. A count that reaches ``WDG_CLOSE`` with no service in
+                 that cycle raises ``WATCHDOG``. Either fault restarts the
+                 count.
 progress         With ``PROGRESS`` not 0, a counter counts cycles of a frame in
                  flight, up to its ``frame_end``, in which ``seq.line_count``
                  does not change. Reaching ``PROGRESS`` raises ``PROGRESS``
