@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Draw one unit's share of the one-line RTL mutants and append them to the table
-# Usage: scripts/draw_mutants.sh UNIT TEST
+# Usage: scripts/draw_mutants.sh UNIT TEST [COUNT CLASS]
+# COUNT draws replacements of class CLASS (control or data) for rows whose line is gone
 set -eu
 cd "$(dirname "$0")/.."
 unit=$1
@@ -13,7 +14,10 @@ declare -A share=(
   [color]=3 [stats]=2 [dma]=4 [regs]=2 [safety]=2
 )
 count=${share[$unit]:?unknown unit $unit}
-if [[ -f "$table" ]] && cut -f2 "$table" | grep -qx "$unit"; then
+replace=${3:-}
+if [[ -n "$replace" ]]; then
+  count=$replace
+elif [[ -f "$table" ]] && cut -f2 "$table" | grep -qx "$unit"; then
   echo "draw: $unit already has its share in $table"
   exit 0
 fi
@@ -56,11 +60,27 @@ for file in rtl/"$unit"/*.sv; do
   done
 done
 
+# Leave out lines that already have a row
+if [[ -f "$table" ]]; then
+  awk -F'\t' '/^M/ { print $3 "\t" $4 }' "$table" >build/mutants/drawn.txt
+  awk -F'\t' 'NR == FNR { drawn[$0] = 1; next } !(($2 "\t" $3) in drawn)' \
+    build/mutants/drawn.txt "$candidates" >"$candidates.left"
+  mv "$candidates.left" "$candidates"
+fi
+
 # Half of the share in control logic, drawn with a fixed seed
 control=$(((count + 1) / 2))
 data=$((count - control))
-seed_source() { yes "klt-$unit-mutants" | head -c 65536; }
-next=$(($( [[ -f "$table" ]] && grep -c '^M' "$table" || echo 0) + 1))
+if [[ -n "$replace" ]]; then
+  case ${4:?replacements need a class} in
+    control) control=$count data=0 ;;
+    data) control=0 data=$count ;;
+    *) echo "draw: class must be control or data" >&2; exit 1 ;;
+  esac
+fi
+last=$([[ -f "$table" ]] && awk -F'\t' '/^M/ { n = substr($1, 2) + 0; if (n > m) m = n } END { print m + 0 }' "$table" || echo 0)
+next=$((last + 1))
+seed_source() { yes "klt-$unit-mutants${replace:+-$next}" | head -c 65536; }
 if [[ ! -f "$table" ]]; then
   echo "# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL by make mutants, never to the product" >"$table"
   printf 'id\tunit\tfile\tline\told\tnew\ttest\n' >>"$table"

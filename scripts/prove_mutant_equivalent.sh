@@ -24,8 +24,11 @@ for source in "${unit_files[@]}"; do
 import sys
 path, line, old, new, out = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4], sys.argv[5]
 lines = open(path).read().split('\n')
-if lines[line - 1].strip() != old:
-    sys.exit(f"{path}:{line} no longer holds the drawn line")
+# Follow a line that moved to its nearest copy
+found = [n for n, text in enumerate(lines, 1) if text.strip() == old]
+if not found:
+    sys.exit(f"{path} no longer holds the drawn line")
+line = min(found, key=lambda n: abs(n - line))
 lines[line - 1] = lines[line - 1].replace(old, new)
 open(out, 'w').write('\n'.join(lines))
 PY
