@@ -84,7 +84,14 @@ module tb_color;
           int unsigned gamma_value;
           int unsigned range_value;
           if (have_frame) frames.push_back(current);
-          current = '{default: 0};
+          // Clear field by field, because Verilator cannot take a default pattern with queues
+          current.width = 0;
+          current.height = 0;
+          current.gamma_enable = 1'b0;
+          current.full_range = 1'b0;
+          current.ccm = '{default: '0};
+          current.offset = '{default: '0};
+          current.lut = '{default: '0};
           current.pairs = {};
           current.luma = {};
           current.chroma = {};

@@ -3,7 +3,9 @@
 module tb_klt_linebuf;
 
   localparam int unsigned CASES = 6;
-  localparam int unsigned WATCHDOG = 200000;
+  // The full-size case presents 136,608 words at about 1.26 cycles a word with its stalls and
+  // idle cycles, so two cycles a word bounds the run.
+  localparam int unsigned WATCHDOG = 300000;
 
   logic clk;
   logic rst;

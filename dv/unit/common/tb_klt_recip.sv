@@ -47,7 +47,8 @@ module tb_klt_recip;
     real approximation;
     real exact;
     exact = (value == 0) ? 1.0 : real'(value);
-    approximation = real'(result_mantissa) / (2.0 ** (int'(result_exponent) + 10));
+    // Scale by a shift rather than a real power, which Verilator's code generation rejects
+    approximation = real'(result_mantissa) / real'(64'd1 << (int'(result_exponent) + 10));
     return (approximation * exact > 1.0) ? approximation * exact - 1.0
                                          : 1.0 - approximation * exact;
   endfunction

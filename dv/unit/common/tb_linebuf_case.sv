@@ -71,6 +71,7 @@ module tb_linebuf_case #(
   int checked;
   logic fresh;
   logic errors_allowed;
+  logic clear_hold;
 
   function automatic int reflect(int row, int height);
     if (row < 0) return -row;
@@ -78,10 +79,13 @@ module tb_linebuf_case #(
     return row;
   endfunction
 
-  // Take one step with a random stall; return once the word is taken
+  // Take one step with a random stall; return once the word is taken. Every input is driven
+  // before each wait and none after it, because Verilator lets an assignment made after the wait
+  // override the next call's assignments in the same time step.
   task automatic present(logic valid, logic first, logic last, logic gen, logic [WIDTH-1:0] data,
                          logic [CODE_W-1:0] flip);
     do begin
+      clear    <= clear_hold;
       in_valid <= valid;
       in_first <= first;
       in_last  <= last;
@@ -91,15 +95,15 @@ module tb_linebuf_case #(
       en       <= ($urandom_range(99) < EN_PCT);
       @(posedge clk);
     end while (!(en && in_valid) && valid);
-    clear    <= 1'b0;
-    in_valid <= 1'b0;
-    inject   <= '0;
+    clear_hold = 1'b0;
   endtask
 
   task automatic idle(int cycles);
     repeat (cycles) begin
+      clear <= clear_hold;
       en <= ($urandom_range(99) < EN_PCT);
       in_valid <= 1'b0;
+      inject <= '0;
       @(posedge clk);
     end
   endtask
@@ -128,12 +132,11 @@ module tb_linebuf_case #(
       end
     end
 
+    // Hold clear until the first word, or for a few idle cycles ahead of it
+    clear_hold = 1'b1;
     if (early_clear) begin
-      clear <= 1'b1;
       idle($urandom_range(3) + 1);
-      clear <= 1'b0;
-    end else begin
-      clear <= 1'b1;
+      clear_hold = 1'b0;
     end
 
     for (int row = 0; row < height + BELOW; row++) begin
@@ -199,6 +202,7 @@ module tb_linebuf_case #(
     corrected_count = 0;
     uncorrectable_count = 0;
     errors_allowed = 1'b0;
+    clear_hold = 1'b0;
     clear = 1'b0;
     en = 1'b0;
     in_valid = 1'b0;
