@@ -6,7 +6,7 @@ the colour-difference unit and produces the luma and 4:2:0 chroma streams for
 the DMA. Each pixel passes a 3x3 colour-correction matrix, an interpolated
 gamma curve and the BT.709 conversion to 10-bit Y, Cb and Cr. The chroma of
 each 2x2 block is averaged with the help of a one-row buffer. The unit is a
-stall pipeline of 13 stages behind its input skid buffer and takes one pixel
+stall pipeline of 14 stages behind its input skid buffer and takes one pixel
 pair in every cycle in which its outputs are not blocked.
 
 Ports
@@ -154,7 +154,7 @@ Latency and flow control
 ------------------------
 
 A pair that leaves the input skid buffer in cycle *t* reaches the outputs in
-cycle *t + 13* when nothing stalls. There are no bubbles, so the unit keeps
+cycle *t + 14* when nothing stalls. There are no bubbles, so the unit keeps
 one pair per clock within and between lines. The input is ready whenever the
 skid buffer has room, and the skid buffer advances only when the last stage
 can advance.
@@ -171,11 +171,12 @@ Errors
 ------
 
 Every stored word carries 8 SECDED check bits. A single-bit error is corrected
-and counted in ``fault.corrected`` in the cycle its stage advances (up to six
-gamma reads and one row-buffer read per cycle, plus a table read through
-``tbl``, saturating at 15). A double-bit error in a gamma word raises
-``FLT_ECC_CONFIG`` and in the row buffer ``FLT_ECC_DATA``, each as a
-one-cycle pulse. The word is used as received, and the recovery that follows
+and counted in ``fault.corrected`` (up to six gamma reads and one row-buffer
+read per cycle, plus a table read through ``tbl``, saturating at 15). A
+double-bit error in a gamma word raises ``FLT_ECC_CONFIG`` and in the row
+buffer ``FLT_ECC_DATA``, each as a one-cycle pulse. Both outputs of
+``fault`` come from flops, one cycle after the stage that read the word
+advances, so the decoders are kept out of the fault collector's paths. The word is used as received, and the recovery that follows
 flushes the frame. A double-bit error in a table read through ``tbl`` sets
 ``tbl.rerror`` and raises ``FLT_ECC_CONFIG``.
 

@@ -20,13 +20,15 @@ module klt_color
   localparam int unsigned IN_W = CHANNELS * PIX_W;
   localparam int unsigned SKID_W = 2 + LANES * IN_W;
   localparam int unsigned PRODUCT_W = CCM_W + PIX_W + 1;
+  localparam int unsigned SPLIT = PIX_W / 2;
+  localparam int unsigned PARTIAL_W = CCM_W + (PIX_W - SPLIT) + 1;
   localparam int unsigned ACC_W = 32;
   localparam int unsigned YCC_COEF_W = 16;
   localparam int unsigned YCC_PRODUCT_W = YCC_COEF_W + GAMMA_W + 1;
   localparam int unsigned ROW_WORD_W = 2 * CHROMA_SUM_W;
   localparam int unsigned ROW_CODE_W = ROW_WORD_W + RAM_CHECK_W;
   localparam int unsigned PAIR_ADDR_W = $clog2(MAX_PAIRS);
-  localparam int unsigned LAST_STAGE = 13;
+  localparam int unsigned LAST_STAGE = 14;
   localparam logic [PIX_W-1:0] PIX_MAX = '1;
   localparam logic [YUV_W-1:0] YUV_MAX = '1;
   localparam int signed CHROMA_ZERO = 512;
@@ -137,16 +139,41 @@ module klt_color
     end
   end
 
-  // Matrix products
-  logic signed [LANES-1:0][CHANNELS-1:0][CHANNELS-1:0][PRODUCT_W-1:0] product2;
+  // Matrix partial products
+  // Split each product at the middle of the pixel, so this stage carries two
+  // narrow multiplies and the next stage joins them with one add.
+  logic signed [LANES-1:0][CHANNELS-1:0][CHANNELS-1:0][PARTIAL_W-1:0] low2;
+  logic signed [LANES-1:0][CHANNELS-1:0][CHANNELS-1:0][PARTIAL_W-1:0] high2;
 
   always_ff @(posedge clk) begin
     if (step) begin
       for (int lane = 0; lane < LANES; lane++) begin
         for (int row = 0; row < CHANNELS; row++) begin
           for (int column = 0; column < CHANNELS; column++) begin
-            product2[lane][row][column] <= $signed(cfg.ccm[CHANNELS*row+column]) *
-                $signed({1'b0, skid_rgb[lane][column]});
+            logic signed [CCM_W-1:0] coefficient;
+            logic signed [PIX_W-SPLIT:0] low_part;
+            logic signed [PIX_W-SPLIT:0] high_part;
+            coefficient = cfg.ccm[CHANNELS*row+column];
+            low_part = (PIX_W - SPLIT + 1)'(skid_rgb[lane][column][SPLIT-1:0]);
+            high_part = (PIX_W - SPLIT + 1)'(skid_rgb[lane][column][PIX_W-1:SPLIT]);
+            low2[lane][row][column]  <= coefficient * low_part;
+            high2[lane][row][column] <= coefficient * high_part;
+          end
+        end
+      end
+    end
+  end
+
+  // Matrix products
+  logic signed [LANES-1:0][CHANNELS-1:0][CHANNELS-1:0][PRODUCT_W-1:0] product3;
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int row = 0; row < CHANNELS; row++) begin
+          for (int column = 0; column < CHANNELS; column++) begin
+            product3[lane][row][column] <= (PRODUCT_W'($signed(high2[lane][row][column])) <<<
+                                            SPLIT) + PRODUCT_W'($signed(low2[lane][row][column]));
           end
         end
       end
@@ -154,43 +181,43 @@ module klt_color
   end
 
   // Matrix sums
-  logic signed [LANES-1:0][CHANNELS-1:0][ACC_W-1:0] sum3;
+  logic signed [LANES-1:0][CHANNELS-1:0][ACC_W-1:0] sum4;
 
   always_ff @(posedge clk) begin
     if (step) begin
       for (int lane = 0; lane < LANES; lane++) begin
         for (int row = 0; row < CHANNELS; row++) begin
-          sum3[lane][row] <= ACC_W'($signed(product2[lane][row][0])) +
-              ACC_W'($signed(product2[lane][row][1])) + ACC_W'($signed(product2[lane][row][2]));
+          sum4[lane][row] <= ACC_W'($signed(product3[lane][row][0])) +
+              ACC_W'($signed(product3[lane][row][1])) + ACC_W'($signed(product3[lane][row][2]));
         end
       end
     end
   end
 
   // Round, offset and saturate
-  logic [GAMMA_COPIES-1:0][PIX_W-1:0] linear4;
+  logic [GAMMA_COPIES-1:0][PIX_W-1:0] linear5;
 
   always_ff @(posedge clk) begin
     if (step) begin
       for (int lane = 0; lane < LANES; lane++) begin
         for (int row = 0; row < CHANNELS; row++) begin
           logic signed [ACC_W-1:0] value;
-          value = (($signed(sum3[lane][row]) + ACC_W'(1 << (CCM_FRAC - 1))) >>> CCM_FRAC) +
+          value = (($signed(sum4[lane][row]) + ACC_W'(1 << (CCM_FRAC - 1))) >>> CCM_FRAC) +
               ACC_W'($signed(cfg.offset[row]));
           if (value < 0) begin
-            linear4[CHANNELS*lane+row] <= '0;
+            linear5[CHANNELS*lane+row] <= '0;
           end else if (value > ACC_W'(PIX_MAX)) begin
-            linear4[CHANNELS*lane+row] <= PIX_MAX;
+            linear5[CHANNELS*lane+row] <= PIX_MAX;
           end else begin
-            linear4[CHANNELS*lane+row] <= PIX_W'(value);
+            linear5[CHANNELS*lane+row] <= PIX_W'(value);
           end
         end
       end
     end
   end
 
-  // Gamma, stages 4 to 7
-  logic [GAMMA_COPIES-1:0][GAMMA_W-1:0] gamma8;
+  // Gamma, stages 5 to 8
+  logic [GAMMA_COPIES-1:0][GAMMA_W-1:0] gamma9;
   logic [      CORR_W-1:0]              gamma_corrected;
   logic                                 gamma_broken;
 
@@ -200,9 +227,9 @@ module klt_color
       .flush        (frame.flush),
       .enable       (cfg.gamma_enable),
       .step         (step),
-      .in_valid     (valid[3]),
-      .in_value     (linear4),
-      .out_value    (gamma8),
+      .in_valid     (valid[4]),
+      .in_value     (linear5),
+      .out_value    (gamma9),
       .corrected    (gamma_corrected),
       .uncorrectable(gamma_broken),
       .tbl          (tbl)
@@ -210,7 +237,7 @@ module klt_color
 
   // YCbCr products
   ycc_matrix_t ycc;
-  logic signed [LANES-1:0][CHANNELS-1:0][CHANNELS-1:0][YCC_PRODUCT_W-1:0] ycc_product9;
+  logic signed [LANES-1:0][CHANNELS-1:0][CHANNELS-1:0][YCC_PRODUCT_W-1:0] ycc_product10;
 
   assign ycc = cfg.full_range ? YCC_FULL : YCC_LIMITED;
 
@@ -219,8 +246,8 @@ module klt_color
       for (int lane = 0; lane < LANES; lane++) begin
         for (int row = 0; row < CHANNELS; row++) begin
           for (int column = 0; column < CHANNELS; column++) begin
-            ycc_product9[lane][row][column] <= ycc[row][column] *
-                $signed({1'b0, gamma8[CHANNELS*lane+column]});
+            ycc_product10[lane][row][column] <= ycc[row][column] *
+                $signed({1'b0, gamma9[CHANNELS*lane+column]});
           end
         end
       end
@@ -228,21 +255,21 @@ module klt_color
   end
 
   // YCbCr sums
-  logic signed [LANES-1:0][CHANNELS-1:0][ACC_W-1:0] ycc_sum10;
+  logic signed [LANES-1:0][CHANNELS-1:0][ACC_W-1:0] ycc_sum11;
 
   always_ff @(posedge clk) begin
     if (step) begin
       for (int lane = 0; lane < LANES; lane++) begin
         for (int row = 0; row < CHANNELS; row++) begin
-          ycc_sum10[lane][row] <= ACC_W'($signed(ycc_product9[lane][row][0])) + ACC_W
-              '($signed(ycc_product9[lane][row][1])) + ACC_W'($signed(ycc_product9[lane][row][2]));
+          ycc_sum11[lane][row] <= ACC_W'($signed(ycc_product10[lane][row][0])) + ACC_W'(
+              $signed(ycc_product10[lane][row][1])) + ACC_W'($signed(ycc_product10[lane][row][2]));
         end
       end
     end
   end
 
   // Round, offset and clamp to 10 bits
-  logic [LANES-1:0][CHANNELS-1:0][YUV_W-1:0] ycc11;
+  logic [LANES-1:0][CHANNELS-1:0][YUV_W-1:0] ycc12;
 
   always_ff @(posedge clk) begin
     if (step) begin
@@ -255,13 +282,13 @@ module klt_color
           end else begin
             zero = CHROMA_ZERO;
           end
-          value = (($signed(ycc_sum10[lane][row]) + ACC_W'(1 << 15)) >>> 16) + zero;
+          value = (($signed(ycc_sum11[lane][row]) + ACC_W'(1 << 15)) >>> 16) + zero;
           if (value < 0) begin
-            ycc11[lane][row] <= '0;
+            ycc12[lane][row] <= '0;
           end else if (value > ACC_W'(YUV_MAX)) begin
-            ycc11[lane][row] <= YUV_MAX;
+            ycc12[lane][row] <= YUV_MAX;
           end else begin
-            ycc11[lane][row] <= YUV_W'(value);
+            ycc12[lane][row] <= YUV_W'(value);
           end
         end
       end
@@ -275,9 +302,9 @@ module klt_color
   logic [  ROW_CODE_W-1:0] row_rdata;
   logic                    row_access;
 
-  assign cb_pair = CHROMA_SUM_W'(ycc11[0][1]) + CHROMA_SUM_W'(ycc11[1][1]);
-  assign cr_pair = CHROMA_SUM_W'(ycc11[0][2]) + CHROMA_SUM_W'(ycc11[1][2]);
-  assign row_access = step && valid[10];
+  assign cb_pair = CHROMA_SUM_W'(ycc12[0][1]) + CHROMA_SUM_W'(ycc12[1][1]);
+  assign cr_pair = CHROMA_SUM_W'(ycc12[0][2]) + CHROMA_SUM_W'(ycc12[1][2]);
+  assign row_access = step && valid[11];
 
   klt_secded_enc #(
       .DATA_W (ROW_WORD_W),
@@ -293,31 +320,31 @@ module klt_color
   ) u_row (
       .clk  (clk),
       .en   (row_access),
-      .we   (!tag[10].odd),
-      .addr (tag[10].pair),
+      .we   (!tag[11].odd),
+      .addr (tag[11].pair),
       .wdata(row_code),
       .rdata(row_rdata)
   );
 
   // Hold luma and horizontal sums beside the read
-  logic [     LANES-1:0][YUV_W-1:0] luma12;
   logic [     LANES-1:0][YUV_W-1:0] luma13;
-  logic [ROW_WORD_W-1:0]            pair12;
+  logic [     LANES-1:0][YUV_W-1:0] luma14;
   logic [ROW_WORD_W-1:0]            pair13;
-  logic [ROW_CODE_W-1:0]            raw13;
+  logic [ROW_WORD_W-1:0]            pair14;
+  logic [ROW_CODE_W-1:0]            raw14;
 
   always_ff @(posedge clk) begin
     if (step) begin
-      luma12 <= {ycc11[1][0], ycc11[0][0]};
-      pair12 <= {cr_pair, cb_pair};
-      luma13 <= luma12;
-      pair13 <= pair12;
-      raw13  <= row_rdata;
+      luma13 <= {ycc12[1][0], ycc12[0][0]};
+      pair13 <= {cr_pair, cb_pair};
+      luma14 <= luma13;
+      pair14 <= pair13;
+      raw14  <= row_rdata;
     end
   end
 
   // Decode the even-row sums
-  logic [ROW_WORD_W-1:0] above13;
+  logic [ROW_WORD_W-1:0] above14;
   logic                  row_fixed;
   logic                  row_broken;
 
@@ -325,8 +352,8 @@ module klt_color
       .DATA_W (ROW_WORD_W),
       .CHECK_W(RAM_CHECK_W)
   ) u_row_dec (
-      .code         (raw13),
-      .data         (above13),
+      .code         (raw14),
+      .data         (above14),
       .corrected    (row_fixed),
       .uncorrectable(row_broken)
   );
@@ -361,14 +388,14 @@ module klt_color
     if (step) begin
       logic [CHROMA_SUM_W+1:0] cb_total;
       logic [CHROMA_SUM_W+1:0] cr_total;
-      cb_total = (CHROMA_SUM_W + 2)'(above13[CHROMA_SUM_W-1:0])
-          + (CHROMA_SUM_W + 2)'(pair13[CHROMA_SUM_W-1:0]) + (CHROMA_SUM_W + 2)'(2);
-      cr_total = (CHROMA_SUM_W + 2)'(above13[ROW_WORD_W-1:CHROMA_SUM_W])
-          + (CHROMA_SUM_W + 2)'(pair13[ROW_WORD_W-1:CHROMA_SUM_W]) + (CHROMA_SUM_W + 2)'(2);
+      cb_total = (CHROMA_SUM_W + 2)'(above14[CHROMA_SUM_W-1:0])
+          + (CHROMA_SUM_W + 2)'(pair14[CHROMA_SUM_W-1:0]) + (CHROMA_SUM_W + 2)'(2);
+      cr_total = (CHROMA_SUM_W + 2)'(above14[ROW_WORD_W-1:CHROMA_SUM_W])
+          + (CHROMA_SUM_W + 2)'(pair14[ROW_WORD_W-1:CHROMA_SUM_W]) + (CHROMA_SUM_W + 2)'(2);
       out_sof       <= tag[LAST_STAGE-1].sof;
       out_eol       <= tag[LAST_STAGE-1].eol;
       out_uv_sof    <= tag[LAST_STAGE-1].uv_sof;
-      out_luma      <= luma13;
+      out_luma      <= luma14;
       out_chroma[0] <= YUV_W'(cb_total >> 2);
       out_chroma[1] <= YUV_W'(cr_total >> 2);
     end
@@ -385,13 +412,24 @@ module klt_color
 
   // Report errors
   logic [CORR_W:0] corrected_total;
+  logic [FAULT_W-1:0] fault_now;
 
   always_comb begin
     corrected_total = (CORR_W + 1)'(gamma_corrected) + (CORR_W + 1)'(row_check && row_fixed);
-    fault.corrected = corrected_total[CORR_W] ? '1 : corrected_total[CORR_W-1:0];
-    fault.fault = '0;
-    fault.fault[FLT_ECC_CONFIG] = gamma_broken;
-    fault.fault[FLT_ECC_DATA] = row_check && row_broken;
+    fault_now = '0;
+    fault_now[FLT_ECC_CONFIG] = gamma_broken;
+    fault_now[FLT_ECC_DATA] = row_check && row_broken;
+  end
+
+  // Register the reports to keep the decoders out of the fault collector paths
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fault.corrected <= '0;
+      fault.fault     <= '0;
+    end else begin
+      fault.corrected <= corrected_total[CORR_W] ? '1 : corrected_total[CORR_W-1:0];
+      fault.fault     <= fault_now;
+    end
   end
 
   assign frame.idle = !skid_valid && (valid == '0) && !y_valid && !uv_valid;
