@@ -77,10 +77,14 @@ Issue
 
 A round-robin arbiter chooses among three requesters: the Y burst queue, the
 UV burst queue and the record of the oldest frame. A request is granted when
-the AW register is free or being taken, fewer than 16 bursts are outstanding
-and the W order queue has room. A granted burst loads AW (``awid`` 0, INCR,
-16-byte beats) and enters the W order queue, and from then on counts as
-outstanding until its response. The W engine sends the bursts in the order of
+the AW register slice has room, fewer than 16 bursts are outstanding and the
+W order queue has room. A granted burst enters the slice (``awid`` 0, INCR,
+16-byte beats) and the W order queue, and from then on counts as
+outstanding until its response. The slice holds two addresses and presents
+the first on AW in the cycle after the grant. Its room is taken from a flop,
+so ``awready`` never reaches the arbiter or the burst queues in the same
+cycle. A burst waiting in the slice already counts as outstanding, so at
+most 16 bursts are ever outstanding on the bus. The W engine sends the bursts in the order of
 that queue, each from its own FIFO or from the record, with ``wlast`` on the
 last beat.
 

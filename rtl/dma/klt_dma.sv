@@ -103,20 +103,46 @@ module klt_dma
   assign desc.status_ready = running;
 
   // Input frame
-  logic input_active;
-  logic input_complete;
-  logic abort_input;
-  logic y_end;
-  logic uv_end;
-  logic [31:0] y_crc;
-  logic [31:0] uv_crc;
-  slot_cfg_t input_cfg;
+  logic             input_active;
+  logic             input_complete;
+  logic             abort_input;
+  logic             y_end;
+  logic             uv_end;
+  logic      [31:0] y_crc;
+  logic      [31:0] uv_crc;
+  slot_cfg_t        input_cfg;
 
-  assign input_cfg = slot_cfg[input_ptr];
   assign input_complete = used[input_ptr] && y_done[input_ptr] && uv_done[input_ptr];
   assign input_active = used[input_ptr] && !abort_sent[input_ptr];
   assign abort_input = used[input_ptr] && aborted[input_ptr] && !abort_sent[input_ptr]
       && !(y_done[input_ptr] && uv_done[input_ptr]);
+
+  // Hold the input slot's settings in flops, so the slot select stays out of the plane paths
+  slot_cfg_t taken_cfg;
+  logic      input_next;
+
+  always_comb begin
+    taken_cfg.tag         = desc.desc_tag;
+    taken_cfg.frame_count = desc.desc_frame;
+    taken_cfg.y_base      = cfg.y_base;
+    taken_cfg.uv_base     = cfg.uv_base;
+    taken_cfg.y_stride    = cfg.y_stride;
+    taken_cfg.uv_stride   = cfg.uv_stride;
+    taken_cfg.meta_base   = cfg.meta_base;
+    taken_cfg.format      = cfg.format;
+    taken_cfg.width       = geom.width;
+    taken_cfg.height      = geom.height;
+  end
+
+  assign input_next = input_complete ? !input_ptr : input_ptr;
+
+  always_ff @(posedge clk) begin
+    if (desc_take && (alloc_ptr == input_next)) begin
+      input_cfg <= taken_cfg;
+    end else begin
+      input_cfg <= slot_cfg[input_next];
+    end
+  end
 
   // Planes
   logic [PLANES-1:0]                       plane_active;
@@ -284,7 +310,6 @@ module klt_dma
   logic [   REQUESTERS-1:0] grant;
   logic [              1:0] last_grant;
 
-  assign aw_free = !m_axi_awvalid || m_axi_awready;
   assign issue_room = aw_free && (outstanding < OUTSTANDING_W'(DMA_MAX_OUTSTANDING)) && !w_order_full;
 
   always_comb begin
@@ -355,23 +380,21 @@ module klt_dma
   assign b_order_push = issue && !issue_discard;
   assign b_order_wdata = {grant[SOURCE_RECORD], issue_slot};
 
-  // Address channel
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      m_axi_awvalid <= 1'b0;
-    end else if (b_order_push) begin
-      m_axi_awvalid <= 1'b1;
-    end else if (m_axi_awready) begin
-      m_axi_awvalid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (b_order_push) begin
-      m_axi_awaddr <= issue_addr;
-      m_axi_awlen  <= 8'(issue_len);
-    end
-  end
+  // Address channel through a register slice
+  // Grant a burst only while the slice has room, which keeps AWREADY out of the
+  // arbiter and the burst queues. Bursts held in the slice already count as outstanding.
+  klt_skid #(
+      .WIDTH(AXI_ADDR_W + 8)
+  ) u_aw_slice (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (b_order_push),
+      .in_ready (aw_free),
+      .in_data  ({issue_addr, 8'(issue_len)}),
+      .out_valid(m_axi_awvalid),
+      .out_ready(m_axi_awready),
+      .out_data ({m_axi_awaddr, m_axi_awlen})
+  );
 
   assign m_axi_awid    = '0;
   assign m_axi_awsize  = 3'd4;
@@ -639,16 +662,7 @@ module klt_dma
   // Latch descriptors, CRCs, status and the record word
   always_ff @(posedge clk) begin
     if (desc_take) begin
-      slot_cfg[alloc_ptr].tag         <= desc.desc_tag;
-      slot_cfg[alloc_ptr].frame_count <= desc.desc_frame;
-      slot_cfg[alloc_ptr].y_base      <= cfg.y_base;
-      slot_cfg[alloc_ptr].uv_base     <= cfg.uv_base;
-      slot_cfg[alloc_ptr].y_stride    <= cfg.y_stride;
-      slot_cfg[alloc_ptr].uv_stride   <= cfg.uv_stride;
-      slot_cfg[alloc_ptr].meta_base   <= cfg.meta_base;
-      slot_cfg[alloc_ptr].format      <= cfg.format;
-      slot_cfg[alloc_ptr].width       <= geom.width;
-      slot_cfg[alloc_ptr].height      <= geom.height;
+      slot_cfg[alloc_ptr] <= taken_cfg;
     end
     if (y_end) begin
       crc_y[input_ptr] <= y_crc;

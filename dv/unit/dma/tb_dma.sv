@@ -17,6 +17,7 @@ module tb_dma;
   int unsigned seed;
   int unsigned watchdog_limit;
   int unsigned drop_percent;
+  int unsigned aw_drop_percent;
   int unsigned latency_max;
   int unsigned latency_min;
   int unsigned gap_percent;
@@ -128,7 +129,7 @@ module tb_dma;
       awready <= 1'b0;
       wready  <= 1'b0;
     end else begin
-      awready <= !chance(drop_percent) && !bus_stalled;
+      awready <= !chance(aw_drop_percent) && !bus_stalled;
       wready  <= !chance(drop_percent) && !bus_stalled;
     end
   end
@@ -299,8 +300,14 @@ module tb_dma;
     return ~crc;
   endfunction
 
+  logic [7:0] y_bytes [int unsigned][$];
+  logic [7:0] uv_bytes[int unsigned][$];
+
+  // Name the plane rather than pass its queue, because Verilator takes no ref to an array element
   function automatic void put_sample(input format_e format, input longint unsigned addr,
-                                     input logic [9:0] sample, ref logic [7:0] bytes[$]);
+                                     input logic [9:0] sample, input int unsigned number,
+                                     input logic chroma_plane);
+    logic [7:0] bytes[$];
     int unsigned rounded;
     if (format == FMT_P010) begin
       frame_expected[current_frame][addr]   = {sample[1:0], 6'b0};
@@ -313,10 +320,13 @@ module tb_dma;
       frame_expected[current_frame][addr] = 8'(rounded);
       bytes.push_back(8'(rounded));
     end
-  endfunction
 
-  logic [7:0] y_bytes [int unsigned][$];
-  logic [7:0] uv_bytes[int unsigned][$];
+    // Append to the plane's byte stream
+    foreach (bytes[index]) begin
+      if (chroma_plane) uv_bytes[number].push_back(bytes[index]);
+      else y_bytes[number].push_back(bytes[index]);
+    end
+  endfunction
 
   // Stream one frame like the colour unit, stopping at an abort of its tag
   task automatic stream_frame(input frame_t info, input int unsigned stop_row,
@@ -345,7 +355,7 @@ module tb_dma;
           chroma[lane] = 10'($urandom());
           put_sample(info.format,
                      info.y_base + row * info.y_stride + sample_bytes * (2 * pair + lane),
-                     luma[lane], y_bytes[info.number]);
+                     luma[lane], info.number, 1'b0);
         end
         y_in.valid = 1'b1;
         y_in.sof   = (row == 0) && (pair == 0);
@@ -357,7 +367,7 @@ module tb_dma;
           for (int lane = 0; lane < 2; lane++) begin
             put_sample(info.format,
                        info.uv_base + (row / 2) * info.uv_stride + sample_bytes * (2 * pair + lane),
-                       chroma[lane], uv_bytes[info.number]);
+                       chroma[lane], info.number, 1'b1);
           end
           uv_in.valid = 1'b1;
           uv_in.sof   = (row == 1) && (pair == 0);
@@ -543,6 +553,7 @@ module tb_dma;
     latency_max  = 300;
     latency_min  = 1;
     void'($value$plusargs("latency=%d", latency_max));
+    if (!$value$plusargs("aw_drop=%d", aw_drop_percent)) aw_drop_percent = drop_percent;
     gap_percent = 20;
     watchdog_limit = 2_000_000;
     error_index = -1;
@@ -583,7 +594,7 @@ module tb_dma;
     uv_in.sof = 1'b0;
     uv_in.eol = 1'b0;
     uv_in.data = '0;
-    $display("tb_dma: mode %s seed %0d", mode, seed);
+    $display("tb_dma: mode %s seed %0d, AWREADY dropped %0d%%", mode, seed, aw_drop_percent);
 
     repeat (4) @(negedge clk);
     rst = 1'b0;
@@ -883,7 +894,7 @@ module tb_dma;
         chroma[lane] = 10'($urandom());
         put_sample(info.format,
                    info.y_base + row * info.y_stride + sample_bytes * (2 * pair + lane), luma[lane],
-                   y_bytes[info.number]);
+                   info.number, 1'b0);
       end
       y_in.valid = 1'b1;
       y_in.sof   = (row == 0) && (pair == 0);
@@ -895,7 +906,7 @@ module tb_dma;
         for (int lane = 0; lane < 2; lane++) begin
           put_sample(info.format,
                      info.uv_base + (row / 2) * info.uv_stride + sample_bytes * (2 * pair + lane),
-                     chroma[lane], uv_bytes[info.number]);
+                     chroma[lane], info.number, 1'b1);
         end
         uv_in.valid = 1'b1;
         uv_in.sof   = (row == 1) && (pair == 0);
