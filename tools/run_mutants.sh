@@ -25,11 +25,10 @@ while IFS=$'\t' read -r id unit file line old new test; do
   cp -r rtl dv tools scripts Makefile "$copy"/
   current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
   if [[ "$current" != "$old" ]]; then
-    # Follow a line that moved: take the copy of it nearest to where it was drawn
-    moved=$(grep -n -x -F -e "$old" <(sed 's/^[[:space:]]*//' "$copy/$file") | cut -d: -f1 |
-      awk -v drawn="$line" '{ d = $1 - drawn; if (d < 0) d = -d; if (best == "" || d < best) { best = d; at = $1 } } END { print at }')
-    if [[ -z "$moved" ]]; then
-      echo "GONE $id ($file no longer holds the drawn line)"
+    # Follow a line that moved, where the file holds it exactly once
+    moved=$(grep -n -x -F -e "$old" <(sed 's/^[[:space:]]*//' "$copy/$file") | cut -d: -f1)
+    if [[ $(wc -w <<<"$moved") -ne 1 ]]; then
+      echo "GONE $id ($file no longer holds the drawn line at $line, nor exactly once elsewhere)"
       broken=$((broken + 1))
       continue
     fi
