@@ -53,8 +53,10 @@ for file in rtl/"$unit"/*.sv; do
     grep -n -F -e "$old" "$file" | grep -v -E '^[0-9]+:[[:space:]]*//' | while IFS= read -r hit; do
       text=${hit#*:}
       text=${text#"${text%%[![:space:]]*}"}
-      # Keep only hits that the stripped line itself holds
+      # Keep only hits that the stripped line itself holds; a loop bound past the
+      # end of an array changes nothing in simulation, so loop headers are left out
       [[ "$text" == *"$old"* ]] || continue
+      [[ "$text" == for\ \(* ]] && continue
       printf '%s\t%s\t%s\t%s\t%s\n' "$class" "$file" "${hit%%:*}" "$old" "$new"
     done >>"$candidates"
   done

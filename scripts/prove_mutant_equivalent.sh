@@ -13,7 +13,8 @@ rm -rf "$work"
 mkdir -p "$work"
 
 # Build the gold and the mutated copy of the module's unit
-sources=(rtl/common/klt_pkg.sv rtl/common/klt_secded_pkg.sv rtl/common/klt_*_if.sv)
+mapfile -t library < <(grep -v '^\s*$' rtl/common/common.f)
+sources=(rtl/common/models/*.sv rtl/common/klt_pkg.sv rtl/common/klt_*_if.sv "${library[@]}")
 mapfile -t unit_files < <(grep -v '^\s*$' "rtl/$unit/$unit.f")
 gold=()
 gate=()
@@ -24,11 +25,12 @@ for source in "${unit_files[@]}"; do
 import sys
 path, line, old, new, out = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4], sys.argv[5]
 lines = open(path).read().split('\n')
-# Follow a line that moved to its nearest copy
-found = [n for n, text in enumerate(lines, 1) if text.strip() == old]
-if not found:
-    sys.exit(f"{path} no longer holds the drawn line")
-line = min(found, key=lambda n: abs(n - line))
+# Follow a line that moved, where the file holds it exactly once
+if lines[line - 1].strip() != old:
+    found = [n for n, text in enumerate(lines, 1) if text.strip() == old]
+    if len(found) != 1:
+        sys.exit(f"{path} no longer holds the drawn line at {line}, nor exactly once elsewhere")
+    line = found[0]
 lines[line - 1] = lines[line - 1].replace(old, new)
 open(out, 'w').write('\n'.join(lines))
 PY
@@ -44,11 +46,11 @@ done
 
 cat >"$work/job.eqy" <<EOF2
 [gold]
-read_slang ${common[*]} ${gold[*]} --top $module
+read_slang --allow-toplevel-iface-ports ${common[*]} ${gold[*]} --top $module
 prep -top $module
 
 [gate]
-read_slang ${common[*]} ${gate[*]} --top $module
+read_slang --allow-toplevel-iface-ports ${common[*]} ${gate[*]} --top $module
 prep -top $module
 
 [strategy sat]
