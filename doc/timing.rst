@@ -81,150 +81,29 @@ after routing.
 Measured results
 ----------------
 
-These figures come from ``make synth`` on the RTL of this tree, at the slow
-corner and the 3.0 ns target. The second column is one run at the highest
-synthesis effort, made by hand with the same inputs, which is not part of
-``make synth``.
+These figures come from ``make synth`` at the slow corner and the 3.0 ns
+target. The first column is the first run on the complete design; its
+failing paths were then fixed in the RTL (register block address decode and
+scrub, CRC-32 matrices, demosaic weight rounding, shading and colour
+multiplies, front-end compare tree, a register slice on AW and registered
+colour fault outputs). The second column is the run on this tree.
 
 ===================================  ====================  ====================
-figure                               ``make synth``        highest effort
+figure                               first run             this tree
 ===================================  ====================  ====================
-cells                                401,582               388,905
-registers                            85,801                85,801
-area                                 323,342 um2           323,151 um2
-worst setup slack (ideal clock)      -361.5 ps             -213.4 ps
-total negative slack (ideal clock)   -280,464 ps           -44,001 ps
-worst setup slack (layout estimate)  -231 ps               -15 ps
-failing endpoints                    4,061 in 13 groups    1,446 in 6 groups
-run time (8 threads)                 92 to 114 s           281 s
-peak memory                          2.0 GB                2.8 GB
+cells                                401,582               395,809
+registers                            85,801                87,092
+area                                 323,342 um2           322,839 um2
+worst setup slack (ideal clock)      -361.5 ps             +26.1 ps
+total negative slack (ideal clock)   -280,464 ps           0 ps
+worst setup slack (layout estimate)  -231 ps               +20 ps
+failing endpoints                    4,061 in 13 groups    none
+run time (8 threads)                 92 to 114 s           62 s
 ===================================  ====================  ====================
 
-The target is not met. By the layout estimate the latest path runs from
-``paddr`` to ``prdata`` in both runs. More effort shortens the misses but
-does not close the clock, so the failing paths must be fixed in the RTL.
-
-Known issues
-------------
-
-Each line below is one group of failing endpoints in the ``make synth`` run,
-with the worst slack of the group at the ideal clock. The cases that follow
-give the RTL behind each group, by file and line in this tree, and the fix
-that is proposed to its unit.
-
-=====  ========  =========  ====  ========================================================
-case   unit      slack ps   ends  start and end
-=====  ========  =========  ====  ========================================================
-1      regs      -361.5     112   ``u_regs.u_file.walk_q`` to ``u_regs.u_file.shadow_dbl_q``
-1      regs      -244.7     1754  ``u_regs.u_file.walk_q`` to ``u_regs.u_file.shadow``
-2      regs      -202.5     32    ``paddr`` to ``prdata``
-3      regs      -172.3     1308  ``paddr`` to ``u_regs.u_file.working``
-3      regs      -107.0     743   ``paddr`` to the gamma staging arrays
-                                  (``u_regs.u_gamma.g_bank[*].u_staging``)
-3      regs      -16.2      3     ``paddr`` to the gamma staging read registers
-4      dma       -138.9     32    ``u_dma.u_y.u_skid.out_data`` to
-                                  ``u_dma.u_y.u_crc.s1_contribution``
-4      dma       -51.2      24    ``u_dma.u_uv.u_skid.out_data`` to
-                                  ``u_dma.u_uv.u_crc.s1_contribution``
-5      common    -70.7      22    ``u_dma.u_y.u_crc.s1_start`` to ``u_dma.u_y.u_crc.state``
-6      cdiff     -116.4     9     ``u_cdiff.u_pass1.u_estimate.s4_shift`` to ``s5_weight``
-6      cdiff     -79.0      9     ``u_cdiff.u_pass2.u_blue.s4_shift`` to ``s5_weight``
-6      cdiff     -15.4      8     ``u_cdiff.u_pass2.u_red.s4_shift`` to ``s5_weight``
-7      shading   -66.3      5     ``u_shading.g_engine[*].u_rows.paired`` to ``product``
-=====  ========  =========  ====  ========================================================
-
-1. Register scrub (``rtl/regs/klt_regs_file.sv``, lines 88 to 183 and 325
-   to 370). In one cycle the walked slot is chosen out of 121 words, SECDED
-   decoded, re-encoded, chosen into the next shadow word and decoded again
-   for every slot. Decode the shadow words from the registered
-   ``shadow_code`` instead of ``shadow_next``, so that ``shadow`` and
-   ``shadow_dbl_q`` follow one cycle later, which the grant at an idle frame
-   boundary allows. Register the walked words before their decoders, and
-   drop a scrub write back when a host write, grant or repair reaches the
-   same slot in the cycle between.
-
-2. APB read (``rtl/regs/klt_regs.sv``, lines 125 to 219 and 268 to 279, and
-   ``rtl/regs/klt_regs_file.sv``, lines 88 to 109 and 201 to 209). In the
-   access phase ``paddr`` is compared with every slot offset, priority
-   encoded, used to choose one of 121 working words, SECDED decoded and
-   selected by kind and error into ``prdata``, which then has its 900 ps
-   output budget. Decode the address in the setup phase (``psel`` high,
-   ``penable`` low) and register the slot, the kind, the error terms and the
-   decoded read word. APB holds ``paddr``, ``pwrite`` and ``pwdata`` from
-   setup to access, so the access phase then needs only registers and the
-   transfer keeps zero wait states.
-
-3. APB register and table writes (``rtl/regs/klt_regs.sv``, lines 125 to
-   224 and 330, ``rtl/regs/klt_regs_file.sv``, lines 318 to 321,
-   ``rtl/regs/klt_regs_table.sv``, lines 246 to 251, and the flop arrays of
-   ``rtl/common/klt_ram_sp.sv``). The same address decode, error check and
-   ``accept`` drive ``file_we`` and ``gam_req``, which fan out to the write
-   enables of 121 working words and of the 64-word gamma staging arrays. The
-   registered setup-phase decode of case 2 removes ``paddr`` from these
-   paths as well.
-
-4. Plane CRC data term (``rtl/dma/klt_dma_plane.sv``, lines 88 to 117 and
-   313 to 321, and ``rtl/common/klt_crc32.sv``, lines 33 to 62). The byte
-   rounding add, the format select and the lane placement feed the 128-bit
-   absorb loop, which synthesis builds as a chain about 45 XOR gates deep.
-   Feed the CRC from the registered ``pack`` word one cycle later, and write
-   the absorb as a constant 32 by 128 matrix whose rows are reduction XORs of
-   the masked word (``^(word & DATA_MASK[bit])``, masks from a constant
-   function). That is about seven XOR levels.
-
-5. CRC state advance (``rtl/common/klt_crc32.sv``, lines 25 to 31 and 64 to
-   78). The select of the initial value and 128 single-bit steps of
-   ``shift_zeros`` form the same kind of chain before the XOR with the data
-   term. Write the advance over 128 zero bits as a constant 32 by 32 matrix
-   in the same way. Both DMA planes pass 16 bytes on every word, so the
-   shorter byte steps are not needed on this path.
-
-6. Weight rounding (``rtl/cdiff/klt_cdiff_estimate.sv``, lines 316 to 334,
-   instanced as ``u_estimate`` in ``klt_cdiff_pass1.sv`` and as ``u_red``
-   and ``u_blue`` in ``klt_cdiff_pass2.sv``). One stage shifts a rounding
-   constant by ``s4_shift``, adds it over the full quotient width, shifts
-   right by ``s4_shift``, compares with ``WEIGHT_ONE`` and clamps. Shift
-   right by ``s4_shift - 1`` first and then add one and drop a bit, which
-   puts a narrow add after the shifter, and move the compare and clamp into
-   the next stage with the case and zero-denominator flags. The green
-   interpolator has the same weight stage (``u_green.u_interp.s5_shift`` to
-   ``s6_weight``), which passed by only 4.6 ps in an earlier run.
-
-7. Gain interpolation (``rtl/shading/klt_shading_rows.sv``, lines 214 to
-   236, and ``rtl/shading/klt_shading.sv``, lines 293 to 304). The gain
-   difference and the multiply by the 16-bit fraction share one stage, and
-   both operands are widened to the 33-bit product width. Register the
-   17-bit signed difference first, and multiply in the next stage with
-   operands of 17 bits.
-
-Paths close to the clock
-------------------------
-
-The groups and their slacks move from run to run as the RTL changes,
-because synthesis trades time for area up to the clock, so a path that
-passes with a few picoseconds to spare can fail after an unrelated edit.
-The paths below pass in the run above but failed in earlier runs on slightly
-older RTL of this tree, by the slack given. Treat them as failing.
-
-=========  =========  ========================================================
-unit       slack ps   start and end
-=========  =========  ========================================================
-dma        -57.9      ``m_axi_awready`` to ``u_dma.u_uv.u_burst.ram_count``
-frontend   -39.1      ``u_frontend.win_near`` to ``u_frontend.range_low``
-shading    -35.4      ``u_shading.s2_left`` to ``u_shading.s3_mix``
-=========  =========  ========================================================
-
-* AW issue (``rtl/dma/klt_dma.sv``, lines 287 to 352, and
-  ``rtl/common/klt_fifo.sv``, lines 47 and 103). After its 900 ps input
-  budget, ``m_axi_awready`` passes through ``aw_free``, ``issue_room``, the
-  round-robin grant and the burst queue pop into the queue counters. Put a
-  two-entry register slice (``klt_skid``) on the AW channel and take
-  ``issue_room`` from the slice's registered space instead of
-  ``m_axi_awready``.
-* Defect range (``rtl/frontend/klt_frontend.sv``, lines 352 to 374). The
-  minimum and maximum of eight 20-bit neighbours are found in three levels of
-  compare and select in one stage. Register the four values left after the
-  second level, finish the third level in the next stage, and delay
-  ``range_centre`` and the frame flags with them.
-* Column interpolation (``rtl/shading/klt_shading.sv``, lines 293 to 304)
-  has the structure of case 7 and takes the same fix.
+Every path meets the 3.0 ns clock in synthesis. The margin is small: the
+closest paths are inside the compression curve of the shading unit
+(``klt_pwl``, +26.1 ps) and from the committed registers into the first
+multiply of the colour-difference estimates (+38.5 ps). The design has not
+been placed and routed, so these figures carry no wire or clock-tree delay
+beyond the layout estimate of synthesis, and hold has not been timed.
