@@ -50,4 +50,4 @@ clean:
 	rm -rf build
 
 # The continuous-integration command
-check: lint test elab formal
+check: lint test elab formal cpsnr mutants coverage

@@ -123,70 +123,36 @@ lines are left out rather than counted as missed.
 Results
 -------
 
-These figures were measured by ``make coverage`` from a clean build
-folder, on 78 listed tests, of which 60 passed in Verilator (among them the
-twelve top-level tests and seven of the fault tests). The run took 8 minutes
-on 8 cores that other jobs were also using, of which the builds and the
-generators took 6 minutes 20 seconds. A second run, which reused the
-builds, took under 2 minutes.
+These figures were measured by ``make coverage`` on the 79 listed tests
+that are expected to pass, all of which also passed in Verilator (the
+twelve top-level tests and the eight fault tests among them). A run from a
+clean build folder takes about 8 minutes on 8 cores, most of it in the
+builds; a run that reuses the builds takes under 2 minutes.
 
 =========  ===============  ========  ===============  ==========
 unit       lines            line %    branches         branch %
 =========  ===============  ========  ===============  ==========
 cdiff      219 of 219       100.0     175 of 176       99.4
-color      124 of 127       97.6      67 of 70         95.7
+color      127 of 127       100.0     69 of 70         98.6
 common     612 of 612       100.0     133 of 134       99.3
-dma        122 of 125       97.6      121 of 122       99.2
+dma        125 of 125       100.0     121 of 122       99.2
 frontend   97 of 97         100.0     72 of 72         100.0
 green      132 of 132       100.0     78 of 78         100.0
 ingress    50 of 50         100.0     48 of 48         100.0
 regs       340 of 340       100.0     196 of 198       99.0
 safety     53 of 57         93.0      56 of 60         93.3
 shading    136 of 136       100.0     110 of 110       100.0
-total      1885 of 1895     99.5      1056 of 1068     98.9
+total      1891 of 1895     99.8      1058 of 1068     99.1
 =========  ===============  ========  ===============  ==========
 
-The figures meet the target, but the run still fails because of the tests
-in the next section. The colour and DMA units are reached only through the
-top-level and fault tests, because their own testbenches do not run in
-Verilator. ``rtl/klt_isp.sv`` holds only instances and has no points of its
-own.
-
+``rtl/klt_isp.sv`` holds only instances and has no points of its own.
 Among the points that were missed are the start request taken while the
 block is stopping and two of the counter upset targets in the safety
-manager, the burst closed by an abort in the DMA plane writer, and the
-saturation arms of the 32-bit counters, which no test runs long enough to
-reach. ``build/cov/missed.txt`` lists every missed point by file and line.
+manager, and the saturation arms of the 32-bit counters, which no test runs
+long enough to reach. ``build/cov/missed.txt`` lists every missed point by
+file and line.
 
 All five cover points in the design's checkers were hit (the five cases of
 green reconstruction in ``klt_green_chk``). The other testbenches keep
 their cover tallies in the testbench itself and fail the test when one is
 missed, so they show up as test results here, not as cover points.
-
-Tests that do not run in Verilator
-----------------------------------
-
-These tests pass in the simulator and are failures of the coverage run.
-They are left out of the figures.
-
-=====================================  ====================================================
-tests                                  reason
-=====================================  ====================================================
-``color_*`` (5 tests)                  ``tb_color.sv`` does not compile: the assignment
-                                       ``'{default: 0}`` (line 87) to a struct with queue
-                                       members produces C++ that the compiler refuses
-``dma_*`` (9 tests)                    ``tb_dma.sv`` does not elaborate: ``put_sample``
-                                       takes a ``ref`` to an element of an array of queues
-                                       (lines 349, 361, 888 and 900), which Verilator
-                                       refuses, and it also reports the same task as
-                                       impure (line 303)
-``common_recip``                       ``tb_klt_recip.sv`` stops Verilator with an internal
-                                       error at line 50 (the power in ``relative_error``)
-``common_linebuf``,                    the watchdog of 200,000 cycles fires in the
-``common_linebuf_rand_init``,          full-size case (``u_macro``) during its frame with
-``common_linebuf_rand_init_b``         double-bit flips. A copy of the testbench with a
-                                       longer watchdog passed in Verilator after about
-                                       299,000 cycles
-=====================================  ====================================================
-
-``fault_shadow_double`` is marked ``known`` in its list and is not run.

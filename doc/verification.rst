@@ -621,3 +621,41 @@ Verilator and no coverage was measured for it.
 You run the list with ``make test T=fault_``. The fault tests depend on the
 hierarchical paths in the table above, so a change of those names in the
 RTL must be followed in the testbench.
+
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys job of ``formal/proofs.list``, several
+at a time. Each property is also written as a concurrent assertion in the
+unit's bound checker, so the unit and top-level tests check it in
+simulation. The run times are those of ``make formal`` on 8 cores.
+
+=================  =========================================  ==============================  ========
+job                property                                   method and size                 time
+=================  =========================================  ==============================  ========
+secded_32_7        every single flip of a 32-bit word with 7  complete at depth 1 (no state)  16 s
+                   check bits is corrected, every double
+                   flip flagged
+secded_56_8        the same for 56 data bits and 8 check      complete at depth 1             53 s
+                   bits
+linebuf_order      no line-buffer row is read before it is    k-induction at depth 4, 4 rows  3 s
+                   written or overwritten before it is read   of 64-pixel lines, free stalls,
+                                                              clears and aborts
+regs_atomic        the pipeline sees the whole old or the     k-induction at depth 4, a       48 s
+                   whole new shadow set within a frame        four-word register file, no
+                                                              upsets assumed
+safety_recovery    recovery returns to run within a bound     k-induction at depth 20,        1 s
+                   (9 cycles plus the repair)                 repair answered within 8
+                                                              cycles (assumed)
+dma_beats          the DMA loses and duplicates no beats      bounded: depth 30 (count) and   21 min
+                   (count), and a chosen word leaves on W     20 (data), 64-pixel lines,
+                   unchanged and in its place (data)          8-word FIFOs
+ingress_malformed  every malformed frame is flagged at its    k-induction at depth 20,        9 s
+                   deciding beat, and no well-formed frame    64-pixel lines, 2 to 4 lines
+                   is
+safety_watchdog    a service inside the window never faults,  k-induction at depth 20, small  4 s
+                   one outside always does                    and full 24-bit windows
+=================  =========================================  ==============================  ========
+
+A proof that does not finish, or ends in anything but a pass, fails the
+run.

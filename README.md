@@ -1,0 +1,114 @@
+# Kloten-ISP
+
+Kloten-ISP is an image signal processor for the front camera of an ADAS SoC,
+delivered as a SystemVerilog IP block. It takes 12-bit companded Bayer
+pixels from a CSI-2 receiver at two pixels per clock, reconstructs colour
+with an edge-directed, colour-difference demosaic, and writes NV12 or P010
+planes and a per-frame metadata record to memory over AXI4. Everything runs
+on one 333 MHz clock. Every line buffer, FIFO, table and configuration
+register carries SECDED, faults are reported on a dual-rail pair, and the
+block recovers at frame level without a reset.
+
+```
+ s_axis ──> ingress ──> frontend ──> shading ──> green ──> cdiff ──> color ──> dma ──> m_axi
+            (elastic    (decompand,  (lens grid,  (edge-    (R-G, B-G  (CCM,      (NV12/P010,
+             buffer,     black level, white       directed  two-pass   gamma,     CRC-32,
+             checks)     defects)     balance,    green)    rebuild)   BT.709,    records)
+                                      compress)                        4:2:0)
+ APB ──> regs (working, backup, reserve and shadow sets, tables, scrub, lock)
+         safety (sequencer, frame abort, recovery, fault collector, watchdog,
+                 progress timeout, triple frame counter) ──> fault_p/fault_n, irq
+```
+
+## Features
+
+* Input: AXI4-Stream at two 12-bit pixels a beat, a 1,024-pair elastic
+  buffer with SECDED, checks of line length, line count and SOF and end of
+  line order at the buffer output, frame abort of malformed frames, and a
+  stopped state after reset.
+* Front end: 16-knee PWL decompanding to 20 bits, per-phase black level,
+  defect correction from the eight same-colour neighbours of a 5x5 window.
+* Shading and gain: a 33x33 lens-shading grid per Bayer channel, bilinear at
+  two pixels per clock, white balance, 16-knee PWL compression to 14 bits.
+* Demosaic after the thesis "Effective color-difference-based interpolation
+  algorithm for CFA images demosaicking", Chapter 3: edge-directed green
+  with the five cases and run-time R, T1, T2 and De, then the diagonal and
+  the axial colour-difference passes and the R and B rebuild. Weights use a
+  pipelined 10-bit reciprocal; nothing divides. The reconstructed equations
+  and every decision on the garbled thesis text are in `doc/demosaic.rst`.
+* Colour: signed 3x3 matrix with saturation, a 1,024-entry interpolated
+  gamma LUT held in six active copies, BT.709 at 10 bits in full or limited
+  range, 4:2:0 chroma.
+* DMA: NV12 or P010 per frame, zlib-compatible CRC-32 of each plane, bursts
+  of at most 16 beats that never cross 4 KB or a row end, at most 16
+  outstanding, a descriptor per granted frame and exactly one metadata
+  record per frame, issued after every earlier response, with a clean abort
+  on SLVERR or DECERR and a response timeout.
+* Registers: APB4 with working, backup, reserve and shadow sets under
+  SECDED, an all-or-nothing commit at a frame boundary, banked table copies,
+  continuous scrubbing with repair, and a lock that acts once committed.
+* Safety: run-state sequencer and grant, frame abort, recovery without
+  reset, a fault collector with masks to the dual-rail pair and to the
+  interrupt, a window watchdog, a frame-progress timeout, triple frame
+  counters with a majority vote, duplicated line counters and fault
+  injection into registers, table staging and counters.
+* Not built: the statistics unit, the known-answer test frame and fault
+  injection into the pixel units' RAMs (see `doc/known_issues.rst`).
+
+## Running the checks
+
+The project needs the simulator, synthesis, Verilator 5.052, slang,
+SymbiYosys with Yosys and eqy, Python 3.11 with NumPy, and GNU make. The
+commands that name the commercial tools are in `tools/` (see
+`tools/README.rst`).
+
+| command | what it does |
+|---|---|
+| `make check` | the continuous-integration set: `lint`, `test`, `elab`, `formal` and `mutants`; `.ci/run` runs this |
+| `make lint` | Verilator `-Wall` and slang on the shipped design, waivers with reasons in `rtl/lint_waivers.vlt` |
+| `make test` | every unit and top-level test of `dv/lists/*.tests` in the simulator, assertions on; `make test T=regex` runs a subset |
+| `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
+| `make formal` | the SymbiYosys proofs of `formal/proofs.list` |
+| `make mutants` | the drawn one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each applied to a copy and run against its test |
+| `make cpsnr` | the CPSNR table of the demosaic on the synthetic image set |
+| `make coverage` | line and branch coverage with Verilator |
+| `make synth` | full-size synthesis and timing at the slow corner (outside CI) |
+
+## Measured results
+
+Each figure names the make target that measured it. The targets are the
+requirements' figures.
+
+| figure | measured | target | make target |
+|---|---|---|---|
+| unit, top-level and fault tests | 89 of 89 pass | all pass | `make test` |
+| pixel pairs per clock | 1, with at most 2 bubble cycles a line in each unit and 41 cycles at the start of a frame in shading | 1 | `make test` (unit tests) |
+| fixed-point against floating-point demosaic, CPSNR | -0.001 dB on average, -0.009 dB worst image | within 0.1 dB | `make cpsnr` |
+| demosaic CPSNR on the synthetic set (average) | BI 18.99 dB, ECI 24.94 dB, this design 33.97 dB | none | `make cpsnr` |
+| uncorrectable line-buffer error to fault pair | 2 cycles | 16 | `make test` (`fault_linebuf_double`) |
+| SLVERR to fault pair | 3 cycles | 16 | `make test` (`top_fault_latency`) |
+| commit, both table passes | 792 cycles | none (elastic buffer budget) | `make test` (`regs_directed`) |
+| DMA FIFO use at 3840-pixel P010 lines, 25% drops, 300-cycle responses | 25 of 256 words, no backpressure (64 lines) | no input overflow | `make test` (`dma_measure`) |
+| proofs | 8 of 8 pass | all pass | `make formal` |
+| mutants | 28 drawn: 25 killed, 1 proved equivalent by eqy, 2 waived with reasons | all killed or proved equivalent, at most two waived | `make mutants` |
+| line and branch coverage of the RTL | 99.8% of lines, 99.1% of branches | 90% | `make coverage` |
+| worst setup slack, slow corner, 3.0 ns | +26.1 ps (+20 ps by the layout estimate), 395,809 cells | no negative slack | `make synth` |
+
+Place and route, the equivalence check of a routed netlist and gate-level
+simulation have not been run.
+
+## Layout
+
+| folder | contents |
+|---|---|
+| `rtl/` | the design, one folder a unit, `klt_isp.sv` the top; `klt_isp.f` is the shipped file list, `klt_isp_sim.f` adds the RAM macro models, `klt_isp_chk.f` the bound checkers |
+| `dv/` | reference model (`model/`), image generator (`gen/`), top-level testbench (`tb/`, `top/`, `fault/`), unit testbenches (`unit/`), test lists (`lists/`), mutant table (`mutants/`) |
+| `formal/` | proof harnesses and SymbiYosys jobs |
+| `doc/` | the specification: `interface.rst` (ports and registers), `internal.rst`, one document a unit, `design_review.rst`, `verification.rst`, `timing.rst`, `known_issues.rst` |
+| `syn/` | timing constraints |
+| `sw/` | the C register header |
+| `tools/` | the bindings of the simulator, synthesis and the other commercial tools |
+
+## Known issues
+
+See `doc/known_issues.rst`.
