@@ -137,6 +137,8 @@ companding step (at most 4 codes), and samples above 16,376 saturate at code
 Run ``python3 dv/gen/klt_images.py DIR`` to write each image as a NumPy
 archive with its truth, the four mosaics and the four companded mosaics.
 The default size is 256 x 192, and ``--width`` and ``--height`` change it.
+A 64 x 32 set is kept in ``dv/tests/cases``, and the test ``model_cases``
+checks that the generator still writes it byte for byte.
 
 CPSNR
 -----
