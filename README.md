@@ -81,7 +81,7 @@ requirements' figures.
 
 | figure | measured | target | make target |
 |---|---|---|---|
-| unit, top-level and fault tests | 89 of 89 pass | all pass | `make test` |
+| unit, model, top-level and fault tests | 90 of 90 pass | all pass | `make test` |
 | pixel pairs per clock | 1, with at most 2 bubble cycles a line in each unit and 41 cycles at the start of a frame in shading | 1 | `make test` (unit tests) |
 | fixed-point against floating-point demosaic, CPSNR | -0.001 dB on average, -0.009 dB worst image | within 0.1 dB | `make cpsnr` |
 | demosaic CPSNR on the synthetic set (average) | BI 18.99 dB, ECI 24.94 dB, this design 33.97 dB | none | `make cpsnr` |
