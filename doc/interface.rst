@@ -154,7 +154,8 @@ A frame writes, in this order of issue per plane (the two planes are
 interleaved round-robin):
 
 1. the Y plane and the UV plane;
-2. the statistics block, when ``DMA_CTRL.STATS`` is set;
+2. the statistics block, when ``DMA_CTRL.STATS`` is set and the frame was
+   not aborted;
 3. the metadata record, issued only after every earlier burst of the frame has
    returned its response.
 
@@ -189,16 +190,32 @@ concatenated rows.
 Statistics block
 ~~~~~~~~~~~~~~~~
 
-The statistics unit is not built yet. Until it is, ``DMA_CTRL.STATS`` is
-stored and read back but has no effect, no statistics block is written and
-status bit 4 of the record stays 0. The layout below is the one the unit
-will write.
+The statistics unit sees the 14-bit R, G and B of every pixel as it leaves
+colour-difference reconstruction, before the colour matrix. It never stalls
+that stream. Every granted frame is accumulated, and when ``DMA_CTRL.STATS``
+was set at the frame's grant the DMA writes the result as a 4,096-byte block
+at ``STATS_BASE``: 192 zone records of 16 bytes in row-major zone order (16
+zones across, 12 down), then 256 histogram bins of 4 bytes. A zone record
+holds the 32-bit sums of R, G and B and the 32-bit count of clipped pixels,
+at offsets 0, 4, 8 and 12. Bin ``n`` is at offset ``3072 + 4n``. Every word
+is little endian.
 
-The statistics block is 4,096 bytes at ``STATS_BASE``: 192 zone records of 16
-bytes in row-major zone order (16 zones across, 12 down), then 256 histogram
-bins of 4 bytes. A zone record holds the 32-bit sums of R, G and B and the
-32-bit count of clipped pixels, at offsets 0, 4, 8 and 12, little endian. The
-arithmetic is in the statistics unit's specification.
+Pixel ``(x, y)`` of the frame belongs to zone ``(zx, zy) = (x div ZW, y div
+ZH)``, where ``ZW`` and ``ZH`` are ``STATS_ZONE.WIDTH`` and
+``STATS_ZONE.HEIGHT``, when ``zx < 16`` and ``zy < 12``. Pixels to the right
+of column ``16 ZW - 1`` or below row ``12 ZH - 1`` belong to no zone, and with
+``ZW`` or ``ZH`` at 0 no pixel does. A zone that holds no pixel has four zero
+words. A pixel is clipped when any of its R, G and B is at least
+``STATS_CLIP``, so with ``STATS_CLIP`` at 0 every pixel is clipped. Sums and
+counts wrap modulo 2\ :sup:`32`, which no legal geometry reaches.
+
+Every pixel of the frame, in a zone or not, adds one to the bin ``(54 R + 183
+G + 19 B) >> 14`` (the BT.709 luma weights in 8 fraction bits, then the top 8
+of the 14 luma bits).
+
+The block of an aborted frame is not written. Status bit 4 of the record says
+that the block was written and every burst of it was answered OKAY, and word
+``0x1C`` of the record then holds the CRC-32 of the block's 4,096 bytes.
 
 Metadata record
 ~~~~~~~~~~~~~~~
@@ -211,7 +228,8 @@ offset  content (32-bit little-endian words)
 ======  ==========================================================
 0x00    frame count of the frame
 0x04    status: [0] aborted, [1] bus error, [2] malformed,
-        [3] recovery, [4] statistics written
+        [3] recovery, [4] statistics written, [5] test
+        frame, [6] test frame failed
 0x08    CRC-32 of the Y plane (not defined if aborted)
 0x0C    CRC-32 of the UV plane (not defined if aborted)
 0x10    corrected-error count of the frame (single-bit errors
@@ -220,7 +238,8 @@ offset  content (32-bit little-endian words)
         frame's grant and its end
 0x18    width [11:0] and height [27:16] of the committed
         geometry of the frame, also when it was malformed
-0x1C    0
+0x1C    CRC-32 of the statistics block when status bit 4 is
+        set, otherwise 0
 ======  ==========================================================
 
 The record's status is taken from the responses of the frame's own bursts: a
@@ -246,7 +265,8 @@ no effect:
 * a write to a configuration register or a table word while ``STATUS.BUSY``
   is set (a commit is pending or running);
 * a write to a locked register while the committed ``LOCK`` bit is set;
-* a write to ``CTRL`` with ``START`` set before any commit has completed.
+* a write to ``CTRL`` with ``START`` or ``TEST`` set before any commit has
+  completed.
 
 Reads of write-only registers return 0 without error.
 
@@ -268,12 +288,13 @@ Direct registers
 offset  name            type  fields
 ======  ==============  ====  ================================================
 0x000   ID              RO    0x4B4C5449
-0x004   CTRL            WO    [0] START, [1] STOP, [2] COMMIT
+0x004   CTRL            WO    [0] START, [1] STOP, [2] COMMIT, [3] TEST
 0x008   STATUS          RO    [0] RUNNING, [1] BUSY (commit pending or
                               running), [2] COMMITTED (a commit has completed
                               since reset), [3] INIT_BUSY, [4] LOCKED,
                               [5] RECOVERING, [6] FRAME_ACTIVE, [7]
-                              COMMIT_FAILED (the last commit was cancelled)
+                              COMMIT_FAILED (the last commit was cancelled),
+                              [8] TEST_PENDING, [9] TEST_RUNNING
 0x00C   FRAME_COUNT     RO    frames granted since reset
 0x010   CORR_COUNT      RO    single-bit errors corrected since reset,
                               saturating
@@ -281,6 +302,8 @@ offset  name            type  fields
                               [3] COMMIT_DONE, [4] COMMIT_FAILED
 0x018   IRQ_ENABLE      RW    same bits as IRQ_STATUS
 0x020   FAULT_STATUS    W1C   sticky fault bits, see `Faults`_
+0x024   TEST_DROPPED    RO    sensor beats dropped for test frames since
+                              reset, saturating
 0x028   WDG_SERVICE     WO    write 0x5AA5C33C to service the watchdog
 0x030   INJ_CTRL        RW    [0] ARM, [2:1] KIND (0 single-bit flip, 1
                               double-bit flip, 2 counter upset, 3 forced
@@ -288,8 +311,8 @@ offset  name            type  fields
                               clears when the injection has been applied
 ======  ==============  ====  ================================================
 
-Injection targets (``INJ_CTRL.TARGET``) are listed in the safety manager's
-specification. ``IRQ_STATUS.FAULT`` is set when a fault status bit that is
+Injection targets (``INJ_CTRL.TARGET``) are listed in `Fault injection`_.
+``IRQ_STATUS.FAULT`` is set when a fault status bit that is
 not masked by ``FAULT_IRQ_MASK`` is set. ``irq`` is high while
 ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
 
@@ -304,7 +327,7 @@ offset  name             fields                                        reset
 ======  ===============  ============================================  ===========
 0x100   FRAME_SIZE (L)   [11:0] width W, [27:16] height H              0x0010_0040
 0x104   BAYER            [1:0] phase: 0 RGGB, 1 GRBG, 2 GBRG, 3 BGGR   0
-0x108   TEST_FRAME       [0] enable, [2:1] pattern                     0
+0x108   TEST_FRAME       [1:0] pattern of the test frame               0
 0x110   DEC_KNEE_A[k]    at 0x110 + 8k, k = 0..15: [11:0] x,           see below
                          [31:16] slope (unsigned, 8 fraction bits)
 0x114   DEC_KNEE_B[k]    at 0x114 + 8k: [19:0] y                       see below
@@ -345,6 +368,10 @@ offset  name             fields                                        reset
 0x624   META_BASE_HI     [7:0] address bits [39:32]                    0
 0x628   DMA_CTRL         [0] format: 0 NV12, 1 P010, [1] STATS         0
 0x62C   RESP_LIMIT (L)   [15:0] write response limit in cycles         0xFFFF
+0x630   EXPECT_Y (L)     expected Y plane CRC-32 of a test frame       0
+0x634   EXPECT_UV (L)    expected UV plane CRC-32 of a test frame      0
+0x638   EXPECT_STATS     expected statistics block CRC-32 of a test    0
+        (L)              frame
 0x700   WDG_CTRL (L)     [0] watchdog enable                           0
 0x704   WDG_OPEN (L)     [23:0] window opens, cycles after service     0
 0x708   WDG_CLOSE (L)    [23:0] window closes, cycles after service    0xFF_FFFF
@@ -488,6 +515,96 @@ set meanwhile. Recovery returns to run within a bound given in the safety
 manager's specification, plus the wait for that SOF. The frame behind the
 second SOF after any single fault is bit-exact.
 
+Known-answer test frame
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A test frame checks the whole path from the input checker to memory without
+a sensor. Writing ``CTRL.TEST`` sets ``STATUS.TEST_PENDING``. The request is
+served while the block is running, at the first cycle in which a grant could
+be given if a SOF were waiting: no frame in flight, every unit idle, no
+commit and no recovery. The ingress then empties the elastic buffer and
+feeds it, in place of the sensor, with one frame of the committed geometry
+and Bayer phase (``STATUS.TEST_RUNNING``). It emits one beat a cycle, with
+``tuser[0]`` on the first beat, ``tlast`` on the last beat of each line and
+16 idle cycles after each line. The frame is granted and processed like a
+sensor frame and gets its own frame count, descriptor and record, with
+status bit 5 set.
+
+Sensor beats that arrive from the start of the test frame until the first
+sensor SOF after its last beat are dropped without a fault and counted in
+``TEST_DROPPED``. The beats that were in the elastic buffer at the start are
+discarded uncounted. Sensor frames resume at the first SOF that arrives at
+the input after the test frame's last beat. While a frame is in flight the
+request waits for its end, so with the sensor streaming the test frame
+replaces the sensor frame that follows. A second ``TEST`` while a request
+is pending has no effect; one written while a test frame runs is served
+after it. ``STOP`` cancels a pending request.
+
+The record of a test frame is checked in the DMA before it is written. If
+``DMA_CTRL.STATS`` is clear, the CRCs of the two planes are compared with
+``EXPECT_Y`` and ``EXPECT_UV``. If it is set, the statistics block's CRC is
+also compared with ``EXPECT_STATS``. A difference, or an aborted test frame,
+sets status bit 6 and raises the ``TEST_FRAME`` fault. The fault is not of
+the recovery class, and the pair drops after the next clean frame as usual.
+
+Pixel ``(x, y)`` of the test frame has the 12-bit value given by
+``TEST_FRAME``:
+
+=======  ==========  ==========================================================
+pattern  name        value
+=======  ==========  ==========================================================
+0        bars        eight vertical bars of width ``W/8``, left to right white,
+                     yellow, cyan, green, magenta, red, blue and black; a
+                     pixel is 0xFFF when its bar contains the colour of its
+                     CFA site (R, G for both greens, or B) and 0 otherwise
+1        ramp        ``(67 x + 131 y) mod 4096``
+2        LFSR        the low 12 bits of a 16-bit Galois LFSR with feedback
+                     0xB400, which holds 0xACE1 at pixel (0, 0) and steps
+                     once per pixel in raster order, ``s' = (s >> 1) xor
+                     (0xB400 if s is odd else 0)``
+3        checker     0xFFF when ``((x >> 3) xor (y >> 3))`` is odd, else 0
+=======  ==========  ==========================================================
+
+Fault injection
+~~~~~~~~~~~~~~~
+
+``INJ_CTRL`` arms one fault. ``KIND`` 0 and 1 flip codeword bit ``BIT`` (and
+``BIT + 1`` for a double flip) of the next word written into the target after
+``ARM`` is set, at the SECDED encoder in front of the store, and ``ARM``
+clears when the flip has been applied. Where one write fills several RAMs at
+once (the lanes of the shading grid, the copies of the gamma LUT, the two
+halves of a DMA FIFO word), the flip goes into the first of them. Every
+codeword is at least 20 bits wide, so ``BIT`` from 0 to 18 reaches every
+target. A single flip is corrected and counted at every read of the word. A
+double flip raises the fault given below when the word is read, and a
+recovery follows. A table word is written only by a commit, the hardware
+pass after reset or a repair, so a flip armed for an active table lands in
+the next of these.
+
+======  ================================================  ==================
+target  store                                             double flip raises
+======  ================================================  ==================
+0       working register (next APB write)                 ECC_STAGING
+1       shading grid staging (next APB write)             ECC_STAGING
+2       gamma LUT staging (next APB write)                ECC_STAGING
+3       elastic buffer                                    ECC_DATA
+4       front-end line buffer                             ECC_DATA
+5       green line buffer                                 ECC_DATA
+6       colour-difference pass-1 line buffer              ECC_DATA
+7       colour-difference pass-2 line buffer              ECC_DATA
+8       colour unit chroma row                            ECC_DATA
+9       shading grid active copy                          ECC_CONFIG
+10      gamma LUT active copy                             ECC_CONFIG
+11      DMA Y plane FIFO                                  ECC_DATA
+12      DMA UV plane FIFO                                 ECC_DATA
+13      statistics zone bank                              ECC_DATA
+14      DMA statistics FIFO                               ECC_DATA
+======  ================================================  ==================
+
+``KIND`` 2 and 3 (counter upsets and forced timeouts) are described in the
+safety manager's specification. A target that is not listed for a kind is
+never reached, and ``ARM`` then stays set until you rewrite ``INJ_CTRL``.
+
 Faults
 ------
 
@@ -509,6 +626,8 @@ bit    name             cause
 8      PROGRESS         no frame progress for PROGRESS cycles in a frame
 9      COUNTER          duplicated frame or line counters disagree
 10     ECC_BACKUP       double-bit error in a backup word
+11     TEST_FRAME       a test frame's CRCs differ from the expected values,
+                        or the test frame was aborted
 =====  ===============  =====================================================
 
 Single-bit errors are corrected and counted in ``CORR_COUNT`` and in the

@@ -31,11 +31,13 @@ klt_cdiff       ``frame``, ``in`` (28-bit), ``out`` (42-bit lanes: [13:0] R,
 klt_color       ``frame``, ``tbl`` (klt_tbl_if.slave, 1 lane, 9-bit address,
                 24-bit words), ``in`` (42-bit), ``y_out`` (10-bit lanes, two
                 lumas), ``uv_out`` (10-bit lanes, [0] Cb, [1] Cr), ``fault``
+klt_stats       ``frame``, ``in`` (klt_pix_if.mon on the 42-bit stream from
+                cdiff to colour), ``rd`` (klt_stats_if.stats), ``fault``
 klt_dma         ``frame``, ``desc`` (klt_desc_if.dma), ``y_in``, ``uv_in``,
                 ``stats`` (klt_stats_if.dma), flat m_axi_* ports, ``fault``
 klt_regs        flat APB ports, ``cfg_out`` (cfg_t), ``shd_tbl`` and
                 ``gam_tbl`` (klt_tbl_if.master), ``ctl`` (klt_ctl_if.regs),
-                ``fault``
+                ``fault``, ``inj`` (``inj_req_t`` out), ``inj_done`` (in)
 klt_safety      ``seq`` (klt_seq_if.ctrl), ``desc`` (klt_desc_if.ctrl),
                 ``ctl`` (klt_ctl_if.safety), ``flush``, ``unit_idle``
                 ([PIPE_UNITS-1:0]), ``unit_fault``
@@ -44,7 +46,12 @@ klt_safety      ``seq`` (klt_seq_if.ctrl), ``desc`` (klt_desc_if.ctrl),
                 ``irq``
 ==============  ==================================================================
 
-``flush`` of ``klt_safety`` goes to the pixel units behind the ingress only.
+Every unit that holds a protected RAM (ingress, frontend, shading, green,
+cdiff, colour, statistics and DMA) also has ``inj`` (``inj_req_t`` in) and
+``inj_done`` (out), see `Fault injection`_.
+
+``flush`` of ``klt_safety`` goes to the pixel units behind the ingress and to
+the statistics unit only.
 The ingress takes ``seq.drop`` and ``seq.restart`` and the DMA takes
 ``desc.abort``, so the ``flush`` of their ``frame`` ports is tied low; a
 flush there would empty the elastic buffer or lose the record of an aborted
@@ -93,6 +100,21 @@ and ``FLT_ECC_CONFIG`` for one in its active table. A double-bit error never
 changes the unit's data path beyond the frame in flight: the recovery that
 follows flushes it.
 
+Fault injection
+---------------
+
+The register block drives ``inj`` (``inj_req_t``: ``arm``, ``double_flip``,
+``target``, ``bit_index``) to every unit from ``INJ_CTRL`` while an
+injection of kind 0 or 1 is armed for a target above 2, and clears ``arm``
+in the cycle after any unit pulses ``inj_done`` (the pulses are ORed in
+``klt_isp``). A unit compares ``target`` with the ``inj_target_e`` values of
+its stores. On the next write into a matching store it XORs the flip into
+the codeword at the encoder output (the ``inject`` port of ``klt_linebuf``
+and ``klt_fifo``) and pulses ``inj_done`` for one cycle. A unit flips at most
+one word per arming: it keeps a spent flag from its flip until ``arm`` falls,
+so a request that stays high for a few cycles after the flip is not applied
+twice. The shared logic is ``klt_inj_mask``.
+
 Table port
 ----------
 
@@ -134,6 +156,8 @@ drop             to unit    one-cycle pulse (frame abort from outside the ingres
                             the buffer
 count_load       to unit    one-cycle pulse: load ``count_value`` into the primary
                             frame counter
+test_start       to unit    one-cycle pulse: empty the elastic buffer and feed it
+                            with one test frame in place of the sensor
 sof_waiting      from unit  a SOF is held at the buffer head
 frame_start      from unit  pulse when the granted SOF leaves the buffer
 frame_end        from unit  pulse when the last beat of a well-formed frame has
@@ -143,6 +167,10 @@ frame_count      from unit  primary frame counter, advanced in the cycle
                             after each grant pulse and loaded from
                             ``count_value`` in the cycle after ``count_load``
 line_count       from unit  primary line counter of the frame in flight
+test_running     from unit  high from ``test_start`` until the first sensor SOF
+                            after the test frame's last beat
+test_dropped     from unit  ``TEST_DROPPED``, sensor beats dropped for test
+                            frames
 ===============  =========  ========================================================
 
 Descriptors and records
@@ -150,8 +178,8 @@ Descriptors and records
 
 ``klt_desc_if`` connects the sequencer with the DMA. ``desc_valid`` is raised
 in the cycle after a grant, when ``cfg`` already shows the frame's committed
-values; the DMA latches ``cfg.dma`` and ``geom`` with the descriptor (tag and
-frame count) when ``desc_valid`` and ``desc_ready`` are high. The DMA keeps
+values; the DMA latches ``cfg.dma`` and ``geom`` with the descriptor (tag,
+frame count and ``desc_test``, which marks a test frame) when ``desc_valid`` and ``desc_ready`` are high. The DMA keeps
 up to two descriptors. ``abort`` with ``abort_tag`` aborts the frame of that
 tag, whether its data is arriving, queued or not yet started. The status
 record of a frame (``status_*``) is pushed when the frame has drained from
@@ -165,8 +193,21 @@ Statistics readout
 
 ``klt_stats_if`` lets the DMA read a completed statistics bank. The
 statistics unit raises ``bank_valid`` with ``bank`` when a frame's bank is
-complete; the DMA reads words 0 to 255 (192 zone records, then 64 words of
-four histogram bins) with ``rd_en`` and ``rd_addr`` and gets ``rd_data`` two
-cycles later, then pulses ``release_bank``. The statistics unit is not built
-yet; the DMA ties the port off and never sets the statistics bit in a
-record.
+complete, before its ``frame.idle`` rises for that frame, so a bank exists
+exactly for each frame whose status record is pushed with
+``status_aborted`` low. The DMA reads words 0 to 255 (192 zone records, then
+64 words of four histogram bins, bin ``4k`` in bits [31:0] of word ``192 +
+k``) with ``rd_en`` and ``rd_addr`` and gets ``rd_data`` two cycles later,
+with ``rd_error`` set when the word had a double-bit error. It then pulses
+``release_bank``, which ends ``bank_valid``. The DMA releases the bank
+without reading it when the frame's ``DMA_CTRL.STATS`` is clear or the frame
+was aborted after its pixels had passed. The unit clears a bank during or
+alongside its readout, so a released bank is ready for reuse at once. The statistics unit holds its
+``frame.idle`` low while the bank that the next frame will fill has not been
+released, so the grant waits for the readout. A flush discards the bank in
+progress.
+
+A record word is a 128-bit value with R in [31:0], G in [63:32], B in
+[95:64] and the clipped count in [127:96]. ``rd_error`` on a word makes the
+DMA stop the block, write no further statistics burst and mark the record
+aborted.

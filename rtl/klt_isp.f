@@ -14,6 +14,7 @@ rtl/common/klt_ctl_if.sv
 -f rtl/green/green.f
 -f rtl/cdiff/cdiff.f
 -f rtl/color/color.f
+-f rtl/stats/stats.f
 -f rtl/dma/dma.f
 -f rtl/regs/regs.f
 -f rtl/safety/safety.f

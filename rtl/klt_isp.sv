@@ -48,8 +48,9 @@ module klt_isp
     output logic                  fault_n
 );
 
-  localparam int unsigned PIPE_UNITS = 6;
-  localparam int unsigned FAULT_UNITS = 8;
+  localparam int unsigned PIPE_UNITS = 7;
+  localparam int unsigned FAULT_UNITS = 9;
+  localparam int unsigned INJ_UNITS = 8;
 
   logic rst;
   cfg_t cfg;
@@ -57,6 +58,9 @@ module klt_isp
   logic [PIPE_UNITS-1:0] unit_idle;
   logic [FAULT_UNITS-1:0][FAULT_W-1:0] unit_fault;
   logic [FAULT_UNITS-1:0][CORR_W-1:0] unit_corrected;
+  inj_req_t inj;
+  logic [INJ_UNITS-1:0] unit_inj_done;
+  logic inj_done;
 
   // Streams between units
   klt_pix_if #(.LANE_W(RAW_W)) raw_pix ();
@@ -74,6 +78,7 @@ module klt_isp
   klt_frame_if green_frame ();
   klt_frame_if cdiff_frame ();
   klt_frame_if color_frame ();
+  klt_frame_if stats_frame ();
   klt_frame_if dma_frame ();
   klt_fault_if ingress_fault ();
   klt_fault_if frontend_fault ();
@@ -81,6 +86,7 @@ module klt_isp
   klt_fault_if green_fault ();
   klt_fault_if cdiff_fault ();
   klt_fault_if color_fault ();
+  klt_fault_if stats_fault ();
   klt_fault_if dma_fault ();
   klt_fault_if regs_fault ();
   klt_seq_if seq ();
@@ -112,12 +118,15 @@ module klt_isp
   assign green_frame.flush = flush;
   assign cdiff_frame.flush = flush;
   assign color_frame.flush = flush;
+  assign stats_frame.flush = flush;
   assign dma_frame.flush = 1'b0;
 
-  // Pixel units only. The DMA stays busy until the record of the frame is
-  // written, and that record waits for the frame end, so its idle must not
-  // hold the frame end or the grant.
+  // Pixel units and statistics only. The DMA stays busy until the record of
+  // the frame is written, and that record waits for the frame end, so its
+  // idle must not hold the frame end or the grant. The statistics idle also
+  // says that the bank the next frame will fill has been read out.
   assign unit_idle = {
+    stats_frame.idle,
     color_frame.idle,
     cdiff_frame.idle,
     green_frame.idle,
@@ -128,6 +137,7 @@ module klt_isp
 
   // Fault collection
   assign unit_fault = {
+    stats_fault.fault,
     regs_fault.fault,
     dma_fault.fault,
     color_fault.fault,
@@ -138,6 +148,7 @@ module klt_isp
     ingress_fault.fault
   };
   assign unit_corrected = {
+    stats_fault.corrected,
     regs_fault.corrected,
     dma_fault.corrected,
     color_fault.corrected,
@@ -148,10 +159,8 @@ module klt_isp
     ingress_fault.corrected
   };
 
-  // Statistics are not built; the readout port stays empty
-  assign stats.bank_valid = 1'b0;
-  assign stats.bank = 1'b0;
-  assign stats.rd_data = '0;
+  // Injection acknowledge from the units that hold protected RAMs
+  assign inj_done = |unit_inj_done;
 
   klt_ingress u_ingress (
       .clk          (clk),
@@ -167,7 +176,9 @@ module klt_isp
       .seq          (seq),
       .frame        (ingress_frame),
       .out          (raw_pix),
-      .fault        (ingress_fault)
+      .fault        (ingress_fault),
+      .inj          (inj),
+      .inj_done     (unit_inj_done[0])
   );
 
   klt_frontend u_frontend (
@@ -178,7 +189,9 @@ module klt_isp
       .frame(frontend_frame),
       .in   (raw_pix),
       .out  (lin_pix),
-      .fault(frontend_fault)
+      .fault(frontend_fault),
+      .inj  (inj),
+      .inj_done(unit_inj_done[1])
   );
 
   klt_shading u_shading (
@@ -190,7 +203,9 @@ module klt_isp
       .tbl  (shd_tbl),
       .in   (lin_pix),
       .out  (shd_pix),
-      .fault(shading_fault)
+      .fault(shading_fault),
+      .inj  (inj),
+      .inj_done(unit_inj_done[2])
   );
 
   klt_green u_green (
@@ -201,7 +216,9 @@ module klt_isp
       .frame(green_frame),
       .in   (shd_pix),
       .out  (grn_pix),
-      .fault(green_fault)
+      .fault(green_fault),
+      .inj  (inj),
+      .inj_done(unit_inj_done[3])
   );
 
   klt_cdiff u_cdiff (
@@ -212,20 +229,37 @@ module klt_isp
       .frame(cdiff_frame),
       .in   (grn_pix),
       .out  (rgb_pix),
-      .fault(cdiff_fault)
+      .fault(cdiff_fault),
+      .inj  (inj),
+      .inj_done(unit_inj_done[4])
   );
 
   klt_color u_color (
-      .clk   (clk),
-      .rst   (rst),
-      .geom  (cfg.geom),
-      .cfg   (cfg.color),
-      .frame (color_frame),
-      .tbl   (gam_tbl),
-      .in    (rgb_pix),
-      .y_out (y_pix),
-      .uv_out(uv_pix),
-      .fault (color_fault)
+      .clk     (clk),
+      .rst     (rst),
+      .geom    (cfg.geom),
+      .cfg     (cfg.color),
+      .frame   (color_frame),
+      .tbl     (gam_tbl),
+      .in      (rgb_pix),
+      .y_out   (y_pix),
+      .uv_out  (uv_pix),
+      .fault   (color_fault),
+      .inj     (inj),
+      .inj_done(unit_inj_done[5])
+  );
+
+  klt_stats u_stats (
+      .clk     (clk),
+      .rst     (rst),
+      .geom    (cfg.geom),
+      .cfg     (cfg.stats),
+      .frame   (stats_frame),
+      .in      (rgb_pix),
+      .rd      (stats),
+      .inj     (inj),
+      .inj_done(unit_inj_done[7]),
+      .fault   (stats_fault)
   );
 
   klt_dma u_dma (
@@ -256,27 +290,31 @@ module klt_isp
       .m_axi_bresp  (m_axi_bresp),
       .m_axi_bvalid (m_axi_bvalid),
       .m_axi_bready (m_axi_bready),
-      .fault        (dma_fault)
+      .fault        (dma_fault),
+      .inj          (inj),
+      .inj_done     (unit_inj_done[6])
   );
 
   klt_regs u_regs (
-      .clk    (clk),
-      .rst    (rst),
-      .psel   (psel),
-      .penable(penable),
-      .pwrite (pwrite),
-      .paddr  (paddr),
-      .pwdata (pwdata),
-      .pstrb  (pstrb),
-      .pprot  (pprot),
-      .prdata (prdata),
-      .pready (pready),
-      .pslverr(pslverr),
-      .cfg_out(cfg),
-      .shd_tbl(shd_tbl),
-      .gam_tbl(gam_tbl),
-      .ctl    (ctl),
-      .fault  (regs_fault)
+      .clk     (clk),
+      .rst     (rst),
+      .psel    (psel),
+      .penable (penable),
+      .pwrite  (pwrite),
+      .paddr   (paddr),
+      .pwdata  (pwdata),
+      .pstrb   (pstrb),
+      .pprot   (pprot),
+      .prdata  (prdata),
+      .pready  (pready),
+      .pslverr (pslverr),
+      .cfg_out (cfg),
+      .shd_tbl (shd_tbl),
+      .gam_tbl (gam_tbl),
+      .ctl     (ctl),
+      .fault   (regs_fault),
+      .inj     (inj),
+      .inj_done(inj_done)
   );
 
   klt_safety #(

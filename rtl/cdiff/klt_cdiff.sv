@@ -3,14 +3,16 @@
 module klt_cdiff
   import klt_pkg::*;
 (
-    input logic             clk,
-    input logic             rst,
-    input geom_cfg_t        geom,
-    input cdiff_cfg_t       cfg,
-          klt_frame_if.unit frame,
-          klt_pix_if.snk    in,
-          klt_pix_if.src    out,
-          klt_fault_if.src  fault
+    input  logic             clk,
+    input  logic             rst,
+    input  geom_cfg_t        geom,
+    input  cdiff_cfg_t       cfg,
+           klt_frame_if.unit frame,
+           klt_pix_if.snk    in,
+           klt_pix_if.src    out,
+           klt_fault_if.src  fault,
+    input  inj_req_t         inj,
+    output logic             inj_done
 );
 
   localparam int unsigned IN_W = 2 * CD_P1_PIX_W;
@@ -396,5 +398,8 @@ module klt_cdiff
       fault.fault[FLT_ECC_DATA] <= lb1_uncorrectable || lb2_uncorrectable;
     end
   end
+
+  // Injection not wired yet
+  assign inj_done = 1'b0;
 
 endmodule

@@ -3,16 +3,18 @@
 module klt_color
   import klt_pkg::*;
 (
-    input logic             clk,
-    input logic             rst,
-    input geom_cfg_t        geom,
-    input color_cfg_t       cfg,
-          klt_frame_if.unit frame,
-          klt_tbl_if.slave  tbl,
-          klt_pix_if.snk    in,
-          klt_pix_if.src    y_out,
-          klt_pix_if.src    uv_out,
-          klt_fault_if.src  fault
+    input  logic             clk,
+    input  logic             rst,
+    input  geom_cfg_t        geom,
+    input  color_cfg_t       cfg,
+           klt_frame_if.unit frame,
+           klt_tbl_if.slave  tbl,
+           klt_pix_if.snk    in,
+           klt_pix_if.src    y_out,
+           klt_pix_if.src    uv_out,
+           klt_fault_if.src  fault,
+    input  inj_req_t         inj,
+    output logic             inj_done
 );
 
   localparam int unsigned LANES = 2;
@@ -436,5 +438,8 @@ module klt_color
 
   logic unused_geom;
   assign unused_geom = ^geom;
+
+  // Injection not wired yet
+  assign inj_done = 1'b0;
 
 endmodule

@@ -11,3 +11,4 @@ rtl/common/klt_recip_rom.sv
 rtl/common/klt_recip.sv
 rtl/common/klt_crc32.sv
 rtl/common/klt_rst_sync.sv
+rtl/common/klt_inj_mask.sv

@@ -12,6 +12,7 @@ interface klt_ctl_if;
   logic                      commit_failed;
   logic                      repair_done;
   logic                      wdg_service;
+  logic                      test_request;
   logic        [        4:0] irq_clear;
   logic        [FAULT_W-1:0] fault_clear;
   logic        [        4:0] irq_enable;
@@ -37,6 +38,9 @@ interface klt_ctl_if;
   logic        [       31:0] corr_count;
   logic        [        4:0] irq_status;
   logic        [FAULT_W-1:0] fault_status;
+  logic                      test_pending;
+  logic                      test_running;
+  logic        [       31:0] test_dropped;
 
   modport regs(
       output start,
@@ -47,6 +51,7 @@ interface klt_ctl_if;
       output commit_failed,
       output repair_done,
       output wdg_service,
+      output test_request,
       output irq_clear,
       output fault_clear,
       output irq_enable,
@@ -65,7 +70,10 @@ interface klt_ctl_if;
       input frame_count,
       input corr_count,
       input irq_status,
-      input fault_status
+      input fault_status,
+      input test_pending,
+      input test_running,
+      input test_dropped
   );
   modport safety(
       input start,
@@ -76,6 +84,7 @@ interface klt_ctl_if;
       input commit_failed,
       input repair_done,
       input wdg_service,
+      input test_request,
       input irq_clear,
       input fault_clear,
       input irq_enable,
@@ -94,6 +103,9 @@ interface klt_ctl_if;
       output frame_count,
       output corr_count,
       output irq_status,
-      output fault_status
+      output fault_status,
+      output test_pending,
+      output test_running,
+      output test_dropped
   );
 endinterface

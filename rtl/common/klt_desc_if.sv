@@ -6,33 +6,35 @@ interface klt_desc_if;
   // Descriptor queued at the grant
   logic               desc_valid;
   logic               desc_ready;
-  logic [TAG_W-1:0]   desc_tag;
-  logic [31:0]        desc_frame;
+  logic [  TAG_W-1:0] desc_tag;
+  logic [       31:0] desc_frame;
+  logic               desc_test;
 
   // Frame abort by tag
   logic               abort;
-  logic [TAG_W-1:0]   abort_tag;
+  logic [  TAG_W-1:0] abort_tag;
 
   // Record captured at the end of the frame in the pipeline
   logic               status_valid;
   logic               status_ready;
-  logic [TAG_W-1:0]   status_tag;
-  logic [31:0]        status_corrected;
+  logic [  TAG_W-1:0] status_tag;
+  logic [       31:0] status_corrected;
   logic [FAULT_W-1:0] status_faults;
   logic               status_aborted;
 
   // Record written and its response collected
   logic               done;
-  logic [TAG_W-1:0]   done_tag;
+  logic [  TAG_W-1:0] done_tag;
   logic               done_aborted;
   logic               bus_error;
-  logic [TAG_W-1:0]   error_tag;
+  logic [  TAG_W-1:0] error_tag;
   logic               idle;
 
   modport ctrl(
       output desc_valid,
       output desc_tag,
       output desc_frame,
+      output desc_test,
       output abort,
       output abort_tag,
       output status_valid,
@@ -53,6 +55,7 @@ interface klt_desc_if;
       input desc_valid,
       input desc_tag,
       input desc_frame,
+      input desc_test,
       input abort,
       input abort_tag,
       input status_valid,

@@ -3,7 +3,7 @@
 interface klt_fault_if;
   import klt_pkg::*;
 
-  logic [CORR_W-1:0]  corrected;
+  logic [ CORR_W-1:0] corrected;
   logic [FAULT_W-1:0] fault;
 
   modport src(output corrected, output fault);

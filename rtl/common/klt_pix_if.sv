@@ -11,4 +11,5 @@ interface klt_pix_if #(
 
   modport src(output valid, output sof, output eol, output data, input ready);
   modport snk(input valid, input sof, input eol, input data, output ready);
+  modport mon(input valid, input ready, input sof, input eol, input data);
 endinterface

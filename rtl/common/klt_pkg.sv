@@ -63,7 +63,8 @@ package klt_pkg;
     FLT_WATCHDOG    = 7,
     FLT_PROGRESS    = 8,
     FLT_COUNTER     = 9,
-    FLT_ECC_BACKUP  = 10
+    FLT_ECC_BACKUP  = 10,
+    FLT_TEST_FRAME  = 11
   } fault_e;
   localparam int unsigned FAULT_W = 16;
 
@@ -81,10 +82,14 @@ package klt_pkg;
   } geom_cfg_t;
 
   // -- ingress section --
-  typedef struct packed {
-    logic       test_enable;
-    logic [1:0] test_pattern;
-  } ingress_cfg_t;
+  typedef enum logic [1:0] {
+    TEST_BARS    = 2'd0,
+    TEST_RAMP    = 2'd1,
+    TEST_LFSR    = 2'd2,
+    TEST_CHECKER = 2'd3
+  } test_pattern_e;
+
+  typedef struct packed {test_pattern_e test_pattern;} ingress_cfg_t;
 
   // -- frontend section --
   typedef struct packed {
@@ -171,6 +176,17 @@ package klt_pkg;
   } color_cfg_t;
 
   // -- stats section --
+  localparam int unsigned STATS_ZONES_X = 16;
+  localparam int unsigned STATS_ZONES_Y = 12;
+  localparam int unsigned STATS_ZONES = STATS_ZONES_X * STATS_ZONES_Y;
+  localparam int unsigned STATS_BINS = 256;
+  localparam int unsigned STATS_WORDS = STATS_ZONES + STATS_BINS / 4;
+  localparam int unsigned STATS_ADDR_W = 9;
+  localparam int unsigned STATS_SUM_W = 32;
+  localparam int unsigned LUMA_WEIGHT_R = 54;
+  localparam int unsigned LUMA_WEIGHT_G = 183;
+  localparam int unsigned LUMA_WEIGHT_B = 19;
+
   typedef struct packed {
     logic [7:0]       zone_w;
     logic [7:0]       zone_h;
@@ -195,7 +211,21 @@ package klt_pkg;
     format_e               format;
     logic                  stats_enable;
     logic [15:0]           resp_limit;
+    logic [31:0]           expect_crc_y;
+    logic [31:0]           expect_crc_uv;
+    logic [31:0]           expect_crc_stats;
   } dma_cfg_t;
+
+  // Record status bits
+  typedef enum int unsigned {
+    REC_ABORTED    = 0,
+    REC_BUS_ERROR  = 1,
+    REC_MALFORMED  = 2,
+    REC_RECOVERY   = 3,
+    REC_STATS      = 4,
+    REC_TEST_FRAME = 5,
+    REC_TEST_FAIL  = 6
+  } record_status_e;
 
   // -- safety section --
   typedef struct packed {
@@ -221,6 +251,35 @@ package klt_pkg;
     dma_cfg_t      dma;
     safety_cfg_t   safety;
   } cfg_t;
+
+  // Fault injection request, fanned out from the register block
+  localparam int unsigned INJ_TARGET_W = 8;
+  localparam int unsigned INJ_BIT_W = 8;
+
+  typedef enum logic [INJ_TARGET_W-1:0] {
+    INJ_WORKING      = 8'd0,
+    INJ_SHD_STAGING  = 8'd1,
+    INJ_GAM_STAGING  = 8'd2,
+    INJ_ELASTIC      = 8'd3,
+    INJ_FRONTEND_ROW = 8'd4,
+    INJ_GREEN_ROW    = 8'd5,
+    INJ_CDIFF1_ROW   = 8'd6,
+    INJ_CDIFF2_ROW   = 8'd7,
+    INJ_CHROMA_ROW   = 8'd8,
+    INJ_SHD_ACTIVE   = 8'd9,
+    INJ_GAM_ACTIVE   = 8'd10,
+    INJ_DMA_Y_FIFO   = 8'd11,
+    INJ_DMA_UV_FIFO  = 8'd12,
+    INJ_STATS_BANK   = 8'd13,
+    INJ_DMA_STATS    = 8'd14
+  } inj_target_e;
+
+  typedef struct packed {
+    logic                    arm;
+    logic                    double_flip;
+    logic [INJ_TARGET_W-1:0] target;
+    logic [INJ_BIT_W-1:0]    bit_index;
+  } inj_req_t;
 
   // Colour of the site at (row, column) for a Bayer phase
   function automatic cfa_e cfa_at(bayer_e bayer, logic row_odd, logic col_odd);

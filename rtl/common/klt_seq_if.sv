@@ -11,10 +11,13 @@ interface klt_seq_if;
   logic                frame_start;
   logic                frame_end;
   logic                frame_abort;
-  logic [31:0]         frame_count;
+  logic [        31:0] frame_count;
   logic [HEIGHT_W-1:0] line_count;
   logic                count_load;
-  logic [31:0]         count_value;
+  logic [        31:0] count_value;
+  logic                test_start;
+  logic                test_running;
+  logic [        31:0] test_dropped;
 
   modport ctrl(
       output run,
@@ -23,12 +26,15 @@ interface klt_seq_if;
       output drop,
       output count_load,
       output count_value,
+      output test_start,
       input sof_waiting,
       input frame_start,
       input frame_end,
       input frame_abort,
       input frame_count,
-      input line_count
+      input line_count,
+      input test_running,
+      input test_dropped
   );
   modport ingress(
       input run,
@@ -37,11 +43,14 @@ interface klt_seq_if;
       input drop,
       input count_load,
       input count_value,
+      input test_start,
       output sof_waiting,
       output frame_start,
       output frame_end,
       output frame_abort,
       output frame_count,
-      output line_count
+      output line_count,
+      output test_running,
+      output test_dropped
   );
 endinterface

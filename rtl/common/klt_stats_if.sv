@@ -5,9 +5,26 @@ interface klt_stats_if;
   logic         bank;
   logic         release_bank;
   logic         rd_en;
-  logic [8:0]   rd_addr;
+  logic [  8:0] rd_addr;
   logic [127:0] rd_data;
+  logic         rd_error;
 
-  modport stats(output bank_valid, output bank, output rd_data, input release_bank, input rd_en, input rd_addr);
-  modport dma(input bank_valid, input bank, input rd_data, output release_bank, output rd_en, output rd_addr);
+  modport stats(
+      output bank_valid,
+      output bank,
+      output rd_data,
+      output rd_error,
+      input release_bank,
+      input rd_en,
+      input rd_addr
+  );
+  modport dma(
+      input bank_valid,
+      input bank,
+      input rd_data,
+      input rd_error,
+      output release_bank,
+      output rd_en,
+      output rd_addr
+  );
 endinterface

@@ -5,15 +5,15 @@ interface klt_tbl_if #(
     parameter int unsigned ADDR_W = 9,
     parameter int unsigned DATA_W = 30
 );
-  logic                         valid;
-  logic                         ready;
-  logic                         we;
-  logic [ADDR_W-1:0]            addr;
-  logic [LANES-1:0][DATA_W-1:0] wdata;
-  logic                         rvalid;
-  logic [LANES-1:0][DATA_W-1:0] rdata;
-  logic [LANES-1:0]             rerror;
-  logic                         table_ready;
+  logic                          valid;
+  logic                          ready;
+  logic                          we;
+  logic [ADDR_W-1:0]             addr;
+  logic [ LANES-1:0][DATA_W-1:0] wdata;
+  logic                          rvalid;
+  logic [ LANES-1:0][DATA_W-1:0] rdata;
+  logic [ LANES-1:0]             rerror;
+  logic                          table_ready;
 
   modport master(
       output valid,

@@ -33,7 +33,9 @@ module klt_dma
     input  logic             [           1:0] m_axi_bresp,
     input  logic                              m_axi_bvalid,
     output logic                              m_axi_bready,
-           klt_fault_if.src                   fault
+           klt_fault_if.src                   fault,
+    input  inj_req_t                          inj,
+    output logic                              inj_done
 );
 
   localparam int unsigned PLANES = 2;
@@ -760,5 +762,8 @@ module klt_dma
   logic unused_bits;
   assign unused_bits = ^{m_axi_bid, m_axi_bresp[0], geom.bayer, input_cfg, data_push, data_count,
                          w_order_count, b_order_full, b_order_count, record_faults};
+
+  // Injection not wired yet
+  assign inj_done = 1'b0;
 
 endmodule

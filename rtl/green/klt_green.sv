@@ -3,14 +3,16 @@
 module klt_green
   import klt_pkg::*;
 (
-    input logic             clk,
-    input logic             rst,
-    input geom_cfg_t        geom,
-    input green_cfg_t       cfg,
-          klt_frame_if.unit frame,
-          klt_pix_if.snk    in,
-          klt_pix_if.src    out,
-          klt_fault_if.src  fault
+    input  logic             clk,
+    input  logic             rst,
+    input  geom_cfg_t        geom,
+    input  green_cfg_t       cfg,
+           klt_frame_if.unit frame,
+           klt_pix_if.snk    in,
+           klt_pix_if.src    out,
+           klt_fault_if.src  fault,
+    input  inj_req_t         inj,
+    output logic             inj_done
 );
 
   localparam int unsigned STORED = 6;
@@ -336,5 +338,8 @@ module klt_green
     fault.fault = '0;
     fault.fault[FLT_ECC_DATA] = lb_uncorrectable;
   end
+
+  // Injection not wired yet
+  assign inj_done = 1'b0;
 
 endmodule

@@ -16,7 +16,9 @@ module klt_ingress
            klt_seq_if.ingress        seq,
            klt_frame_if.unit         frame,
            klt_pix_if.src            out,
-           klt_fault_if.src          fault
+           klt_fault_if.src          fault,
+    input  inj_req_t                 inj,
+    output logic                     inj_done
 );
 
   localparam int unsigned PTR_W = $clog2(EB_DEPTH);
@@ -329,5 +331,10 @@ module klt_ingress
       fault.corrected <= CORR_W'(en && code_valid && decode_corrected);
     end
   end
+
+  // Injection not wired yet
+  assign inj_done = 1'b0;
+  assign seq.test_running = 1'b0;
+  assign seq.test_dropped = '0;
 
 endmodule

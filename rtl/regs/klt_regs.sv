@@ -22,7 +22,9 @@ module klt_regs
            klt_tbl_if.master                  shd_tbl,
            klt_tbl_if.master                  gam_tbl,
            klt_ctl_if.regs                    ctl,
-           klt_fault_if.src                   fault
+           klt_fault_if.src                   fault,
+    output inj_req_t                          inj,
+    input  logic                              inj_done
 );
 
   localparam int unsigned SHD_WORD_W = $clog2(SHD_BANK_WORDS);
@@ -640,8 +642,7 @@ module klt_regs
     cfg_out.geom.width = shadow[slot_of(16'h100)][11:0];
     cfg_out.geom.height = shadow[slot_of(16'h100)][27:16];
     cfg_out.geom.bayer = bayer_e'(shadow[slot_of(16'h104)][1:0]);
-    cfg_out.ingress.test_enable = shadow[slot_of(16'h108)][0];
-    cfg_out.ingress.test_pattern = shadow[slot_of(16'h108)][2:1];
+    cfg_out.ingress.test_pattern = test_pattern_e'(shadow[slot_of(16'h108)][1:0]);
     for (int unsigned knee = 0; knee < PWL_KNEES; knee++) begin
       cfg_out.frontend.dec_x[knee] = shadow[3+2*knee][11:0];
       cfg_out.frontend.dec_slope[knee] = shadow[3+2*knee][31:16];
@@ -697,5 +698,9 @@ module klt_regs
     cfg_out.safety.irq_mask = shadow[slot_of(16'h714)][FAULT_W-1:0];
     cfg_out.safety.lock = shadow[slot_of(16'h718)][0];
   end
+
+  // Pixel-unit injection not wired yet
+  assign inj = '0;
+  assign ctl.test_request = 1'b0;
 
 endmodule

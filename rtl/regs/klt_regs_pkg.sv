@@ -66,7 +66,7 @@ package klt_regs_pkg;
     case (offset)
       16'h100: return 32'h0FFF_0FFF;
       16'h104: return 32'h0000_0003;
-      16'h108: return 32'h0000_0007;
+      16'h108: return 32'h0000_0003;
       16'h1A0: return 32'h800F_FFFF;
       16'h200: return 32'h0000_0001;
       16'h204, 16'h208: return 32'hFFFF_00FF;

@@ -393,4 +393,11 @@ module klt_safety
   assign ctl.irq_status = irq_status_q;
   assign ctl.fault_status = fault_status_q;
 
+  // Test frame not wired yet
+  assign seq.test_start = 1'b0;
+  assign desc.desc_test = 1'b0;
+  assign ctl.test_pending = 1'b0;
+  assign ctl.test_running = seq.test_running;
+  assign ctl.test_dropped = seq.test_dropped;
+
 endmodule

@@ -3,15 +3,17 @@
 module klt_shading
   import klt_pkg::*;
 (
-    input logic             clk,
-    input logic             rst,
-    input geom_cfg_t        geom,
-    input shading_cfg_t     cfg,
-          klt_frame_if.unit frame,
-          klt_tbl_if.slave  tbl,
-          klt_pix_if.snk    in,
-          klt_pix_if.src    out,
-          klt_fault_if.src  fault
+    input  logic             clk,
+    input  logic             rst,
+    input  geom_cfg_t        geom,
+    input  shading_cfg_t     cfg,
+           klt_frame_if.unit frame,
+           klt_tbl_if.slave  tbl,
+           klt_pix_if.snk    in,
+           klt_pix_if.src    out,
+           klt_fault_if.src  fault,
+    input  inj_req_t         inj,
+    output logic             inj_done
 );
 
   localparam int unsigned WORD_ADDR_W = 10;
@@ -432,5 +434,8 @@ module klt_shading
     fault.fault = '0;
     fault.fault[FLT_ECC_CONFIG] = grid_error;
   end
+
+  // Injection not wired yet
+  assign inj_done = 1'b0;
 
 endmodule

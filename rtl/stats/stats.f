@@ -1,0 +1,1 @@
+rtl/stats/klt_stats.sv
