@@ -1,6 +1,6 @@
 # Record CRC checks
 
-from . import dma
+from . import dma, stats
 
 
 def crc32_bitwise(data, crc=0):
@@ -29,6 +29,7 @@ def check_record(memory, cfg_dma, record_address):
     """Check a record's CRCs against the planes in memory.
 
     Returns a list of mismatch messages, empty when the record agrees. The
+    statistics block is checked when status bit 4 is set. The
     row count and width come from the record itself. An aborted record or
     a missing plane byte is reported as a mismatch, because its CRCs cannot
     be checked.
@@ -56,4 +57,18 @@ def check_record(memory, cfg_dma, record_address):
             continue
         if crc != expected:
             problems.append(f"{name} plane CRC 0x{crc:08x}, record says 0x{expected:08x}")
+
+    # Statistics block, or a zero word when none was written
+    if not record["status"] & dma.ST_STATS:
+        if record["crc_stats"]:
+            problems.append(f"statistics CRC 0x{record['crc_stats']:08x} without status bit 4")
+        return problems
+    try:
+        block = read_rows(memory, cfg_dma["stats_base"], stats.BLOCK_BYTES, 1, stats.BLOCK_BYTES)
+    except ValueError as missing:
+        problems.append(f"statistics block: {missing}")
+        return problems
+    crc = dma.crc32(block)
+    if crc != record["crc_stats"]:
+        problems.append(f"statistics CRC 0x{crc:08x}, record says 0x{record['crc_stats']:08x}")
     return problems

@@ -4,6 +4,8 @@ import zlib
 
 import numpy as np
 
+from . import stats as stats_block
+
 FMT_NV12 = 0
 FMT_P010 = 1
 RECORD_BYTES = 32
@@ -15,6 +17,8 @@ ST_BUS_ERROR = 1 << 1
 ST_MALFORMED = 1 << 2
 ST_RECOVERY = 1 << 3
 ST_STATS = 1 << 4
+ST_TEST_FRAME = 1 << 5
+ST_TEST_FAIL = 1 << 6
 
 
 def pack_samples(samples, fmt):
@@ -48,7 +52,7 @@ def record_address(meta_base, frame_count):
     return meta_base + RECORD_BYTES * (frame_count % RECORD_SLOTS)
 
 
-def record_bytes(frame_count, status, crc_y, crc_uv, corrected, faults, width, height):
+def record_bytes(frame_count, status, crc_y, crc_uv, corrected, faults, width, height, crc_stats=0):
     words = [
         frame_count & 0xFFFF_FFFF,
         status,
@@ -57,7 +61,7 @@ def record_bytes(frame_count, status, crc_y, crc_uv, corrected, faults, width, h
         corrected & 0xFFFF_FFFF,
         faults,
         (width & 0xFFF) | (height & 0xFFF) << 16,
-        0,
+        crc_stats,
     ]
     return np.array(words, dtype="<u4").tobytes()
 
@@ -73,15 +77,19 @@ def parse_record(data):
         "faults": int(words[5]),
         "width": int(words[6] & 0xFFF),
         "height": int((words[6] >> 16) & 0xFFF),
+        "crc_stats": int(words[7]),
     }
 
 
-def run(luma, chroma, cfg, frame_count, status=0, corrected=0, faults=0, geom=None):
-    """Writes of one completed frame: list of (address, bytes) and the plane CRCs.
+def run(luma, chroma, cfg, frame_count, status=0, corrected=0, faults=0, geom=None, stats=None, test=False):
+    """Writes of one completed frame: list of (address, bytes) and the CRCs.
 
     cfg is the dma section of the committed configuration. geom gives the
-    width and height for the record (taken from luma when absent). No
-    statistics block is written, because the statistics unit is not built.
+    width and height for the record (taken from luma when absent). stats is
+    the frame's statistics block, written at stats_base when
+    cfg["stats_enable"] is set. A test frame is checked against the expected
+    CRCs before its record is written, and a difference sets status bit 6
+    and test_failed.
     """
     fmt = cfg["format"]
     height, width = luma.shape
@@ -95,7 +103,27 @@ def run(luma, chroma, cfg, frame_count, status=0, corrected=0, faults=0, geom=No
         writes.append((cfg["uv_base"] + row * cfg["uv_stride"], data))
     crc_y = crc32(y_rows)
     crc_uv = crc32(uv_rows)
-    record = record_bytes(frame_count, status, crc_y, crc_uv, corrected, faults, width, height)
+
+    # Statistics block after both planes
+    written = None
+    crc_stats = 0
+    if cfg.get("stats_enable") and stats is not None:
+        written = bytes(stats)
+        crc_stats = stats_block.crc32(written)
+        writes.append((cfg["stats_base"], written))
+        status |= ST_STATS
+
+    # Check a test frame against the expected CRCs
+    test_failed = False
+    if test:
+        status |= ST_TEST_FRAME
+        test_failed = crc_y != cfg.get("expect_crc_y", 0) or crc_uv != cfg.get("expect_crc_uv", 0)
+        if written is not None:
+            test_failed |= crc_stats != cfg.get("expect_crc_stats", 0)
+        if test_failed:
+            status |= ST_TEST_FAIL
+
+    record = record_bytes(frame_count, status, crc_y, crc_uv, corrected, faults, width, height, crc_stats)
     writes.append((record_address(cfg["meta_base"], frame_count), record))
     return {
         "writes": writes,
@@ -103,6 +131,10 @@ def run(luma, chroma, cfg, frame_count, status=0, corrected=0, faults=0, geom=No
         "uv_rows": uv_rows,
         "crc_y": crc_y,
         "crc_uv": crc_uv,
+        "stats": written,
+        "crc_stats": crc_stats,
+        "test": bool(test),
+        "test_failed": test_failed,
         "record": record,
         "record_address": record_address(cfg["meta_base"], frame_count),
     }

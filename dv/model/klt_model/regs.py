@@ -74,8 +74,7 @@ def decode(regs):
         "height": field(size, 16, 12),
         "bayer": field(get(0x104), 0, 2),
     }
-    test = get(0x108)
-    cfg["ingress"] = {"test_enable": field(test, 0, 1), "test_pattern": field(test, 1, 2)}
+    cfg["ingress"] = {"test_pattern": field(get(0x108), 0, 2)}
     dpc = get(0x1A0)
     cfg["frontend"] = {
         "dec_x": [field(get(0x110 + 8 * k), 0, 12) for k in range(PWL_KNEES)],
@@ -129,6 +128,9 @@ def decode(regs):
         "format": field(dma_ctrl, 0, 1),
         "stats_enable": field(dma_ctrl, 1, 1),
         "resp_limit": field(get(0x62C), 0, 16),
+        "expect_crc_y": get(0x630) & 0xFFFF_FFFF,
+        "expect_crc_uv": get(0x634) & 0xFFFF_FFFF,
+        "expect_crc_stats": get(0x638) & 0xFFFF_FFFF,
     }
     cfg["safety"] = {
         "wdg_enable": field(get(0x700), 0, 1),

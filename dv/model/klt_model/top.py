@@ -2,14 +2,14 @@
 
 import numpy as np
 
-from . import cdiff, color, dma, frontend, green, ingress, regs, shading
+from . import cdiff, color, dma, frontend, green, ingress, regs, shading, stats, testframe
 
 FLT_MALFORMED = 1 << 1
 FIRST_FRAME_COUNT = 1
 
 
 def pipeline(raw, cfg, grid, lut):
-    """Luma, chroma and the intermediate planes of one well-formed 12-bit frame."""
+    """Luma, chroma, the statistics block and the intermediate planes of one well-formed 12-bit frame."""
     geom = cfg["geom"]
     linear = frontend.run(raw, cfg["frontend"], geom)
     pixels = shading.run(linear, cfg["shading"], geom, grid)
@@ -17,12 +17,14 @@ def pipeline(raw, cfg, grid, lut):
     rgb = cdiff.run(pixels, greens, cfg["cdiff"], geom)
     luma, chroma = color.run(rgb, cfg["color"], lut)
     return {
+        "raw": np.asarray(raw, dtype=np.int64),
         "linear": linear,
         "pixels": pixels,
         "green": greens,
         "rgb": rgb,
         "luma": luma,
         "chroma": chroma,
+        "stats": stats.block(rgb, cfg["stats"]),
     }
 
 
@@ -31,7 +33,10 @@ def run(segments, frame_count=FIRST_FRAME_COUNT):
 
     segments is a list of dicts, each with "beats" (a list of ingress.Beat)
     and optionally "regs" (register writes, offset to value, over the reset
-    values), "shading" ((4, 33, 33) gains) and "gamma" (1,024 entries).
+    values), "shading" ((4, 33, 33) gains) and "gamma" (1,024 entries). A
+    segment with "test" set holds no beats and stands for one known-answer
+    test frame, generated from the committed geometry, Bayer phase and
+    TEST_FRAME pattern.
     Table words among the register writes (offsets from 0x4000) are written
     into the tables, and "shading" or "gamma" replaces a table whole. A
     segment's configuration is the committed set for every frame granted
@@ -39,9 +44,12 @@ def run(segments, frame_count=FIRST_FRAME_COUNT):
     Every segment but the last must end at a frame boundary.
 
     Returns one dict per granted frame with the frame count, the checker's
-    verdict, the plane rows and writes of a completed frame, and the record.
-    An aborted frame's CRCs depend on how much of it reached memory, so its
-    record fields crc_y and crc_uv are None and it has no plane writes.
+    verdict, the plane rows and writes of a completed frame, the statistics
+    block when it is written (else None) and the record. An aborted frame's
+    CRCs depend on how much of it reached memory, so its record fields crc_y
+    and crc_uv are None and it has no plane writes. The TEST_FRAME fault of
+    a failed test frame is raised after its end, so it is in no record's
+    fault flags here; test_failed tells that it is raised.
     """
     results = []
     register_image = regs.image()
@@ -58,6 +66,17 @@ def run(segments, frame_count=FIRST_FRAME_COUNT):
             lut = np.asarray(segment["gamma"], dtype=np.int64)
         cfg = regs.decode(register_image)
         geom = cfg["geom"]
+
+        # Generate a test frame in place of the sensor
+        if segment.get("test"):
+            if segment.get("beats"):
+                raise ValueError(f"test segment {index} holds sensor beats")
+            kind = cfg["ingress"]["test_pattern"]
+            raw = testframe.pattern(kind, geom["width"], geom["height"], geom["bayer"])
+            frame = ingress.Frame(image=raw, lines=geom["height"])
+            results.append(_frame_result(frame, cfg, grid, lut, frame_count, test=True))
+            frame_count += 1
+            continue
 
         # Only the last segment may leave a frame open; that frame gets no record
         frames = ingress.split(segment["beats"], geom["width"], geom["height"])
@@ -83,25 +102,33 @@ def _tables(writes, grid, lut):
     return grid, lut
 
 
-def _frame_result(frame, cfg, grid, lut, frame_count):
+def _frame_result(frame, cfg, grid, lut, frame_count, test=False):
     geom = cfg["geom"]
     dma_cfg = cfg["dma"]
     address = dma.record_address(dma_cfg["meta_base"], frame_count)
     if frame.malformed:
+        status = dma.ST_ABORTED | dma.ST_MALFORMED
+        if test:
+            status |= dma.ST_TEST_FRAME | dma.ST_TEST_FAIL
         fields = {
             "frame_count": frame_count,
-            "status": dma.ST_ABORTED | dma.ST_MALFORMED,
+            "status": status,
             "crc_y": None,
             "crc_uv": None,
             "corrected": 0,
             "faults": FLT_MALFORMED,
             "width": geom["width"],
             "height": geom["height"],
+            "crc_stats": 0,
         }
         return {
             "frame_count": frame_count,
             "malformed": frame.malformed,
             "aborted": True,
+            "test": test,
+            "test_failed": test,
+            "stats": None,
+            "crc_stats": 0,
             "writes": [],
             "record": None,
             "record_fields": fields,
@@ -109,7 +136,9 @@ def _frame_result(frame, cfg, grid, lut, frame_count):
         }
 
     planes = pipeline(frame.image, cfg, grid, lut)
-    out = dma.run(planes["luma"], planes["chroma"], dma_cfg, frame_count, geom=geom)
+    out = dma.run(
+        planes["luma"], planes["chroma"], dma_cfg, frame_count, geom=geom, stats=planes["stats"], test=test
+    )
     out.update(
         {
             "frame_count": frame_count,
