@@ -24,6 +24,8 @@ in         klt_pix_if.snk      42-bit lanes: [13:0] R, [27:14] G, [41:28] B
 y_out      klt_pix_if.src      10-bit lanes, two lumas a beat, left in lane 0
 uv_out     klt_pix_if.src      10-bit lanes, lane 0 Cb, lane 1 Cr
 fault      klt_fault_if.src    corrected count, ECC_DATA and ECC_CONFIG
+inj        inj_req_t           fault injection request
+inj_done   logic (out)         one-cycle pulse when a requested flip is written
 =========  ==================  ===================================================
 
 Colour correction
@@ -180,6 +182,34 @@ advances, so the decoders are kept out of the fault collector's paths. The word 
 flushes the frame. A double-bit error in a table read through ``tbl`` sets
 ``tbl.rerror`` and raises ``FLT_ECC_CONFIG``.
 
+Fault injection
+---------------
+
+The unit holds two injection targets. While ``inj`` is armed for one of them,
+the flip goes into the codeword of the next word written into that store, and
+``inj_done`` pulses in the cycle of the write. One word is flipped per
+arming.
+
+======  =============  ========  ========================================  ==================
+target  store          codeword  word that takes the flip                  double flip raises
+======  =============  ========  ========================================  ==================
+8       chroma row     30 bits   the next word written by an even row      ``FLT_ECC_DATA``
+10      gamma table    32 bits   the next ``tbl`` write, even word of the  ``FLT_ECC_CONFIG``
+                                 first copy only
+======  =============  ========  ========================================  ==================
+
+A gamma write fills the even word of all six copies and an odd word of each,
+and only the even word of the R copy of pixel 0 is flipped. Table writes
+happen only in a commit, the pass after reset or a repair, so a request for
+target 10 waits for the next of these.
+
+A single flip is corrected and counted at every read of the word, and the
+outputs do not change. A double flip raises the fault in the table when the
+word is read. The odd row that follows reads every chroma word of the even
+row. A flipped gamma word is read by the pixel path only when the corrected R
+value of pixel 0 indexes it with gamma enabled, and by any read of that word
+through ``tbl``, which returns the first copy.
+
 Verification
 ------------
 
@@ -207,4 +237,9 @@ color_ecc           a single-bit flip in every word of one gamma copy
                     (outputs exact, corrections counted, no fault), then a
                     double-bit flip (``FLT_ECC_CONFIG`` raised), a flush
                     and a clean frame
+color_inject        requested single and double flips into a gamma word that
+                    the frame reads (read back through ``tbl``, then a frame)
+                    and into the chroma row during a frame, each reported
+                    once on ``inj_done``, and a request for another target
+                    that is ignored
 ==================  =========================================================

@@ -32,6 +32,8 @@ in          snk     ``klt_pix_if`` with 14-bit lanes
 out         src     ``klt_pix_if`` with 28-bit lanes, the sample in [13:0]
                     and the green in [27:14]
 fault       src     ``klt_fault_if`` (corrected count and ``FLT_ECC_DATA``)
+inj         in      ``inj_req_t``, fault injection request
+inj_done    out     one-cycle pulse when a requested flip is written
 ==========  ======  =====================================================
 
 Registers
@@ -280,6 +282,17 @@ corrected and counted on ``fault.corrected``. A double-bit error raises
 ``FLT_ECC_DATA`` for one cycle, and the uncorrected data goes on through the
 pipeline, because the recovery that follows flushes the frame.
 
+Fault injection
+~~~~~~~~~~~~~~~
+
+The line buffer is injection target 5 (``INJ_GREEN_ROW``). While ``inj`` is
+armed for it, the unit XORs the flip into the 36-bit codeword of the next
+pair taken at ``in`` as it is written into the line buffer, and pulses
+``inj_done`` in that cycle. Generated rows write nothing and never take a
+flip. A single flip is corrected and counted once in each window that reads
+the word (up to six), and the output does not change. A double flip raises
+``FLT_ECC_DATA`` at the first read.
+
 Verification
 ~~~~~~~~~~~~
 
@@ -310,6 +323,9 @@ green_rand_init            random initial state of every flop and RAM
 green_ecc                  a single-bit error (corrected and counted, output
                            exact) and a double-bit error (``FLT_ECC_DATA``,
                            then a flush and a clean frame)
+green_inject               a single and a double flip requested through
+                           ``inj`` part way into a frame, each reported once
+                           on ``inj_done``, with the same checks as green_ecc
 green_precision            fixed point against floating point, green plane
                            against the true green, 28 frames
 =========================  ====================================================
@@ -391,6 +407,8 @@ in          snk     ``klt_pix_if`` with 28-bit lanes: [13:0] sample,
 out         src     ``klt_pix_if`` with 42-bit lanes: [13:0] R, [27:14] G,
                     [41:28] B
 fault       src     ``klt_fault_if``: corrected count and ``FLT_ECC_DATA``
+inj         in      ``inj_req_t``, fault injection request
+inj_done    out     one-cycle pulse when a requested flip is written
 ==========  ======  =====================================================
 
 Registers
@@ -701,6 +719,29 @@ A single-bit error in either line buffer is corrected and counted on
 ``fault.corrected`` (0 to 2 a cycle). A double-bit error raises
 ``FLT_ECC_DATA`` for one cycle, and the uncorrected data goes on through the
 pipeline, because the recovery that follows flushes the frame.
+
+Fault injection
+~~~~~~~~~~~~~~~
+
+Each line buffer is an injection target of its own. While ``inj`` is armed
+for one of them, the unit XORs the flip into the codeword of the next word
+that a live row writes into that buffer, and pulses ``inj_done`` in that
+cycle.
+
+======  ===================  ========  =======================================
+target  store                codeword  word that takes the flip
+======  ===================  ========  =======================================
+6       pass-1 line buffer   64 bits   the next input pair taken at ``in``
+7       pass-2 line buffer   96 bits   the next pass-1 result, including the
+                                       results of the three rows generated
+                                       for pass 1
+======  ===================  ========  =======================================
+
+The row generated for pass 2 writes nothing and never takes a flip. A single
+flip is corrected and counted once in each window that reads the word, and
+the output does not change. A double flip raises ``FLT_ECC_DATA`` at the
+first read. The unit testbench checks both targets with the run
+``cdiff_inject``.
 
 Decisions on the thesis text
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

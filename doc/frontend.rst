@@ -11,18 +11,20 @@ clock.
 Ports
 -----
 
-=======  =====  ==================================================
-port     dir    function
-=======  =====  ==================================================
-clk      in     clock
-rst      in     synchronous reset
-geom     in     committed geometry (``W``, ``H``)
-cfg      in     ``frontend_cfg_t``
-frame    \-     ``klt_frame_if.unit``
-in       in     ``klt_pix_if.snk``, 12-bit lanes
-out      out    ``klt_pix_if.src``, 20-bit lanes
-fault    out    ``klt_fault_if.src``
-=======  =====  ==================================================
+========  =====  ==================================================
+port      dir    function
+========  =====  ==================================================
+clk       in     clock
+rst       in     synchronous reset
+geom      in     committed geometry (``W``, ``H``)
+cfg       in     ``frontend_cfg_t``
+frame     \-     ``klt_frame_if.unit``
+in        in     ``klt_pix_if.snk``, 12-bit lanes
+out       out    ``klt_pix_if.src``, 20-bit lanes
+fault     out    ``klt_fault_if.src``
+inj       in     ``inj_req_t``, fault injection request
+inj_done  out    one-cycle pulse when a requested flip is written
+========  =====  ==================================================
 
 Arithmetic
 ----------
@@ -116,3 +118,18 @@ The unit counts rows and columns from the SOF and ``geom`` and expects
 well-formed frames, because the input checker aborts malformed ones and the
 sequencer flushes the pipeline. Between frames it drops pairs without SOF.
 Inside a frame the ``sof`` and ``eol`` flags of the input are not used.
+
+Fault injection
+---------------
+
+The line buffer is injection target 4 (``INJ_FRONTEND_ROW``). While ``inj``
+is armed for it, the unit XORs the flip into the 48-bit codeword of the next
+word that a live row writes into the line buffer, and pulses ``inj_done`` in
+that cycle. Generated rows write nothing, so a request armed during them
+waits for the first word of the next frame. One word is flipped per arming,
+and another flip needs ``inj.arm`` to fall first.
+
+Every stored word is read again by the windows of the next rows. A single
+flip is therefore corrected and counted once in each window that reads the
+word (up to four), and the output does not change. A double flip raises
+``FLT_ECC_DATA`` at the first of these reads.

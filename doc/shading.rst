@@ -11,19 +11,21 @@ starts and interpolates horizontally per pixel, two pixels per clock.
 Ports
 -----
 
-=======  =====  ==========================================================
-port     dir    function
-=======  =====  ==========================================================
-clk      in     clock
-rst      in     synchronous reset
-geom     in     committed geometry (``W``, ``H``, Bayer phase)
-cfg      in     ``shading_cfg_t``
-frame    \-     ``klt_frame_if.unit``
-tbl      \-     ``klt_tbl_if.slave``, 8 lanes, 9-bit address, 30-bit words
-in       in     ``klt_pix_if.snk``, 20-bit lanes
-out      out    ``klt_pix_if.src``, 14-bit lanes
-fault    out    ``klt_fault_if.src``
-=======  =====  ==========================================================
+========  =====  ==========================================================
+port      dir    function
+========  =====  ==========================================================
+clk       in     clock
+rst       in     synchronous reset
+geom      in     committed geometry (``W``, ``H``, Bayer phase)
+cfg       in     ``shading_cfg_t``
+frame     \-     ``klt_frame_if.unit``
+tbl       \-     ``klt_tbl_if.slave``, 8 lanes, 9-bit address, 30-bit words
+in        in     ``klt_pix_if.snk``, 20-bit lanes
+out       out    ``klt_pix_if.src``, 14-bit lanes
+fault     out    ``klt_fault_if.src``
+inj       in     ``inj_req_t``, fault injection request
+inj_done  out    one-cycle pulse when a requested flip is written
+========  =====  ==========================================================
 
 Grid and position
 -----------------
@@ -130,3 +132,20 @@ A single-bit error in a grid word read by an engine is corrected and counted
 on ``fault.corrected``. A double-bit error raises ``FLT_ECC_CONFIG`` for one
 cycle and the word is used as received. The recovery that follows repairs
 the table from the backup.
+
+Fault injection
+---------------
+
+The active grid is injection target 9 (``INJ_SHD_ACTIVE``). While ``inj`` is
+armed for it, the flip goes into the next word written through ``tbl``, and
+``inj_done`` pulses in the cycle of the write. Table writes happen only in a
+commit, the pass after reset or a repair, so an armed request waits for the
+next of these. A write fills all eight lanes at once, and only lane 0 (host
+words 0 to 272 of channel R) takes the flip in its 38-bit codeword.
+
+A single flip is corrected and counted each time an engine reads the word,
+and the output does not change. A double flip raises ``FLT_ECC_CONFIG`` when
+an engine reads the word. A host read of the word returns ``tbl.rerror[0]``
+set for a double flip and the corrected word for a single one. Note that an
+engine reads only the grid rows that the frame reaches, so a flip in a lower
+row of a small frame is seen by host reads alone.

@@ -19,6 +19,8 @@ module klt_cdiff
   localparam int unsigned OUT_W = 6 * PIX_W;
   localparam int unsigned P1_WORD_W = 2 * CD_P1_PIX_W;
   localparam int unsigned P2_WORD_W = 2 * CD_P2_PIX_W;
+  localparam int unsigned P1_CODE_W = P1_WORD_W + RAM_CHECK_W;
+  localparam int unsigned P2_CODE_W = P2_WORD_W + RAM_CHECK_W;
   localparam int unsigned GEN1_ROWS = CD_P1_ROWS / 2;
 
   typedef enum logic [2:0] {
@@ -168,6 +170,24 @@ module klt_cdiff
   logic [CD_P1_ROWS-1:0][P1_WORD_W-1:0] lb1_data;
   logic lb1_corrected;
   logic lb1_uncorrectable;
+  logic lb1_write;
+  logic [P1_CODE_W-1:0] lb1_inject;
+  logic lb1_inj_done;
+
+  // Flip an armed fault into the next live word
+  assign lb1_write = slot_word && !slot_gen1;
+
+  klt_inj_mask #(
+      .CODE_W(P1_CODE_W),
+      .TARGET(INJ_CDIFF1_ROW)
+  ) u_inj1 (
+      .clk  (clk),
+      .rst  (rst),
+      .inj  (inj),
+      .write(lb1_write),
+      .mask (lb1_inject),
+      .done (lb1_inj_done)
+  );
 
   klt_linebuf #(
       .K    (CD_P1_ROWS - 1),
@@ -183,7 +203,7 @@ module klt_cdiff
       .in_last      (slot_last),
       .in_gen       (slot_gen1),
       .in_data      (skid_pair),
-      .inject       ('0),
+      .inject       (lb1_inject),
       .out_valid    (lb1_valid),
       .out_first    (lb1_first),
       .out_last     (lb1_last),
@@ -279,6 +299,24 @@ module klt_cdiff
   logic [CD_P2_ROWS-1:0][P2_WORD_W-1:0] lb2_data;
   logic lb2_corrected;
   logic lb2_uncorrectable;
+  logic lb2_write;
+  logic [P2_CODE_W-1:0] lb2_inject;
+  logic lb2_inj_done;
+
+  // Flip an armed fault into the next pass-1 result row word
+  assign lb2_write = en && p1_valid && !p1_gen;
+
+  klt_inj_mask #(
+      .CODE_W(P2_CODE_W),
+      .TARGET(INJ_CDIFF2_ROW)
+  ) u_inj2 (
+      .clk  (clk),
+      .rst  (rst),
+      .inj  (inj),
+      .write(lb2_write),
+      .mask (lb2_inject),
+      .done (lb2_inj_done)
+  );
 
   klt_linebuf #(
       .K    (CD_P2_ROWS - 1),
@@ -294,7 +332,7 @@ module klt_cdiff
       .in_last      (p1_last),
       .in_gen       (p1_gen),
       .in_data      (p1_data),
-      .inject       ('0),
+      .inject       (lb2_inject),
       .out_valid    (lb2_valid),
       .out_first    (lb2_first),
       .out_last     (lb2_last),
@@ -399,7 +437,7 @@ module klt_cdiff
     end
   end
 
-  // Injection not wired yet
-  assign inj_done = 1'b0;
+  // Report injections
+  assign inj_done = lb1_inj_done || lb2_inj_done;
 
 endmodule

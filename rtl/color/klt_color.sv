@@ -222,6 +222,7 @@ module klt_color
   logic [GAMMA_COPIES-1:0][GAMMA_W-1:0] gamma9;
   logic [      CORR_W-1:0]              gamma_corrected;
   logic                                 gamma_broken;
+  logic                                 gamma_inj_done;
 
   klt_color_gamma u_gamma (
       .clk          (clk),
@@ -234,7 +235,9 @@ module klt_color
       .out_value    (gamma9),
       .corrected    (gamma_corrected),
       .uncorrectable(gamma_broken),
-      .tbl          (tbl)
+      .tbl          (tbl),
+      .inj          (inj),
+      .inj_done     (gamma_inj_done)
   );
 
   // YCbCr products
@@ -303,10 +306,14 @@ module klt_color
   logic [  ROW_CODE_W-1:0] row_code;
   logic [  ROW_CODE_W-1:0] row_rdata;
   logic                    row_access;
+  logic                    row_write;
+  logic [  ROW_CODE_W-1:0] row_inject;
+  logic                    row_inj_done;
 
   assign cb_pair = CHROMA_SUM_W'(ycc12[0][1]) + CHROMA_SUM_W'(ycc12[1][1]);
   assign cr_pair = CHROMA_SUM_W'(ycc12[0][2]) + CHROMA_SUM_W'(ycc12[1][2]);
   assign row_access = step && valid[11];
+  assign row_write = row_access && !tag[11].odd;
 
   klt_secded_enc #(
       .DATA_W (ROW_WORD_W),
@@ -314,6 +321,19 @@ module klt_color
   ) u_row_enc (
       .data({cr_pair, cb_pair}),
       .code(row_code)
+  );
+
+  // Flip an armed fault into the next even-row word
+  klt_inj_mask #(
+      .CODE_W(ROW_CODE_W),
+      .TARGET(INJ_CHROMA_ROW)
+  ) u_row_inj (
+      .clk  (clk),
+      .rst  (rst),
+      .inj  (inj),
+      .write(row_write),
+      .mask (row_inject),
+      .done (row_inj_done)
   );
 
   klt_ram_sp #(
@@ -324,7 +344,7 @@ module klt_color
       .en   (row_access),
       .we   (!tag[11].odd),
       .addr (tag[11].pair),
-      .wdata(row_code),
+      .wdata(row_code ^ row_inject),
       .rdata(row_rdata)
   );
 
@@ -439,7 +459,7 @@ module klt_color
   logic unused_geom;
   assign unused_geom = ^geom;
 
-  // Injection not wired yet
-  assign inj_done = 1'b0;
+  // Report injections
+  assign inj_done = row_inj_done || gamma_inj_done;
 
 endmodule

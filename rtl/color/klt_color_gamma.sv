@@ -13,7 +13,9 @@ module klt_color_gamma
     output logic            [GAMMA_COPIES-1:0][GAMMA_W-1:0] out_value,
     output logic            [      CORR_W-1:0]              corrected,
     output logic                                            uncorrectable,
-           klt_tbl_if.slave                                 tbl
+           klt_tbl_if.slave                                 tbl,
+    input  inj_req_t                                        inj,
+    output logic                                            inj_done
 );
 
   localparam int unsigned WORD_W = 2 * GAMMA_W;
@@ -36,6 +38,7 @@ module klt_color_gamma
   logic               table_write;
   logic               table_read;
   logic [ CODE_W-1:0] even_code;
+  logic [ CODE_W-1:0] even_inject;
   logic [ CODE_W-1:0] odd_code;
   logic [ ADDR_W-1:0] odd_addr;
   logic               odd_write;
@@ -43,6 +46,19 @@ module klt_color_gamma
   assign tbl.ready   = !tail_pending;
   assign table_write = tbl.valid && tbl.ready && tbl.we;
   assign table_read  = tbl.valid && tbl.ready && !tbl.we;
+
+  // Flip an armed fault into the even word of the first copy only
+  klt_inj_mask #(
+      .CODE_W(CODE_W),
+      .TARGET(INJ_GAM_ACTIVE)
+  ) u_inj (
+      .clk  (clk),
+      .rst  (rst),
+      .inj  (inj),
+      .write(table_write),
+      .mask (even_inject),
+      .done (inj_done)
+  );
 
   // Encode the even word and the odd word built from its neighbour
   klt_secded_enc #(
@@ -116,6 +132,9 @@ module klt_color_gamma
     logic              odd_en;
     logic              odd_we;
     logic [ADDR_W-1:0] odd_bank_addr;
+    logic [CODE_W-1:0] even_wdata;
+
+    assign even_wdata = (copy == 0) ? even_code ^ even_inject : even_code;
 
     always_comb begin
       even_we = table_write;
@@ -144,7 +163,7 @@ module klt_color_gamma
         .en   (even_en),
         .we   (even_we),
         .addr (even_addr),
-        .wdata(even_code),
+        .wdata(even_wdata),
         .rdata(even_rdata[copy])
     );
 

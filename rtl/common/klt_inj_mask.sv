@@ -16,22 +16,24 @@ module klt_inj_mask
 
   logic spent;
   logic armed;
-  logic [CODE_W:0] flips;
+  logic [CODE_W-1:0] flips;
 
   assign armed = inj.arm && inj.target == TARGET && !spent;
 
-  // Build the flip; bits past the codeword fall away
+  // Build the flip; a second bit past the codeword falls away
   always_comb begin
     flips = '0;
     for (int unsigned position = 0; position < CODE_W; position++) begin
       if (INJ_BIT_W'(position) == inj.bit_index) begin
-        flips[position]   = 1'b1;
-        flips[position+1] = inj.double_flip;
+        flips[position] = 1'b1;
+      end
+      if (position > 0 && INJ_BIT_W'(position - 1) == inj.bit_index) begin
+        flips[position] = inj.double_flip;
       end
     end
   end
 
-  assign mask = armed ? flips[CODE_W-1:0] : '0;
+  assign mask = armed ? flips : '0;
   assign done = armed && write;
 
   // Flip one word per arming

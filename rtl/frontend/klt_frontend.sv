@@ -17,6 +17,7 @@ module klt_frontend
 
   localparam int unsigned ROWS = 4;
   localparam int unsigned WORD_W = 2 * LIN_W;
+  localparam int unsigned CODE_W = WORD_W + RAM_CHECK_W;
   localparam int unsigned IN_W = 2 * RAW_W + 2;
   localparam int unsigned NEIGHBOURS = 8;
   localparam int unsigned PWL_LATENCY = 5;
@@ -77,6 +78,8 @@ module klt_frontend
   logic [ROWS:0][WORD_W-1:0] lb_data;
   logic lb_corrected;
   logic lb_error;
+  logic lb_write;
+  logic [CODE_W-1:0] lb_inject;
   column_t lb_column;
 
   // Column window
@@ -260,6 +263,21 @@ module klt_frontend
   // so a flush also resets the line buffer.
   assign lb_clear = frame.flush || (en && black_valid && black_slot.sof);
 
+  // Flip an armed fault into the next live row word
+  assign lb_write = en && black_valid && !black_slot.gen;
+
+  klt_inj_mask #(
+      .CODE_W(CODE_W),
+      .TARGET(INJ_FRONTEND_ROW)
+  ) u_inj (
+      .clk  (clk),
+      .rst  (rst),
+      .inj  (inj),
+      .write(lb_write),
+      .mask (lb_inject),
+      .done (inj_done)
+  );
+
   klt_linebuf #(
       .K    (ROWS),
       .WIDTH(WORD_W),
@@ -274,7 +292,7 @@ module klt_frontend
       .in_last      (black_slot.last),
       .in_gen       (black_slot.gen),
       .in_data      (black_data),
-      .inject       ('0),
+      .inject       (lb_inject),
       .out_valid    (lb_valid),
       .out_first    (lb_first),
       .out_last     (lb_last),
@@ -445,8 +463,5 @@ module klt_frontend
     fault.fault = '0;
     fault.fault[FLT_ECC_DATA] = lb_error;
   end
-
-  // Injection not wired yet
-  assign inj_done = 1'b0;
 
 endmodule

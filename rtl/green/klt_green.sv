@@ -21,6 +21,7 @@ module klt_green
   localparam int unsigned SPAN = 5;
   localparam int unsigned COLUMNS = 2 * SPAN;
   localparam int unsigned WORD_W = 2 * PIX_W;
+  localparam int unsigned CODE_W = WORD_W + RAM_CHECK_W;
   localparam int unsigned OUT_LANE_W = 2 * PIX_W;
   localparam int unsigned GEN_ROWS = STORED / 2;
   localparam int unsigned FLUSH_CYCLES = 2;
@@ -81,6 +82,7 @@ module klt_green
   logic [STORED:0][WORD_W-1:0] lb_out_data;
   logic lb_corrected;
   logic lb_uncorrectable;
+  logic [CODE_W-1:0] lb_inject;
 
   // Horizontal window
   slot_t [SPAN-1:0] window;
@@ -179,6 +181,19 @@ module klt_green
   assign lb_last  = take ? skid_eol : (gen_column == last_pair);
   assign lb_data  = skid_data;
 
+  // Flip an armed fault into the next live word
+  klt_inj_mask #(
+      .CODE_W(CODE_W),
+      .TARGET(INJ_GREEN_ROW)
+  ) u_inj (
+      .clk  (clk),
+      .rst  (rst),
+      .inj  (inj),
+      .write(take),
+      .mask (lb_inject),
+      .done (inj_done)
+  );
+
   klt_linebuf #(
       .K    (STORED),
       .WIDTH(WORD_W),
@@ -193,7 +208,7 @@ module klt_green
       .in_last      (lb_last),
       .in_gen       (!take),
       .in_data      (lb_data),
-      .inject       ('0),
+      .inject       (lb_inject),
       .out_valid    (lb_out_valid),
       .out_first    (lb_out_first),
       .out_last     (lb_out_last),
@@ -338,8 +353,5 @@ module klt_green
     fault.fault = '0;
     fault.fault[FLT_ECC_DATA] = lb_uncorrectable;
   end
-
-  // Injection not wired yet
-  assign inj_done = 1'b0;
 
 endmodule

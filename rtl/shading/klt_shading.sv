@@ -227,7 +227,9 @@ module klt_shading
       .read_word    (engine_word),
       .read_data    (engine_data),
       .corrected    (grid_corrected),
-      .uncorrectable(grid_error)
+      .uncorrectable(grid_error),
+      .inj          (inj),
+      .inj_done     (inj_done)
   );
 
   for (genvar parity = 0; parity < 2; parity++) begin : g_engine
@@ -434,8 +436,5 @@ module klt_shading
     fault.fault = '0;
     fault.fault[FLT_ECC_CONFIG] = grid_error;
   end
-
-  // Injection not wired yet
-  assign inj_done = 1'b0;
 
 endmodule

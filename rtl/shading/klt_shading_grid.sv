@@ -14,7 +14,9 @@ module klt_shading_grid
     input  logic            [       1:0][WORD_ADDR_W-1:0]                   read_word,
     output logic            [       1:0][            1:0][2*SHD_GAIN_W-1:0] read_data,
     output logic            [CORR_W-1:0]                                    corrected,
-    output logic                                                            uncorrectable
+    output logic                                                            uncorrectable,
+    input  inj_req_t                                                        inj,
+    output logic                                                            inj_done
 );
 
   localparam int unsigned DATA_W = 2 * SHD_GAIN_W;
@@ -27,6 +29,7 @@ module klt_shading_grid
   logic [1:0][LANE_ADDR_W-1:0] lane_addr;
   logic [SHD_BANKS-1:0] engine_read;
   logic [SHD_BANKS-1:0][CODE_W-1:0] write_code;
+  logic [CODE_W-1:0] inject;
   logic [SHD_BANKS-1:0][CODE_W-1:0] ram_code;
   logic [SHD_BANKS-1:0][CODE_W-1:0] code;
   logic [SHD_BANKS-1:0][DATA_W-1:0] data;
@@ -41,6 +44,19 @@ module klt_shading_grid
 
   assign tbl.ready = !rst && !engine_busy;
   assign host = tbl.valid && tbl.ready;
+
+  // Flip an armed fault into lane 0 of the next table write
+  klt_inj_mask #(
+      .CODE_W(CODE_W),
+      .TARGET(INJ_SHD_ACTIVE)
+  ) u_inj (
+      .clk  (clk),
+      .rst  (rst),
+      .inj  (inj),
+      .write(host && tbl.we),
+      .mask (inject),
+      .done (inj_done)
+  );
 
   // Split each engine word into lane half and address
   always_comb begin
@@ -58,11 +74,13 @@ module klt_shading_grid
     logic owner;
     logic engine_access;
     logic [LANE_ADDR_W-1:0] addr;
+    logic [CODE_W-1:0] lane_inject;
 
     assign owner = CHANNEL[1] ^ bayer[1];
     assign engine_access = read_en[owner] && (high[owner] == HALF_BIT);
     assign engine_read[lane] = engine_access && !host;
     assign addr = host ? tbl.addr : lane_addr[owner];
+    assign lane_inject = (lane == 0) ? inject : '0;
 
     klt_secded_enc #(
         .DATA_W (DATA_W),
@@ -80,7 +98,7 @@ module klt_shading_grid
         .en   (host || engine_read[lane]),
         .we   (host && tbl.we),
         .addr (addr),
-        .wdata(write_code[lane]),
+        .wdata(write_code[lane] ^ lane_inject),
         .rdata(ram_code[lane])
     );
 

@@ -6,11 +6,14 @@ module tb_cdiff;
   localparam int unsigned IN_BITS = 2 * CD_P1_PIX_W;
   localparam int unsigned OUT_BITS = 6 * PIX_W;
   localparam int unsigned FRAME_GAP = 40;
+  localparam int unsigned MAX_INJ_BIT = 18;
 
   logic clk;
   logic rst;
   geom_cfg_t geom;
   cdiff_cfg_t cfg;
+  inj_req_t inj;
+  logic inj_done;
 
   klt_frame_if frame_if ();
   klt_pix_if #(.LANE_W(CD_P1_PIX_W)) in_if ();
@@ -18,14 +21,16 @@ module tb_cdiff;
   klt_fault_if fault_if ();
 
   klt_cdiff u_dut (
-      .clk  (clk),
-      .rst  (rst),
-      .geom (geom),
-      .cfg  (cfg),
-      .frame(frame_if),
-      .in   (in_if),
-      .out  (out_if),
-      .fault(fault_if)
+      .clk     (clk),
+      .rst     (rst),
+      .geom    (geom),
+      .cfg     (cfg),
+      .frame   (frame_if),
+      .in      (in_if),
+      .out     (out_if),
+      .fault   (fault_if),
+      .inj     (inj),
+      .inj_done(inj_done)
   );
 
   initial begin
@@ -41,6 +46,7 @@ module tb_cdiff;
   int reset_mid;
   int flush_mid;
   int inject_mid;
+  int request_mid;
   int need_cover;
   int watchdog_limit;
 
@@ -223,6 +229,23 @@ module tb_cdiff;
     end
   end
 
+  // Drop an armed injection in the cycle after its report, as the register block does
+  int   inj_pulses;
+  logic inj_drop;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      inj_drop <= 1'b0;
+    end else begin
+      inj_drop <= inj_done;
+      if (inj_drop) inj.arm <= 1'b0;
+      if (inj_done) begin
+        inj_pulses++;
+        if (!inj.arm) fail($sformatf("injection reported while not armed"));
+      end
+    end
+  end
+
   // Drive one frame, stopping early after stop_after pairs
   task automatic drive_frame(int frame, int stop_after);
     int width;
@@ -319,12 +342,20 @@ module tb_cdiff;
     discarding = 1'b0;
   endtask
 
-  // Flip bits of one line-buffer write in mid-frame
+  // Flip bits of one line-buffer write in mid-frame, by forcing the pass-1
+  // mask or, for store 1 or 2, through the request port
   logic [IN_BITS+7:0] inject_mask;
 
-  task automatic inject_frame(int frame, int flips);
+  task automatic inject_frame(int frame, int flips, int store = 0);
     int pairs;
+    int bit_index;
+    int after;
     pairs = frame_width[frame] / 2 * frame_height[frame];
+    bit_index = $urandom_range(MAX_INJ_BIT);
+    after = $urandom_range(pairs / 2);
+    corrected_count = 0;
+    fault_count = 0;
+    inj_pulses = 0;
     wait_idle();
     configure(frame);
     @(posedge clk);
@@ -335,7 +366,14 @@ module tb_cdiff;
     fault_expected = flips == 2;
     fork
       drive_frame(frame, pairs);
-      begin
+      if (store != 0) begin
+        repeat (after) @(posedge clk iff (in_if.valid && in_if.ready));
+        @(negedge clk);
+        inj.target = (store == 1) ? INJ_CDIFF1_ROW : INJ_CDIFF2_ROW;
+        inj.bit_index = INJ_BIT_W'(bit_index);
+        inj.double_flip = (flips == 2);
+        inj.arm = 1'b1;
+      end else begin
         while (!(u_dut.slot_word && u_dut.en && !u_dut.slot_gen1 && u_dut.row == 2)) @(negedge clk);
         inject_mask = (flips == 1) ? 64'h1 << 5 : 64'h3 << 9;
         force u_dut.u_linebuf1.inject = inject_mask;
@@ -356,6 +394,13 @@ module tb_cdiff;
       @(posedge clk);
       frame_if.flush <= 1'b0;
       @(posedge clk);
+    end
+    if (store != 0) begin
+      $display("store %0d: requested flip of bit %0d after %0d pairs, %0d reports", store,
+               bit_index, after, inj_pulses);
+      if (inj_pulses != 1 || inj.arm) begin
+        fail($sformatf("injection reported %0d times, arm %b", inj_pulses, inj.arm));
+      end
     end
     checking = 1'b0;
     discarding = 1'b0;
@@ -402,6 +447,7 @@ module tb_cdiff;
     if (!$value$plusargs("reset_mid=%d", reset_mid)) reset_mid = 0;
     if (!$value$plusargs("flush_mid=%d", flush_mid)) flush_mid = 0;
     if (!$value$plusargs("inject=%d", inject_mid)) inject_mid = 0;
+    if (!$value$plusargs("request=%d", request_mid)) request_mid = 0;
     if (!$value$plusargs("cover=%d", need_cover)) need_cover = 0;
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 3000000;
     void'($urandom(seed));
@@ -417,6 +463,8 @@ module tb_cdiff;
     checking = 1'b0;
     discarding = 1'b0;
     fault_expected = 1'b0;
+    inj = '0;
+    inj_pulses = 0;
     geom = '0;
     cfg = '0;
     load_vectors();
@@ -439,6 +487,12 @@ module tb_cdiff;
       if (frame == 1 && inject_mid != 0) begin
         inject_frame(frame, 1);
         inject_frame(frame, 2);
+      end
+      if (frame == 1 && request_mid != 0) begin
+        for (int store = 1; store <= 2; store++) begin
+          inject_frame(frame, 1, store);
+          inject_frame(frame, 2, store);
+        end
       end
       run_frame(frame, 1'b0);
       repeat ($urandom_range(FRAME_GAP)) @(posedge clk);

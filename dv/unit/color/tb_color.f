@@ -7,6 +7,7 @@ rtl/common/klt_tbl_if.sv
 rtl/common/klt_secded_enc.sv
 rtl/common/klt_secded_dec.sv
 rtl/common/klt_ram_sp.sv
+rtl/common/klt_inj_mask.sv
 rtl/common/models/fakeram7_2048x39.sv
 rtl/common/klt_skid.sv
 rtl/common/klt_skid_chk.sv

@@ -5,6 +5,8 @@ module tb_color;
 
   localparam int unsigned CLOCK_NS = 3;
   localparam int unsigned MAX_FRAMES = 16;
+  localparam int unsigned MAX_INJ_BIT = 18;
+  localparam int unsigned GAMMA_FRAC_W = PIX_W - $clog2(GAMMA_ENTRIES);
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -17,12 +19,15 @@ module tb_color;
   int flush_frame;
   int reset_frame;
   string vectors;
+  logic keep_table;
   longint unsigned cycle;
   int unsigned errors_seen;
 
   // Design under test
   color_cfg_t cfg;
   geom_cfg_t geom;
+  inj_req_t inj;
+  logic inj_done;
   klt_frame_if frame ();
   klt_tbl_if #(
       .LANES (1),
@@ -35,16 +40,18 @@ module tb_color;
   klt_fault_if fault ();
 
   klt_color u_color (
-      .clk   (clk),
-      .rst   (rst),
-      .geom  (geom),
-      .cfg   (cfg),
-      .frame (frame),
-      .tbl   (tbl),
-      .in    (pix_in),
-      .y_out (y_out),
-      .uv_out(uv_out),
-      .fault (fault)
+      .clk     (clk),
+      .rst     (rst),
+      .geom    (geom),
+      .cfg     (cfg),
+      .frame   (frame),
+      .tbl     (tbl),
+      .in      (pix_in),
+      .y_out   (y_out),
+      .uv_out  (uv_out),
+      .fault   (fault),
+      .inj     (inj),
+      .inj_done(inj_done)
   );
 
   always @(posedge clk) begin
@@ -138,11 +145,14 @@ module tb_color;
     return ($urandom_range(99) < percent);
   endfunction
 
-  // Copy a table in ascending order, as the register block does
-  task automatic copy_table(input frame_t info);
+  // Copy a table in ascending order, as the register block does, arming an
+  // injection just before the write of word inject_word when asked
+  task automatic copy_table(input frame_t info, input int inject_word = -1, input int bit_index = 0,
+                            input bit double_flip = 1'b0);
     @(negedge clk);
     tbl.table_ready = 1'b0;
     for (int word = 0; word < GAMMA_WORDS; word++) begin
+      if (word == inject_word) arm_injection(INJ_GAM_ACTIVE, bit_index, double_flip);
       tbl.valid = 1'b1;
       tbl.we = 1'b1;
       tbl.addr = 9'(word);
@@ -157,8 +167,9 @@ module tb_color;
     for (int probe = 0; probe < 2; probe++) begin
       int word;
       word = (probe == 0) ? 0 : $urandom_range(GAMMA_WORDS - 1);
+      if (word == inject_word) word = (word + 1) % GAMMA_WORDS;
       tbl.valid = 1'b1;
-      tbl.addr = 9'(word);
+      tbl.addr  = 9'(word);
       do @(posedge clk); while (!tbl.ready);
       @(negedge clk);
       tbl.valid = 1'b0;
@@ -249,6 +260,200 @@ module tb_color;
     end
   end
 
+  // Drop an armed injection in the cycle after its report, as the register block does
+  int unsigned inj_pulses;
+  logic inj_drop;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      inj_drop <= 1'b0;
+    end else begin
+      inj_drop <= inj_done;
+      if (inj_drop) inj.arm <= 1'b0;
+      if (inj_done) begin
+        inj_pulses++;
+        if (!inj.arm) begin
+          $error("injection reported while not armed");
+          errors_seen++;
+        end
+      end
+    end
+  end
+
+  function automatic void arm_injection(inj_target_e target, int bit_index, bit double_flip);
+    inj.target = target;
+    inj.bit_index = INJ_BIT_W'(bit_index);
+    inj.double_flip = double_flip;
+    inj.arm = 1'b1;
+  endfunction
+
+  function automatic void check_reports(string what, int unsigned expected);
+    if (inj_pulses != expected || (expected != 0 && inj.arm)) begin
+      $error("%s: injection reported %0d times, arm %b", what, inj_pulses, inj.arm);
+      errors_seen++;
+    end
+  endfunction
+
+  // Pick an even gamma word, other than 0, that the R value of pixel 0 reads
+  // in a frame with the unit matrix
+  function automatic int even_word_read(input frame_t info);
+    int candidates[$];
+    for (int index = 0; index < info.pairs.size(); index++) begin
+      int unsigned entry;
+      entry = int'(info.pairs[index][0][PIX_W-1:0]) >> GAMMA_FRAC_W;
+      if (entry % 2 == 0 && entry / 2 != 0) candidates.push_back(entry / 2);
+    end
+    if (candidates.size() == 0) $fatal(1, "no even gamma word read by the frame");
+    return candidates[$urandom_range(candidates.size()-1)];
+  endfunction
+
+  // Read one table word back and check its error flag
+  task automatic read_word(input frame_t info, input int word, input bit broken);
+    @(negedge clk);
+    tbl.valid = 1'b1;
+    tbl.we = 1'b0;
+    tbl.addr = 9'(word);
+    do @(posedge clk); while (!tbl.ready);
+    @(negedge clk);
+    tbl.valid = 1'b0;
+    @(negedge clk);
+    if (!tbl.rvalid || tbl.rerror !== broken ||
+        (!broken && tbl.rdata[0] !== {info.lut[2*word+1], info.lut[2*word]})) begin
+      $error("table word %0d read back %h valid %b error %b", word, tbl.rdata[0], tbl.rvalid,
+             tbl.rerror);
+      errors_seen++;
+    end
+  endtask
+
+  // Stream a frame and arm an injection after a random number of pairs
+  task automatic stream_armed(input frame_t info, input inj_target_e target, input int bit_index,
+                              input bit double_flip);
+    int after;
+    after = $urandom_range(info.pairs.size() / 2);
+    fork
+      stream(info, -1);
+      begin
+        repeat (after) @(posedge clk iff (pix_in.valid && pix_in.ready));
+        @(negedge clk);
+        arm_injection(target, bit_index, double_flip);
+      end
+    join
+  endtask
+
+  // Flips armed through the request port into the gamma copies and the chroma row
+  task automatic run_requests();
+    frame_t info;
+    int frame_number;
+    int word;
+    int bit_index;
+    frame_number = 0;
+    info = frames[frame_number];
+    if (!info.gamma_enable) $fatal(1, "frame %0d does not use the gamma table", frame_number);
+
+    // A request for another store is ignored
+    inj_pulses = 0;
+    corrected_total = 0;
+    arm_injection(INJ_FRONTEND_ROW, 3, 1'b1);
+    run_frame(frame_number);
+    check_reports("request for another store", 0);
+    if (corrected_total != 0 || !inj.arm) begin
+      $error("request for another store: %0d corrected, arm %b", corrected_total, inj.arm);
+      errors_seen++;
+    end
+    inj.arm = 1'b0;
+
+    // A single flip in the gamma table is corrected at every read
+    word = even_word_read(info);
+    bit_index = $urandom_range(MAX_INJ_BIT);
+    inj_pulses = 0;
+    copy_table(info, word, bit_index, 1'b0);
+    check_reports("gamma single flip", 1);
+    read_word(info, word, 1'b0);
+    corrected_total = 0;
+    config_faults = 0;
+    keep_table = 1'b1;
+    run_frame(frame_number);
+    keep_table = 1'b0;
+    $display("[%0d] single flip of bit %0d in gamma word %0d: %0d corrected, %0d faults", cycle,
+             bit_index, word, corrected_total, config_faults);
+    if (corrected_total == 0 || config_faults != 0) begin
+      $error("requested gamma single flip not corrected quietly");
+      errors_seen++;
+    end
+
+    // A double flip in the gamma table raises the configuration fault
+    word = even_word_read(info);
+    bit_index = $urandom_range(MAX_INJ_BIT);
+    inj_pulses = 0;
+    copy_table(info, word, bit_index, 1'b1);
+    check_reports("gamma double flip", 1);
+    read_word(info, word, 1'b1);
+    config_faults = 0;
+    keep_table = 1'b1;
+    ignoring = 1'b1;
+    apply_cfg(info);
+    stream(info, -1);
+    repeat (40) @(posedge clk);
+    ignoring   = 1'b0;
+    keep_table = 1'b0;
+    $display("[%0d] double flip of bit %0d in gamma word %0d: %0d ECC_CONFIG pulses", cycle,
+             bit_index, word, config_faults);
+    if (config_faults == 0) begin
+      $error("requested gamma double flip raised no fault");
+      errors_seen++;
+    end
+    frame.flush = 1'b1;
+    @(negedge clk);
+    frame.flush = 1'b0;
+    run_frame(frame_number);
+
+    // A single flip in the chroma row is corrected
+    bit_index  = $urandom_range(MAX_INJ_BIT);
+    inj_pulses = 0;
+    copy_table(info);
+    apply_cfg(info);
+    corrected_total = 0;
+    luma_expected = info.luma;
+    chroma_expected = info.chroma;
+    luma_seen = 0;
+    chroma_seen = 0;
+    pairs_per_row = info.width / 2;
+    checking = 1'b1;
+    stream_armed(info, INJ_CHROMA_ROW, bit_index, 1'b0);
+    while (luma_expected.size() != 0 || chroma_expected.size() != 0) @(posedge clk);
+    repeat (2) @(posedge clk);
+    checking = 1'b0;
+    check_reports("chroma single flip", 1);
+    $display("[%0d] single flip of bit %0d in the chroma row: %0d corrected, %0d faults", cycle,
+             bit_index, corrected_total, data_faults);
+    if (corrected_total == 0 || data_faults != 0) begin
+      $error("requested chroma single flip not corrected quietly");
+      errors_seen++;
+    end
+
+    // A double flip in the chroma row raises the data fault
+    bit_index = $urandom_range(MAX_INJ_BIT);
+    inj_pulses = 0;
+    ignoring = 1'b1;
+    luma_expected = {};
+    chroma_expected = {};
+    stream_armed(info, INJ_CHROMA_ROW, bit_index, 1'b1);
+    repeat (40) @(posedge clk);
+    ignoring = 1'b0;
+    check_reports("chroma double flip", 1);
+    $display("[%0d] double flip of bit %0d in the chroma row: %0d ECC_DATA pulses", cycle,
+             bit_index, data_faults);
+    if (data_faults == 0) begin
+      $error("requested chroma double flip raised no fault");
+      errors_seen++;
+    end
+    frame.flush = 1'b1;
+    @(negedge clk);
+    frame.flush = 1'b0;
+    data_faults = 0;
+    run_frame(frame_number);
+  endtask
+
   // Flip bits in the first gamma copy behind the RAM wrapper
   task automatic flip_gamma(input int unsigned flips, input int unsigned words);
     for (int unsigned word = 0; word < words; word++) begin
@@ -322,8 +527,6 @@ module tb_color;
       pix_in.valid = 1'b0;
     end
   endtask
-
-  logic keep_table;
 
   task automatic run_frame(input int number);
     frame_t info;
@@ -434,6 +637,8 @@ module tb_color;
     data_faults = 0;
     cfg = '0;
     geom = '0;
+    inj = '0;
+    inj_pulses = 0;
     frame.flush = 1'b0;
     tbl.valid = 1'b0;
     tbl.we = 1'b0;
@@ -456,6 +661,7 @@ module tb_color;
     end
 
     if ($test$plusargs("inject")) run_injection();
+    if ($test$plusargs("request")) run_requests();
 
     if (errors_seen != 0) $fatal(1, "%0d checks failed", errors_seen);
     if (data_faults != 0) $fatal(1, "%0d row buffer faults without injection", data_faults);

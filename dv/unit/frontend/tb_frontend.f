@@ -10,7 +10,9 @@ rtl/common/models/fakeram7_2048x39.sv
 rtl/common/klt_skid.sv
 rtl/common/klt_pwl.sv
 rtl/common/klt_linebuf.sv
+rtl/common/klt_inj_mask.sv
 rtl/frontend/klt_frontend.sv
+dv/tb/klt_tb_stream.sv
 dv/unit/frontend/tb_frontend.sv
 rtl/frontend/klt_frontend_chk.sv
 rtl/frontend/klt_frontend_bind.sv

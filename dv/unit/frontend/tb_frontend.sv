@@ -7,17 +7,14 @@ module tb_frontend;
   localparam int unsigned MAX_CASES = 16;
   localparam int unsigned CFG_W = $bits(geom_cfg_t) + $bits(frontend_cfg_t);
   localparam int unsigned WATCHDOG = 2000000;
-
-  typedef struct packed {
-    logic sof;
-    logic eol;
-    logic [1:0][LIN_W-1:0] data;
-  } expect_t;
+  localparam int unsigned MAX_INJ_BIT = 18;
 
   logic clk;
   logic rst;
   geom_cfg_t geom;
   frontend_cfg_t cfg;
+  inj_req_t inj;
+  logic inj_done;
 
   klt_frame_if frame ();
   klt_pix_if #(.LANE_W(RAW_W)) in ();
@@ -25,36 +22,43 @@ module tb_frontend;
   klt_fault_if fault ();
 
   klt_frontend u_dut (
-      .clk  (clk),
-      .rst  (rst),
-      .geom (geom),
-      .cfg  (cfg),
-      .frame(frame),
-      .in   (in),
-      .out  (out),
-      .fault(fault)
+      .clk     (clk),
+      .rst     (rst),
+      .geom    (geom),
+      .cfg     (cfg),
+      .frame   (frame),
+      .in      (in),
+      .out     (out),
+      .fault   (fault),
+      .inj     (inj),
+      .inj_done(inj_done)
+  );
+
+  klt_tb_stream #(
+      .IN_LANE_W (RAW_W),
+      .OUT_LANE_W(LIN_W),
+      .MAX_PAIRS (MAX_FRAME)
+  ) u_stream (
+      .clk   (clk),
+      .rst   (rst),
+      .source(in),
+      .sink  (out)
   );
 
   string vectors;
   logic [31:0] case_count[1];
   logic [CFG_W-1:0] case_cfg[1];
-  logic [2*RAW_W-1:0] stimulus[MAX_FRAME];
-  logic [2*LIN_W-1:0] response[MAX_FRAME];
-  expect_t expected[$];
   int pairs;
   int errors;
   int cycles;
   int seed;
-  int seen_pairs;
   int seen_faults;
   int seen_corrected;
   int seen_errors;
-  int stalls;
+  int clean_faults;
+  int inj_pulses;
+  logic inj_drop;
   logic [2*LIN_W+7:0] inject_mask;
-  int taken;
-  int ready_percent;
-  int gap_percent;
-  bit compare_enable;
 
   initial begin
     clk = 1'b0;
@@ -65,87 +69,78 @@ module tb_frontend;
   always @(posedge clk) begin
     cycles <= cycles + 1;
     if (cycles > WATCHDOG) begin
-      $display("watchdog: %0d pairs still expected", expected.size());
+      $display("watchdog: %0d pairs still expected", u_stream.pending());
       $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG);
     end
   end
 
-  // Random output backpressure
-  always @(posedge clk) begin
-    out.ready <= ($urandom_range(99) < ready_percent);
-  end
-
-  // Compare every output pair
+  // Count fault reports
   always @(posedge clk) begin
     if (!rst) begin
       seen_faults += (fault.fault != '0);
       seen_errors += fault.fault[FLT_ECC_DATA];
       seen_corrected += fault.corrected;
-      stalls += (in.valid && !in.ready);
-      taken += (in.valid && in.ready);
-      if (out.valid && out.ready && compare_enable) begin
-        seen_pairs++;
-        if (expected.size() == 0) begin
-          $error("unexpected pair %h", out.data);
+    end
+  end
+
+  // Drop an armed injection in the cycle after its report, as the register block does
+  always @(posedge clk) begin
+    if (rst) begin
+      inj_drop <= 1'b0;
+    end else begin
+      inj_drop <= inj_done;
+      if (inj_drop) inj.arm <= 1'b0;
+      if (inj_done) begin
+        inj_pulses++;
+        if (!inj.arm) begin
+          $error("injection reported while not armed");
           errors++;
-        end else begin
-          expect_t want;
-          want = expected.pop_front();
-          if (want.data !== out.data || want.sof !== out.sof || want.eol !== out.eol) begin
-            $error("pair %0d: got %h sof %b eol %b, expected %h sof %b eol %b", seen_pairs,
-                   out.data, out.sof, out.eol, want.data, want.sof, want.eol);
-            errors++;
-          end
         end
       end
     end
   end
+
+  task automatic arm_injection(inj_target_e target, int bit_index, bit double_flip);
+    @(negedge clk);
+    inj.target = target;
+    inj.bit_index = INJ_BIT_W'(bit_index);
+    inj.double_flip = double_flip;
+    inj.arm = 1'b1;
+  endtask
 
   task automatic load_case(int index);
     string base;
     base = $sformatf("%s/case%0d", vectors, index);
     $readmemh({base, ".cfg"}, case_cfg);
     {geom, cfg} = case_cfg[0];
-    pairs = int'(geom.width) * int'(geom.height) / 2;
-    $readmemh({base, ".in"}, stimulus, 0, pairs - 1);
-    $readmemh({base, ".out"}, response, 0, pairs - 1);
+    u_stream.load({base, ".in"}, {base, ".out"}, int'(geom.width), int'(geom.height));
+    pairs = u_stream.pairs;
     $display("case %0d: %0dx%0d, cycle %0d", index, geom.width, geom.height, cycles);
   endtask
 
-  // Queue the expected pairs of the loaded case
-  task automatic expect_frame();
-    int per_row;
-    per_row = int'(geom.width) / 2;
-    for (int pair = 0; pair < pairs; pair++) begin
-      expect_t want;
-      want.sof  = (pair == 0);
-      want.eol  = ((pair % per_row) == per_row - 1);
-      want.data = response[pair];
-      expected.push_back(want);
+  task automatic wait_idle();
+    int still;
+    still = 0;
+    while (still < 20) begin
+      @(posedge clk);
+      if (frame.idle && u_stream.pending() == 0 && !out.valid) still++;
+      else still = 0;
     end
   endtask
 
-  // Drive pairs first to last - 1 of the loaded case with random gaps
-  task automatic drive(int first, int last);
-    int per_row;
-    per_row = int'(geom.width) / 2;
-    for (int pair = first; pair < last; pair++) begin
-      bit taken;
-      while ($urandom_range(99) < gap_percent) @(posedge clk);
+  task automatic pulse_flush();
+    frame.flush <= 1'b1;
+    @(posedge clk);
+    frame.flush <= 1'b0;
+  endtask
 
-      // Drive at the falling edge and hold until a rising edge takes the pair
-      @(negedge clk);
-      in.valid = 1'b1;
-      in.sof   = (pair == 0);
-      in.eol   = ((pair % per_row) == per_row - 1);
-      in.data  = stimulus[pair];
-      do begin
-        taken = in.ready;
-        @(posedge clk);
-        if (!taken) @(negedge clk);
-      end while (!taken);
-      #1 in.valid = 1'b0;
+  task automatic run_case(int index, int repeats = 1);
+    load_case(index);
+    for (int count = 0; count < repeats; count++) begin
+      u_stream.expect_frame();
+      u_stream.drive(0, pairs);
     end
+    wait_idle();
   endtask
 
   // Flip bits of one line-buffer word as it is written
@@ -162,43 +157,80 @@ module tb_frontend;
     #1 release u_dut.u_linebuf.inject;
   endtask
 
-  task automatic wait_idle();
-    int still;
-    still = 0;
-    while (still < 20) begin
-      @(posedge clk);
-      if (frame.idle && expected.size() == 0 && !out.valid) still++;
-      else still = 0;
+  // Arm a flip through the request port part way into a frame
+  task automatic inject_frame(int index, bit double_flip);
+    int bit_index;
+    int after;
+    bit_index = $urandom_range(MAX_INJ_BIT);
+    load_case(index);
+    after = $urandom_range(pairs / 2);
+    clean_faults = seen_faults;
+    seen_corrected = 0;
+    seen_errors = 0;
+    inj_pulses = 0;
+    u_stream.compare_enable = !double_flip;
+    if (!double_flip) u_stream.expect_frame();
+    fork
+      u_stream.drive(0, pairs);
+      begin
+        repeat (after) @(posedge clk iff (in.valid && in.ready));
+        arm_injection(INJ_FRONTEND_ROW, bit_index, double_flip);
+      end
+    join
+    if (double_flip) repeat (200) @(posedge clk);
+    else wait_idle();
+    $display("%s flip of bit %0d after %0d pairs: %0d reports, %0d corrected, %0d data faults",
+             double_flip ? "double" : "single", bit_index, after, inj_pulses, seen_corrected,
+             seen_errors);
+    if (inj_pulses != 1 || inj.arm) begin
+      $error("injection reported %0d times, arm %b", inj_pulses, inj.arm);
+      errors++;
+    end
+    if (double_flip) begin
+      if (seen_errors == 0) begin
+        $error("injected double flip raised no data fault");
+        errors++;
+      end
+      pulse_flush();
+      seen_faults = clean_faults;
+      u_stream.compare_enable = 1'b1;
+      run_case(index);
+    end else if (seen_corrected == 0 || seen_faults != clean_faults) begin
+      $error("injected single flip: %0d corrected, %0d fault cycles", seen_corrected,
+             seen_faults - clean_faults);
+      errors++;
     end
   endtask
 
-  task automatic run_case(int index, int repeats = 1);
-    load_case(index);
-    for (int count = 0; count < repeats; count++) begin
-      expect_frame();
-      drive(0, pairs);
+  // A request for another store leaves the line buffer alone
+  task automatic foreign_frame(int index);
+    inj_pulses = 0;
+    seen_corrected = 0;
+    arm_injection(INJ_GREEN_ROW, 3, 1'b1);
+    run_case(index);
+    if (inj_pulses != 0 || seen_corrected != 0 || !inj.arm) begin
+      $error("request for another store: %0d reports, %0d corrected, arm %b", inj_pulses,
+             seen_corrected, inj.arm);
+      errors++;
     end
-    wait_idle();
+    inj.arm = 1'b0;
   endtask
 
   initial begin
     int cases;
-    int clean_faults;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("vectors=%s", vectors)) vectors = "build/vectors/frontend";
     process::self().srandom(seed);
     $display("front-end test, seed %0d, vectors %s", seed, vectors);
     errors = 0;
     cycles = 0;
-    seen_pairs = 0;
     seen_faults = 0;
     seen_corrected = 0;
     seen_errors = 0;
-    stalls = 0;
-    taken = 0;
-    ready_percent = 75;
-    gap_percent = 15;
-    compare_enable = 1'b1;
+    inj_pulses = 0;
+    inj = '0;
+    u_stream.ready_percent = 75;
+    u_stream.gap_percent = 15;
     $readmemh({vectors, "/cases.hex"}, case_count);
     cases = int'(case_count[0]);
     if (cases < 1 || cases > MAX_CASES) $fatal(1, "bad case count %0d in %s", cases, vectors);
@@ -212,27 +244,16 @@ module tb_frontend;
     // Present the first pair during reset and in the first cycle after it
     load_case(0);
     rst = 1'b1;
-    in.valid = 1'b1;
-    in.sof = 1'b1;
-    in.eol = 1'b0;
-    in.data = stimulus[0];
+    u_stream.present(0);
     repeat (5) @(posedge clk);
     if (in.ready !== 1'b0) begin
       $error("in.ready high in reset");
       errors++;
     end
     rst <= 1'b0;
-    expect_frame();
-    begin
-      bit taken;
-      do begin
-        @(negedge clk);
-        taken = in.ready;
-        @(posedge clk);
-      end while (!taken);
-    end
-    #1 in.valid = 1'b0;
-    drive(1, pairs);
+    u_stream.expect_frame();
+    u_stream.wait_taken();
+    u_stream.drive(1, pairs);
     wait_idle();
 
     // Every case, the first one twice back to back
@@ -240,14 +261,14 @@ module tb_frontend;
 
     // Full rate with no backpressure
     $display("full rate");
-    ready_percent = 100;
-    gap_percent   = 0;
+    u_stream.ready_percent = 100;
+    u_stream.gap_percent   = 0;
     load_case(cases - 1);
-    expect_frame();
-    stalls = 0;
-    taken  = 0;
+    u_stream.expect_frame();
+    u_stream.stalls = 0;
+    u_stream.taken  = 0;
     fork
-      drive(0, pairs);
+      u_stream.drive(0, pairs);
       begin
         int first;
         @(posedge clk iff (in.valid && in.ready));
@@ -257,42 +278,41 @@ module tb_frontend;
       end
     join
     $display("full rate: %0d pairs taken with %0d stall cycles, %0d rows, %.3f pairs per clock",
-             taken, stalls, geom.height, real'(taken) / real'(taken + stalls));
-    if (stalls > 2 * int'(geom.height)) begin
-      $error("%0d stall cycles in a frame of %0d rows", stalls, geom.height);
+             u_stream.taken, u_stream.stalls, geom.height,
+             real'(u_stream.taken) / real'(u_stream.taken + u_stream.stalls));
+    if (u_stream.stalls > 2 * int'(geom.height)) begin
+      $error("%0d stall cycles in a frame of %0d rows", u_stream.stalls, geom.height);
       errors++;
     end
     wait_idle();
     run_case(cases - 1, 2);
-    ready_percent = 75;
-    gap_percent   = 15;
+    u_stream.ready_percent = 75;
+    u_stream.gap_percent   = 15;
 
     // Flush in mid-frame, then a clean frame
     $display("flush in mid-frame");
     load_case(1 % cases);
-    compare_enable = 1'b0;
-    drive(0, pairs / 2);
+    u_stream.compare_enable = 1'b0;
+    u_stream.drive(0, pairs / 2);
     repeat (3) @(posedge clk);
-    frame.flush <= 1'b1;
-    @(posedge clk);
-    frame.flush <= 1'b0;
+    pulse_flush();
     @(posedge clk);
     if (!frame.idle && !in.valid) begin
       $error("not idle after flush");
       errors++;
     end
-    compare_enable = 1'b1;
+    u_stream.compare_enable = 1'b1;
     run_case(1 % cases);
 
     // Reset in mid-frame, then a frame from the first cycle after reset
     $display("reset in mid-frame");
     load_case(2 % cases);
-    compare_enable = 1'b0;
-    drive(0, pairs / 3);
+    u_stream.compare_enable = 1'b0;
+    u_stream.drive(0, pairs / 3);
     rst <= 1'b1;
     repeat (3) @(posedge clk);
     rst <= 1'b0;
-    compare_enable = 1'b1;
+    u_stream.compare_enable = 1'b1;
     run_case(2 % cases);
 
     // Single-bit errors are corrected and the frame stays exact
@@ -300,9 +320,9 @@ module tb_frontend;
     clean_faults   = seen_faults;
     seen_corrected = 0;
     load_case(1 % cases);
-    expect_frame();
+    u_stream.expect_frame();
     fork
-      drive(0, pairs);
+      u_stream.drive(0, pairs);
       begin
         inject_error((2 * LIN_W + 8)'(1) << 5, 40);
         inject_error((2 * LIN_W + 8)'(1) << 44, 100);
@@ -319,34 +339,41 @@ module tb_frontend;
     // A double-bit error raises the data fault; a flush and a clean frame follow
     $display("double-bit line-buffer error");
     seen_errors = 0;
-    compare_enable = 1'b0;
+    u_stream.compare_enable = 1'b0;
     fork
-      drive(0, pairs);
+      u_stream.drive(0, pairs);
       inject_error((2 * LIN_W + 8)'(3) << 7, 60);
     join
     repeat (200) @(posedge clk);
-    frame.flush <= 1'b1;
-    @(posedge clk);
-    frame.flush <= 1'b0;
+    pulse_flush();
     if (seen_errors == 0) begin
       $error("double-bit error raised no data fault");
       errors++;
     end
     seen_faults = clean_faults;
-    compare_enable = 1'b1;
+    u_stream.compare_enable = 1'b1;
     run_case(1 % cases);
+
+    // Flips armed through the request port
+    if ($test$plusargs("inject")) begin
+      $display("injection requests");
+      foreign_frame(0);
+      inject_frame(1 % cases, 1'b0);
+      inject_frame(2 % cases, 1'b1);
+      inject_frame(0, 1'b0);
+    end
 
     // Heavy backpressure
     $display("heavy backpressure");
-    ready_percent = 30;
+    u_stream.ready_percent = 30;
     run_case(0);
 
-    clean_faults = seen_faults;
-    if (clean_faults != 0) begin
-      $error("%0d cycles with faults on clean frames", clean_faults);
+    if (seen_faults != 0) begin
+      $error("%0d cycles with faults on clean frames", seen_faults);
       errors++;
     end
-    $display("%0d pairs compared, %0d cycles", seen_pairs, cycles);
+    errors += u_stream.errors;
+    $display("%0d pairs compared, %0d cycles", u_stream.seen_pairs, cycles);
     if (errors == 0) begin
       $display("PASS");
     end else begin

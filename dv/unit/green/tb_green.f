@@ -9,6 +9,7 @@ rtl/common/klt_ram_sp.sv
 rtl/common/models/fakeram7_2048x39.sv
 rtl/common/klt_skid.sv
 rtl/common/klt_linebuf.sv
+rtl/common/klt_inj_mask.sv
 rtl/common/klt_recip_rom.sv
 rtl/common/klt_recip.sv
 rtl/green/klt_green_interp.sv

@@ -7,11 +7,14 @@ module tb_klt_green;
   localparam int unsigned CASES = 5;
   localparam int unsigned MAX_ERRORS = 20;
   localparam int unsigned PIPE_SLACK = 24;
+  localparam int unsigned MAX_INJ_BIT = 18;
 
   logic clk;
   logic rst;
   geom_cfg_t geom;
   green_cfg_t cfg;
+  inj_req_t inj;
+  logic inj_done;
 
   klt_frame_if frame ();
   klt_pix_if #(.LANE_W(PIX_W)) pix_in ();
@@ -19,14 +22,16 @@ module tb_klt_green;
   klt_fault_if fault ();
 
   klt_green u_dut (
-      .clk  (clk),
-      .rst  (rst),
-      .geom (geom),
-      .cfg  (cfg),
-      .frame(frame.unit),
-      .in   (pix_in.snk),
-      .out  (pix_out.src),
-      .fault(fault.src)
+      .clk     (clk),
+      .rst     (rst),
+      .geom    (geom),
+      .cfg     (cfg),
+      .frame   (frame.unit),
+      .in      (pix_in.snk),
+      .out     (pix_out.src),
+      .fault   (fault.src),
+      .inj     (inj),
+      .inj_done(inj_done)
   );
 
   // Frames from the vector file
@@ -51,6 +56,7 @@ module tb_klt_green;
   int single_frame;
   int stray_frame;
   int double_frame;
+  int inject_frame;
 
   // Checking state
   int current;
@@ -63,6 +69,8 @@ module tb_klt_green;
   int case_hits[CASES+1];
   int corrected_total;
   int fault_total;
+  int inj_pulses;
+  logic inj_drop;
 
   initial begin
     clk = 1'b0;
@@ -175,6 +183,23 @@ module tb_klt_green;
     if (!rst) begin
       corrected_total += int'(fault.corrected);
       if (fault.fault[FLT_ECC_DATA]) fault_total++;
+    end
+  end
+
+  // Drop an armed injection in the cycle after its report, as the register block does
+  always @(posedge clk) begin
+    if (rst) begin
+      inj_drop <= 1'b0;
+    end else begin
+      inj_drop <= inj_done;
+      if (inj_drop) inj.arm <= 1'b0;
+      if (inj_done) begin
+        inj_pulses++;
+        if (!inj.arm) begin
+          $error("injection reported while not armed");
+          errors++;
+        end
+      end
     end
   end
 
@@ -339,12 +364,18 @@ module tb_klt_green;
     run_frame(f);
   endtask
 
-  // Flip one or two bits of stored words in mid-frame
-  task automatic error_frame(input int f, input bit two_bits);
+  // Flip one or two bits of a stored word in mid-frame, by forcing the line
+  // buffer's mask or through the request port
+  task automatic error_frame(input int f, input bit two_bits, input bit by_request = 1'b0);
     int total;
     int corrected_before;
     int faults_before;
+    int bit_index;
+    int after;
     total = frame_width[f] * frame_height[f] / 2;
+    bit_index = $urandom_range(MAX_INJ_BIT);
+    after = $urandom_range(total / 2);
+    inj_pulses = 0;
     wait_idle();
     set_frame(f);
     current = f;
@@ -355,7 +386,14 @@ module tb_klt_green;
     faults_before = fault_total;
     fork
       drive_frame(f, -1);
-      begin
+      if (by_request) begin
+        repeat (after) @(posedge clk iff (pix_in.valid && pix_in.ready));
+        @(negedge clk);
+        inj.target = INJ_GREEN_ROW;
+        inj.bit_index = INJ_BIT_W'(bit_index);
+        inj.double_flip = two_bits;
+        inj.arm = 1'b1;
+      end else begin
         // Corrupt one written codeword through the line buffer's own mask
         wait (u_dut.live_row == 8);
         do @(negedge clk); while (!u_dut.take);
@@ -370,6 +408,14 @@ module tb_klt_green;
     discard  = 1'b0;
     $display("frame %0d: %0d-bit errors injected, %0d corrected, %0d double-bit faults", f,
              two_bits ? 2 : 1, corrected_total - corrected_before, fault_total - faults_before);
+    if (by_request) begin
+      $display("frame %0d: requested flip of bit %0d after %0d pairs, %0d reports", f, bit_index,
+               after, inj_pulses);
+      if (inj_pulses != 1 || inj.arm) begin
+        $error("frame %0d: injection reported %0d times, arm %b", f, inj_pulses, inj.arm);
+        errors++;
+      end
+    end
     if (two_bits) begin
       if (fault_total == faults_before) begin
         $error("frame %0d: no fault for a double-bit error", f);
@@ -406,6 +452,7 @@ module tb_klt_green;
     if (!$value$plusargs("single_frame=%d", single_frame)) single_frame = -1;
     if (!$value$plusargs("stray_frame=%d", stray_frame)) stray_frame = -1;
     if (!$value$plusargs("double_frame=%d", double_frame)) double_frame = -1;
+    if (!$value$plusargs("inject_frame=%d", inject_frame)) inject_frame = -1;
     $display("green test, seed %0d, vectors %s, stall %0d%%, backpressure %0d%%", seed, path,
              stall_percent, backpressure_percent);
 
@@ -417,6 +464,8 @@ module tb_klt_green;
     pix_in.sof = 1'b0;
     pix_in.eol = 1'b0;
     pix_in.data = '0;
+    inj = '0;
+    inj_pulses = 0;
     frame.flush = 1'b0;
     geom = '0;
     cfg = '0;
@@ -435,7 +484,10 @@ module tb_klt_green;
       else if (f == flush_frame) flush_in_frame(f);
       else if (f == single_frame) error_frame(f, 1'b0);
       else if (f == double_frame) error_frame(f, 1'b1);
-      else run_frame(f);
+      else if (f == inject_frame) begin
+        error_frame(f, 1'b0, 1'b1);
+        error_frame(f, 1'b1, 1'b1);
+      end else run_frame(f);
     end
 
     $display("cases hit: one-sided horizontal %0d, one-sided vertical %0d,", case_hits[1],
@@ -449,7 +501,7 @@ module tb_klt_green;
         errors++;
       end
     end
-    if (fault_total != 0 && double_frame < 0) begin
+    if (fault_total != 0 && double_frame < 0 && inject_frame < 0) begin
       $error("unexpected double-bit faults");
       errors++;
     end

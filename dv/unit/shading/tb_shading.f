@@ -10,9 +10,11 @@ rtl/common/klt_ram_sp.sv
 rtl/common/models/fakeram7_2048x39.sv
 rtl/common/klt_skid.sv
 rtl/common/klt_pwl.sv
+rtl/common/klt_inj_mask.sv
 rtl/shading/klt_shading_grid.sv
 rtl/shading/klt_shading_rows.sv
 rtl/shading/klt_shading.sv
+dv/tb/klt_tb_stream.sv
 dv/unit/shading/tb_shading.sv
 rtl/shading/klt_shading_chk.sv
 rtl/shading/klt_shading_bind.sv

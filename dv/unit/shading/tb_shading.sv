@@ -7,17 +7,15 @@ module tb_shading;
   localparam int unsigned MAX_CASES = 16;
   localparam int unsigned CFG_W = $bits(geom_cfg_t) + $bits(shading_cfg_t);
   localparam int unsigned WATCHDOG = 2000000;
-
-  typedef struct packed {
-    logic sof;
-    logic eol;
-    logic [1:0][PIX_W-1:0] data;
-  } expect_t;
+  localparam int unsigned MAX_INJ_BIT = 18;
+  localparam int unsigned READ_WORDS = 6;
 
   logic clk;
   logic rst;
   geom_cfg_t geom;
   shading_cfg_t cfg;
+  inj_req_t inj;
+  logic inj_done;
 
   klt_frame_if frame ();
   klt_pix_if #(.LANE_W(LIN_W)) in ();
@@ -30,37 +28,44 @@ module tb_shading;
   klt_fault_if fault ();
 
   klt_shading u_dut (
-      .clk  (clk),
-      .rst  (rst),
-      .geom (geom),
-      .cfg  (cfg),
-      .frame(frame),
-      .tbl  (tbl),
-      .in   (in),
-      .out  (out),
-      .fault(fault)
+      .clk     (clk),
+      .rst     (rst),
+      .geom    (geom),
+      .cfg     (cfg),
+      .frame   (frame),
+      .tbl     (tbl),
+      .in      (in),
+      .out     (out),
+      .fault   (fault),
+      .inj     (inj),
+      .inj_done(inj_done)
+  );
+
+  klt_tb_stream #(
+      .IN_LANE_W (LIN_W),
+      .OUT_LANE_W(PIX_W),
+      .MAX_PAIRS (MAX_FRAME)
+  ) u_stream (
+      .clk   (clk),
+      .rst   (rst),
+      .source(in),
+      .sink  (out)
   );
 
   string vectors;
   logic [31:0] case_count[1];
   logic [CFG_W-1:0] case_cfg[1];
-  logic [2*LIN_W-1:0] stimulus[MAX_FRAME];
-  logic [2*PIX_W-1:0] response[MAX_FRAME];
   logic [SHD_BANKS*2*SHD_GAIN_W-1:0] grid[SHD_BANK_WORDS];
-  expect_t expected[$];
   int pairs;
   int errors;
   int cycles;
   int seed;
-  int seen_pairs;
   int seen_faults;
   int seen_corrected;
   int seen_errors;
-  int stalls;
-  int taken;
-  int ready_percent;
-  int gap_percent;
-  bit compare_enable;
+  int clean_faults;
+  int inj_pulses;
+  logic inj_drop;
 
   initial begin
     clk = 1'b0;
@@ -71,37 +76,32 @@ module tb_shading;
   always @(posedge clk) begin
     cycles <= cycles + 1;
     if (cycles > WATCHDOG) begin
-      $display("watchdog: %0d pairs still expected", expected.size());
+      $display("watchdog: %0d pairs still expected", u_stream.pending());
       $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG);
     end
   end
 
-  // Random output backpressure
-  always @(posedge clk) begin
-    out.ready <= ($urandom_range(99) < ready_percent);
-  end
-
-  // Compare every output pair
+  // Count fault reports
   always @(posedge clk) begin
     if (!rst) begin
       seen_faults += (fault.fault != '0);
       seen_errors += fault.fault[FLT_ECC_CONFIG];
       seen_corrected += fault.corrected;
-      stalls += (in.valid && !in.ready && taken != 0);
-      taken += (in.valid && in.ready);
-      if (out.valid && out.ready && compare_enable) begin
-        seen_pairs++;
-        if (expected.size() == 0) begin
-          $error("unexpected pair %h", out.data);
+    end
+  end
+
+  // Drop an armed injection in the cycle after its report, as the register block does
+  always @(posedge clk) begin
+    if (rst) begin
+      inj_drop <= 1'b0;
+    end else begin
+      inj_drop <= inj_done;
+      if (inj_drop) inj.arm <= 1'b0;
+      if (inj_done) begin
+        inj_pulses++;
+        if (!inj.arm) begin
+          $error("injection reported while not armed");
           errors++;
-        end else begin
-          expect_t want;
-          want = expected.pop_front();
-          if (want.data !== out.data || want.sof !== out.sof || want.eol !== out.eol) begin
-            $error("pair %0d: got %h sof %b eol %b, expected %h sof %b eol %b", seen_pairs,
-                   out.data, out.sof, out.eol, want.data, want.sof, want.eol);
-            errors++;
-          end
         end
       end
     end
@@ -112,55 +112,25 @@ module tb_shading;
     base = $sformatf("%s/case%0d", vectors, index);
     $readmemh({base, ".cfg"}, case_cfg);
     {geom, cfg} = case_cfg[0];
-    pairs = int'(geom.width) * int'(geom.height) / 2;
-    $readmemh({base, ".in"}, stimulus, 0, pairs - 1);
-    $readmemh({base, ".out"}, response, 0, pairs - 1);
+    u_stream.load({base, ".in"}, {base, ".out"}, int'(geom.width), int'(geom.height));
+    pairs = u_stream.pairs;
     $readmemh({base, ".grid"}, grid);
     $display("case %0d: %0dx%0d, cycle %0d", index, geom.width, geom.height, cycles);
   endtask
 
-  // Queue the expected pairs of the loaded case
-  task automatic expect_frame();
-    int per_row;
-    per_row = int'(geom.width) / 2;
-    for (int pair = 0; pair < pairs; pair++) begin
-      expect_t want;
-      want.sof  = (pair == 0);
-      want.eol  = ((pair % per_row) == per_row - 1);
-      want.data = response[pair];
-      expected.push_back(want);
-    end
-  endtask
-
-  // Drive pairs first to last - 1 of the loaded case with random gaps
-  task automatic drive(int first, int last);
-    int per_row;
-    per_row = int'(geom.width) / 2;
-    for (int pair = first; pair < last; pair++) begin
-      bit taken;
-      while ($urandom_range(99) < gap_percent) @(posedge clk);
-
-      // Drive at the falling edge and hold until a rising edge takes the pair
-      @(negedge clk);
-      in.valid = 1'b1;
-      in.sof   = (pair == 0);
-      in.eol   = ((pair % per_row) == per_row - 1);
-      in.data  = stimulus[pair];
-      do begin
-        taken = in.ready;
-        @(posedge clk);
-        if (!taken) @(negedge clk);
-      end while (!taken);
-      #1 in.valid = 1'b0;
-    end
-  endtask
-
-  // Copy the grid into the active table as the register block does
-  task automatic write_table();
+  // Copy the grid into the active table as the register block does, arming
+  // an injection just before the write of word inject_addr when asked
+  task automatic write_table(int inject_addr = -1, int bit_index = 0, bit double_flip = 1'b0);
     @(negedge clk);
     tbl.table_ready = 1'b0;
     for (int addr = 0; addr < SHD_BANK_WORDS; addr++) begin
       bit taken;
+      if (addr == inject_addr) begin
+        inj.target = INJ_SHD_ACTIVE;
+        inj.bit_index = INJ_BIT_W'(bit_index);
+        inj.double_flip = double_flip;
+        inj.arm = 1'b1;
+      end
       tbl.valid = 1'b1;
       tbl.we = 1'b1;
       tbl.addr = 9'(addr);
@@ -174,14 +144,14 @@ module tb_shading;
     tbl.we = 1'b0;
   endtask
 
-  // Read a few words back through the table port; data follow two cycles
-  // after the transfer
-  task automatic read_table(int count);
+  // Read words back through the table port; data follow two cycles after
+  // the transfer
+  task automatic read_table(int count, int only_addr = -1, logic [SHD_BANKS-1:0] rerror = '0);
     @(negedge clk);
     for (int index = 0; index < count; index++) begin
       int addr;
       bit taken;
-      addr = $urandom_range(SHD_BANK_WORDS - 1);
+      addr = (only_addr < 0) ? $urandom_range(SHD_BANK_WORDS - 1) : only_addr;
       tbl.valid = 1'b1;
       tbl.we = 1'b0;
       tbl.addr = 9'(addr);
@@ -191,9 +161,9 @@ module tb_shading;
       end while (!taken);
       tbl.valid = 1'b0;
       @(negedge clk);
-      if (!tbl.rvalid || tbl.rdata !== grid[addr] || tbl.rerror !== '0) begin
-        $error("table read of word %0d: rvalid %b, got %h, expected %h", addr, tbl.rvalid,
-               tbl.rdata, grid[addr]);
+      if (!tbl.rvalid || tbl.rerror !== rerror || (rerror == '0 && tbl.rdata !== grid[addr])) begin
+        $error("table read of word %0d: rvalid %b, rerror %b, got %h, expected %h", addr,
+               tbl.rvalid, tbl.rerror, tbl.rdata, grid[addr]);
         errors++;
       end
     end
@@ -204,9 +174,15 @@ module tb_shading;
     still = 0;
     while (still < 20) begin
       @(posedge clk);
-      if (frame.idle && expected.size() == 0 && !out.valid) still++;
+      if (frame.idle && u_stream.pending() == 0 && !out.valid) still++;
       else still = 0;
     end
+  endtask
+
+  task automatic pulse_flush();
+    frame.flush <= 1'b1;
+    @(posedge clk);
+    frame.flush <= 1'b0;
   endtask
 
   task automatic run_case(int index, int repeats = 1);
@@ -215,15 +191,74 @@ module tb_shading;
     read_table(4);
     tbl.table_ready = 1'b1;
     for (int count = 0; count < repeats; count++) begin
-      expect_frame();
-      drive(0, pairs);
+      u_stream.expect_frame();
+      u_stream.drive(0, pairs);
     end
     wait_idle();
   endtask
 
+  // Arm a flip into lane 0 of one of the first grid words during the copy,
+  // then read the word back and stream a frame over it
+  task automatic inject_case(int index, bit double_flip);
+    int bit_index;
+    int addr;
+    bit_index = $urandom_range(MAX_INJ_BIT);
+    addr = $urandom_range(READ_WORDS - 1);
+    load_case(index);
+    clean_faults = seen_faults;
+    inj_pulses   = 0;
+    write_table(addr, bit_index, double_flip);
+    repeat (3) @(posedge clk);
+    if (inj_pulses != 1 || inj.arm) begin
+      $error("injection reported %0d times, arm %b", inj_pulses, inj.arm);
+      errors++;
+    end
+    read_table(1, addr, double_flip ? SHD_BANKS'(1) : '0);
+    tbl.table_ready = 1'b1;
+    seen_corrected = 0;
+    seen_errors = 0;
+    u_stream.compare_enable = !double_flip;
+    if (!double_flip) u_stream.expect_frame();
+    u_stream.drive(0, pairs);
+    if (double_flip) repeat (200) @(posedge clk);
+    else wait_idle();
+    $display("%s flip of bit %0d in word %0d: %0d corrected, %0d configuration faults",
+             double_flip ? "double" : "single", bit_index, addr, seen_corrected, seen_errors);
+    if (double_flip) begin
+      if (seen_errors == 0) begin
+        $error("injected double flip raised no configuration fault");
+        errors++;
+      end
+      pulse_flush();
+      seen_faults = clean_faults;
+      u_stream.compare_enable = 1'b1;
+      run_case(index);
+    end else if (seen_corrected == 0 || seen_faults != clean_faults) begin
+      $error("injected single flip: %0d corrected, %0d fault cycles", seen_corrected,
+             seen_faults - clean_faults);
+      errors++;
+    end
+  endtask
+
+  // A request for another store leaves the grid alone
+  task automatic foreign_case(int index);
+    inj_pulses = 0;
+    seen_corrected = 0;
+    inj.target = INJ_GAM_ACTIVE;
+    inj.bit_index = INJ_BIT_W'(3);
+    inj.double_flip = 1'b1;
+    inj.arm = 1'b1;
+    run_case(index);
+    if (inj_pulses != 0 || seen_corrected != 0 || !inj.arm) begin
+      $error("request for another store: %0d reports, %0d corrected, arm %b", inj_pulses,
+             seen_corrected, inj.arm);
+      errors++;
+    end
+    inj.arm = 1'b0;
+  endtask
+
   initial begin
     int cases;
-    int clean_faults;
     int start_stalls;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("vectors=%s", vectors)) vectors = "build/vectors/shading";
@@ -231,15 +266,13 @@ module tb_shading;
     $display("shading test, seed %0d, vectors %s", seed, vectors);
     errors = 0;
     cycles = 0;
-    seen_pairs = 0;
     seen_faults = 0;
     seen_corrected = 0;
     seen_errors = 0;
-    stalls = 0;
-    taken = 0;
-    ready_percent = 75;
-    gap_percent = 15;
-    compare_enable = 1'b1;
+    inj_pulses = 0;
+    inj = '0;
+    u_stream.ready_percent = 75;
+    u_stream.gap_percent = 15;
     $readmemh({vectors, "/cases.hex"}, case_count);
     cases = int'(case_count[0]);
     if (cases < 1 || cases > MAX_CASES) $fatal(1, "bad case count %0d in %s", cases, vectors);
@@ -258,26 +291,15 @@ module tb_shading;
     // Present the first pair during reset and in the first cycle after it
     load_case(0);
     rst = 1'b1;
-    in.valid = 1'b1;
-    in.sof = 1'b1;
-    in.eol = 1'b0;
-    in.data = stimulus[0];
+    u_stream.present(0);
     repeat (5) @(posedge clk);
     if (in.ready !== 1'b0) begin
       $error("in.ready high in reset");
       errors++;
     end
     rst <= 1'b0;
-    expect_frame();
-    begin
-      bit taken;
-      do begin
-        @(negedge clk);
-        taken = in.ready;
-        @(posedge clk);
-      end while (!taken);
-    end
-    #1 in.valid = 1'b0;
+    u_stream.expect_frame();
+    u_stream.wait_taken();
 
     // The frame is held while the table is not ready
     write_table();
@@ -288,7 +310,7 @@ module tb_shading;
     end
     read_table(8);
     tbl.table_ready = 1'b1;
-    drive(1, pairs);
+    u_stream.drive(1, pairs);
     wait_idle();
 
     // Every case, the first one twice back to back
@@ -296,63 +318,62 @@ module tb_shading;
 
     // Full rate with no backpressure
     $display("full rate");
-    ready_percent = 100;
-    gap_percent   = 0;
+    u_stream.ready_percent = 100;
+    u_stream.gap_percent   = 0;
     load_case(cases - 1);
     write_table();
     tbl.table_ready = 1'b1;
-    expect_frame();
-    stalls = 0;
-    taken  = 0;
+    u_stream.expect_frame();
+    u_stream.stalls = 0;
+    u_stream.taken  = 0;
     fork
-      drive(0, pairs);
+      u_stream.drive(0, pairs);
       begin
         int first;
         @(posedge clk iff (in.valid && in.ready));
         first = cycles;
         @(posedge clk iff (out.valid && out.ready));
-        start_stalls = stalls;
+        start_stalls = u_stream.stalls;
         $display("full rate: first output %0d cycles after the first input pair, %0d stall cycles",
                  cycles - first, start_stalls);
       end
     join
     $display("full rate: %0d pairs taken, %0d stall cycles after the first output, %0d rows",
-             taken, stalls - start_stalls, geom.height);
-    if (stalls - start_stalls > 2 * int'(geom.height)) begin
-      $error("%0d stall cycles in a frame of %0d rows", stalls - start_stalls, geom.height);
+             u_stream.taken, u_stream.stalls - start_stalls, geom.height);
+    if (u_stream.stalls - start_stalls > 2 * int'(geom.height)) begin
+      $error("%0d stall cycles in a frame of %0d rows", u_stream.stalls - start_stalls,
+             geom.height);
       errors++;
     end
     wait_idle();
     run_case(cases - 1, 2);
-    ready_percent = 75;
-    gap_percent   = 15;
+    u_stream.ready_percent = 75;
+    u_stream.gap_percent   = 15;
 
     // Flush in mid-frame, then a clean frame
     $display("flush in mid-frame");
     load_case(1 % cases);
-    compare_enable = 1'b0;
-    drive(0, pairs / 2);
+    u_stream.compare_enable = 1'b0;
+    u_stream.drive(0, pairs / 2);
     repeat (3) @(posedge clk);
-    frame.flush <= 1'b1;
-    @(posedge clk);
-    frame.flush <= 1'b0;
+    pulse_flush();
     @(posedge clk);
     if (!frame.idle && !in.valid) begin
       $error("not idle after flush");
       errors++;
     end
-    compare_enable = 1'b1;
+    u_stream.compare_enable = 1'b1;
     run_case(1 % cases);
 
     // Reset in mid-frame, then a frame from the first cycle after reset
     $display("reset in mid-frame");
     load_case(2 % cases);
-    compare_enable = 1'b0;
-    drive(0, pairs / 3);
+    u_stream.compare_enable = 1'b0;
+    u_stream.drive(0, pairs / 3);
     rst <= 1'b1;
     repeat (3) @(posedge clk);
     rst <= 1'b0;
-    compare_enable = 1'b1;
+    u_stream.compare_enable = 1'b1;
     run_case(2 % cases);
 
     // A single-bit error in the active grid is corrected and counted
@@ -363,8 +384,8 @@ module tb_shading;
     u_dut.u_grid.g_lane[0].u_ram.g_macros.g_row[0].g_column[0].u_macro.mem[5][3] ^= 1'b1;
     tbl.table_ready = 1'b1;
     seen_corrected  = 0;
-    expect_frame();
-    drive(0, pairs);
+    u_stream.expect_frame();
+    u_stream.drive(0, pairs);
     wait_idle();
     if (seen_corrected == 0 || seen_faults != clean_faults) begin
       $error("single-bit grid error: %0d corrected, %0d fault cycles", seen_corrected,
@@ -376,32 +397,39 @@ module tb_shading;
     $display("double-bit grid error");
     u_dut.u_grid.g_lane[0].u_ram.g_macros.g_row[0].g_column[0].u_macro.mem[5][20] ^= 1'b1;
     seen_errors = 0;
-    compare_enable = 1'b0;
-    drive(0, pairs);
+    u_stream.compare_enable = 1'b0;
+    u_stream.drive(0, pairs);
     repeat (200) @(posedge clk);
-    frame.flush <= 1'b1;
-    @(posedge clk);
-    frame.flush <= 1'b0;
+    pulse_flush();
     if (seen_errors == 0) begin
       $error("double-bit grid error raised no configuration fault");
       errors++;
     end
     seen_faults = clean_faults;
-    expected.delete();
-    compare_enable = 1'b1;
+    u_stream.drop_expected();
+    u_stream.compare_enable = 1'b1;
     run_case(1 % cases);
+
+    // Flips armed through the request port
+    if ($test$plusargs("inject")) begin
+      $display("injection requests");
+      foreign_case(0);
+      inject_case(1 % cases, 1'b0);
+      inject_case(1 % cases, 1'b1);
+      inject_case(0, 1'b0);
+    end
 
     // Heavy backpressure
     $display("heavy backpressure");
-    ready_percent = 30;
+    u_stream.ready_percent = 30;
     run_case(0);
 
-    clean_faults = seen_faults;
-    if (clean_faults != 0) begin
-      $error("%0d cycles with faults on clean frames", clean_faults);
+    if (seen_faults != 0) begin
+      $error("%0d cycles with faults on clean frames", seen_faults);
       errors++;
     end
-    $display("%0d pairs compared, %0d cycles", seen_pairs, cycles);
+    errors += u_stream.errors;
+    $display("%0d pairs compared, %0d cycles", u_stream.seen_pairs, cycles);
     if (errors == 0) begin
       $display("PASS");
     end else begin
