@@ -652,5 +652,5 @@ The arithmetic of each unit, its latency and its limits are given in:
 * :doc:`common` (shared modules)
 * :doc:`ingress`, :doc:`frontend`, :doc:`shading`
 * :doc:`demosaic` (green and colour-difference reconstruction)
-* :doc:`color`, :doc:`dma`
+* :doc:`color`, :doc:`stats`, :doc:`dma`
 * :doc:`regs`, :doc:`safety`

@@ -14,6 +14,8 @@ rtl/cdiff/klt_cdiff_chk.sv
 rtl/cdiff/klt_cdiff_bind.sv
 rtl/color/klt_color_chk.sv
 rtl/color/klt_color_bind.sv
+rtl/stats/klt_stats_chk.sv
+rtl/stats/klt_stats_bind.sv
 rtl/dma/klt_dma_chk.sv
 rtl/dma/klt_dma_bind.sv
 rtl/regs/klt_regs_chk.sv

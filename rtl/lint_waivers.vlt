@@ -1,14 +1,8 @@
 `verilator_config
 
-// Statistics fields wait for the statistics unit, and the safety manager
-// takes its committed fields from the register block over klt_ctl_if
-lint_off -rule UNUSEDSIGNAL -file "*rtl/klt_isp.sv" -match "*'cfg'\[345:316,105:0\]*"
-
-// Statistics readout is driven by the DMA and read by the statistics unit,
-// which is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/klt_stats_if.sv" -match "*'rd_en'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/klt_stats_if.sv" -match "*'rd_addr'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/klt_stats_if.sv" -match "*'release_bank'*"
+// The safety manager takes its committed fields from the register block
+// over klt_ctl_if
+lint_off -rule UNUSEDSIGNAL -file "*rtl/klt_isp.sv" -match "*'cfg'\[105:0\]*"
 
 // The sequencer times a frame from its grant, so frame_start is read only by
 // the unit testbenches and the safety proof

@@ -15,14 +15,338 @@ module klt_stats
            klt_fault_if.src   fault
 );
 
-  // Placeholder until the unit is built
-  assign frame.idle = 1'b1;
-  assign rd.bank_valid = 1'b0;
-  assign rd.bank = 1'b0;
-  assign rd.rd_data = '0;
-  assign rd.rd_error = 1'b0;
-  assign fault.corrected = '0;
-  assign fault.fault = '0;
-  assign inj_done = 1'b0;
+  localparam int unsigned LANES = 2;
+  localparam int unsigned CHANNELS = 3;
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned ZONE_W = $clog2(STATS_ZONES_X);
+  localparam int unsigned ZONE_ADDR_W = $clog2(STATS_ZONES);
+  localparam int unsigned HIST_WORD_W = $clog2(STATS_BINS / 4);
+  localparam int unsigned SIZE_W = 8;
+  localparam int unsigned INDEX_W = ZONE_W + 1;
+  localparam logic [INDEX_W-1:0] COLUMN_LIMIT = INDEX_W'(STATS_ZONES_X);
+  localparam logic [INDEX_W-1:0] ROW_LIMIT = INDEX_W'(STATS_ZONES_Y);
+
+  typedef enum logic [1:0] {
+    FRAME_IDLE,
+    FRAME_RUN,
+    FRAME_DRAIN,
+    FRAME_DONE
+  } frame_state_e;
+
+  // Zone index, saturating at its limit, and offset inside the zone
+  typedef struct packed {
+    logic [INDEX_W-1:0] index;
+    logic [SIZE_W-1:0]  offset;
+  } place_t;
+
+  function automatic place_t step_place(place_t place, logic [SIZE_W-1:0] size,
+                                        logic [INDEX_W-1:0] limit);
+    place_t next;
+    if ((SIZE_W + 1)'(place.offset) + 1'b1 < (SIZE_W + 1)'(size)) begin
+      next.index  = place.index;
+      next.offset = place.offset + 1'b1;
+    end else begin
+      next.index  = (place.index >= limit) ? limit : place.index + 1'b1;
+      next.offset = '0;
+    end
+    return next;
+  endfunction
+
+  frame_state_e                                      state;
+  logic                                              fill_bank;
+  logic         [BANKS-1:0]                          bank_full;
+  logic                                              shown_bank;
+  logic         [LANES-1:0][CHANNELS-1:0][PIX_W-1:0] in_rgb;
+  logic                                              transfer;
+  logic                                              accept;
+  logic                                              start;
+
+  assign in_rgb = in.data;
+  assign transfer = in.valid && in.ready;
+  assign start = transfer && in.sof && state == FRAME_IDLE && !bank_full[fill_bank];
+  assign accept = start || (transfer && state == FRAME_RUN);
+
+  // Place the pair in the zone grid
+  logic   [HEIGHT_W-1:0]             row_count;
+  place_t                            row_place;
+  place_t                            column_place;
+  logic   [HEIGHT_W-1:0]             pair_row;
+  place_t                            pair_row_place;
+  place_t [   LANES-1:0]             lane_place;
+  place_t                            next_column;
+  logic                              zone_on;
+  logic                              row_in;
+  logic                              last_pair;
+  logic                              row_done;
+  logic   [   LANES-1:0]             lane_hit;
+  logic   [   LANES-1:0][ZONE_W-1:0] lane_zone;
+
+  assign zone_on = cfg.zone_w != '0 && cfg.zone_h != '0;
+
+  always_comb begin
+    pair_row = in.sof ? '0 : row_count;
+    pair_row_place = in.sof ? '0 : row_place;
+    lane_place[0] = in.sof ? '0 : column_place;
+    lane_place[1] = step_place(lane_place[0], cfg.zone_w, COLUMN_LIMIT);
+    next_column = step_place(lane_place[1], cfg.zone_w, COLUMN_LIMIT);
+    row_in = zone_on && pair_row_place.index < ROW_LIMIT;
+    last_pair = in.eol && pair_row == geom.height - 1'b1;
+    row_done       = in.eol && row_in &&
+        (last_pair || (SIZE_W + 1)'(pair_row_place.offset) + 1'b1 >= (SIZE_W + 1)'(cfg.zone_h));
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_hit[lane]  = row_in && lane_place[lane].index < COLUMN_LIMIT;
+      lane_zone[lane] = lane_place[lane].index[ZONE_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || frame.flush) begin
+      row_count    <= '0;
+      row_place    <= '0;
+      column_place <= '0;
+    end else if (accept) begin
+      if (in.eol) begin
+        row_count    <= pair_row + 1'b1;
+        row_place    <= step_place(pair_row_place, cfg.zone_h, ROW_LIMIT);
+        column_place <= '0;
+      end else begin
+        row_count    <= pair_row;
+        row_place    <= pair_row_place;
+        column_place <= next_column;
+      end
+    end
+  end
+
+  // Register the pair
+  logic                                      valid1;
+  logic [LANES-1:0][CHANNELS-1:0][PIX_W-1:0] rgb1;
+  logic [LANES-1:0]                          hit1;
+  logic [LANES-1:0][  ZONE_W-1:0]            zone1;
+  logic                                      row_done1;
+  logic                                      start1;
+
+  always_ff @(posedge clk) begin
+    if (rst || frame.flush) begin
+      valid1 <= 1'b0;
+      start1 <= 1'b0;
+    end else begin
+      valid1 <= accept;
+      start1 <= start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rgb1      <= in_rgb;
+    hit1      <= lane_hit;
+    zone1     <= lane_zone;
+    row_done1 <= row_done;
+  end
+
+  // Track the frame
+  logic hist_busy;
+  logic zone_complete;
+
+  always_ff @(posedge clk) begin
+    if (rst || frame.flush) begin
+      state <= FRAME_IDLE;
+    end else begin
+      case (state)
+        FRAME_IDLE: begin
+          if (start) begin
+            state <= last_pair ? FRAME_DRAIN : FRAME_RUN;
+          end
+        end
+        FRAME_RUN: begin
+          if (accept && last_pair) begin
+            state <= FRAME_DRAIN;
+          end
+        end
+        FRAME_DRAIN: begin
+          if (!valid1 && !start1 && !hist_busy && zone_complete) begin
+            state <= FRAME_DONE;
+          end
+        end
+        default: begin
+          state <= FRAME_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Hand over and release banks
+  // The older of two complete banks is shown first. Completion and release
+  // can meet in one cycle, but only on different banks.
+  logic             complete;
+  logic             release_bank;
+  logic [BANKS-1:0] clear_bank;
+
+  assign complete = !frame.flush && state == FRAME_DRAIN && !valid1 && !start1 && !hist_busy &&
+      zone_complete;
+  assign release_bank = rd.release_bank && rd.bank_valid;
+  assign shown_bank = bank_full[fill_bank] ? fill_bank : !fill_bank;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fill_bank <= 1'b0;
+      bank_full <= '0;
+    end else begin
+      if (release_bank) begin
+        bank_full[shown_bank] <= 1'b0;
+      end
+      if (complete) begin
+        bank_full[fill_bank] <= 1'b1;
+        fill_bank            <= !fill_bank;
+      end
+    end
+  end
+
+  // Clear a released histogram one cycle late, so that a read issued with the
+  // release still sees the counts. A flush clears the bank in progress only.
+  logic released;
+  logic released_bank;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      released <= 1'b0;
+    end else begin
+      released <= release_bank;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    released_bank <= shown_bank;
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      clear_bank[bank] = (released && released_bank == 1'(bank)) ||
+          (frame.flush && fill_bank == 1'(bank) && !bank_full[bank]);
+    end
+  end
+
+  // Show the older bank and report idle
+  // Releasing the older of two complete banks shows the newer one in the next
+  // cycle, so idle waits one more cycle for that bank to be seen first
+  logic revealed;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      revealed <= 1'b0;
+    end else begin
+      revealed <= release_bank && &bank_full;
+    end
+  end
+
+  assign rd.bank_valid = |bank_full;
+  assign rd.bank = shown_bank;
+  assign frame.idle = state == FRAME_IDLE && !bank_full[fill_bank] && !revealed;
+
+  // Count the luma histogram
+  logic                                    read_hist;
+  logic                                    hist_bank;
+  logic [HIST_WORD_W-1:0]                  hist_word;
+  logic [            3:0][STATS_SUM_W-1:0] hist_data;
+
+  klt_stats_hist #(
+      .LANES   (LANES),
+      .CHANNELS(CHANNELS),
+      .BANKS   (BANKS)
+  ) u_hist (
+      .clk       (clk),
+      .rst       (rst),
+      .flush     (frame.flush),
+      .in_valid  (valid1),
+      .in_rgb    (rgb1),
+      .fill_bank (fill_bank),
+      .clear_bank(clear_bank),
+      .read_bank (hist_bank),
+      .read_word (hist_word),
+      .read_data (hist_data),
+      .busy      (hist_busy)
+  );
+
+  // Sum the zones
+  logic                        read_zone;
+  logic [3:0][STATS_SUM_W-1:0] zone_data;
+  logic [1:0]                  zone_corrected;
+  logic                        zone_broken;
+
+  assign read_zone = rd.rd_en && rd.rd_addr < STATS_ADDR_W'(STATS_ZONES);
+
+  klt_stats_zone #(
+      .LANES   (LANES),
+      .CHANNELS(CHANNELS),
+      .BANKS   (BANKS)
+  ) u_zone (
+      .clk           (clk),
+      .rst           (rst),
+      .flush         (frame.flush),
+      .start         (start1),
+      .zone_on       (zone_on),
+      .zone_h        (cfg.zone_h),
+      .height        (geom.height),
+      .clip_level    (cfg.clip_level),
+      .in_valid      (valid1),
+      .in_rgb        (rgb1),
+      .in_hit        (hit1),
+      .in_zone       (zone1),
+      .in_row_done   (row_done1),
+      .fill_bank     (fill_bank),
+      .complete      (zone_complete),
+      .read_en       (read_zone),
+      .read_bank     (shown_bank),
+      .read_addr     (ZONE_ADDR_W'(rd.rd_addr)),
+      .read_data     (zone_data),
+      .read_corrected(zone_corrected),
+      .read_broken   (zone_broken),
+      .inj           (inj),
+      .inj_done      (inj_done)
+  );
+
+  // Read out
+  logic read_valid;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      read_valid <= 1'b0;
+      read_hist  <= 1'b0;
+    end else begin
+      read_valid <= rd.rd_en;
+      read_hist  <= rd.rd_en && !read_zone;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd.rd_en) begin
+      hist_bank <= shown_bank;
+      hist_word <= HIST_WORD_W'(rd.rd_addr - STATS_ADDR_W'(STATS_ZONES));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid) begin
+      rd.rd_data <= read_hist ? hist_data : zone_data;
+    end
+  end
+
+  // Report errors with the read word
+  logic zone_read;
+
+  assign zone_read = read_valid && !read_hist;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rd.rd_error     <= 1'b0;
+      fault.corrected <= '0;
+      fault.fault     <= '0;
+    end else begin
+      rd.rd_error     <= zone_read && zone_broken;
+      fault.corrected <= zone_read ? CORR_W'(zone_corrected) : '0;
+      fault.fault     <= zone_read && zone_broken ? FAULT_W'(1 << FLT_ECC_DATA) : '0;
+    end
+  end
+
+  logic unused_geom;
+  assign unused_geom = ^{geom.width, geom.bayer};
 
 endmodule

@@ -1,0 +1,227 @@
+Statistics unit
+===============
+
+``klt_stats`` accumulates the statistics block of every frame from the R, G
+and B stream between colour-difference reconstruction and the colour unit.
+It only watches that stream. A pair is taken in every cycle in which
+``in.valid`` and ``in.ready`` are both high, two pixels a clock at full rate,
+and the unit has no way to hold the stream back. Each frame fills one of two
+banks. A bank holds 192 zone records in a RAM and 256 luma histogram counters
+in flops. When a frame is complete its bank is handed to the DMA over
+``klt_stats_if``, and the next frame fills the other bank. The contents of
+the block (zone sums, clipped counts and histogram bins) are defined in the
+interface specification, section "Statistics block".
+
+Ports
+-----
+
+=========  ======================  ================================================
+port       type                    function
+=========  ======================  ================================================
+clk        logic                   clock
+rst        logic                   synchronous reset
+geom       geom_cfg_t              frame geometry (only ``height`` is used)
+cfg        stats_cfg_t             ``zone_w``, ``zone_h``, ``clip_level``
+frame      klt_frame_if.unit       flush and idle
+in         klt_pix_if.mon          42-bit lanes: [13:0] R, [27:14] G, [41:28] B
+rd         klt_stats_if.stats      bank hand-over and readout
+inj        inj_req_t               fault injection request
+inj_done   logic (out)             one-cycle pulse when a requested flip is written
+fault      klt_fault_if.src        corrected count and ``FLT_ECC_DATA``
+=========  ======================  ================================================
+
+``geom`` and ``cfg`` must be stable from the first pair of a frame until its
+bank is handed over, which the frame grant ensures.
+
+Pixel position
+--------------
+
+The unit counts rows and pairs itself. The pair with ``sof`` is row 0,
+column 0, and every ``eol`` starts a new row at column 0. Lane 0 of pair
+``j`` is column ``2j`` and lane 1 is column ``2j + 1``. The last pair of the
+frame is the pair with ``eol`` in row ``geom.height - 1``. Pairs that arrive
+while no frame is open (before ``sof`` or after the last pair) are ignored.
+
+A frame may start only while ``frame.idle`` is high. A ``sof`` that arrives
+while the unit is not idle is ignored together with the rest of its frame,
+and the bound checker flags it.
+
+Zones are tracked with a running zone index and an offset inside the zone
+for the column and for the row, so no division is made. The index saturates
+at 16 across and 12 down, which means no zone. With ``zone_w`` or ``zone_h``
+at 0 no pixel is in a zone. Because the two pixels of a pair are stepped one
+after the other, any zone width from 1 to 255 is allowed, and with an odd
+width the two pixels of a pair can lie in adjacent zones. A zone that no
+pixel reaches (to the right of the frame or below it) gets a record of four
+zero words.
+
+Histogram
+---------
+
+Every pixel of a frame adds one to bin ``(54 R + 183 G + 19 B) >> 14``,
+whether or not it lies in a zone. The luma takes two stages (the three
+constant products, then their sum). The third stage decodes the two bins of
+the pair into an increment of 0, 1 or 2 for each of the 256 bins, and the
+fourth adds the increment into every counter of the filling bank at once.
+Each counter has its own incrementer, shared by the two banks, so the two
+pixels of a pair in one bin add 2, and a bin hit in consecutive cycles is
+never read before its last update. No read-modify-write of a selected
+counter takes place, so there is no hazard to forward.
+
+The counters are 32-bit flops (2 x 256 x 32 bits). This is the one array of
+the design over 4,096 bits that is not placed in RAM macros, because two
+data-dependent updates per cycle cannot be served by a single-port macro.
+
+Zone sums
+---------
+
+The current row of zones is accumulated in 16 records of flops (32-bit R, G
+and B sums and clipped count). A pixel is clipped when any of its R, G and B
+is at least ``clip_level``. In the stage after the input register the unit
+forms, for each field, the values of both lanes and their sum. In the next
+stage every zone adds whichever of these belongs to it: the pair sum when
+both pixels lie in the zone, the one lane that does, or zero. Every zone has
+its own adder and updates every cycle, so pairs split across zones, pairs
+inside one zone and long runs in one zone all count at full rate without a
+hazard.
+
+When the pair that ends a zone row is added (the ``eol`` of the last image
+row of the zone row, or the frame's last pair while a zone row is open), the
+16 completed records are copied into a shadow register and the accumulators
+restart from zero. The writer then moves the shadow into the bank RAM, one
+record per cycle, in 16 cycles. A new zone row can complete after one image
+row at the earliest, so lines must hold at least 16 pairs (32 pixels), which
+every legal width does.
+
+Zone rows that no image row reaches (``zy x zone_h >= height``, all 12 when
+the zones are off) are written as zeros. At the start of a frame the writer
+steps through the zone rows, adding ``zone_h`` to the first line of each, to
+find the first such row, and writes the zero records of it and every row
+after it in the cycles in which no shadow record is waiting. In every legal
+geometry the zero records are written long before the frame ends. Every one
+of the 192 records of a bank is therefore written in every frame, and a zone
+bank needs no clearing.
+
+Banks and readout
+-----------------
+
+The unit fills the banks alternately, starting with bank 0 after reset. A
+bank is complete when the last pair of its frame has left the histogram
+pipeline and all 12 zone rows are in the RAM. The unit then sets
+``rd.bank_valid`` with ``rd.bank`` and moves on to the other bank. With two
+complete banks waiting, the older one is shown first and the newer one in
+the cycle after the older one is released. ``rd.bank_valid`` and
+``rd.bank`` do not change until ``rd.release_bank``, and ``bank_valid`` falls
+in the cycle after the release unless the other bank is also complete.
+
+Read word ``a`` of the shown bank by raising ``rd.rd_en`` with ``rd.rd_addr``
+in cycle *t*. ``rd.rd_data`` holds the word in cycle *t + 2* and keeps it
+until the next read.
+
+==============  ==============================================================
+address         content
+==============  ==============================================================
+0 to 191        zone record ``16 zy + zx``: R in [31:0], G in [63:32],
+                B in [95:64], clipped count in [127:96]
+192 to 255      bins ``4k`` to ``4k + 3`` for ``k = a - 192``, bin ``4k`` in
+                [31:0]
+==============  ==============================================================
+
+Reads must only be made while ``bank_valid`` is high, at addresses below
+256, and any number of cycles apart. ``release_bank`` is ignored while
+``bank_valid`` is low. The histogram of the released bank is cleared in the
+cycle after the release, so a read issued together with the release still
+returns the counts, and the bank is ready for the next frame without a
+clearing pass. A bank released without being read is cleared in the same
+way.
+
+Frame control
+-------------
+
+``frame.idle`` is high when the unit holds no frame, the last frame's bank
+has been shown and the bank the next frame will fill is free. It is
+therefore low from the cycle after the first pair of a frame until the
+frame's bank is shown, and stays low while the bank for the next frame
+waits for its release, so the sequencer grants the next frame only after the
+readout. ``bank_valid`` for a frame always rises at least one cycle before
+``idle``.
+
+``frame.flush`` acts in the cycle it is high. It clears the pipeline, the
+position counters, the zone accumulators, the shadow and the writer, and the
+histogram of the bank in progress, and returns the unit to idle without
+showing that bank. A complete bank that waits for its release is kept. A
+flush in the cycle in which a bank would complete discards it.
+
+Latency
+-------
+
+A pair taken in cycle *t* is in the zone accumulators from cycle *t + 3* and
+in the histogram counters from cycle *t + 5*. When the frame's last pair is
+taken in cycle *t*, ``bank_valid`` rises in cycle *t + 21* if that pair ends
+a zone row, which then has to be written, and in cycle *t + 6* if the zone
+rows were complete before. ``idle`` follows one cycle later when the other
+bank is free.
+
+Zone bank RAM and ECC
+---------------------
+
+Each bank has one ``klt_ram_sp`` of 192 words of 144 bits, which the wrapper
+builds from four ``fakeram7_2048x39`` macros (eight for both banks). A word
+holds two SECDED codewords of 64 data bits and 8 check bits:
+
+============  ================================================
+bits          content
+============  ================================================
+[71:0]        codeword of R and G (record bits [63:0])
+[143:72]      codeword of B and clipped count (record bits [127:64])
+============  ================================================
+
+The bank being filled is only written and the shown bank is only read, so
+the writer and the DMA never meet on one RAM. Both codewords of a read word
+are decoded in the cycle before ``rd_data``. A single-bit error is corrected
+and counted in ``fault.corrected`` (0 to 2 per word). A double-bit error in
+either codeword sets ``rd.rd_error`` with that word and raises
+``FLT_ECC_DATA``. The word is returned as received. ``fault`` and
+``rd_error`` come from flops and are valid in the cycle of ``rd_data``. The
+RAM is not scrubbed, so a word read twice reports its error twice. The
+histogram flops carry no check bits.
+
+Fault injection
+---------------
+
+The zone banks are injection target 13 (``INJ_STATS_BANK``). While ``inj``
+is armed for it, the flip goes into the first codeword (bits [71:0]) of the
+next record written into either zone bank, at the encoder output, and
+``inj_done`` pulses in the cycle of that write. One record is flipped per
+arming. Writes happen only while a frame is in progress, so a request armed
+while the unit is idle waits for the next frame. The flipped record is the
+first written after arming, which is either a record of a completed zone
+row or a zero record of a zone row below the frame, as the writer order
+above gives. A flipped record that belongs to a frame that is then flushed
+is overwritten by the next frame and never read.
+
+A single flip is corrected and counted when the DMA reads the word, and the
+block is unchanged. A double flip sets ``rd_error`` on that word and raises
+``FLT_ECC_DATA``.
+
+Checker
+-------
+
+``klt_stats_chk`` is bound to every instance by ``klt_stats_bind.sv``.
+
+=====================  ======================================================
+assertion              property
+=====================  ======================================================
+a_read_valid           ``rd_en`` only while ``bank_valid``
+a_release_valid        ``release_bank`` only while ``bank_valid``
+a_read_addr            ``rd_addr`` below 256 with ``rd_en``
+a_bank_held            ``bank_valid`` and ``bank`` hold until a release
+a_sof_idle             a frame starts only while ``idle`` is high
+a_bank_before_idle     a started frame that is not flushed shows a bank before
+                       ``idle`` rises
+a_idle_empty           nothing in the pipeline while ``idle`` is high
+a_shadow_free          a zone row completes only after the previous one has
+                       been drained
+a_bank_port            the DMA never reads the bank RAM that is being written
+a_corrected            at most two corrections per word
+=====================  ======================================================

@@ -1,0 +1,115 @@
+// Statistics unit checker
+
+module klt_stats_chk (
+    input logic       clk,
+    input logic       rst,
+    input logic       flush,
+    input logic       idle,
+    input logic       in_valid,
+    input logic       in_ready,
+    input logic       in_sof,
+    input logic       bank_valid,
+    input logic       bank,
+    input logic       release_bank,
+    input logic       rd_en,
+    input logic [8:0] rd_addr,
+    input logic [3:0] corrected,
+    input logic       pipe_busy,
+    input logic       shadow_load,
+    input logic       shadow_full,
+    input logic       shadow_last,
+    input logic       ram_write,
+    input logic       ram_write_bank,
+    input logic       ram_read
+);
+
+  localparam logic [8:0] WORDS = 9'd256;
+
+  // Readout only on a valid bank
+  a_read_valid :
+  assert property (@(posedge clk) disable iff (rst) rd_en |-> bank_valid)
+  else $error("statistics read while bank_valid is low");
+
+  a_release_valid :
+  assert property (@(posedge clk) disable iff (rst) release_bank |-> bank_valid)
+  else $error("statistics bank released while bank_valid is low");
+
+  a_read_addr :
+  assert property (@(posedge clk) disable iff (rst) rd_en |-> rd_addr < WORDS)
+  else $error("statistics read address out of range");
+
+  // Hold the shown bank until released
+  a_bank_held :
+  assert property (@(posedge clk) disable iff (rst)
+      bank_valid && !release_bank |=> bank_valid && $stable(
+      bank
+  ))
+  else $error("statistics bank dropped or changed without a release");
+
+  // A frame starts only on an idle unit
+  a_sof_idle :
+  assert property (@(posedge clk) disable iff (rst || flush) in_valid && in_ready && in_sof |-> idle)
+  else $error("frame started while the statistics unit is not idle");
+
+  // Every completed frame hands over a bank before idle
+  logic owed;
+  logic handed;
+  logic shown;
+  logic valid_before;
+  logic release_before;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      valid_before   <= 1'b0;
+      release_before <= 1'b0;
+    end else begin
+      valid_before   <= bank_valid;
+      release_before <= release_bank;
+    end
+  end
+
+  assign shown = bank_valid && (!valid_before || release_before);
+
+  always_ff @(posedge clk) begin
+    if (rst || flush) begin
+      owed   <= 1'b0;
+      handed <= 1'b0;
+    end else if (in_valid && in_ready && in_sof && idle) begin
+      owed   <= 1'b1;
+      handed <= 1'b0;
+    end else begin
+      if (idle) begin
+        owed <= 1'b0;
+      end
+      if (shown) begin
+        handed <= 1'b1;
+      end
+    end
+  end
+
+  a_bank_before_idle :
+  assert property (@(posedge clk) disable iff (rst || flush) idle && owed |-> handed)
+  else $error("statistics unit idle before the bank of its frame was shown");
+
+  // Nothing in flight while idle
+  a_idle_empty :
+  assert property (@(posedge clk) disable iff (rst) idle |-> !pipe_busy)
+  else $error("statistics pipeline busy while idle");
+
+  // A zone row drains before the next one lands
+  a_shadow_free :
+  assert property (@(posedge clk) disable iff (rst || flush)
+      shadow_load |-> !shadow_full || shadow_last)
+  else $error("zone row completed before the previous one was written");
+
+  // The DMA never reads the bank being written
+  a_bank_port :
+  assert property (@(posedge clk) disable iff (rst)
+      ram_write && ram_read |-> ram_write_bank != bank)
+  else $error("zone bank read and written in one cycle");
+
+  a_corrected :
+  assert property (@(posedge clk) disable iff (rst) corrected <= 4'd2)
+  else $error("more corrections than codewords in a word");
+
+endmodule
