@@ -4,9 +4,9 @@ Input checker
 The input checker (``klt_ingress``) takes the sensor stream, holds it in the
 1,024-pair elastic buffer and checks each frame in stream order at the buffer
 output before it enters the pipeline. It also gates frames for the
-sequencer and keeps the primary frame and line counters. The sensor cannot
-be stalled, so ``s_axis_tready`` is high in every cycle out of reset and low
-in reset.
+sequencer, keeps the primary frame and line counters and generates the
+known-answer test frame (``klt_ingress_gen``). The sensor cannot be stalled,
+so ``s_axis_tready`` is high in every cycle out of reset and low in reset.
 
 Ports
 -----
@@ -15,13 +15,15 @@ Ports
 port                dir    function
 ==================  =====  =================================================
 clk, rst            in     clock and synchronous reset
-geom                in     committed geometry (``W``, ``H``)
-cfg                 in     ``ingress_cfg_t``, not used (see `Limits`_)
+geom                in     committed geometry (``W``, ``H``, Bayer phase)
+cfg                 in     ``ingress_cfg_t``, pattern of the test frame
 s_axis_*            in     sensor stream, as in the interface specification
 seq                 \-     ``klt_seq_if.ingress``
 frame               \-     ``klt_frame_if.unit``
 out                 out    ``klt_pix_if.src``, 12-bit lanes
 fault               out    ``klt_fault_if.src``
+inj                 in     ``inj_req_t``, injection request
+inj_done            out    pulse when a flip has been written into the buffer
 ==================  =====  =================================================
 
 Normal operation
@@ -33,7 +35,8 @@ A buffer word holds both pixels, the SOF and end-of-line flags and a flag
 for a beat with only lane 0 kept (``tkeep`` of ``4'b0011``). Lane 1 of such a
 beat is stored as 0. Words are 27 bits with 8 SECDED check bits and are held
 in a ``klt_ram_1r1w`` of 1,024 words, so one push and one pop can happen in
-every cycle.
+every cycle. While a test frame runs, the generator takes the place of the
+input register (see `Known-answer test frame`_).
 
 Reads are prefetched into a short pipeline (RAM output, registered word,
 decoded word). The decoded word is the buffer head. The checker takes its
@@ -107,9 +110,11 @@ Elastic buffer overflow
 -----------------------
 
 The buffer holds up to 1,024 pairs, counted from the push until the pair
-leaves the head (passed or dropped), so the prefetched words count. A beat
-that is to be pushed while 1,024 pairs are held, with none leaving the head
-in that cycle, is lost. ``FLT_EB_OVERFLOW`` pulses and the gate closes, and
+leaves the head (passed or dropped), so the prefetched words count. The
+count is ``held`` (11 bits, 0 to 1,024), which you can read at
+``u_ingress.held`` from ``klt_isp`` to find the peak occupancy of a run. A
+beat that is to be pushed while 1,024 pairs are held, with none leaving the
+head in that cycle, is lost. ``FLT_EB_OVERFLOW`` pulses and the gate closes, and
 stays closed until ``seq.restart`` or ``frame.flush``, which the sequencer
 issues for recovery. A held count of 1,024 is legal and raises no fault.
 
@@ -141,17 +146,90 @@ flight. It returns to 0 when a SOF passes the checks and after a restart or
 flush, rises by one at each passed end of line and holds its value between
 frames, so it never moves by more than one line at a time.
 
+Known-answer test frame
+-----------------------
+
+A ``seq.test_start`` pulse replaces the sensor by the generator for one
+frame. The sequencer gives the pulse only while no frame is in flight and
+the pipeline is idle. As on a restart, the pulse clears the buffer, the read
+pipeline and a pending grant, so buffered sensor beats and the beat in the
+input register in that cycle are discarded uncounted. The checker state, the line counter and the frame
+counter are kept. The input gate closes.
+
+The generator latches ``geom`` and ``cfg.test_pattern`` at the pulse and
+writes one frame of ``W`` x ``H`` pixels with the pattern given in the
+interface specification's "Known-answer test frame". With the pulse in cycle
+``T``, the SOF beat is written in cycle ``T + 2``. Each line is ``W/2``
+beats in consecutive cycles, ``eol`` set on the last, followed by 16 idle
+cycles, and the frame ends with the last beat of line ``H``. Lane 0 holds
+the left pixel. The pixel values need no multiplier. The ramp adds
+constants per pair and per line, the bar index advances on a pair counter
+that is compared with ``W/16``, the LFSR steps twice per beat and the
+checker reads bit 2 of the pair index and bit 3 of the row. Test beats pass
+through the buffer, the grant and the frame checks exactly as sensor beats
+do.
+
+``seq.test_running`` is high from the cycle after ``test_start`` until the
+test window ends. In the window every sensor beat is dropped without a fault
+and counted in ``seq.test_dropped``. The window ends at the first sensor SOF
+that arrives on ``s_axis`` in or after the cycle in which the last test beat
+is written into the buffer. That SOF is not counted. As after a restart, it
+opens the gate when ``seq.run`` is high, and ``test_running`` falls two
+cycles after it arrives. ``s_axis_tready`` stays high throughout.
+
+==================  ===================================================
+signal              behaviour
+==================  ===================================================
+``test_running``    set in the cycle after ``test_start``, cleared by
+                    the SOF that ends the window, reset, ``seq.restart``
+                    and ``frame.flush``
+``test_dropped``    32-bit count of dropped sensor beats, saturates at
+                    ``2^32 - 1``, cleared only by reset
+==================  ===================================================
+
+A ``test_start`` while ``test_running`` is still high (the previous test
+frame is complete and no sensor SOF has come yet) starts another test frame
+and the window goes on. ``seq.restart`` or ``frame.flush`` during a test
+frame stops the generator, ends the window and has its usual effect, so
+the next frame is the first sensor SOF after it. A sensor beat that arrived
+in the cycle before the pulse is still counted. ``seq.drop`` during a test
+frame drops the remaining test beats at the buffer head while the generator
+runs on.
+
+Buffer occupancy
+~~~~~~~~~~~~~~~~
+
+A test frame cannot overflow the buffer. The pipeline is idle at
+``test_start``, and the test SOF waits at the head (``seq.sof_waiting``)
+from cycle ``T + 6``. The conditions under which the sequencer gave the
+pulse still hold, so it grants the SOF at once. From the grant on the buffer
+drains one pair per cycle while ``out.ready`` is high, and the generator
+writes at most one pair per cycle, so the buffer holds only the few pairs
+written before the grant.
+
+A late grant or a stalled pipeline is covered as well. The generator forms
+no beat while 1,023 or more pairs are held. A formed beat is written in the
+next cycle, so the count reaches at most 1,024, which is legal, and no test
+beat is lost. The hold only delays the frame and leaves its data unchanged.
+
 Errors
 ------
 
 The buffer word is decoded at the head. A single-bit error is corrected and
 counted on ``fault.corrected``. A double-bit error raises ``FLT_ECC_DATA``
 for one cycle and the word is used as received. The recovery that follows
-restarts the unit. Each word is decoded and counted once, however long it waits at the
-head.
+restarts the unit. Each word is decoded and counted once, however long it
+waits at the head.
 
-Limits
-------
+Fault injection
+~~~~~~~~~~~~~~~
 
-The known-answer test frame is not built. ``cfg`` (``TEST_FRAME``) has no
-effect, and the frame always comes from the sensor stream.
+The elastic buffer is injection target ``INJ_ELASTIC`` (3). While
+``inj.arm`` is high for this target, the flip from ``klt_inj_mask`` is XORed
+into the codeword at the encoder output on the next write into the buffer
+(sensor or test beat), and ``inj_done`` pulses in that cycle. Beats
+that are dropped at the gate are not written and do not take the flip. The
+flipped word is decoded as above when it reaches the head, so a single flip
+is corrected and counted and a double flip raises ``FLT_ECC_DATA``. A word
+that is discarded by a restart or a ``test_start`` before it reaches the
+head raises nothing.

@@ -526,7 +526,9 @@ commit and no recovery. The ingress then empties the elastic buffer and
 feeds it, in place of the sensor, with one frame of the committed geometry
 and Bayer phase (``STATUS.TEST_RUNNING``). It emits one beat a cycle, with
 ``tuser[0]`` on the first beat, ``tlast`` on the last beat of each line and
-16 idle cycles after each line. The frame is granted and processed like a
+16 idle cycles after each line. It pauses while the elastic buffer is
+within one pair of full, so a late grant never overflows the buffer. The
+frame is granted and processed like a
 sensor frame and gets its own frame count, descriptor and record, with
 status bit 5 set.
 

@@ -167,8 +167,8 @@ frame_count      from unit  primary frame counter, advanced in the cycle
                             after each grant pulse and loaded from
                             ``count_value`` in the cycle after ``count_load``
 line_count       from unit  primary line counter of the frame in flight
-test_running     from unit  high from ``test_start`` until the first sensor SOF
-                            after the test frame's last beat
+test_running     from unit  high from the cycle after ``test_start`` until the
+                            first sensor SOF after the test frame's last beat
 test_dropped     from unit  ``TEST_DROPPED``, sensor beats dropped for test
                             frames
 ===============  =========  ========================================================

@@ -1,6 +1,7 @@
 # Malformed frames at 64-pixel lines, 2 to 4 lines a frame, with the real
-# 1,024-pair buffer. Sensor beats (valid, SOF, tlast, tkeep, data), grants and
-# output stalls are free, the sequencer runs and never restarts, drops or
+# 1,024-pair buffer. Sensor beats (valid, SOF, tlast, tkeep, data), grants,
+# output stalls, test frame starts (at any time, with any pattern) and
+# injection requests are free, the sequencer runs and never restarts, drops or
 # flushes. The harness judges each granted frame from the beats that leave the
 # buffer head (an early SOF judges it when it reaches the head) and numbers
 # frames by their grants. For a watched frame (any of the first four),
@@ -16,7 +17,7 @@ depth 20
 smtbmc yices
 
 [script]
-read_slang --top klt_ingress_formal klt_pkg.sv klt_secded_pkg.sv klt_pix_if.sv klt_fault_if.sv klt_frame_if.sv klt_seq_if.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_1r1w.sv fakeregfile_128x64.sv klt_ingress.sv klt_ingress_formal.sv
+read_slang --top klt_ingress_formal klt_pkg.sv klt_secded_pkg.sv klt_pix_if.sv klt_fault_if.sv klt_frame_if.sv klt_seq_if.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_1r1w.sv fakeregfile_128x64.sv klt_inj_mask.sv klt_ingress_gen.sv klt_ingress.sv klt_ingress_formal.sv
 prep -top klt_ingress_formal
 
 [files]
@@ -30,5 +31,7 @@ rtl/common/klt_secded_enc.sv
 rtl/common/klt_secded_dec.sv
 rtl/common/klt_ram_1r1w.sv
 rtl/common/models/fakeregfile_128x64.sv
+rtl/common/klt_inj_mask.sv
+rtl/ingress/klt_ingress_gen.sv
 rtl/ingress/klt_ingress.sv
 formal/klt_ingress_formal.sv

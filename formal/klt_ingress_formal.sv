@@ -5,17 +5,20 @@ module klt_ingress_formal
 #(
     parameter int unsigned WIDTH = 64
 ) (
-    input logic          clk,
-    input logic          s_axis_tvalid,
-    input logic   [31:0] s_axis_tdata,
-    input logic   [ 3:0] s_axis_tkeep,
-    input logic   [ 0:0] s_axis_tuser,
-    input logic          s_axis_tlast,
-    input logic          grant,
-    input logic          out_ready,
-    input logic   [ 2:0] height_pick,
-    input logic   [ 1:0] watch_pick,
-    input bayer_e        bayer
+    input logic                clk,
+    input logic                s_axis_tvalid,
+    input logic         [31:0] s_axis_tdata,
+    input logic         [ 3:0] s_axis_tkeep,
+    input logic         [ 0:0] s_axis_tuser,
+    input logic                s_axis_tlast,
+    input logic                grant,
+    input logic                out_ready,
+    input logic         [ 2:0] height_pick,
+    input logic         [ 1:0] watch_pick,
+    input bayer_e              bayer,
+    input logic                test_start,
+    input ingress_cfg_t        cfg,
+    input inj_req_t            inj
 );
 
   typedef enum logic [1:0] {
@@ -30,7 +33,7 @@ module klt_ingress_formal
   logic started = 1'b0;
   logic s_axis_tready;
   geom_cfg_t geom;
-  ingress_cfg_t cfg;
+  logic inj_done;
 
   klt_seq_if seq ();
   klt_frame_if frame ();
@@ -40,16 +43,16 @@ module klt_ingress_formal
   assign rst = !started;
   always_ff @(posedge clk) started <= 1'b1;
 
-  // Tie the sequencer to a running, never restarted stream
+  // Run the sequencer without restarts, and start test frames at any time
   assign seq.run = 1'b1;
   assign seq.grant = grant;
   assign seq.restart = 1'b0;
   assign seq.drop = 1'b0;
   assign seq.count_load = 1'b0;
   assign seq.count_value = '0;
+  assign seq.test_start = test_start;
   assign frame.flush = 1'b0;
   assign out.ready = out_ready;
-  assign cfg = '0;
 
   klt_ingress u_ingress (
       .clk          (clk),
@@ -65,7 +68,9 @@ module klt_ingress_formal
       .seq          (seq),
       .frame        (frame),
       .out          (out),
-      .fault        (fault)
+      .fault        (fault),
+      .inj          (inj),
+      .inj_done     (inj_done)
   );
 
   // Hold the height and the watched frame from the first cycle

@@ -1,1 +1,2 @@
+rtl/ingress/klt_ingress_gen.sv
 rtl/ingress/klt_ingress.sv

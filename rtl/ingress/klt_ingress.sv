@@ -44,10 +44,26 @@ module klt_ingress
   logic in_valid;
   beat_t in_beat;
 
+  // Test frame
+  logic testing;
+  logic resume;
+  logic sensor_valid;
+  logic test_drop;
+  logic [31:0] dropped;
+  logic gen_busy;
+  logic gen_valid;
+  logic gen_hold;
+  logic gen_sof;
+  logic gen_eol;
+  logic [1:0][RAW_W-1:0] gen_data;
+  beat_t gen_beat;
+  beat_t push_beat;
+
   // Gate and occupancy
   logic gate_open;
   logic overflowed;
   logic restart;
+  logic empty;
   logic push_request;
   logic push;
   logic overflow;
@@ -56,6 +72,8 @@ module klt_ingress
   logic [COUNT_W-1:0] stored;
   logic [PTR_W-1:0] write_ptr;
   logic [PTR_W-1:0] read_ptr;
+  logic [CODE_W-1:0] encoded;
+  logic [CODE_W-1:0] inject_mask;
   logic [CODE_W-1:0] write_code;
 
   // Read pipeline
@@ -90,11 +108,11 @@ module klt_ingress
   logic out_free;
   logic unused_inputs;
 
-  // The test frame is not built, and the geometry check ignores the phase
-  assign unused_inputs = ^{cfg, geom.bayer, s_axis_tdata[31:28], s_axis_tdata[15:12]};
+  assign unused_inputs = ^{s_axis_tdata[31:28], s_axis_tdata[15:12]};
 
   assign s_axis_tready = !rst;
   assign restart = seq.restart || frame.flush;
+  assign empty = restart || seq.test_start;
 
   // Register the sensor beat
   always_ff @(posedge clk) begin
@@ -113,10 +131,59 @@ module klt_ingress
     in_beat.data[1] <= (s_axis_tkeep == 4'b0011) ? '0 : s_axis_tdata[16+:RAW_W];
   end
 
+  // Generate the test frame. Beats stop being formed at 1,023 held pairs, and
+  // the beat formed one cycle earlier still fits, so a late grant only slows it.
+  assign gen_hold = held >= FULL - 1'b1;
+
+  klt_ingress_gen u_generator (
+      .clk    (clk),
+      .rst    (rst),
+      .start  (seq.test_start),
+      .stop   (restart),
+      .hold   (gen_hold),
+      .geom   (geom),
+      .pattern(cfg.test_pattern),
+      .busy   (gen_busy),
+      .valid  (gen_valid),
+      .sof    (gen_sof),
+      .eol    (gen_eol),
+      .data   (gen_data)
+  );
+
+  assign gen_beat = '{sof: gen_sof, eol: gen_eol, half: 1'b0, data: gen_data};
+
+  // Drop sensor beats from the test start to the first SOF after the frame
+  assign resume = testing && !gen_busy && in_beat.sof;
+  assign sensor_valid = in_valid && (!testing || resume);
+  assign test_drop = in_valid && testing && !resume;
+
+  always_ff @(posedge clk) begin
+    if (rst || restart) begin
+      testing <= 1'b0;
+    end else if (seq.test_start) begin
+      testing <= 1'b1;
+    end else if (in_valid && resume) begin
+      testing <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      dropped <= '0;
+    end else if (test_drop && dropped != '1) begin
+      dropped <= dropped + 1'b1;
+    end
+  end
+
+  assign seq.test_running = testing;
+  assign seq.test_dropped = dropped;
+
   // Open the gate at a SOF while running
   always_comb begin
     push_request = 1'b0;
-    if (in_valid && !restart) begin
+    if (gen_valid) begin
+      push_request = !empty;
+    end else if (sensor_valid && !empty) begin
       if (gate_open) begin
         push_request = !(in_beat.sof && !seq.run);
       end else begin
@@ -135,7 +202,9 @@ module klt_ingress
     end else if (overflow) begin
       gate_open  <= 1'b0;
       overflowed <= 1'b1;
-    end else if (in_valid) begin
+    end else if (seq.test_start) begin
+      gate_open <= 1'b0;
+    end else if (sensor_valid) begin
       if (gate_open && in_beat.sof && !seq.run) begin
         gate_open <= 1'b0;
       end else if (push) begin
@@ -145,13 +214,29 @@ module klt_ingress
   end
 
   // Store the beat
+  assign push_beat = gen_valid ? gen_beat : in_beat;
+
   klt_secded_enc #(
       .DATA_W (WORD_W),
       .CHECK_W(RAM_CHECK_W)
   ) u_enc (
-      .data(in_beat),
-      .code(write_code)
+      .data(push_beat),
+      .code(encoded)
   );
+
+  klt_inj_mask #(
+      .CODE_W(CODE_W),
+      .TARGET(INJ_ELASTIC)
+  ) u_inject (
+      .clk  (clk),
+      .rst  (rst),
+      .inj  (inj),
+      .write(push),
+      .mask (inject_mask),
+      .done (inj_done)
+  );
+
+  assign write_code = encoded ^ inject_mask;
 
   klt_ram_1r1w #(
       .DEPTH(EB_DEPTH),
@@ -170,7 +255,7 @@ module klt_ingress
   assign read = en && (stored != '0);
 
   always_ff @(posedge clk) begin
-    if (rst || restart) begin
+    if (rst || empty) begin
       write_ptr <= '0;
       read_ptr  <= '0;
       stored    <= '0;
@@ -189,7 +274,7 @@ module klt_ingress
   assign en = out_free && !head_blocked;
 
   always_ff @(posedge clk) begin
-    if (rst || restart) begin
+    if (rst || empty) begin
       ram_valid  <= 1'b0;
       code_valid <= 1'b0;
       head_valid <= 1'b0;
@@ -271,7 +356,7 @@ module klt_ingress
   assign seq.sof_waiting = head_valid && head.sof && (state == WAIT_SOF) && !granted;
 
   always_ff @(posedge clk) begin
-    if (rst || restart) begin
+    if (rst || empty) begin
       granted <= 1'b0;
     end else if (seq.grant && seq.sof_waiting) begin
       granted <= 1'b1;
@@ -331,10 +416,5 @@ module klt_ingress
       fault.corrected <= CORR_W'(en && code_valid && decode_corrected);
     end
   end
-
-  // Injection not wired yet
-  assign inj_done = 1'b0;
-  assign seq.test_running = 1'b0;
-  assign seq.test_dropped = '0;
 
 endmodule

@@ -27,5 +27,13 @@ bind klt_ingress klt_ingress_chk u_ingress_chk (
     .head_enable  (en),
     .frame_end    (seq.frame_end),
     .frame_abort  (seq.frame_abort),
-    .malformed    (fault.fault[FLT_MALFORMED])
+    .malformed    (fault.fault[FLT_MALFORMED]),
+    .test_start   (seq.test_start),
+    .test_running (seq.test_running),
+    .test_dropped (seq.test_dropped),
+    .gen_busy     (gen_busy),
+    .gen_valid    (gen_valid),
+    .gen_sof      (gen_beat.sof),
+    .gen_eol      (gen_beat.eol),
+    .push_sof     (push_beat.sof)
 );

@@ -29,7 +29,15 @@ module klt_ingress_chk
     input logic                      head_enable,
     input logic                      frame_end,
     input logic                      frame_abort,
-    input logic                      malformed
+    input logic                      malformed,
+    input logic                      test_start,
+    input logic                      test_running,
+    input logic [              31:0] test_dropped,
+    input logic                      gen_busy,
+    input logic                      gen_valid,
+    input logic                      gen_sof,
+    input logic                      gen_eol,
+    input logic                      push_sof
 );
 
   localparam logic [$clog2(EB_DEPTH):0] FULL = ($clog2(EB_DEPTH) + 1)'(EB_DEPTH);
@@ -65,7 +73,7 @@ module klt_ingress_chk
   // A waiting SOF stays until granted
   a_waiting :
   assert property (@(posedge clk) disable iff (rst || restart)
-      sof_waiting && !grant && !restart |=> sof_waiting)
+      sof_waiting && !grant && !restart && !test_start |=> sof_waiting)
   else $error("waiting SOF left without a grant");
 
   // Judge each granted frame at the buffer head
@@ -138,5 +146,83 @@ module klt_ingress_chk
   a_frame_end_only :
   assert property (@(posedge clk) disable iff (rst || restart) !frame_complete |=> !frame_end)
   else $error("frame end without a complete frame");
+
+  // Test frame input
+  localparam int unsigned GAP = 16;
+
+  logic [PAIR_W-1:0] gen_pairs_q;
+  logic [HEIGHT_W-1:0] gen_lines_q;
+  logic [$clog2(GAP+1)-1:0] gen_idle_q;
+  logic gen_line_ended_q;
+
+  always_ff @(posedge clk) begin
+    if (rst || restart || test_start) begin
+      gen_pairs_q      <= '0;
+      gen_lines_q      <= '0;
+      gen_idle_q       <= '0;
+      gen_line_ended_q <= 1'b0;
+    end else if (gen_valid) begin
+      gen_idle_q       <= '0;
+      gen_line_ended_q <= gen_eol;
+      gen_pairs_q      <= gen_eol ? '0 : gen_pairs_q + 1'b1;
+      if (gen_eol) gen_lines_q <= gen_lines_q + 1'b1;
+    end else if (gen_idle_q != '1) begin
+      gen_idle_q <= gen_idle_q + 1'b1;
+    end
+  end
+
+  // No sensor beat enters while a test frame runs, except the SOF that ends it
+  a_sensor_blocked :
+  assert property (@(posedge clk) disable iff (rst || restart)
+      test_running && push && !gen_valid |-> push_sof && !gen_busy)
+  else $error("sensor beat stored while the test frame runs");
+
+  a_test_end :
+  assert property (@(posedge clk) disable iff (rst || restart)
+      test_running && push && !gen_valid && !test_start |=> !test_running)
+  else $error("test frame still running after the sensor SOF");
+
+  a_gen_running :
+  assert property (@(posedge clk) disable iff (rst) gen_busy |-> test_running)
+  else $error("test frame generated outside a test");
+
+  // Generated lines hold W/2 pairs and frames H lines
+  a_gen_line :
+  assert property (@(posedge clk) disable iff (rst || restart)
+      gen_valid |-> gen_eol == (gen_pairs_q + 1'b1 == PAIR_W'(width >> 1)))
+  else $error("generated line is not W/2 pairs long");
+
+  a_gen_sof :
+  assert property (@(posedge clk) disable iff (rst || restart)
+      gen_valid |-> gen_sof == (gen_pairs_q == '0 && gen_lines_q == '0))
+  else $error("generated SOF misplaced");
+
+  a_gen_lines :
+  assert property (@(posedge clk) disable iff (rst || restart)
+      gen_valid && gen_eol |-> gen_lines_q < height)
+  else $error("generated frame longer than H lines");
+
+  a_gen_frame_end :
+  assert property (@(posedge clk) disable iff (rst || restart)
+      gen_valid && gen_eol && gen_lines_q + 1'b1 == height && !test_start |=> !gen_busy)
+  else $error("generator still busy after line H");
+
+  a_gen_gap :
+  assert property (@(posedge clk) disable iff (rst || restart)
+      gen_valid && gen_line_ended_q |-> gen_idle_q >= GAP)
+  else $error("fewer than 16 idle cycles after a generated line");
+
+  a_gen_stored :
+  assert property (@(posedge clk) disable iff (rst) gen_valid && !restart && !test_start |-> push)
+  else $error("generated beat not stored");
+
+  // Dropped count only rises
+  a_dropped :
+  assert property (@(posedge clk) disable iff (rst) !$isunknown(
+      test_dropped
+  ) |=> test_dropped >= $past(
+      test_dropped
+  ))
+  else $error("TEST_DROPPED fell");
 
 endmodule

@@ -8,6 +8,8 @@ rtl/common/klt_secded_enc.sv
 rtl/common/klt_secded_dec.sv
 rtl/common/klt_ram_1r1w.sv
 rtl/common/models/fakeregfile_128x64.sv
+rtl/common/klt_inj_mask.sv
+rtl/ingress/klt_ingress_gen.sv
 rtl/ingress/klt_ingress.sv
 dv/unit/ingress/tb_ingress.sv
 rtl/ingress/klt_ingress_chk.sv

@@ -3,10 +3,8 @@
 module tb_ingress;
   import klt_pkg::*;
 
-  localparam int unsigned WIDTH = 64;
-  localparam int unsigned HEIGHT = 16;
-  localparam int unsigned BEATS = WIDTH / 2;
-  localparam int unsigned WATCHDOG = 400000;
+  localparam int unsigned WATCHDOG = 1000000;
+  localparam int unsigned GAP = 16;
 
   typedef enum int {
     GOOD,
@@ -29,8 +27,17 @@ module tb_ingress;
   typedef struct packed {
     logic sof;
     logic eol;
+    logic ends;
     logic [1:0][RAW_W-1:0] data;
   } expect_t;
+
+  typedef struct packed {
+    logic model;
+    logic sof;
+    logic eol;
+    logic half;
+    logic [1:0][RAW_W-1:0] data;
+  } sent_t;
 
   logic clk;
   logic rst;
@@ -47,6 +54,8 @@ module tb_ingress;
   klt_frame_if frame ();
   klt_pix_if #(.LANE_W(RAW_W)) out ();
   klt_fault_if fault ();
+  inj_req_t inj;
+  logic inj_done;
 
   klt_ingress u_dut (
       .clk          (clk),
@@ -62,11 +71,19 @@ module tb_ingress;
       .seq          (seq),
       .frame        (frame),
       .out          (out),
-      .fault        (fault)
+      .fault        (fault),
+      .inj          (inj),
+      .inj_done     (inj_done)
   );
 
   // Reference of the gate and the checks
+  int width;
+  int height;
+  int beats;
   expect_t expected[$];
+  sent_t sent[$];
+  sent_t staged;
+  bit staged_valid;
   model_state_e model_state;
   logic model_gate;
   logic model_overflowed;
@@ -91,6 +108,20 @@ module tb_ingress;
   bit grant_enable;
   bit compare_enable;
 
+  // Reference of the test frame window
+  bit window;
+  bit test_written;
+  bit check_timing;
+  bit check_dropped;
+  bit start_test_with_sof;
+  int test_pushes;
+  int last_push_cycle;
+  int test_start_cycle;
+  int waiting_cycle;
+  int held_peak;
+  int seen_inj_done;
+  longint want_dropped;
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -106,13 +137,22 @@ module tb_ingress;
     end
   end
 
-  function automatic void model_reset();
+  // Forget beats that never reached the output
+  function automatic void model_discard();
+    foreach (expected[index]) begin
+      want_start -= expected[index].sof;
+      want_end -= expected[index].ends;
+    end
+    expected.delete();
     model_state = M_WAIT;
+  endfunction
+
+  function automatic void model_reset();
+    model_discard();
     model_gate = 1'b0;
     model_overflowed = 1'b0;
     model_pixels = 0;
     model_lines = 0;
-    expected.delete();
   endfunction
 
   // Apply the checker rules to one buffered beat
@@ -132,7 +172,7 @@ module tb_ingress;
     pixels_before = sof ? 0 : model_pixels;
     lines_before = sof ? 0 : model_lines;
     pixels_next = pixels_before + (half ? 1 : 2);
-    bad = (pixels_before >= WIDTH) || half || (eol && pixels_next != WIDTH);
+    bad = (pixels_before >= width) || half || (eol && pixels_next != width);
     if (bad) begin
       want_malformed++;
       model_state = M_DROP;
@@ -140,13 +180,14 @@ module tb_ingress;
     end
     beat.sof  = sof;
     beat.eol  = eol;
+    beat.ends = eol && (lines_before + 1 == height);
     beat.data = data;
     expected.push_back(beat);
     if (sof) want_start++;
     if (eol) begin
       model_pixels = 0;
       model_lines  = lines_before + 1;
-      if (model_lines == HEIGHT) begin
+      if (model_lines == height) begin
         want_end++;
         model_state = M_WAIT;
       end else begin
@@ -173,10 +214,47 @@ module tb_ingress;
     end
   endfunction
 
+  // Test frame pixels straight from the formulas
+  function automatic void model_test_frame();
+    string phases[4] = '{"RGGB", "GRBG", "GBRG", "BGGR"};
+    string bars[8] = '{"RGB", "RG", "GB", "G", "RB", "R", "B", ""};
+    logic [15:0] lfsr;
+    logic [1:0][RAW_W-1:0] data;
+    lfsr = 16'hACE1;
+    for (int y = 0; y < height; y++) begin
+      for (int pair = 0; pair < beats; pair++) begin
+        for (int lane = 0; lane < 2; lane++) begin
+          int x;
+          x = 2 * pair + lane;
+          case (cfg.test_pattern)
+            TEST_BARS: begin
+              string bar;
+              byte   site;
+              bar = bars[x/(width/8)];
+              site = phases[geom.bayer][2*(y%2)+x%2];
+              data[lane] = '0;
+              for (int index = 0; index < bar.len(); index++) begin
+                if (bar[index] == site) data[lane] = 12'hFFF;
+              end
+            end
+            TEST_RAMP: data[lane] = RAW_W'((67 * x + 131 * y) % 4096);
+            TEST_LFSR: begin
+              data[lane] = lfsr[RAW_W-1:0];
+              lfsr = (lfsr >> 1) ^ (lfsr[0] ? 16'hB400 : 16'h0000);
+            end
+            default:   data[lane] = (((x >> 3) ^ (y >> 3)) & 1) ? 12'hFFF : 12'h000;
+          endcase
+        end
+        model_check(y == 0 && pair == 0, pair == beats - 1, 1'b0, data);
+      end
+    end
+  endfunction
+
   // Drive one beat, with a random gap before it
   task automatic send_beat(logic sof, logic eol, logic half, bit model = 1'b1);
     logic [1:0][RAW_W-1:0] data;
     logic [3:0] junk;
+    bit start_test;
     while ($urandom_range(99) < gap_percent) @(posedge clk);
     data[0] = RAW_W'($urandom);
     data[1] = half ? '0 : RAW_W'($urandom);
@@ -189,27 +267,33 @@ module tb_ingress;
     s_axis_tkeep  = half ? 4'b0011 : ((junk == 4'd0) ? 4'b0111 : 4'b1111);
     s_axis_tuser  = sof;
     s_axis_tlast  = eol;
-    if (model) model_input(sof, eol, half, data);
+    sent.push_back('{model: model, sof: sof, eol: eol, half: half, data: data});
+    start_test = sof && start_test_with_sof;
+    if (start_test) begin
+      seq.test_start = 1'b1;
+      start_test_with_sof = 1'b0;
+    end
     @(posedge clk);
     #1;
     s_axis_tvalid = 1'b0;
     s_axis_tuser  = 1'b0;
     s_axis_tlast  = 1'b0;
+    if (start_test) seq.test_start = 1'b0;
   endtask
 
   // Send one frame of the given kind; the fault sits on line bad_line
   task automatic send_frame(frame_kind_e kind, int bad_line = 3);
-    int beats;
     int lines;
-    lines = (kind == EARLY_SOF) ? bad_line : HEIGHT;
+    int line_beats;
+    lines = (kind == EARLY_SOF) ? bad_line : height;
     for (int line = 0; line < lines; line++) begin
-      beats = BEATS;
-      if (line == bad_line && kind == SHORT_BEAT) beats = BEATS - 1;
-      if (line == bad_line && (kind == LONG_LINE || kind == ODD_LONG)) beats = BEATS + 1;
-      for (int beat = 0; beat < beats; beat++) begin
+      line_beats = beats;
+      if (line == bad_line && kind == SHORT_BEAT) line_beats = beats - 1;
+      if (line == bad_line && (kind == LONG_LINE || kind == ODD_LONG)) line_beats = beats + 1;
+      for (int beat = 0; beat < line_beats; beat++) begin
         logic last;
         logic half;
-        last = (beat == beats - 1);
+        last = (beat == line_beats - 1);
         half = (line == bad_line && kind == SHORT_PIXEL && last) ||
             (line == bad_line && kind == ODD_LONG && beat == 9);
         if (line == bad_line && kind == EOL_MISSING && last) last = 1'b0;
@@ -249,14 +333,40 @@ module tb_ingress;
              seen_malformed, seen_end, cycles);
   endtask
 
+  task automatic set_geometry(int new_width, int new_height, bayer_e bayer);
+    width = new_width;
+    height = new_height;
+    beats = new_width / 2;
+    geom.width = WIDTH_W'(new_width);
+    geom.height = HEIGHT_W'(new_height);
+    geom.bayer = bayer;
+  endtask
+
+  task automatic pulse_test_start();
+    @(posedge clk);
+    seq.test_start <= 1'b1;
+    @(posedge clk);
+    seq.test_start <= 1'b0;
+  endtask
+
+  task automatic arm_injection(bit double_flip, inj_target_e target, int bit_index);
+    @(posedge clk);
+    inj <= '{
+        arm: 1'b1,
+        double_flip: double_flip,
+        target: target,
+        bit_index: INJ_BIT_W'(bit_index)
+    };
+  endtask
+
   task automatic pulse_restart(bit use_flush);
     @(posedge clk);
     if (use_flush) frame.flush <= 1'b1;
     else seq.restart <= 1'b1;
-    model_reset();
     @(posedge clk);
     frame.flush <= 1'b0;
     seq.restart <= 1'b0;
+    @(negedge clk);
   endtask
 
   // Grant waiting SOFs after a short random delay
@@ -307,8 +417,91 @@ module tb_ingress;
       seen_abort += seq.frame_abort;
       seen_end += seq.frame_end;
       seen_start += seq.frame_start;
+      follow_input();
+    end else begin
+      model_reset();
+      sent.delete();
+      staged_valid = 1'b0;
+      window = 1'b0;
+      test_written = 1'b0;
+      want_dropped = 0;
     end
   end
+
+  // Follow the input register, one cycle behind the sensor, with this cycle's controls
+  function automatic void follow_input();
+    bit resume;
+    if (seq.test_running !== window) begin
+      $error("test_running %b, expected %b", seq.test_running, window);
+      errors++;
+    end
+    if (check_dropped && seq.test_dropped !== want_dropped[31:0]) begin
+      $error("test_dropped %0d, expected %0d", seq.test_dropped, want_dropped);
+      errors++;
+    end
+    if (u_dut.held > held_peak) held_peak = u_dut.held;
+    if (inj_done) begin
+      seen_inj_done++;
+      inj.arm <= 1'b0;
+    end
+
+    resume = staged_valid && window && test_written && staged.sof;
+    if (staged_valid && window && !resume && want_dropped < 64'hFFFF_FFFF) want_dropped++;
+    if (seq.restart || frame.flush) begin
+      model_reset();
+      window = 1'b0;
+    end else if (seq.test_start) begin
+      model_discard();
+      model_gate = 1'b0;
+      window = 1'b1;
+      test_written = 1'b0;
+      test_pushes = 0;
+      test_start_cycle = cycles;
+      waiting_cycle = 0;
+      model_test_frame();
+    end else begin
+      if (resume) window = 1'b0;
+      if (staged_valid && !window && staged.model) begin
+        model_input(staged.sof, staged.eol, staged.half, staged.data);
+      end
+    end
+
+    // Time the test SOF to the head
+    if (check_timing && window && waiting_cycle == 0 && seq.sof_waiting) begin
+      waiting_cycle = cycles - test_start_cycle;
+      if (waiting_cycle != 6) begin
+        $error("test SOF waiting %0d cycles after the start, expected 6", waiting_cycle);
+        errors++;
+      end
+    end
+
+    // Count the test beats written, and time them when the output never stalls
+    if (window && !test_written && u_dut.push) begin
+      if (check_timing && test_pushes == 0 && cycles - test_start_cycle != 2) begin
+        $error("SOF of the test frame written %0d cycles after the start, expected 2",
+               cycles - test_start_cycle);
+        errors++;
+      end
+      if (check_timing && test_pushes != 0) begin
+        int gap;
+        gap = (test_pushes % beats == 0) ? GAP + 1 : 1;
+        if (cycles - last_push_cycle != gap) begin
+          $error("test beat %0d written %0d cycles after the previous one, expected %0d",
+                 test_pushes, cycles - last_push_cycle, gap);
+          errors++;
+        end
+      end
+      last_push_cycle = cycles;
+      test_pushes++;
+      if (test_pushes == height * beats) test_written = 1'b1;
+    end
+
+    staged_valid = 1'b0;
+    if (s_axis_tvalid && sent.size() != 0) begin
+      staged = sent.pop_front();
+      staged_valid = 1'b1;
+    end
+  endfunction
 
   initial begin
     int frames_before;
@@ -333,10 +526,23 @@ module tb_ingress;
     grant_enable = 1'b1;
     compare_enable = 1'b1;
     model_reset();
-    geom.width = WIDTH_W'(WIDTH);
-    geom.height = HEIGHT_W'(HEIGHT);
-    geom.bayer = BAYER_RGGB;
+    set_geometry(64, 16, BAYER_RGGB);
     cfg = '0;
+    inj = '0;
+    seq.test_start = 1'b0;
+    window = 1'b0;
+    test_written = 1'b0;
+    check_timing = 1'b0;
+    check_dropped = 1'b1;
+    start_test_with_sof = 1'b0;
+    test_pushes = 0;
+    last_push_cycle = 0;
+    test_start_cycle = 0;
+    waiting_cycle = 0;
+    held_peak = 0;
+    seen_inj_done = 0;
+    want_dropped = 0;
+    staged_valid = 1'b0;
     seq.run = 1'b0;
     seq.restart = 1'b0;
     seq.drop = 1'b0;
@@ -396,7 +602,7 @@ module tb_ingress;
     frames_before = seq.frame_count;
     send_frame(GOOD);
     repeat (200) @(posedge clk);
-    if (!seq.sof_waiting || seen_pairs != 2 * HEIGHT * BEATS) begin
+    if (!seq.sof_waiting || seen_pairs != 2 * height * beats) begin
       $error("grant hold: sof_waiting %b, %0d pairs out", seq.sof_waiting, seen_pairs);
       errors++;
     end
@@ -414,7 +620,7 @@ module tb_ingress;
     send_frame(GOOD);
     drain();
     check_counts("short line");
-    send_frame(SHORT_PIXEL, HEIGHT - 1);
+    send_frame(SHORT_PIXEL, height - 1);
     send_frame(GOOD);
     send_frame(SHORT_PIXEL, 0);
     send_frame(GOOD);
@@ -434,7 +640,7 @@ module tb_ingress;
     check_counts("lane-0-only beat inside a line one pixel long");
     send_frame(EARLY_SOF, 5);
     send_frame(GOOD);
-    send_frame(EARLY_SOF, HEIGHT - 1);
+    send_frame(EARLY_SOF, height - 1);
     send_frame(GOOD);
     drain();
     check_counts("SOF inside a frame");
@@ -447,7 +653,7 @@ module tb_ingress;
     $display("short line followed at once by SOF");
     gap_percent   = 0;
     ready_percent = 100;
-    send_frame(SHORT_PIXEL, HEIGHT - 1);
+    send_frame(SHORT_PIXEL, height - 1);
     send_frame(GOOD);
     drain();
     gap_percent   = 10;
@@ -457,16 +663,16 @@ module tb_ingress;
     // Abort from outside in mid-frame
     $display("outside abort");
     for (int line = 0; line < 5; line++) begin
-      for (int beat = 0; beat < BEATS; beat++)
-      send_beat(line == 0 && beat == 0, beat == BEATS - 1, 1'b0);
+      for (int beat = 0; beat < beats; beat++)
+      send_beat(line == 0 && beat == 0, beat == beats - 1, 1'b0);
     end
     drain();
     seq.drop <= 1'b1;
     model_state = M_DROP;
     @(posedge clk);
     seq.drop <= 1'b0;
-    for (int line = 5; line < HEIGHT; line++) begin
-      for (int beat = 0; beat < BEATS; beat++) send_beat(1'b0, beat == BEATS - 1, 1'b0);
+    for (int line = 5; line < height; line++) begin
+      for (int beat = 0; beat < beats; beat++) send_beat(1'b0, beat == beats - 1, 1'b0);
     end
     send_frame(GOOD);
     drain();
@@ -533,8 +739,8 @@ module tb_ingress;
     $display("flush in mid-frame");
     compare_enable = 1'b0;
     for (int line = 0; line < 7; line++) begin
-      for (int beat = 0; beat < BEATS; beat++)
-      send_beat(line == 0 && beat == 0, beat == BEATS - 1, 1'b0, 1'b0);
+      for (int beat = 0; beat < beats; beat++)
+      send_beat(line == 0 && beat == 0, beat == beats - 1, 1'b0, 1'b0);
     end
     pulse_restart(1'b1);
     want_start = seen_start;
@@ -600,11 +806,195 @@ module tb_ingress;
     ready_percent = 40;
     gap_percent   = 70;
     for (int index = 0; index < 12; index++) begin
-      send_frame(frame_kind_e'($urandom_range(8)), $urandom_range(1, HEIGHT - 1));
+      send_frame(frame_kind_e'($urandom_range(8)), $urandom_range(1, height - 1));
     end
     send_frame(GOOD);
     drain();
     check_counts("random frames");
+
+    // Every pattern at the smallest and the largest width, with the output never stalled
+    $display("test frames");
+    ready_percent = 100;
+    gap_percent   = 10;
+    check_timing  = 1'b1;
+    for (int shape = 0; shape < 2; shape++) begin
+      for (int pattern = 0; pattern < 4; pattern++) begin
+        string name;
+        if (shape == 0) set_geometry(64, 16, BAYER_GRBG);
+        else set_geometry(3840, 18, BAYER_BGGR);
+        cfg.test_pattern = test_pattern_e'(pattern);
+        name = $sformatf("test frame %0dx%0d, %s, pattern %0d", width, height, geom.bayer.name(),
+                         pattern);
+        $display("%s", name);
+        pulse_test_start();
+        drain();
+        if (!test_written || !seq.test_running) begin
+          $error("%s: written %b, test_running %b", name, test_written, seq.test_running);
+          errors++;
+        end
+        check_counts(name);
+      end
+    end
+    check_timing = 1'b0;
+
+    // A late grant holds the generator back instead of overflowing the buffer
+    $display("test frame behind a late grant");
+    set_geometry(3840, 16, BAYER_RGGB);
+    cfg.test_pattern = TEST_LFSR;
+    grant_enable = 1'b0;
+    held_peak = 0;
+    pulse_test_start();
+    repeat (3000) @(posedge clk);
+    grant_enable = 1'b1;
+    drain();
+    $display("late grant: peak of %0d pairs held", held_peak);
+    if (held_peak > EB_DEPTH || held_peak < EB_DEPTH - 1 || seen_overflow != 1) begin
+      $error("late grant: peak of %0d pairs held, %0d overflows", held_peak, seen_overflow);
+      errors++;
+    end
+    check_counts("test frame behind a late grant");
+
+    // Sensor frames return at the first SOF after the test frame
+    $display("return to sensor frames");
+    set_geometry(64, 16, BAYER_GRBG);
+    ready_percent = 70;
+    send_frame(GOOD);
+    send_frame(GOOD);
+    drain();
+    if (seq.test_running) begin
+      $error("test_running still high after sensor frames");
+      errors++;
+    end
+    check_counts("return to sensor frames");
+
+    // Start a test while the next sensor frame waits at the head and the sensor streams on
+    $display("test frame while the sensor streams");
+    begin
+      int starts_before;
+      int ends_before;
+      longint dropped_before;
+      starts_before  = seen_start;
+      ends_before    = seen_end;
+      dropped_before = want_dropped;
+      cfg.test_pattern = TEST_RAMP;
+      fork
+        repeat (6) send_frame(GOOD);
+        begin
+          wait (seen_start == starts_before + 1);
+          grant_enable = 1'b0;
+          wait (seen_end == ends_before + 1);
+          while (out.valid || !frame.idle || !seq.sof_waiting) @(posedge clk);
+          pulse_test_start();
+          grant_enable = 1'b1;
+        end
+      join
+      drain();
+      if (want_dropped - dropped_before < height * beats) begin
+        $error("sensor streaming: only %0d beats dropped", want_dropped - dropped_before);
+        errors++;
+      end
+      $display("sensor streaming: %0d sensor beats dropped", want_dropped - dropped_before);
+    end
+    check_counts("test frame while the sensor streams");
+
+    // Start a test in the cycle in which a sensor SOF arrives
+    $display("test start with a sensor SOF");
+    cfg.test_pattern = TEST_CHECKER;
+    gap_percent = 0;
+    send_frame(GOOD);
+    drain();
+    start_test_with_sof = 1'b1;
+    repeat (4) send_frame(GOOD);
+    drain();
+    check_counts("test start with a sensor SOF");
+
+    // Restart while the test frame is being written
+    $display("restart during a test frame");
+    gap_percent = 10;
+    cfg.test_pattern = TEST_BARS;
+    fork
+      begin
+        pulse_test_start();
+        send_frame(GOOD);
+      end
+      begin
+        repeat (300) @(posedge clk);
+        pulse_restart(1'b0);
+      end
+    join
+    if (seq.test_running) begin
+      $error("restart: test_running still high");
+      errors++;
+    end
+    send_frame(GOOD);
+    drain();
+    check_counts("restart during a test frame");
+
+    // Flip bits on the way into the buffer
+    $display("elastic buffer injection");
+    begin
+      int corrected_before;
+      int ends_before;
+      corrected_before = seen_corrected;
+      arm_injection(1'b0, INJ_FRONTEND_ROW, 3);
+      send_frame(GOOD);
+      drain();
+      if (seen_inj_done != 0 || seen_corrected != corrected_before) begin
+        $error("injection for another store: %0d done, %0d corrected", seen_inj_done,
+               seen_corrected - corrected_before);
+        errors++;
+      end
+      inj.arm <= 1'b0;
+      arm_injection(1'b0, INJ_ELASTIC, 3);
+      send_frame(GOOD);
+      drain();
+      if (seen_inj_done != 1 || inj.arm || seen_corrected != corrected_before + 1) begin
+        $error("single flip: %0d done, arm %b, %0d corrected", seen_inj_done, inj.arm,
+               seen_corrected - corrected_before);
+        errors++;
+      end
+      check_counts("single flip");
+
+      // The word is used as received, so the frame is not compared
+      compare_enable = 1'b0;
+      ends_before = seen_end;
+      arm_injection(1'b1, INJ_ELASTIC, 5);
+      send_frame(GOOD);
+      wait (seen_end == ends_before + 1);
+      repeat (40) @(posedge clk);
+      if (seen_inj_done != 2 || inj.arm || seen_ecc != 1) begin
+        $error("double flip: %0d done, arm %b, %0d data faults", seen_inj_done, inj.arm, seen_ecc);
+        errors++;
+      end
+      seen_ecc = 0;
+      pulse_restart(1'b0);
+      want_start = seen_start;
+      want_end = seen_end;
+      compare_enable = 1'b1;
+      send_frame(GOOD);
+      drain();
+      check_counts("double flip");
+    end
+
+    // Saturate TEST_DROPPED
+    $display("TEST_DROPPED saturation");
+    check_dropped = 1'b0;
+    @(posedge clk);
+    force u_dut.dropped = 32'hFFFF_FFFD;
+    @(posedge clk);
+    release u_dut.dropped;
+    want_dropped  = 64'hFFFF_FFFD;
+    check_dropped = 1'b1;
+    pulse_test_start();
+    repeat (6) send_beat(1'b0, 1'b0, 1'b0, 1'b0);
+    drain();
+    send_frame(GOOD);
+    drain();
+    if (seq.test_dropped !== 32'hFFFF_FFFF) begin
+      $error("TEST_DROPPED %h, expected saturation", seq.test_dropped);
+      errors++;
+    end
+    check_counts("TEST_DROPPED saturation");
 
     if (seen_overflow != 1) begin
       $error("%0d overflow faults in all, expected 1", seen_overflow);
