@@ -15,9 +15,10 @@ Storage
 
 Every configuration register is a 32-bit word with 7 Hsiao check bits
 (``klt_secded_enc`` and ``klt_secded_dec`` with ``CHECK_W`` of 7). Bits that
-the map does not list are stored as 0. There are 121 configuration words,
+the map does not list are stored as 0. There are 124 configuration words,
 numbered in address order from ``FRAME_SIZE`` (slot 0) to ``LOCK`` (slot
-120). Each slot exists four times:
+123). ``EXPECT_Y``, ``EXPECT_UV`` and ``EXPECT_STATS`` are slots 114 to 116,
+and ``WDG_CTRL`` is slot 117. Each slot exists four times:
 
 =========  ===================================================================
 set        content
@@ -51,6 +52,14 @@ The shading bank numbers equal the lanes of ``shd_tbl``. The shading banks
 (10,374 bits each) use RAM macros and the gamma banks (2,048 bits each) use
 flops, as the RAM wrapper decides.
 
+A pass over the active copy counts transfers. Each transfer writes one word
+into every lane, and the banks form groups of as many banks as there are
+lanes (one group of eight for shading, eight groups of one for gamma). The
+group of a transfer is taken from the low bits of its count and the bank
+address from the remaining bits, so the number of banks and the number of
+lanes must both be powers of two. ``klt_regs_table`` stops elaboration with an
+error when they are not.
+
 Shadow decoding
 ---------------
 
@@ -82,8 +91,11 @@ A write to ``CTRL`` with ``COMMIT`` or ``START`` set also waits while
 ``INIT_BUSY`` is set. The longest wait is one hardware pass or one commit
 (see `Commit`_), about 800 cycles.
 
-A write that sets ``START`` without ``STOP`` before any commit has completed
-ends in PSLVERR, even when it also sets ``COMMIT``, and has no effect. A
+A write that sets ``START`` or ``TEST`` without ``STOP`` before any commit has
+completed ends in PSLVERR, even when it also sets ``COMMIT``, and has no
+effect. A write that sets ``STOP`` together with ``START`` or ``TEST`` is
+taken as a stop alone. An accepted ``TEST`` reaches the safety manager as a
+one-cycle ``test_request``, which queues the test frame (see :doc:`safety`). A
 ``COMMIT`` written while a commit is pending adds nothing. A write to
 ``WDG_SERVICE`` with any value other than 0x5AA5C33C is ignored.
 
@@ -117,7 +129,7 @@ part in each pass at once.
 pass     work
 =======  ====================================================================
 stage    Every working word is decoded and written, re-encoded, into the
-         backup, one word a cycle (121 cycles). Every table staging word is
+         backup, one word a cycle (124 cycles). Every table staging word is
          decoded and written into the table backup, all eight banks of a
          table in parallel (273 cycles for shading, 64 for gamma).
 apply    Started only when the stage pass found no double-bit error in
@@ -129,12 +141,17 @@ apply    Started only when the stage pass found no double-bit error in
 
 A commit therefore ends at most 800 cycles after it starts (about 276 cycles
 of stage pass and 516 of apply pass, set by the single gamma lane), as long
-as the units keep ``ready`` high on their table ports while idle. The gamma
-apply pass cannot start earlier, because a staging error found late in the
-stage pass must still leave the whole old gamma table in force. At the end
+as the units keep ``ready`` high on their table ports while idle. The
+register walk of 124 cycles ends well inside both table passes, so the number
+of configuration registers does not set the commit time. The unit testbench
+measures 792 cycles from the ``COMMIT`` write to ``commit_done``, for a clean
+commit and for a cancelled one. The gamma apply pass cannot start earlier,
+because a staging error found late in the stage pass must still leave the
+whole old gamma table in force. At the end
 of the commit ``STATUS.COMMITTED`` is set, ``STATUS.COMMIT_FAILED`` is
 cleared, the sequencer gets ``commit_done`` and the shadow set is marked for
-loading at the next grant. At that grant all 121 shadow words take the reserve in one cycle.
+loading at the next grant. At that grant all 124 shadow words take the reserve
+in one cycle.
 Tables need no step at the grant, because their active copies were written
 while the pipeline was idle and no frame can start before the grant.
 
@@ -177,7 +194,7 @@ frame.
 Scrubbing
 ---------
 
-The register scrubber visits one slot a cycle, 0 to 120 in turn, and decodes
+The register scrubber visits one slot a cycle, 0 to 123 in turn, and decodes
 the working, backup, reserve and shadow word of that slot. The slot is held
 both as a number and as a one-hot vector, which selects the four words without
 a compare. It pauses during a commit. The table scrubber reads one address of
@@ -269,6 +286,52 @@ was requested. If a backup word has a double-bit error during this pass (a
 second fault), ``ECC_BACKUP`` is raised and ``table_ready`` of that table stays
 low, so no frame uses the table until reset.
 
+Fault injection
+---------------
+
+``INJ_CTRL`` is held in the register block, and the block routes an armed
+request by its kind and target. The targets are listed in the interface
+specification's "Fault injection" table.
+
+=============  ===========  ===================================================
+kind           target       handled by
+=============  ===========  ===================================================
+0, 1 (flip)    0 to 2       the register block, on the next APB write of a
+                            working register, a shading staging word or a
+                            gamma staging word
+0, 1 (flip)    above 2      the pixel units and the DMA, through ``inj``
+2, 3           any          the safety manager, through ``klt_ctl_if``
+=============  ===========  ===================================================
+
+For a flip above target 2, ``inj.arm`` is high while ``ARM`` is set, with
+``double_flip`` set for kind 1 and ``target`` and ``bit_index`` taken from
+``TARGET`` and ``BIT``. ``ARM`` is cleared at the clock edge that ends the
+cycle in which ``inj_done`` is high, so ``inj.arm`` is low in the next cycle.
+An ``inj_done`` pulse clears ``ARM`` only while the register block drives
+``inj.arm``, and a kind 2 or 3 request is cleared only by the safety
+manager's acknowledge. A target that no unit holds is never acknowledged, so
+``ARM`` stays set until you rewrite ``INJ_CTRL``. ``BIT`` selects the first
+flipped codeword bit of the targets 0 to 2, and a double flip also flips the
+next bit.
+
+Modules
+-------
+
+================  =============================================================
+module            content
+================  =============================================================
+klt_regs          commit control, the hardware pass, repair and restore
+                  requests, fault reports and the decoding of the shadow set
+                  into ``cfg_out``
+klt_regs_apb      APB decode and access checks, read data, the direct
+                  registers, ``CTRL`` requests and the injection routing
+klt_regs_file     the four sets of configuration words, their passes and the
+                  register scrubber
+klt_regs_table    the staging and backup banks of one table, their passes over
+                  the active copy and the table scrubber
+klt_regs_pkg      register map: slot offsets, masks, reset values and the lock
+================  =============================================================
+
 Ports
 -----
 
@@ -283,17 +346,21 @@ gam_tbl    klt_tbl_if.master, 1 lane, 24 bits    gamma active table
 ctl        klt_ctl_if.regs                       to and from the safety manager
 fault      klt_fault_if.src                      ECC_CONFIG, ECC_STAGING,
                                                  ECC_BACKUP and corrected count
+inj        inj_req_t                             injection request to the units
+inj_done   logic                                 OR of the units' acknowledges
 =========  ====================================  ================================
 
-``klt_ctl_if`` carries, from the register block, the accepted ``START`` and
-``STOP`` (pulses), ``hold`` (a commit pending or any pass that must finish
-before a grant), ``safety_cfg`` (the committed safety fields),
-``init_busy``, ``commit_done``, ``commit_failed``, ``repair_done``,
-``wdg_service``, the W1C clears of ``IRQ_STATUS`` and ``FAULT_STATUS``,
-``IRQ_ENABLE`` and the injection request. From the safety manager it carries ``commit_allow``,
-``grant``, ``repair``, the injection acknowledge and the values of the status
-registers that the safety manager keeps (``STATUS`` run bits, ``FRAME_COUNT``,
-``CORR_COUNT``, ``IRQ_STATUS``, ``FAULT_STATUS``).
+``klt_ctl_if`` carries, from the register block, the accepted ``START``,
+``STOP`` and ``TEST`` (pulses on ``start``, ``stop`` and ``test_request``),
+``hold`` (a commit pending or any pass that must finish before a grant),
+``safety_cfg`` (the committed safety fields), ``init_busy``,
+``commit_done``, ``commit_failed``, ``repair_done``, ``wdg_service``, the W1C
+clears of ``IRQ_STATUS`` and ``FAULT_STATUS``, ``IRQ_ENABLE`` and the
+injection requests of kinds 2 and 3. From the safety manager it carries
+``commit_allow``, ``grant``, ``repair``, the injection acknowledge and the
+values of the status registers that the safety manager keeps (``STATUS`` run
+and test bits, ``FRAME_COUNT``, ``CORR_COUNT``, ``IRQ_STATUS``,
+``FAULT_STATUS`` and ``TEST_DROPPED``).
 
 Verification
 ------------
@@ -301,15 +368,20 @@ Verification
 The unit testbench ``dv/unit/regs/tb_regs.sv`` drives the APB port and a
 model of the sequencer and of both table units. It checks:
 
-* every PSLVERR case of the interface specification and a clean access in
-  the first cycle after reset;
+* every PSLVERR case of the interface specification, including ``TEST``
+  before a commit and a write to ``TEST_DROPPED``, and a clean access in the
+  first cycle after reset;
+* the reset values of ``TEST_FRAME`` and the three ``EXPECT`` registers, the
+  mask of ``TEST_FRAME``, the ``STATUS`` test bits and ``TEST_DROPPED``;
 * the wait states of register and table accesses, and the wait during the
   hardware pass;
 * that a table write issued in the first cycles after reset to a word that the
   hardware pass fills late (gamma word 511) waits and then persists;
 * the reset contents of both active tables;
 * a commit and the shadow load at the grant, with ``cfg_out`` unchanged until
-  the grant;
+  the grant, including the test pattern and the expected CRCs;
+* ``TEST`` after a commit reaching the safety manager, and ``TEST`` with
+  ``STOP`` not reaching it;
 * a commit with a double-bit error injected into a working register and into
   a table staging word: cancelled, the old set in force and read back from the
   active tables;
@@ -320,11 +392,16 @@ model of the sequencer and of both table units. It checks:
   the commit takes the staging words, and the gamma backup is restored from
   the active copy afterwards;
 * writes while ``BUSY`` end in PSLVERR;
-* lock: PSLVERR after the locking commit, a double-bit error in a locked
+* lock: PSLVERR after the locking commit (also on the ``EXPECT`` registers),
+  a double-bit error in a locked
   working word repaired without reset and not reported again, and a commit
   that meets such an error in its stage pass;
 * a double flip armed through ``INJ_CTRL`` on the next working write, which
   cancels the next commit;
+* injection requests to the units: the fields of ``inj`` for a single and a
+  double flip, ``ARM`` cleared in the cycle after ``inj_done``, ``ARM`` kept
+  for a target that no unit holds and for a counter upset that sees a unit's
+  ``inj_done``, and no ``inj`` request for kinds 2 and 3 or for targets 0 to 2;
 * reset in the middle of a commit, followed by an access;
 * scrub repair of single-bit and double-bit errors in every set;
 * the recovery repair of a shadow word and of the active tables;

@@ -41,7 +41,8 @@ in a cycle in which all of these hold:
 * no frame is in flight and every bit of ``unit_idle`` is high;
 * the register block shows no ``hold`` (no commit pending or running, no
   restore pass);
-* no descriptor is waiting and the DMA shows ``desc_ready``.
+* no descriptor is waiting and the DMA shows ``desc_ready``;
+* no test frame starts in this cycle (see `Test frame`_).
 
 At the grant the shadow set is loaded (see :doc:`regs`), the frame counter
 copies advance, the frame takes the next tag (a 4-bit count that advances at
@@ -49,14 +50,52 @@ each grant) and the frame is in flight. In the next cycle ``desc_valid`` rises
 with the tag and the new frame count and stays high until ``desc_ready``.
 
 ``commit_allow`` to the register block is high while no frame is in flight,
-every bit of ``unit_idle`` is high, no grant is given in this cycle and no
-recovery is in progress. A commit pending at a grant therefore waits for the
-end of that frame, and a grant waits for a running commit.
+every bit of ``unit_idle`` is high, no grant is given in this cycle, no
+recovery is in progress and no test frame has been started without being
+granted yet. A commit pending at a grant therefore waits for the end of that
+frame, and a grant waits for a running commit. The test frame must not meet
+a commit between its start and its grant, because the generator has latched
+the geometry that the checker will use for it.
 
 The frame count of a frame is the value of the frame counter after its grant,
 so the first frame after reset has count 1. The primary frame counter in the
 ingress must advance in the cycle after the grant pulse, exactly like the two
 copies kept here.
+
+Test frame
+~~~~~~~~~~
+
+A test frame request is pending from a ``test_request`` pulse
+(``CTRL.TEST``, accepted by the register block) until it is served or
+cancelled. ``STATUS.TEST_PENDING`` shows the pending flag.
+
+=========================================  ====================================
+event                                      outcome
+=========================================  ====================================
+request while none is pending              the flag is set
+request while one is pending               no effect
+request between a test start and the end   the flag is set, and the request is
+of that test frame                         served after the test frame
+``STOP`` (also with ``TEST`` in the same   the flag is cleared
+write)
+=========================================  ====================================
+
+A pending request is served while the state is running, in the first cycle
+in which every grant condition above holds except ``sof_waiting``. In that
+cycle ``seq.test_start`` is pulsed for one cycle, the flag is cleared and no
+grant is given, even when a sensor SOF is waiting. The ingress then empties
+its buffer and feeds the test frame, whose SOF is granted like any other.
+The first grant after ``seq.test_start`` is the test frame's grant, and its
+descriptor has ``desc.desc_test`` set. Every other descriptor has it clear.
+No second ``seq.test_start`` is given between a start and that grant. If a
+recovery or a completed stop pulses ``seq.restart`` before the grant, the
+test frame is dropped with the rest of the buffer and the next grant is an
+ordinary one.
+
+``STATUS.TEST_RUNNING`` is ``seq.test_running`` and ``TEST_DROPPED`` is
+``seq.test_dropped``, both passed on as the ingress drives them. A test
+frame is otherwise handled like a sensor frame, so an abort, a recovery or a
+commit hold applies to it in the same way.
 
 Elastic buffer budget
 ~~~~~~~~~~~~~~~~~~~~~
@@ -135,7 +174,10 @@ Fault collector
 Every unit reports faults as one-cycle pulses at the bit positions of
 ``fault_e`` on ``unit_fault``. The manager ORs them with its own
 (``COUNTER``, ``PROGRESS`` and ``WATCHDOG``) into the detections of the
-cycle, which it registers once before acting on them.
+cycle, which it registers once before acting on them. ``TEST_FRAME`` is
+raised by the DMA and collected like any other unit fault. It is not of the
+recovery class, so it reaches ``FAULT_STATUS``, the interrupt and the fault
+pair but starts no recovery.
 
 =================  ============================================================
 output             rule
@@ -212,14 +254,12 @@ injection        ``KIND`` 2 (counter upset) flips bit ``BIT`` of a stored
                  when the injection has been applied.
 ===============  ==============================================================
 
-Injections of ``KIND`` 0 and 1 (bit flips on the next write of a register
-or RAM) are applied by the register block to the next APB write of a working
-register (``TARGET`` 0), a shading staging word (``TARGET`` 1) or a gamma
-staging word (``TARGET`` 2). ``BIT`` selects the first flipped codeword bit,
-and a double flip also flips the next bit. Injection into the line buffers,
-FIFOs and active tables of the pixel units is not built: ``TARGET`` values
-above 2 with ``KIND`` 0 or 1 do nothing, and ``ARM`` stays set until you
-rewrite ``INJ_CTRL``.
+Injections of ``KIND`` 0 and 1 (bit flips) do not reach the safety manager.
+The register block applies them to its own staging words or sends them to
+the units that hold the target store, as listed in the interface
+specification's "Fault injection" table (see also :doc:`regs`). With
+``KIND`` 2, a ``TARGET`` above 3 changes no counter and is not acknowledged,
+so ``ARM`` stays set until you rewrite ``INJ_CTRL``.
 
 Ports
 -----
@@ -232,7 +272,8 @@ desc            klt_desc_if.ctrl                   descriptors, aborts, records
 ctl             klt_ctl_if.safety                  register block
 flush           logic                              pulse to the pixel units
                                                    behind the ingress
-unit_idle       logic [PIPE_UNITS-1:0]             idle of every pixel unit
+unit_idle       logic [PIPE_UNITS-1:0]             idle of every pixel unit and
+                                                   the statistics unit
 unit_fault      logic [FAULT_UNITS-1:0][15:0]      fault pulses of every unit
 unit_corrected  logic [FAULT_UNITS-1:0][3:0]       corrected counts
 fault_p,        logic                              fault pair
@@ -240,11 +281,15 @@ fault_n
 irq             logic                              level interrupt
 ==============  =================================  ==============================
 
-``unit_idle`` carries the ``frame.idle`` of the pixel units, from the
-ingress to the colour unit (six bits in ``klt_isp``). The DMA is left out on
-purpose. Its idle stays low until the record of a frame has been answered,
-and that record is queued only at the frame end, so a frame end or grant that
-waited for it would never come. The DMA is instead gated by ``desc_ready``.
+The parameters ``PIPE_UNITS`` and ``FAULT_UNITS`` set the widths (7 and 9
+in ``klt_isp``, also the defaults). ``unit_idle`` carries the ``frame.idle``
+of the pixel units from the ingress to the colour unit in bits 0 to 5 and
+that of the statistics unit in bit 6. The statistics unit holds its idle low
+until the bank that the next frame will fill has been read out, so the grant
+waits for the readout. The DMA is left out on purpose. Its idle stays low
+until the record of a frame has been answered, and that record is queued only
+at the frame end, so a frame end or grant that waited for it would never
+come. The DMA is instead gated by ``desc_ready``.
 
 Test plan
 ---------
@@ -274,6 +319,15 @@ ingress, the DMA, the pixel units and the register block. It checks:
   progress timeout by a stall in the middle of a frame and by injection;
 * a commit pending when a frame is aborted: ``commit_allow`` rises once the
   units are idle and the next SOF waits 800 cycles for the commit hold;
+* a counter upset armed for a target that holds no counter: no effect and
+  ``ARM`` kept;
+* test frame requests: pending while a commit hold blocks them, a second
+  request without effect, ``STOP`` cancelling the request, a request while
+  stopped served as soon as ``START`` takes effect, ``desc_test`` on the test
+  frame's grant only, a request during a test frame served at the first idle
+  point after it, a test start winning against a waiting sensor SOF, no start
+  without ``desc_ready``, and a start cancelled by a recovery before its
+  grant;
 * stop with a frame in flight, and reset in the middle of a frame.
 
 Every test runs with the safety checker bound, and one run starts from a
@@ -281,7 +335,18 @@ random state of every flop.
 
 The formal harness ``formal/safety_recovery.sby`` proves by k-induction at
 depth 20 that, with a register block that answers a repair within 8 cycles,
-recovery ends at most 9 cycles after it starts, for any faults, frames and
-host requests. The bound grows one for one with the repair time.
+recovery ends at most 9 cycles after it starts, for any faults, frames,
+test frame requests and host requests. The bound grows one for one with the
+repair time.
 ``klt_safety_chk`` checks the full bound of 1,330 cycles as concurrent SVA in
-every simulation.
+every simulation. It also checks that a test start never meets a grant, a
+frame in flight, a commit hold or a recovery, and that a descriptor has
+``desc_test`` set only after a test start.
+
+``formal/safety_watchdog.sby`` proves the watchdog window by k-induction at
+depth 20, for WDG_OPEN and WDG_CLOSE from 0 to 15 and over their full range.
+Both harnesses drive the safety manager through one shared environment,
+``formal/klt_safety_hookup.sv``. It ties the commit reports, the interrupt
+controls and the corrected counts to 0, lets one unit report faults and
+leaves every other input free. Each harness sets the fault clear (never for
+the recovery proof, in every cycle for the watchdog proof).

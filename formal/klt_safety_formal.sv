@@ -13,6 +13,8 @@ module klt_safety_formal
     input logic                       frame_abort,
     input logic        [        31:0] frame_count,
     input logic        [HEIGHT_W-1:0] line_count,
+    input logic                       test_running,
+    input logic        [        31:0] test_dropped,
     input logic                       desc_ready,
     input logic                       status_ready,
     input logic                       done,
@@ -22,6 +24,7 @@ module klt_safety_formal
     input logic        [   TAG_W-1:0] error_tag,
     input logic                       start,
     input logic                       stop,
+    input logic                       test_request,
     input logic                       hold,
     input logic                       repair_done,
     input logic                       wdg_service,
@@ -33,63 +36,48 @@ module klt_safety_formal
 );
 
   logic rst;
-  logic started = 1'b0;
-  logic flush, fault_p, fault_n, irq;
+  logic repair, recovering;
+  logic [FAULT_W-1:0] fault_status;
+  logic [23:0] watchdog_count;
   logic repair_wait_q;
   logic [7:0] repair_age_q;
   logic [7:0] recovering_age_q;
 
-  klt_seq_if seq ();
-  klt_desc_if desc ();
-  klt_ctl_if ctl ();
-
-  assign rst = !started;
-  always_ff @(posedge clk) started <= 1'b1;
-
-  assign seq.sof_waiting = sof_waiting;
-  assign seq.frame_start = 1'b0;
-  assign seq.frame_end = frame_end;
-  assign seq.frame_abort = frame_abort;
-  assign seq.frame_count = frame_count;
-  assign seq.line_count = line_count;
-  assign desc.desc_ready = desc_ready;
-  assign desc.status_ready = status_ready;
-  assign desc.done = done;
-  assign desc.done_tag = done_tag;
-  assign desc.done_aborted = done_aborted;
-  assign desc.bus_error = bus_error;
-  assign desc.error_tag = error_tag;
-  assign desc.idle = 1'b1;
-  assign ctl.start = start;
-  assign ctl.stop = stop;
-  assign ctl.hold = hold;
-  assign ctl.init_busy = 1'b0;
-  assign ctl.commit_done = 1'b0;
-  assign ctl.commit_failed = 1'b0;
-  assign ctl.repair_done = repair_done;
-  assign ctl.wdg_service = wdg_service;
-  assign ctl.irq_clear = '0;
-  assign ctl.fault_clear = '0;
-  assign ctl.irq_enable = '0;
-  assign ctl.safety_cfg = safety_cfg;
-  assign ctl.inj_arm = inj_arm;
-  assign ctl.inj_kind = inj_kind;
-  assign ctl.inj_target = inj_target;
-  assign ctl.inj_bit = inj_bit;
-
-  klt_safety u_safety (
+  klt_safety_hookup u_hookup (
       .clk           (clk),
       .rst           (rst),
-      .seq           (seq),
-      .desc          (desc),
-      .ctl           (ctl),
-      .flush         (flush),
       .unit_idle     (unit_idle),
-      .unit_fault    ({(7 * FAULT_W)'(0), unit_fault}),
-      .unit_corrected('0),
-      .fault_p       (fault_p),
-      .fault_n       (fault_n),
-      .irq           (irq)
+      .unit_fault    (unit_fault),
+      .sof_waiting   (sof_waiting),
+      .frame_end     (frame_end),
+      .frame_abort   (frame_abort),
+      .frame_count   (frame_count),
+      .line_count    (line_count),
+      .test_running  (test_running),
+      .test_dropped  (test_dropped),
+      .desc_ready    (desc_ready),
+      .status_ready  (status_ready),
+      .done          (done),
+      .done_tag      (done_tag),
+      .done_aborted  (done_aborted),
+      .bus_error     (bus_error),
+      .error_tag     (error_tag),
+      .start         (start),
+      .stop          (stop),
+      .test_request  (test_request),
+      .hold          (hold),
+      .repair_done   (repair_done),
+      .wdg_service   (wdg_service),
+      .fault_clear   ('0),
+      .safety_cfg    (safety_cfg),
+      .inj_arm       (inj_arm),
+      .inj_kind      (inj_kind),
+      .inj_target    (inj_target),
+      .inj_bit       (inj_bit),
+      .repair        (repair),
+      .recovering    (recovering),
+      .fault_status  (fault_status),
+      .watchdog_count(watchdog_count)
   );
 
   // The register block answers a repair within REPAIR_MAX cycles
@@ -97,7 +85,7 @@ module klt_safety_formal
     if (rst) begin
       repair_wait_q <= 1'b0;
       repair_age_q  <= '0;
-    end else if (ctl.repair) begin
+    end else if (repair) begin
       repair_wait_q <= 1'b1;
       repair_age_q  <= '0;
     end else if (repair_done) begin
@@ -108,20 +96,20 @@ module klt_safety_formal
   end
 
   always_comb begin
-    if (repair_done) assume (repair_wait_q && !ctl.repair);
+    if (repair_done) assume (repair_wait_q && !repair);
     if (repair_wait_q && repair_age_q >= 8'(REPAIR_MAX - 1)) assume (repair_done);
   end
 
   // Count cycles in recovery
   always_ff @(posedge clk) begin
-    if (rst || !ctl.recovering) recovering_age_q <= '0;
+    if (rst || !recovering) recovering_age_q <= '0;
     else recovering_age_q <= recovering_age_q + 1'b1;
   end
 
   always_ff @(posedge clk) begin
     if (!rst) begin
       assert (recovering_age_q <= 8'(REPAIR_MAX + 1));
-      assert (!ctl.recovering || repair_wait_q || repair_done);
+      assert (!recovering || repair_wait_q || repair_done);
       assert (repair_age_q < 8'(REPAIR_MAX));
     end
   end

@@ -13,6 +13,8 @@ module klt_watchdog_formal
     input logic                       frame_abort,
     input logic        [        31:0] frame_count,
     input logic        [HEIGHT_W-1:0] line_count,
+    input logic                       test_running,
+    input logic        [        31:0] test_dropped,
     input logic                       desc_ready,
     input logic                       status_ready,
     input logic                       done,
@@ -22,6 +24,7 @@ module klt_watchdog_formal
     input logic        [   TAG_W-1:0] error_tag,
     input logic                       start,
     input logic                       stop,
+    input logic                       test_request,
     input logic                       hold,
     input logic                       repair_done,
     input logic                       wdg_service,
@@ -35,64 +38,50 @@ module klt_watchdog_formal
   localparam logic [23:0] LAST = 24'(LIMIT);
 
   logic rst;
-  logic started = 1'b0;
-  logic flush, fault_p, fault_n, irq;
+  logic repair, recovering;
+  logic [FAULT_W-1:0] fault_status;
+  logic [23:0] watchdog_count;
   logic [FAULT_W-1:0] other_faults;
-
-  klt_seq_if seq ();
-  klt_desc_if desc ();
-  klt_ctl_if ctl ();
-
-  assign rst = !started;
-  always_ff @(posedge clk) started <= 1'b1;
 
   // Leave every other input free, but let no unit report the watchdog bit
   assign other_faults = unit_fault & ~(FAULT_W'(1) << FLT_WATCHDOG);
 
-  assign seq.sof_waiting = sof_waiting;
-  assign seq.frame_start = 1'b0;
-  assign seq.frame_end = frame_end;
-  assign seq.frame_abort = frame_abort;
-  assign seq.frame_count = frame_count;
-  assign seq.line_count = line_count;
-  assign desc.desc_ready = desc_ready;
-  assign desc.status_ready = status_ready;
-  assign desc.done = done;
-  assign desc.done_tag = done_tag;
-  assign desc.done_aborted = done_aborted;
-  assign desc.bus_error = bus_error;
-  assign desc.error_tag = error_tag;
-  assign desc.idle = 1'b1;
-  assign ctl.start = start;
-  assign ctl.stop = stop;
-  assign ctl.hold = hold;
-  assign ctl.init_busy = 1'b0;
-  assign ctl.commit_done = 1'b0;
-  assign ctl.commit_failed = 1'b0;
-  assign ctl.repair_done = repair_done;
-  assign ctl.wdg_service = wdg_service;
-  assign ctl.irq_clear = '0;
-  assign ctl.fault_clear = '1;
-  assign ctl.irq_enable = '0;
-  assign ctl.safety_cfg = safety_cfg;
-  assign ctl.inj_arm = inj_arm;
-  assign ctl.inj_kind = inj_kind;
-  assign ctl.inj_target = inj_target;
-  assign ctl.inj_bit = inj_bit;
-
-  klt_safety u_safety (
+  // Clear the fault status in every cycle, so it shows each cycle's detection
+  klt_safety_hookup u_hookup (
       .clk           (clk),
       .rst           (rst),
-      .seq           (seq),
-      .desc          (desc),
-      .ctl           (ctl),
-      .flush         (flush),
       .unit_idle     (unit_idle),
-      .unit_fault    ({(7 * FAULT_W)'(0), other_faults}),
-      .unit_corrected('0),
-      .fault_p       (fault_p),
-      .fault_n       (fault_n),
-      .irq           (irq)
+      .unit_fault    (other_faults),
+      .sof_waiting   (sof_waiting),
+      .frame_end     (frame_end),
+      .frame_abort   (frame_abort),
+      .frame_count   (frame_count),
+      .line_count    (line_count),
+      .test_running  (test_running),
+      .test_dropped  (test_dropped),
+      .desc_ready    (desc_ready),
+      .status_ready  (status_ready),
+      .done          (done),
+      .done_tag      (done_tag),
+      .done_aborted  (done_aborted),
+      .bus_error     (bus_error),
+      .error_tag     (error_tag),
+      .start         (start),
+      .stop          (stop),
+      .test_request  (test_request),
+      .hold          (hold),
+      .repair_done   (repair_done),
+      .wdg_service   (wdg_service),
+      .fault_clear   ('1),
+      .safety_cfg    (safety_cfg),
+      .inj_arm       (inj_arm),
+      .inj_kind      (inj_kind),
+      .inj_target    (inj_target),
+      .inj_bit       (inj_bit),
+      .repair        (repair),
+      .recovering    (recovering),
+      .fault_status  (fault_status),
+      .watchdog_count(watchdog_count)
   );
 
   // Keep the window small and fixed while enabled
@@ -138,8 +127,8 @@ module klt_watchdog_formal
 
   always_ff @(posedge clk) begin
     if (!rst) begin
-      assert (since_q == u_safety.watchdog_q);
-      if (age_q == 2'd2) assert (ctl.fault_status[FLT_WATCHDOG] == expected_q[1]);
+      assert (since_q == watchdog_count);
+      if (age_q == 2'd2) assert (fault_status[FLT_WATCHDOG] == expected_q[1]);
     end
   end
 

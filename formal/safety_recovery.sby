@@ -9,7 +9,7 @@ depth 20
 smtbmc yices
 
 [script]
-read_slang --top klt_safety_formal klt_pkg.sv klt_seq_if.sv klt_desc_if.sv klt_ctl_if.sv klt_safety.sv klt_safety_formal.sv
+read_slang --top klt_safety_formal klt_pkg.sv klt_seq_if.sv klt_desc_if.sv klt_ctl_if.sv klt_safety.sv klt_safety_hookup.sv klt_safety_formal.sv
 prep -top klt_safety_formal
 
 [files]
@@ -18,4 +18,5 @@ rtl/common/klt_seq_if.sv
 rtl/common/klt_desc_if.sv
 rtl/common/klt_ctl_if.sv
 rtl/safety/klt_safety.sv
+formal/klt_safety_hookup.sv
 formal/klt_safety_formal.sv

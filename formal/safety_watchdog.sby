@@ -18,8 +18,8 @@ depth 20
 smtbmc yices
 
 [script]
-small: read_slang --top klt_watchdog_formal klt_pkg.sv klt_seq_if.sv klt_desc_if.sv klt_ctl_if.sv klt_safety.sv klt_watchdog_formal.sv
-full: read_slang -G LIMIT=16777215 --top klt_watchdog_formal klt_pkg.sv klt_seq_if.sv klt_desc_if.sv klt_ctl_if.sv klt_safety.sv klt_watchdog_formal.sv
+small: read_slang --top klt_watchdog_formal klt_pkg.sv klt_seq_if.sv klt_desc_if.sv klt_ctl_if.sv klt_safety.sv klt_safety_hookup.sv klt_watchdog_formal.sv
+full: read_slang -G LIMIT=16777215 --top klt_watchdog_formal klt_pkg.sv klt_seq_if.sv klt_desc_if.sv klt_ctl_if.sv klt_safety.sv klt_safety_hookup.sv klt_watchdog_formal.sv
 prep -top klt_watchdog_formal
 
 [files]
@@ -28,4 +28,5 @@ rtl/common/klt_seq_if.sv
 rtl/common/klt_desc_if.sv
 rtl/common/klt_ctl_if.sv
 rtl/safety/klt_safety.sv
+formal/klt_safety_hookup.sv
 formal/klt_watchdog_formal.sv

@@ -11,6 +11,7 @@
 #define KLT_CTRL_START          (1u << 0)
 #define KLT_CTRL_STOP           (1u << 1)
 #define KLT_CTRL_COMMIT         (1u << 2)
+#define KLT_CTRL_TEST           (1u << 3)
 #define KLT_STATUS              0x008u
 #define KLT_STATUS_RUNNING      (1u << 0)
 #define KLT_STATUS_BUSY         (1u << 1)
@@ -20,6 +21,8 @@
 #define KLT_STATUS_RECOVERING   (1u << 5)
 #define KLT_STATUS_FRAME_ACTIVE (1u << 6)
 #define KLT_STATUS_COMMIT_FAILED (1u << 7)
+#define KLT_STATUS_TEST_PENDING (1u << 8)
+#define KLT_STATUS_TEST_RUNNING (1u << 9)
 #define KLT_FRAME_COUNT         0x00Cu
 #define KLT_CORR_COUNT          0x010u
 #define KLT_IRQ_STATUS          0x014u
@@ -30,6 +33,7 @@
 #define KLT_IRQ_COMMIT_DONE     (1u << 3)
 #define KLT_IRQ_COMMIT_FAILED   (1u << 4)
 #define KLT_FAULT_STATUS        0x020u
+#define KLT_TEST_DROPPED        0x024u
 #define KLT_WDG_SERVICE         0x028u
 #define KLT_WDG_SERVICE_KEY     0x5AA5C33Cu
 #define KLT_INJ_CTRL            0x030u
@@ -37,6 +41,31 @@
 #define KLT_INJ_KIND(k)         (((uint32_t)(k) & 0x3u) << 1)
 #define KLT_INJ_TARGET(t)       (((uint32_t)(t) & 0xFFu) << 8)
 #define KLT_INJ_BIT(b)          (((uint32_t)(b) & 0xFFu) << 16)
+
+/* Injection kinds and targets */
+#define KLT_INJ_SINGLE          0u
+#define KLT_INJ_DOUBLE          1u
+#define KLT_INJ_COUNTER         2u
+#define KLT_INJ_TIMEOUT         3u
+#define KLT_INJ_WORKING         0u
+#define KLT_INJ_SHD_STAGING     1u
+#define KLT_INJ_GAM_STAGING     2u
+#define KLT_INJ_ELASTIC         3u
+#define KLT_INJ_FRONTEND_ROW    4u
+#define KLT_INJ_GREEN_ROW       5u
+#define KLT_INJ_CDIFF1_ROW      6u
+#define KLT_INJ_CDIFF2_ROW      7u
+#define KLT_INJ_CHROMA_ROW      8u
+#define KLT_INJ_SHD_ACTIVE      9u
+#define KLT_INJ_GAM_ACTIVE      10u
+#define KLT_INJ_DMA_Y_FIFO      11u
+#define KLT_INJ_DMA_UV_FIFO     12u
+#define KLT_INJ_STATS_BANK      13u
+#define KLT_INJ_DMA_STATS       14u
+#define KLT_INJ_FRAME_A         0u
+#define KLT_INJ_FRAME_B         1u
+#define KLT_INJ_LINE_A          2u
+#define KLT_INJ_LINE_B          3u
 
 /* Fault status bits */
 #define KLT_FAULT_EB_OVERFLOW   (1u << 0)
@@ -50,6 +79,7 @@
 #define KLT_FAULT_PROGRESS      (1u << 8)
 #define KLT_FAULT_COUNTER       (1u << 9)
 #define KLT_FAULT_ECC_BACKUP    (1u << 10)
+#define KLT_FAULT_TEST_FRAME    (1u << 11)
 
 /* Configuration registers (staged, taken by a commit) */
 #define KLT_FRAME_SIZE          0x100u
@@ -60,6 +90,10 @@
 #define KLT_BAYER_GBRG          2u
 #define KLT_BAYER_BGGR          3u
 #define KLT_TEST_FRAME          0x108u
+#define KLT_TEST_BARS           0u
+#define KLT_TEST_RAMP           1u
+#define KLT_TEST_LFSR           2u
+#define KLT_TEST_CHECKER        3u
 #define KLT_DEC_KNEE_A(k)       (0x110u + 8u * (k))
 #define KLT_DEC_KNEE_B(k)       (0x114u + 8u * (k))
 #define KLT_BLACK(i)            (0x190u + 4u * (i))
@@ -100,6 +134,9 @@
 #define KLT_DMA_P010            (1u << 0)
 #define KLT_DMA_STATS           (1u << 1)
 #define KLT_RESP_LIMIT          0x62Cu
+#define KLT_EXPECT_Y            0x630u
+#define KLT_EXPECT_UV           0x634u
+#define KLT_EXPECT_STATS        0x638u
 #define KLT_WDG_CTRL            0x700u
 #define KLT_WDG_OPEN            0x704u
 #define KLT_WDG_CLOSE           0x708u
@@ -122,6 +159,8 @@
 #define KLT_META_MALFORMED      (1u << 2)
 #define KLT_META_RECOVERY       (1u << 3)
 #define KLT_META_STATS          (1u << 4)
+#define KLT_META_TEST_FRAME     (1u << 5)
+#define KLT_META_TEST_FAIL      (1u << 6)
 
 struct klt_meta_record {
   uint32_t frame_count;
@@ -131,7 +170,7 @@ struct klt_meta_record {
   uint32_t corrected;
   uint32_t faults;
   uint32_t size;
-  uint32_t reserved;
+  uint32_t crc_stats;
 };
 
 #endif

@@ -27,15 +27,6 @@ module klt_regs
     input  logic                              inj_done
 );
 
-  localparam int unsigned SHD_WORD_W = $clog2(SHD_BANK_WORDS);
-  localparam int unsigned GAM_WORD_W = $clog2(GAM_BANK_WORDS);
-  localparam int unsigned SHD_BANK_W = $clog2(SHD_BANKS);
-  localparam int unsigned GAM_BANK_W = $clog2(GAM_BANKS);
-  localparam int unsigned SHD_DATA_W = 2 * SHD_GAIN_W;
-  localparam int unsigned GAM_DATA_W = 2 * GAMMA_W;
-  localparam int unsigned SHD_CODE_W = SHD_DATA_W + RAM_CHECK_W;
-  localparam int unsigned GAM_CODE_W = GAM_DATA_W + RAM_CHECK_W;
-
   typedef enum logic [3:0] {
     CMT_BOOT,
     CMT_INIT_FILL,
@@ -48,17 +39,6 @@ module klt_regs
     CMT_RESTORE
   } commit_e;
 
-  typedef enum logic [2:0] {
-    KIND_NONE,
-    KIND_DIRECT,
-    KIND_CONFIG,
-    KIND_SHADING,
-    KIND_GAMMA
-  } access_e;
-
-  localparam int unsigned INJ_SINGLE = 0;
-  localparam int unsigned INJ_DOUBLE = 1;
-
   // Commit state
   commit_e state_q;
   logic busy_q;
@@ -69,58 +49,14 @@ module klt_regs
   logic repair_pending_q;
   logic restore_pending_q;
   logic file_done_q, shd_done_q, gam_done_q;
-
-  // Direct registers
-  logic [4:0] irq_enable_q;
-  logic inj_arm_q;
-  logic [1:0] inj_kind_q;
-  logic [7:0] inj_target_q;
-  logic [7:0] inj_bit_q;
-
-  // APB decode
-  logic access;
-  logic [APB_ADDR_W-1:0] offset;
-  access_e kind;
-  logic [CFG_WORDS-1:0] slot_hit;
-  logic [SLOT_W-1:0] slot;
-  logic [1:0] shd_channel_sel;
-  logic [11:0] shd_index;
-  logic [9:0] shd_word;
-  logic [8:0] gam_word;
-  logic [APB_ADDR_W-1:0] offset_q;
-  access_e kind_q;
-  logic [SLOT_W-1:0] slot_q;
-  logic [REG_W-1:0] slot_mask_hit;
-  logic lockable_hit;
-  logic [REG_W-1:0] slot_mask_q;
-  logic lockable_q;
-  logic ro_write_q;
-  logic [SHD_BANK_W-1:0] shd_bank_q;
-  logic [SHD_WORD_W-1:0] shd_addr_q;
-  logic [GAM_BANK_W-1:0] gam_bank_q;
-  logic [GAM_WORD_W-1:0] gam_addr_q;
-  logic table_access;
+  logic commit_request;
   logic table_busy;
-  logic [1:0] table_phase_q;
-  logic [31:0] table_rdata_q;
-  logic error;
-  logic strobe_error, direct_error, config_error, table_error;
-  logic table_start;
-  logic wait_state;
-  logic accept;
-  logic [31:0] direct_rdata;
-  logic read_done;
-  logic ro_write;
-  logic direct_write;
-  logic ctrl_write;
-  logic regs_inj;
-  logic regs_inj_done;
-  logic [REG_CODE_W-1:0] inj_mask;
-  logic unused_inputs;
   logic all_done;
 
-  // Sub-block links
+  // Register sets
   logic file_we;
+  logic [SLOT_W-1:0] file_slot;
+  logic [REG_W-1:0] file_wdata;
   logic [REG_CODE_W-1:0] file_flip;
   logic [REG_W-1:0] file_rdata;
   logic file_stage, file_apply, file_cancel, file_busy, file_done, file_failed;
@@ -130,9 +66,14 @@ module klt_regs
   logic file_ecc_config, file_ecc_staging, file_ecc_backup;
   logic [2:0] file_corrected;
 
+  // Tables
   logic cmd_fill, cmd_stage, cmd_apply, cmd_restore, apply_fallback, table_scrub;
   logic shd_busy, shd_done, shd_failed, gam_busy, gam_done, gam_failed;
   logic shd_req, gam_req;
+  logic [SHD_BANK_W-1:0] shd_bank;
+  logic [SHD_WORD_W-1:0] shd_addr;
+  logic [GAM_BANK_W-1:0] gam_bank;
+  logic [GAM_WORD_W-1:0] gam_addr;
   logic [SHD_DATA_W-1:0] shd_rdata;
   logic [GAM_DATA_W-1:0] gam_rdata;
   logic [SHD_CODE_W-1:0] shd_flip;
@@ -141,251 +82,72 @@ module klt_regs
   logic gam_ecc_staging, gam_ecc_backup, gam_ecc_config, gam_backup_bad;
   logic [4:0] shd_corrected, gam_corrected;
 
-  // Decode the address
-  assign access = psel && penable;
-  assign offset = {paddr[APB_ADDR_W-1:2], 2'b00};
+  // APB slave and direct registers
+  klt_regs_apb u_apb (
+      .clk              (clk),
+      .rst              (rst),
+      .psel             (psel),
+      .penable          (penable),
+      .pwrite           (pwrite),
+      .paddr            (paddr),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .pprot            (pprot),
+      .prdata           (prdata),
+      .pready           (pready),
+      .pslverr          (pslverr),
+      .busy             (busy_q),
+      .committed        (committed_q),
+      .commit_failed    (commit_failed_q),
+      .locked           (locked_q),
+      .init_busy        (ctl.init_busy),
+      .table_busy       (table_busy),
+      .commit_request   (commit_request),
+      .file_we          (file_we),
+      .file_slot        (file_slot),
+      .file_wdata       (file_wdata),
+      .file_flip        (file_flip),
+      .file_rdata       (file_rdata),
+      .shd_req          (shd_req),
+      .shd_bank         (shd_bank),
+      .shd_addr         (shd_addr),
+      .shd_flip         (shd_flip),
+      .shd_rdata        (shd_rdata),
+      .gam_req          (gam_req),
+      .gam_bank         (gam_bank),
+      .gam_addr         (gam_addr),
+      .gam_flip         (gam_flip),
+      .gam_rdata        (gam_rdata),
+      .start            (ctl.start),
+      .stop             (ctl.stop),
+      .test_request     (ctl.test_request),
+      .wdg_service      (ctl.wdg_service),
+      .irq_clear        (ctl.irq_clear),
+      .fault_clear      (ctl.fault_clear),
+      .irq_enable       (ctl.irq_enable),
+      .running          (ctl.running),
+      .recovering       (ctl.recovering),
+      .frame_active     (ctl.frame_active),
+      .frame_count      (ctl.frame_count),
+      .corr_count       (ctl.corr_count),
+      .irq_status       (ctl.irq_status),
+      .fault_status     (ctl.fault_status),
+      .test_pending     (ctl.test_pending),
+      .test_running     (ctl.test_running),
+      .test_dropped     (ctl.test_dropped),
+      .safety_inj_arm   (ctl.inj_arm),
+      .safety_inj_kind  (ctl.inj_kind),
+      .safety_inj_target(ctl.inj_target),
+      .safety_inj_bit   (ctl.inj_bit),
+      .safety_inj_done  (ctl.inj_done),
+      .inj              (inj),
+      .inj_done         (inj_done)
+  );
 
-  // Encode the slot, its mask and its lock flag from the hits, which are
-  // one-hot because the slot offsets differ, so OR trees replace a priority
-  // chain and a second compare on the slot number
-  always_comb begin
-    slot = '0;
-    slot_mask_hit = '0;
-    lockable_hit = 1'b0;
-    for (int unsigned index = 0; index < CFG_WORDS; index++) begin
-      slot_hit[index] = offset == slot_offset(index);
-      slot |= slot_hit[index] ? SLOT_W'(index) : '0;
-      slot_mask_hit |= slot_hit[index] ? slot_mask(index) : '0;
-      lockable_hit |= slot_hit[index] && slot_lockable(index);
-    end
-  end
-
-  // Split shading offsets into channel and word without a divide
-  assign shd_index = 12'((offset - SHD_BASE) >> 2);
-  always_comb begin
-    if (shd_index >= 12'(3 * SHD_CHANNEL_WORDS)) begin
-      shd_channel_sel = 2'd3;
-      shd_word = 10'(shd_index - 12'(3 * SHD_CHANNEL_WORDS));
-    end else if (shd_index >= 12'(2 * SHD_CHANNEL_WORDS)) begin
-      shd_channel_sel = 2'd2;
-      shd_word = 10'(shd_index - 12'(2 * SHD_CHANNEL_WORDS));
-    end else if (shd_index >= 12'(SHD_CHANNEL_WORDS)) begin
-      shd_channel_sel = 2'd1;
-      shd_word = 10'(shd_index - 12'(SHD_CHANNEL_WORDS));
-    end else begin
-      shd_channel_sel = 2'd0;
-      shd_word = 10'(shd_index);
-    end
-  end
-
-  assign gam_word = 9'((offset - GAM_BASE) >> 2);
-
-  always_comb begin
-    kind = KIND_NONE;
-    case (offset)
-      ADDR_ID, ADDR_CTRL, ADDR_STATUS, ADDR_FRAME_COUNT, ADDR_CORR_COUNT, ADDR_IRQ_STATUS,
-          ADDR_IRQ_ENABLE, ADDR_FAULT_STATUS, ADDR_WDG_SERVICE, ADDR_INJ_CTRL:
-      kind = KIND_DIRECT;
-      default: begin
-        if (|slot_hit) begin
-          kind = KIND_CONFIG;
-        end else if (offset >= SHD_BASE && offset < SHD_BASE + 16'(4 * 4 * SHD_CHANNEL_WORDS) &&
-                     shd_word < 10'(SHD_USED_WORDS)) begin
-          kind = KIND_SHADING;
-        end else if (offset >= GAM_BASE && offset < GAM_BASE + 16'(4 * GAM_WORDS)) begin
-          kind = KIND_GAMMA;
-        end
-      end
-    endcase
-  end
-
-  assign ro_write = offset == ADDR_ID || offset == ADDR_STATUS || offset == ADDR_FRAME_COUNT ||
-      offset == ADDR_CORR_COUNT;
-
-  // Register the decode for the access phase. APB holds paddr from the setup
-  // phase to the end of the access, so the decode of the previous cycle is
-  // always that of the current access, also for one held through reset.
-  always_ff @(posedge clk) begin
-    offset_q <= offset;
-    kind_q <= kind;
-    slot_q <= slot;
-    slot_mask_q <= slot_mask_hit;
-    lockable_q <= lockable_hit;
-    ro_write_q <= ro_write;
-    shd_bank_q <= {shd_channel_sel, shd_word >= 10'(SHD_BANK_WORDS)};
-    shd_addr_q <= SHD_WORD_W'((shd_word >= 10'(SHD_BANK_WORDS)) ?
-                              shd_word - 10'(SHD_BANK_WORDS) : shd_word);
-    gam_bank_q <= gam_word[GAM_BANK_W-1:0];
-    gam_addr_q <= GAM_WORD_W'(gam_word >> GAM_BANK_W);
-  end
-
-  // Check the access
-  assign table_access = kind_q == KIND_SHADING || kind_q == KIND_GAMMA;
   assign table_busy = state_q != CMT_IDLE || shd_busy || gam_busy;
 
-  // Check writes by kind, so the checks on pwdata stay off the write enables
-  // of the register sets and the tables
-  assign strobe_error = pwrite && pstrb != 4'hF;
-  assign direct_error = pwrite && (ro_write_q ||
-      (offset_q == ADDR_CTRL && pwdata[0] && !pwdata[1] && !committed_q));
-  assign config_error = pwrite && (busy_q || (locked_q && lockable_q));
-  assign table_error = pwrite && busy_q;
-
-  always_comb begin
-    case (kind_q)
-      KIND_DIRECT: error = strobe_error || direct_error;
-      KIND_CONFIG: error = strobe_error || config_error;
-      KIND_SHADING, KIND_GAMMA: error = strobe_error || table_error;
-      default: error = 1'b1;
-    endcase
-  end
-
-  // Hold table accesses and early control writes
-  always_comb begin
-    wait_state = 1'b0;
-    if (table_access && !error) begin
-      if (table_phase_q == 2'd0) begin
-        wait_state = 1'b1;
-      end else if (table_phase_q == 2'd1 && !pwrite) begin
-        wait_state = 1'b1;
-      end
-    end
-    if (kind_q == KIND_DIRECT && offset_q == ADDR_CTRL && pwrite && !error &&
-        (pwdata[0] || pwdata[2]) && ctl.init_busy) begin
-      wait_state = 1'b1;
-    end
-  end
-
-  // Ignore pprot and the byte offset
-  assign unused_inputs = ^{paddr[1:0], pprot};
-
-  // Accept nothing in reset
-  assign accept = access && !wait_state && !rst;
-  assign pready = accept;
-  assign pslverr = accept && error;
-
-  // Step a table access
-  assign table_start = access && !strobe_error && !table_error && table_phase_q == 2'd0 &&
-      !table_busy;
-  assign shd_req = table_start && kind_q == KIND_SHADING;
-  assign gam_req = table_start && kind_q == KIND_GAMMA;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      table_phase_q <= 2'd0;
-      table_rdata_q <= '0;
-    end else begin
-      if (accept) begin
-        table_phase_q <= 2'd0;
-      end else if (shd_req || gam_req) begin
-        table_phase_q <= 2'd1;
-      end else if (table_phase_q == 2'd1) begin
-        table_phase_q <= 2'd2;
-        table_rdata_q <= (kind_q == KIND_SHADING) ? 32'(shd_rdata) : 32'(gam_rdata);
-      end
-    end
-  end
-
-  // Read data
-  always_comb begin
-    direct_rdata = '0;
-    case (offset_q)
-      ADDR_ID: direct_rdata = ID_VALUE;
-      ADDR_STATUS:
-      direct_rdata = {
-        24'd0,
-        commit_failed_q,
-        ctl.frame_active,
-        ctl.recovering,
-        locked_q,
-        ctl.init_busy,
-        committed_q,
-        busy_q,
-        ctl.running
-      };
-      ADDR_FRAME_COUNT: direct_rdata = ctl.frame_count;
-      ADDR_CORR_COUNT: direct_rdata = ctl.corr_count;
-      ADDR_IRQ_STATUS: direct_rdata = {27'd0, ctl.irq_status};
-      ADDR_IRQ_ENABLE: direct_rdata = {27'd0, irq_enable_q};
-      ADDR_FAULT_STATUS: direct_rdata = {{(32 - FAULT_W) {1'b0}}, ctl.fault_status};
-      ADDR_INJ_CTRL: direct_rdata = {8'd0, inj_bit_q, inj_target_q, 5'd0, inj_kind_q, inj_arm_q};
-      default: direct_rdata = '0;
-    endcase
-  end
-
-  // Gate the read data without the write checks, which never fail a read and
-  // would put pwdata and pstrb on the path to prdata
-  assign read_done = access && !rst && !pwrite && kind_q != KIND_NONE &&
-      !(table_access && (table_phase_q == 2'd0 || table_phase_q == 2'd1));
-
-  always_comb begin
-    prdata = '0;
-    if (read_done) begin
-      case (kind_q)
-        KIND_DIRECT: prdata = direct_rdata;
-        KIND_CONFIG: prdata = file_rdata;
-        KIND_SHADING, KIND_GAMMA: prdata = table_rdata_q;
-        default: prdata = '0;
-      endcase
-    end
-  end
-
-  // Apply direct writes
-  assign direct_write = accept && !error && pwrite && kind_q == KIND_DIRECT;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      irq_enable_q <= '0;
-      inj_arm_q <= 1'b0;
-      inj_kind_q <= '0;
-      inj_target_q <= '0;
-      inj_bit_q <= '0;
-    end else begin
-      if (direct_write && offset_q == ADDR_IRQ_ENABLE) begin
-        irq_enable_q <= pwdata[4:0];
-      end
-      if (direct_write && offset_q == ADDR_INJ_CTRL) begin
-        inj_arm_q <= pwdata[0];
-        inj_kind_q <= pwdata[2:1];
-        inj_target_q <= pwdata[15:8];
-        inj_bit_q <= pwdata[23:16];
-      end else if (inj_arm_q && (ctl.inj_done || regs_inj_done)) begin
-        inj_arm_q <= 1'b0;
-      end
-    end
-  end
-
-  // Flip codeword bits of the next staging write
-  assign regs_inj = inj_arm_q && (inj_kind_q == 2'(INJ_SINGLE) || inj_kind_q == 2'(INJ_DOUBLE));
-  assign inj_mask = (REG_CODE_W'(1) << inj_bit_q[5:0]) |
-      ((inj_kind_q == 2'(INJ_DOUBLE)) ? (REG_CODE_W'(2) << inj_bit_q[5:0]) : '0);
-  assign file_flip = (regs_inj && inj_target_q == 8'd0) ? inj_mask : '0;
-  assign shd_flip = (regs_inj && inj_target_q == 8'd1) ? SHD_CODE_W'(inj_mask) : '0;
-  assign gam_flip = (regs_inj && inj_target_q == 8'd2) ? GAM_CODE_W'(inj_mask) : '0;
-  assign regs_inj_done = regs_inj && ((file_we && inj_target_q == 8'd0) ||
-      (shd_req && pwrite && inj_target_q == 8'd1) || (gam_req && pwrite && inj_target_q == 8'd2));
-
-  assign ctl.inj_arm = inj_arm_q && !regs_inj;
-  assign ctl.inj_kind = inj_kind_q;
-  assign ctl.inj_target = inj_target_q;
-  assign ctl.inj_bit = inj_bit_q;
-  assign ctl.irq_enable = irq_enable_q;
-  assign ctl.irq_clear = (direct_write && offset_q == ADDR_IRQ_STATUS) ? pwdata[4:0] : '0;
-  assign ctl.fault_clear = (direct_write && offset_q == ADDR_FAULT_STATUS) ?
-      pwdata[FAULT_W-1:0] : '0;
-  assign ctl.wdg_service = direct_write && offset_q == ADDR_WDG_SERVICE && pwdata == WDG_MAGIC;
-
-  // Control writes; STOP wins over START
-  assign ctrl_write = direct_write && offset_q == ADDR_CTRL;
-  assign ctl.stop = ctrl_write && pwdata[1];
-  assign ctl.start = ctrl_write && pwdata[0] && !pwdata[1];
-
-  // A configuration access never waits, so its write needs no accept
-  assign file_we = access && !rst && pwrite && kind_q == KIND_CONFIG && !strobe_error &&
-      !config_error;
-
   // Run the commit, the hardware pass, the repair and the restore
-  assign all_done = (file_done_q || !file_busy) && shd_done_q && gam_done_q;
+  assign all_done   = (file_done_q || !file_busy) && shd_done_q && gam_done_q;
 
   always_comb begin
     cmd_fill = 1'b0;
@@ -452,7 +214,7 @@ module klt_regs
       end
 
       // Take requests
-      if (ctrl_write && pwdata[2]) busy_q <= 1'b1;
+      if (commit_request) busy_q <= 1'b1;
       if (ctl.repair) repair_pending_q <= 1'b1;
       if (shd_backup_bad || gam_backup_bad) restore_pending_q <= 1'b1;
       if (file_grant) new_set_q <= 1'b0;
@@ -519,8 +281,8 @@ module klt_regs
       .clk         (clk),
       .rst         (rst),
       .host_we     (file_we),
-      .host_slot   (slot_q),
-      .host_wdata  (pwdata & slot_mask_q),
+      .host_slot   (file_slot),
+      .host_wdata  (file_wdata),
       .host_flip   (file_flip),
       .host_rdata  (file_rdata),
       .stage_start (file_stage),
@@ -563,8 +325,8 @@ module klt_regs
       .stage_failed(shd_failed),
       .host_req(shd_req),
       .host_we(pwrite),
-      .host_bank(shd_bank_q),
-      .host_addr(shd_addr_q),
+      .host_bank(shd_bank),
+      .host_addr(shd_addr),
       .host_wdata(pwdata[SHD_DATA_W-1:0]),
       .host_flip(shd_flip),
       .host_rdata(shd_rdata),
@@ -599,8 +361,8 @@ module klt_regs
       .stage_failed  (gam_failed),
       .host_req      (gam_req),
       .host_we       (pwrite),
-      .host_bank     (gam_bank_q),
-      .host_addr     (gam_addr_q),
+      .host_bank     (gam_bank),
+      .host_addr     (gam_addr),
       .host_wdata    (pwdata[GAM_DATA_W-1:0]),
       .host_flip     (gam_flip),
       .host_rdata    (gam_rdata),
@@ -690,6 +452,9 @@ module klt_regs
     cfg_out.dma.format = format_e'(shadow[slot_of(16'h628)][0]);
     cfg_out.dma.stats_enable = shadow[slot_of(16'h628)][1];
     cfg_out.dma.resp_limit = shadow[slot_of(16'h62C)][15:0];
+    cfg_out.dma.expect_crc_y = shadow[slot_of(16'h630)];
+    cfg_out.dma.expect_crc_uv = shadow[slot_of(16'h634)];
+    cfg_out.dma.expect_crc_stats = shadow[slot_of(16'h638)];
     cfg_out.safety.wdg_enable = shadow[slot_of(16'h700)][0];
     cfg_out.safety.wdg_open = shadow[slot_of(16'h704)][23:0];
     cfg_out.safety.wdg_close = shadow[slot_of(16'h708)][23:0];
@@ -698,9 +463,5 @@ module klt_regs
     cfg_out.safety.irq_mask = shadow[slot_of(16'h714)][FAULT_W-1:0];
     cfg_out.safety.lock = shadow[slot_of(16'h718)][0];
   end
-
-  // Pixel-unit injection not wired yet
-  assign inj = '0;
-  assign ctl.test_request = 1'b0;
 
 endmodule

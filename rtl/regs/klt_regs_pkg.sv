@@ -3,7 +3,7 @@
 package klt_regs_pkg;
   import klt_pkg::*;
 
-  localparam int unsigned CFG_WORDS = 121;
+  localparam int unsigned CFG_WORDS = 124;
   localparam int unsigned SLOT_W = 7;
 
   // Direct register offsets
@@ -15,10 +15,17 @@ package klt_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 16'h014;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 16'h018;
   localparam logic [APB_ADDR_W-1:0] ADDR_FAULT_STATUS = 16'h020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TEST_DROPPED = 16'h024;
   localparam logic [APB_ADDR_W-1:0] ADDR_WDG_SERVICE = 16'h028;
   localparam logic [APB_ADDR_W-1:0] ADDR_INJ_CTRL = 16'h030;
   localparam logic [31:0] ID_VALUE = 32'h4B4C_5449;
   localparam logic [31:0] WDG_MAGIC = 32'h5AA5_C33C;
+
+  // CTRL bits
+  localparam int unsigned CTRL_START = 0;
+  localparam int unsigned CTRL_STOP = 1;
+  localparam int unsigned CTRL_COMMIT = 2;
+  localparam int unsigned CTRL_TEST = 3;
 
   // Table windows
   localparam logic [APB_ADDR_W-1:0] SHD_BASE = 16'h4000;
@@ -28,6 +35,16 @@ package klt_regs_pkg;
   localparam int unsigned GAM_WORDS = 512;
   localparam int unsigned GAM_BANKS = 8;
   localparam int unsigned GAM_BANK_WORDS = 64;
+
+  // Table bank geometry
+  localparam int unsigned SHD_WORD_W = $clog2(SHD_BANK_WORDS);
+  localparam int unsigned GAM_WORD_W = $clog2(GAM_BANK_WORDS);
+  localparam int unsigned SHD_BANK_W = $clog2(SHD_BANKS);
+  localparam int unsigned GAM_BANK_W = $clog2(GAM_BANKS);
+  localparam int unsigned SHD_DATA_W = 2 * SHD_GAIN_W;
+  localparam int unsigned GAM_DATA_W = 2 * GAMMA_W;
+  localparam int unsigned SHD_CODE_W = SHD_DATA_W + RAM_CHECK_W;
+  localparam int unsigned GAM_CODE_W = GAM_DATA_W + RAM_CHECK_W;
 
   // Byte offset of a configuration slot
   function automatic logic [APB_ADDR_W-1:0] slot_offset(int unsigned slot);
@@ -41,8 +58,8 @@ package klt_regs_pkg;
     if (slot < 87) return 16'h340 + 16'(4 * (slot - 83));
     if (slot < 100) return 16'h400 + 16'(4 * (slot - 87));
     if (slot < 102) return 16'h500 + 16'(4 * (slot - 100));
-    if (slot < 114) return 16'h600 + 16'(4 * (slot - 102));
-    return 16'h700 + 16'(4 * (slot - 114));
+    if (slot < 117) return 16'h600 + 16'(4 * (slot - 102));
+    return 16'h700 + 16'(4 * (slot - 117));
   endfunction
 
   // Slot of a byte offset (constant use only)
@@ -81,6 +98,7 @@ package klt_regs_pkg;
       16'h610, 16'h614: return 32'h0000_FFF0;
       16'h628: return 32'h0000_0003;
       16'h62C: return 32'h0000_FFFF;
+      16'h630, 16'h634, 16'h638: return 32'hFFFF_FFFF;
       16'h700, 16'h718: return 32'h0000_0001;
       16'h704, 16'h708, 16'h70C: return 32'h00FF_FFFF;
       16'h710, 16'h714: return 32'h0000_FFFF;
@@ -128,7 +146,8 @@ package klt_regs_pkg;
   function automatic logic slot_lockable(int unsigned slot);
     logic [APB_ADDR_W-1:0] offset;
     offset = slot_offset(slot);
-    return offset == 16'h100 || offset == 16'h62C || (offset >= 16'h700 && offset <= 16'h718);
+    return offset == 16'h100 || (offset >= 16'h62C && offset <= 16'h638) ||
+        (offset >= 16'h700 && offset <= 16'h718);
   endfunction
 
   // Lockable slots as a vector

@@ -45,7 +45,11 @@ module klt_regs_table
     output logic             [       4:0] corrected
 );
 
-  localparam int unsigned GROUPS = BANKS / LANES;
+  // Banks form GROUPS groups of LANES, a power of two each, so a transfer's
+  // group is its low bits and its bank address the rest
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned GROUP_W = BANK_W - LANE_W;
+  localparam int unsigned GROUPS = 1 << GROUP_W;
   localparam int unsigned XFERS = BANK_WORDS * GROUPS;
   localparam int unsigned XFER_W = $clog2(XFERS + 1);
   localparam int unsigned FIFO_DEPTH = 4;
@@ -100,6 +104,11 @@ module klt_regs_table
   logic apply_issue;
   logic cmd_any;
 
+  // Refuse a bank count or lane count that is not a power of two
+  if (BANKS != (1 << BANK_W) || LANES != (1 << LANE_W) || LANES > BANKS) begin : g_geometry_error
+    $error("klt_regs_table: BANKS and LANES must be powers of two with LANES at most BANKS");
+  end
+
   // Reset content of one word
   function automatic logic [DATA_W-1:0] reset_word(int unsigned bank, logic [WORD_W-1:0] addr);
     int unsigned word;
@@ -112,12 +121,13 @@ module klt_regs_table
     return value;
   endfunction
 
+  // Bank of a lane and bank address of a transfer
   function automatic logic [BANK_W-1:0] group_bank(logic [XFER_W-1:0] xfer, int unsigned lane);
-    return BANK_W'((int'(xfer) % GROUPS) * LANES + lane);
+    return BANK_W'(((int'(xfer) & (GROUPS - 1)) << LANE_W) + lane);
   endfunction
 
   function automatic logic [WORD_W-1:0] group_addr(logic [XFER_W-1:0] xfer);
-    return WORD_W'(int'(xfer) / GROUPS);
+    return WORD_W'(xfer >> GROUP_W);
   endfunction
 
   // Instantiate banks with their codecs
@@ -169,7 +179,7 @@ module klt_regs_table
 
     // Poison a restored word whose active copy was lost, so it stays detectable
     assign bak_wcode[bank] = bak_code ^ ((mode_q == MODE_RESTORE && tbl.rvalid &&
-        tbl.rerror[bank % LANES]) ? CODE_W'(3) : '0);
+        tbl.rerror[bank&(LANES-1)]) ? CODE_W'(3) : '0);
 
     klt_secded_dec #(
         .DATA_W (DATA_W),
@@ -230,15 +240,15 @@ module klt_regs_table
         MODE_APPLY: begin
           stg_addr[bank] = group_addr(issue_q);
           bak_addr[bank] = group_addr(issue_q);
-          if (apply_issue && group_bank(issue_q, bank % LANES) == BANK_W'(bank)) begin
+          if (apply_issue && group_bank(issue_q, bank & (LANES - 1)) == BANK_W'(bank)) begin
             stg_en[bank] = 1'b1;
             bak_en[bank] = 1'b1;
           end
         end
         MODE_RESTORE: begin
           bak_addr[bank]  = group_addr(return_q);
-          bak_wdata[bank] = tbl.rdata[bank%LANES];
-          if (tbl.rvalid && group_bank(return_q, bank % LANES) == BANK_W'(bank)) begin
+          bak_wdata[bank] = tbl.rdata[bank&(LANES-1)];
+          if (tbl.rvalid && group_bank(return_q, bank & (LANES - 1)) == BANK_W'(bank)) begin
             bak_en[bank] = 1'b1;
             bak_we[bank] = 1'b1;
           end

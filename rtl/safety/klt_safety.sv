@@ -4,7 +4,7 @@ module klt_safety
   import klt_pkg::*;
 #(
     parameter int unsigned PIPE_UNITS  = 7,
-    parameter int unsigned FAULT_UNITS = 8
+    parameter int unsigned FAULT_UNITS = 9
 ) (
     input  logic                                            clk,
     input  logic                                            rst,
@@ -31,12 +31,14 @@ module klt_safety
   localparam int unsigned TAGS = 1 << TAG_W;
   localparam int unsigned INJ_COUNTER = 2;
   localparam int unsigned INJ_TIMEOUT = 3;
+  localparam logic [7:0] INJ_COUNTERS = 8'd4;
   localparam int unsigned STATUS_DEPTH = 2;
   localparam int unsigned IRQ_FRAME_DONE = 0;
   localparam int unsigned IRQ_FRAME_ABORTED = 1;
   localparam int unsigned IRQ_FAULT = 2;
   localparam int unsigned IRQ_COMMIT_DONE = 3;
   localparam int unsigned IRQ_COMMIT_FAILED = 4;
+  localparam int unsigned CORR_SUM_W = CORR_W + $clog2(FAULT_UNITS + 1);
 
   run_e run_q;
   logic recovering_q;
@@ -44,12 +46,14 @@ module klt_safety
   logic frame_ended_q;
   logic [TAG_W-1:0] tag_q;
   logic desc_pending_q;
+  logic grant_ready;
   logic grant;
   logic all_idle;
   logic frame_done;
   logic malformed_abort;
   logic bus_abort;
   logic recovery_start;
+  logic restart;
   logic end_frame;
 
   // Fault collection
@@ -63,7 +67,13 @@ module klt_safety
   logic [TAGS-1:0] clean_candidate_q;
   logic pair_detect;
   logic [31:0] corr_count_q;
-  logic [7:0] corrected_sum;
+  logic [CORR_SUM_W-1:0] corrected_sum;
+
+  // Test frame request
+  logic test_pending_q;
+  logic test_armed_q;
+  logic desc_test_q;
+  logic test_start;
 
   // Per-frame record
   logic [31:0] frame_corrected_q;
@@ -92,7 +102,7 @@ module klt_safety
     end
     corrected_sum = '0;
     for (int unsigned unit = 0; unit < FAULT_UNITS; unit++) begin
-      corrected_sum += 8'(unit_corrected[unit]);
+      corrected_sum += CORR_SUM_W'(unit_corrected[unit]);
     end
   end
 
@@ -105,8 +115,9 @@ module klt_safety
 
   // Decide the frame events
   assign all_idle = &unit_idle;
-  assign grant = run_q == RUN_RUNNING && !recovering_q && seq.sof_waiting && !frame_active_q &&
-      all_idle && !ctl.hold && !desc_pending_q && desc.desc_ready && !recovery_start;
+  assign grant_ready = run_q == RUN_RUNNING && !recovering_q && !frame_active_q && all_idle &&
+      !ctl.hold && !desc_pending_q && desc.desc_ready && !recovery_start;
+  assign grant = grant_ready && seq.sof_waiting && !test_start;
   assign recovery_start = |(detect_q & RECOVERY_FAULTS) && !recovering_q;
   assign malformed_abort = frame_active_q && seq.frame_abort && !recovery_start;
   assign bus_abort = frame_active_q && desc.bus_error && desc.error_tag == tag_q &&
@@ -125,6 +136,7 @@ module klt_safety
       frame_ended_q <= 1'b0;
       tag_q <= '0;
       desc_pending_q <= 1'b0;
+      desc_test_q <= 1'b0;
     end else begin
       case (run_q)
         RUN_STOPPED: if (ctl.start) run_q <= RUN_RUNNING;
@@ -144,6 +156,7 @@ module klt_safety
         frame_ended_q <= 1'b0;
         tag_q <= tag_q + 1'b1;
         desc_pending_q <= 1'b1;
+        desc_test_q <= test_armed_q;
       end else if (desc_pending_q && desc.desc_ready) begin
         desc_pending_q <= 1'b0;
       end
@@ -165,8 +178,9 @@ module klt_safety
   // Drive the ingress, the units and the DMA
   assign seq.run = run_q != RUN_STOPPED;
   assign seq.grant = grant;
-  assign seq.restart = recovery_start || (run_q == RUN_STOPPING && !ctl.start &&
-      !frame_active_q && !recovering_q);
+  assign restart = recovery_start || (run_q == RUN_STOPPING && !ctl.start && !frame_active_q &&
+      !recovering_q);
+  assign seq.restart = restart;
   assign seq.drop = bus_abort;
   assign seq.count_load = recovery_start;
   assign seq.count_value = frame_vote;
@@ -175,8 +189,37 @@ module klt_safety
   assign desc.desc_valid = desc_pending_q;
   assign desc.desc_tag = tag_q;
   assign desc.desc_frame = frame_a_q;
+  assign desc.desc_test = desc_test_q;
   assign desc.abort = (recovery_start && frame_active_q) || malformed_abort || bus_abort;
   assign desc.abort_tag = tag_q;
+
+  // Serve a test frame request where a grant could be given. A request written
+  // between a start and the test frame's grant waits, so the grant after a
+  // start is always the test frame's own.
+  assign test_start = grant_ready && test_pending_q && !test_armed_q;
+  assign seq.test_start = test_start;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      test_pending_q <= 1'b0;
+      test_armed_q   <= 1'b0;
+    end else begin
+      if (ctl.stop) begin
+        test_pending_q <= 1'b0;
+      end else if (ctl.test_request) begin
+        test_pending_q <= 1'b1;
+      end else if (test_start) begin
+        test_pending_q <= 1'b0;
+      end
+
+      // Drop the start at the grant, or when the ingress empties for a restart
+      if (test_start) begin
+        test_armed_q <= 1'b1;
+      end else if (grant || restart) begin
+        test_armed_q <= 1'b0;
+      end
+    end
+  end
 
   // Queue per-frame status records
   logic [STATUS_DEPTH-1:0][TAG_W-1:0] status_tag;
@@ -311,7 +354,8 @@ module klt_safety
   end
 
   logic counter_inject;
-  assign counter_inject = ctl.inj_arm && ctl.inj_kind == 2'(INJ_COUNTER);
+  assign counter_inject = ctl.inj_arm && ctl.inj_kind == 2'(INJ_COUNTER) &&
+      ctl.inj_target < INJ_COUNTERS;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -381,8 +425,10 @@ module klt_safety
   assign unused_inputs = ^{ctl.safety_cfg.lock, ctl.inj_bit[7:5]};
 
   // Report to the register block
+  // Hold commits between a test start and its grant, because the generator
+  // latched the geometry that the test frame is checked against
   assign ctl.commit_allow = !frame_active_q && all_idle && !grant && !recovering_q &&
-      !recovery_start;
+      !recovery_start && !test_start && !test_armed_q;
   assign ctl.grant = grant;
   assign ctl.repair = recovery_start;
   assign ctl.running = run_q != RUN_STOPPED;
@@ -393,10 +439,7 @@ module klt_safety
   assign ctl.irq_status = irq_status_q;
   assign ctl.fault_status = fault_status_q;
 
-  // Test frame not wired yet
-  assign seq.test_start = 1'b0;
-  assign desc.desc_test = 1'b0;
-  assign ctl.test_pending = 1'b0;
+  assign ctl.test_pending = test_pending_q;
   assign ctl.test_running = seq.test_running;
   assign ctl.test_dropped = seq.test_dropped;
 

@@ -21,5 +21,7 @@ bind klt_safety klt_safety_chk u_safety_chk (
     .wdg_service (ctl.wdg_service),
     .wdg_open    (ctl.safety_cfg.wdg_open),
     .wdg_close   (ctl.safety_cfg.wdg_close),
-    .wdg_fault   (watchdog_fault)
+    .wdg_fault   (watchdog_fault),
+    .test_start  (test_start),
+    .desc_test   (desc.desc_test)
 );

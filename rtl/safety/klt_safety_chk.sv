@@ -25,7 +25,9 @@ module klt_safety_chk
     input logic               wdg_service,
     input logic [       23:0] wdg_open,
     input logic [       23:0] wdg_close,
-    input logic               wdg_fault
+    input logic               wdg_fault,
+    input logic               test_start,
+    input logic               desc_test
 );
 
   // Rails differ out of reset and show fault in reset
@@ -37,6 +39,20 @@ module klt_safety_chk
 
   // One frame at a time, never during a commit hold or a recovery
   assert property (@(posedge clk) disable iff (rst) grant |-> !frame_active && !hold && !recovering);
+
+  // A test frame starts only where a grant could be given, and never with one
+  assert property (@(posedge clk) disable iff (rst)
+                   test_start |-> !grant && !frame_active && !hold && !recovering);
+
+  // Only the first grant after a test start carries the test mark
+  logic test_started_q;
+
+  always_ff @(posedge clk) begin
+    if (rst || grant) test_started_q <= 1'b0;
+    else if (test_start) test_started_q <= 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (rst) grant |=> !desc_test || $past(test_started_q));
 
   // Recovery returns to run within its bound
   assert property (@(posedge clk) disable iff (rst) $rose(

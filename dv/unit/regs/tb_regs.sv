@@ -22,6 +22,8 @@ module tb_regs;
   logic pready;
   logic pslverr;
   cfg_t cfg;
+  inj_req_t inj;
+  logic inj_done = 1'b0;
 
   klt_ctl_if ctl ();
   klt_fault_if fault ();
@@ -37,23 +39,25 @@ module tb_regs;
   ) gam_tbl ();
 
   klt_regs dut (
-      .clk    (clk),
-      .rst    (rst),
-      .psel   (psel),
-      .penable(penable),
-      .pwrite (pwrite),
-      .paddr  (paddr),
-      .pwdata (pwdata),
-      .pstrb  (pstrb),
-      .pprot  (pprot),
-      .prdata (prdata),
-      .pready (pready),
-      .pslverr(pslverr),
-      .cfg_out(cfg),
-      .shd_tbl(shd_tbl),
-      .gam_tbl(gam_tbl),
-      .ctl    (ctl),
-      .fault  (fault)
+      .clk     (clk),
+      .rst     (rst),
+      .psel    (psel),
+      .penable (penable),
+      .pwrite  (pwrite),
+      .paddr   (paddr),
+      .pwdata  (pwdata),
+      .pstrb   (pstrb),
+      .pprot   (pprot),
+      .prdata  (prdata),
+      .pready  (pready),
+      .pslverr (pslverr),
+      .cfg_out (cfg),
+      .shd_tbl (shd_tbl),
+      .gam_tbl (gam_tbl),
+      .ctl     (ctl),
+      .fault   (fault),
+      .inj     (inj),
+      .inj_done(inj_done)
   );
 
   always #1.5 clk = !clk;
@@ -78,6 +82,13 @@ module tb_regs;
   assign ctl.irq_status = 5'd0;
   assign ctl.fault_status = '0;
 
+  // Test frame status from the safety manager
+  logic test_pending = 1'b0;
+  logic test_running = 1'b0;
+  assign ctl.test_pending = test_pending;
+  assign ctl.test_running = test_running;
+  assign ctl.test_dropped = 32'd11;
+
   // Count cycles and stop a hung test
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -91,6 +102,7 @@ module tb_regs;
   int unsigned commit_done_count = 0;
   int unsigned commit_failed_count = 0;
   int unsigned repair_done_count = 0;
+  int unsigned test_request_count = 0;
   logic seen_start = 1'b0;
   initial for (int bit_index = 0; bit_index < FAULT_W; bit_index++) fault_count[bit_index] = 0;
   always @(posedge clk) begin
@@ -103,6 +115,7 @@ module tb_regs;
       if (ctl.commit_failed) commit_failed_count <= commit_failed_count + 1;
       if (ctl.repair_done) repair_done_count <= repair_done_count + 1;
       if (ctl.start) seen_start <= 1'b1;
+      if (ctl.test_request) test_request_count <= test_request_count + 1;
     end
   end
 
@@ -392,6 +405,7 @@ module tb_regs;
     int unsigned start_cycle;
     cfg_t cfg_before;
     int unsigned corrected_mark;
+    int unsigned mark;
     int unsigned random_steps;
     int unsigned slot_size, slot_bayer, slot_ccm, slot_lock, slot_ybase;
 
@@ -478,6 +492,11 @@ module tb_regs;
     write_err(16'h9000, 32'h1);
     write_err(ADDR_CTRL, 32'h1);
     check(!seen_start, "START passed before a commit");
+    write_err(ADDR_TEST_DROPPED, 32'h1);
+    write_err(ADDR_CTRL, 32'h8);
+    write_err(ADDR_CTRL, 32'h9);
+    write_ok(ADDR_CTRL, 32'hA);
+    check(test_request_count == 0, "TEST passed before a commit");
     apb(1'b0, 16'h0FFC, 0, 4'h0, data, error, waits);
     check(error && data == 0, "read of an unmapped address");
     read_expect(ADDR_CTRL, 32'h0);
@@ -493,6 +512,23 @@ module tb_regs;
     write_ok(16'h0104, 32'hFFFF_FFFF);
     read_expect(16'h0104, 32'h3);
     write_ok(16'h0104, 32'h0);
+    write_ok(16'h0108, 32'hFFFF_FFFF);
+    read_expect(16'h0108, 32'h3);
+    write_ok(16'h0108, 32'h0);
+    for (int unsigned index = 0; index < 3; index++) begin
+      read_expect(16'(16'h0630 + 4 * index), 32'h0);
+    end
+    read_expect(ADDR_TEST_DROPPED, 32'd11);
+    read(ADDR_STATUS, data);
+    check(data[9:8] == 2'b00, $sformatf("test bits of STATUS %h", data));
+    test_pending = 1'b1;
+    read(ADDR_STATUS, data);
+    check(data[9:8] == 2'b01, $sformatf("TEST_PENDING of STATUS %h", data));
+    test_pending = 1'b0;
+    test_running = 1'b1;
+    read(ADDR_STATUS, data);
+    check(data[9:8] == 2'b10, $sformatf("TEST_RUNNING of STATUS %h", data));
+    test_running = 1'b0;
 
     // Commit and grant
     $display("test: commit and grant");
@@ -503,6 +539,11 @@ module tb_regs;
     write_ok(16'h0600, 32'h1234_5670);
     write_ok(16'h0604, 32'h0000_0012);
     write_ok(16'h0710, 32'h0000_0400);
+    write_ok(16'h0108, 32'h2);
+    write_ok(16'h0630, 32'hDEAD_BEEF);
+    write_ok(16'h0634, 32'h0123_4567);
+    write_ok(16'h0638, 32'h89AB_CDEF);
+    read_expect(16'h0634, 32'h0123_4567);
     write_ok(16'(GAM_BASE + 4 * 100), 32'h0055_5AAA);
     write_ok(shd_offset(3, 10), 32'h0ABC_0DEF);
     cfg_before = cfg;
@@ -522,11 +563,26 @@ module tb_regs;
     check(cfg.color.ccm[0] == 16'h0F00, "ccm after grant");
     check(cfg.dma.y_base == 40'h12_1234_5670, "y_base after grant");
     check(cfg.safety.pair_mask == 16'h0400, "pair mask after grant");
+    check(cfg.ingress.test_pattern == TEST_LFSR, "test pattern after grant");
+    check(
+        cfg.dma.expect_crc_y == 32'hDEAD_BEEF && cfg.dma.expect_crc_uv == 32'h0123_4567 &&
+          cfg.dma.expect_crc_stats == 32'h89AB_CDEF,
+        "expected CRCs after grant");
     check(ctl.safety_cfg.pair_mask == 16'h0400, "safety cfg after grant");
     check(cfg.frontend.dec_slope[0] == 16'h0100 && cfg.shading.cmp_slope[3] == 16'h0040,
           "curve resets");
     check(cfg.green.ratio == GRN_RATIO_RESET && cfg.cdiff.t2 == 20'h2000, "demosaic resets");
     check(sets_agree(), "shadow, backup and reserve differ after the grant");
+
+    // Test frame requests once a commit has completed
+    $display("test: test frame request");
+    mark = test_request_count;
+    write_ok(ADDR_CTRL, 32'h8);
+    wait_cycles(2);
+    check(test_request_count == mark + 1, "TEST after a commit did not reach the safety manager");
+    write_ok(ADDR_CTRL, 32'hA);
+    wait_cycles(2);
+    check(test_request_count == mark + 1, "TEST with STOP reached the safety manager");
 
     // Staging writes while a commit is pending or running
     $display("test: writes during a commit");
@@ -701,6 +757,10 @@ module tb_regs;
     write_err(16'h0100, 32'h0010_0040);
     write_err(16'h0718, 32'h0);
     write_err(16'h0710, 32'h0);
+    for (int unsigned index = 0; index < 3; index++) begin
+      write_err(16'(16'h0630 + 4 * index), 32'h5);
+    end
+    read_expect(16'h0638, 32'h89AB_CDEF);
     write_ok(16'h0104, 32'h2);
     mark_faults();
     flip_working(slot_size, 39'h30);
@@ -725,6 +785,53 @@ module tb_regs;
     commit(cycles, 1'b0);
     write_ok(16'h0108, 32'h1);
     commit(cycles);
+
+    // Injection requests fanned out to the units
+    $display("test: injection into the pixel units");
+    write_ok(ADDR_INJ_CTRL, {8'd0, 8'd7, 8'(INJ_GREEN_ROW), 5'd0, 2'd0, 1'b1});
+    @(negedge clk);
+    check(inj.arm && !inj.double_flip && inj.target == 8'(INJ_GREEN_ROW) && inj.bit_index == 8'd7,
+          "single flip request to the units");
+    check(!ctl.inj_arm, "unit flip passed to the safety manager");
+    write_ok(16'h0108, 32'h1);
+    read(ADDR_INJ_CTRL, data);
+    check(data[0] && inj.arm, "unit flip taken by a working write");
+    read_expect(16'h0108, 32'h1);
+    @(negedge clk);
+    check(inj.arm, "ARM cleared before inj_done");
+    inj_done = 1'b1;
+    @(negedge clk);
+    inj_done = 1'b0;
+    check(!inj.arm, "ARM still set in the cycle after inj_done");
+    read_expect(ADDR_INJ_CTRL, {8'd0, 8'd7, 8'(INJ_GREEN_ROW), 5'd0, 2'd0, 1'b0});
+    write_ok(ADDR_INJ_CTRL, {8'd0, 8'd18, 8'(INJ_DMA_STATS), 5'd0, 2'd1, 1'b1});
+    @(negedge clk);
+    check(inj.arm && inj.double_flip && inj.target == 8'(INJ_DMA_STATS) && inj.bit_index == 8'd18,
+          "double flip request to the units");
+    @(negedge clk);
+    inj_done = 1'b1;
+    @(negedge clk);
+    inj_done = 1'b0;
+    read_expect(ADDR_INJ_CTRL, {8'd0, 8'd18, 8'(INJ_DMA_STATS), 5'd0, 2'd1, 1'b0});
+    write_ok(ADDR_INJ_CTRL, {8'd0, 8'd3, 8'd15, 5'd0, 2'd0, 1'b1});
+    wait_cycles(20);
+    read(ADDR_INJ_CTRL, data);
+    check(data[0] && inj.arm, "ARM of an unlisted target cleared");
+    write_ok(ADDR_INJ_CTRL, {8'd0, 8'd3, 8'(INJ_ELASTIC), 5'd0, 2'd2, 1'b1});
+    @(negedge clk);
+    check(!inj.arm && ctl.inj_arm, "counter upset sent to the units");
+    @(negedge clk);
+    inj_done = 1'b1;
+    @(negedge clk);
+    inj_done = 1'b0;
+    read(ADDR_INJ_CTRL, data);
+    check(data[0], "unit inj_done cleared a counter upset");
+    write_ok(ADDR_INJ_CTRL, {8'd0, 8'd3, 8'(INJ_GAM_STAGING), 5'd0, 2'd0, 1'b1});
+    @(negedge clk);
+    check(!inj.arm && !ctl.inj_arm, "gamma staging flip sent out of the register block");
+    write_ok(ADDR_INJ_CTRL, 32'h0);
+    @(negedge clk);
+    check(!inj.arm, "ARM not cleared by a rewrite");
 
     // Random traffic against a model of staging, committed and shadow sets
     if ($value$plusargs("random=%d", random_steps)) begin

@@ -5,7 +5,7 @@ module tb_safety;
 
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
   localparam int unsigned PIPE_UNITS = 7;
-  localparam int unsigned FAULT_UNITS = 8;
+  localparam int unsigned FAULT_UNITS = 9;
   localparam int unsigned PAIR_LIMIT = 16;
   localparam int unsigned RECOVERY_LIMIT = 1330;
   localparam int unsigned REPAIR_CYCLES = 40;
@@ -24,7 +24,10 @@ module tb_safety;
   klt_desc_if desc ();
   klt_ctl_if ctl ();
 
-  klt_safety dut (
+  klt_safety #(
+      .PIPE_UNITS (PIPE_UNITS),
+      .FAULT_UNITS(FAULT_UNITS)
+  ) dut (
       .clk           (clk),
       .rst           (rst),
       .seq           (seq),
@@ -88,6 +91,8 @@ module tb_safety;
   assign ctl.inj_kind = inj_kind;
   assign ctl.inj_target = inj_target;
   assign ctl.inj_bit = inj_bit;
+  logic test_request = 1'b0;
+  assign ctl.test_request = test_request;
 
   // Answer a repair request after a fixed time
   always @(posedge clk) begin
@@ -140,6 +145,26 @@ module tb_safety;
   assign seq.frame_count = primary_frames;
   assign seq.line_count  = lines;
 
+  // Ingress model of the test frame source
+  logic test_running = 1'b0;
+  logic [31:0] test_dropped = 32'd0;
+  int unsigned test_start_count = 0;
+  int unsigned test_start_cycle = 0;
+  assign seq.test_running = test_running;
+  assign seq.test_dropped = test_dropped;
+
+  always @(posedge clk) begin
+    if (!rst && seq.test_start) begin
+      test_start_count <= test_start_count + 1;
+      test_start_cycle <= cycle;
+      test_running <= 1'b1;
+    end
+    if (!rst && seq.test_start && seq.grant) begin
+      errors++;
+      $error("test start and grant in one cycle at cycle %0d", cycle);
+    end
+  end
+
   // DMA model: descriptors, records and completions
   logic desc_ready = 1'b1;
   logic status_ready = 1'b1;
@@ -150,6 +175,7 @@ module tb_safety;
   logic done_aborted = 1'b0;
   logic [TAG_W-1:0] last_desc_tag;
   logic [31:0] last_desc_frame;
+  logic last_desc_test;
   int unsigned desc_count = 0;
   logic [TAG_W-1:0] last_status_tag;
   logic [31:0] last_status_corrected;
@@ -174,6 +200,7 @@ module tb_safety;
     end else if (desc.desc_valid && desc.desc_ready) begin
       last_desc_tag <= desc.desc_tag;
       last_desc_frame <= desc.desc_frame;
+      last_desc_test <= desc.desc_test;
       desc_count <= desc_count + 1;
     end
     if (!rst && desc.status_valid && desc.status_ready) begin
@@ -306,6 +333,7 @@ module tb_safety;
     int unsigned mark;
     logic [31:0] frames_before;
     logic [TAG_W-1:0] tag;
+    int unsigned starts;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -538,6 +566,19 @@ module tb_safety;
       check(!fault_p, "pair not dropped after a counter upset");
     end
 
+    // Counter upset of a target that holds no counter
+    $display("test: counter upset of an unlisted target");
+    mark = repair_count;
+    @(negedge clk);
+    inj_arm = 1'b1;
+    inj_kind = 2'd2;
+    inj_target = 8'd4;
+    inj_bit = 8'd1;
+    wait_cycles(20);
+    check(inj_arm && repair_count == mark, "counter upset of target 4 applied or acknowledged");
+    @(negedge clk);
+    inj_arm = 1'b0;
+
     // Line counter upset
     $display("test: line counter upset");
     mark = repair_count;
@@ -646,6 +687,134 @@ module tb_safety;
     run_lines();
     end_frame();
     dma_done(dut.tag_q, 1'b0);
+
+    // Test frame requests
+    $display("test: test frame request held, repeated and cancelled");
+    check(!ctl.test_pending && test_start_count == 0, "test frame state before any request");
+    test_dropped = 32'd5;
+    @(negedge clk);
+    check(ctl.test_dropped == 32'd5, "TEST_DROPPED not passed on");
+    hold = 1'b1;
+    pulse(test_request);
+    wait_cycles(2);
+    check(ctl.test_pending, "TEST_PENDING not set");
+    pulse(test_request);
+    wait_cycles(20);
+    check(ctl.test_pending && test_start_count == 0, "test frame served during a commit hold");
+    pulse(stop);
+    wait_cycles(2);
+    check(!ctl.test_pending && !seq.run, "STOP did not cancel the request");
+    hold = 1'b0;
+    wait_cycles(20);
+    check(test_start_count == 0, "cancelled request served");
+
+    $display("test: test frame request while stopped");
+    pulse(test_request);
+    wait_cycles(20);
+    check(ctl.test_pending && test_start_count == 0, "test frame served while stopped");
+    start_cycle = cycle;
+    pulse(start);
+    wait_cycles(3);
+    check(test_start_count == 1 && !ctl.test_pending, "request not served after the start");
+    $display("  served %0d cycles after the start", test_start_cycle - start_cycle);
+    check(ctl.test_running, "TEST_RUNNING not passed on");
+
+    $display("test: test frame grant and a request during the test frame");
+    offer_frame(granted);
+    check(granted, "test frame not granted");
+    wait_cycles(2);
+    check(last_desc_test, "test frame descriptor without desc_test");
+    tag  = dut.tag_q;
+    mark = test_start_count;
+    fork
+      run_lines();
+      begin
+        wait_cycles(50);
+        pulse(test_request);
+        wait_cycles(2);
+        check(ctl.test_pending, "request during a test frame dropped");
+      end
+    join
+    @(negedge clk);
+    frame_end = 1'b1;
+    @(negedge clk);
+    frame_end = 1'b0;
+    repeat (20) @(negedge clk);
+    check(test_start_count == mark && ctl.test_pending,
+          "test frame served before the units were idle");
+    unit_idle   = '1;
+    start_cycle = cycle;
+    @(negedge clk);
+    lines = '0;
+    wait_cycles(3);
+    check(test_start_count == mark + 1, "request during a test frame not served after it");
+    $display("  served %0d cycles after the units went idle", test_start_cycle - start_cycle);
+    check(test_start_cycle - start_cycle <= 3, "test frame not served at the first idle point");
+    dma_done(tag, 1'b0);
+    offer_frame(granted);
+    wait_cycles(2);
+    check(granted && last_desc_test, "second test frame without desc_test");
+    run_lines();
+    end_frame();
+    dma_done(dut.tag_q, 1'b0);
+    test_running = 1'b0;
+    clean_frame();
+    check(!last_desc_test, "sensor frame after a test frame has desc_test");
+
+    $display("test: test start against a waiting sensor SOF");
+    offer_frame(granted);
+    tag = dut.tag_q;
+    starts = test_start_count;
+    fork
+      run_lines();
+      begin
+        wait_cycles(50);
+        pulse(test_request);
+      end
+    join
+    @(negedge clk);
+    frame_end = 1'b1;
+    @(negedge clk);
+    frame_end = 1'b0;
+    repeat (20) @(negedge clk);
+    sof_waiting = 1'b1;
+    mark = grant_count;
+    unit_idle = '1;
+    start_cycle = cycle;
+    while (grant_count == mark && cycle - start_cycle < 50) @(posedge clk);
+    @(negedge clk);
+    sof_waiting = 1'b0;
+    lines = '0;
+    wait_cycles(2);
+    check(test_start_count == starts + 1 && grant_count == mark + 1, "test start or grant missing");
+    check(test_start_cycle < grant_cycle, "waiting sensor SOF granted before the test start");
+    check(last_desc_test, "grant after the test start without desc_test");
+    dma_done(tag, 1'b0);
+    tag = dut.tag_q;
+    run_lines();
+    end_frame();
+    dma_done(tag, 1'b0);
+    test_running = 1'b0;
+
+    $display("test: test start cancelled by a recovery");
+    desc_ready = 1'b0;
+    starts = test_start_count;
+    pulse(test_request);
+    wait_cycles(10);
+    check(test_start_count == starts, "test frame served without desc_ready");
+    desc_ready = 1'b1;
+    wait_cycles(3);
+    check(test_start_count == starts + 1, "test frame not served after desc_ready");
+    report_fault(FLT_ECC_DATA);
+    wait_cycles(3);
+    while (ctl.recovering) @(posedge clk);
+    test_running = 1'b0;
+    clean_frame();
+    check(!last_desc_test, "grant after a recovery took the cancelled test mark");
+    clean_frame();
+    clean_frame();
+    wait_cycles(3);
+    check(!fault_p, "pair not dropped after the test frame cases");
 
     // Stop with a frame in flight
     $display("test: stop");

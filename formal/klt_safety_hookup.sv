@@ -1,0 +1,123 @@
+// Safety manager proof environment
+
+module klt_safety_hookup
+  import klt_pkg::*;
+#(
+    parameter int unsigned PIPE_UNITS  = 7,
+    parameter int unsigned FAULT_UNITS = 9
+) (
+    input  logic                         clk,
+    output logic                         rst,
+    // Pixel units, one of them reporting faults
+    input  logic        [PIPE_UNITS-1:0] unit_idle,
+    input  logic        [   FAULT_W-1:0] unit_fault,
+    // Ingress
+    input  logic                         sof_waiting,
+    input  logic                         frame_end,
+    input  logic                         frame_abort,
+    input  logic        [          31:0] frame_count,
+    input  logic        [  HEIGHT_W-1:0] line_count,
+    input  logic                         test_running,
+    input  logic        [          31:0] test_dropped,
+    // DMA
+    input  logic                         desc_ready,
+    input  logic                         status_ready,
+    input  logic                         done,
+    input  logic        [     TAG_W-1:0] done_tag,
+    input  logic                         done_aborted,
+    input  logic                         bus_error,
+    input  logic        [     TAG_W-1:0] error_tag,
+    // Register block
+    input  logic                         start,
+    input  logic                         stop,
+    input  logic                         test_request,
+    input  logic                         hold,
+    input  logic                         repair_done,
+    input  logic                         wdg_service,
+    input  logic        [   FAULT_W-1:0] fault_clear,
+    input  safety_cfg_t                  safety_cfg,
+    input  logic                         inj_arm,
+    input  logic        [           1:0] inj_kind,
+    input  logic        [           7:0] inj_target,
+    input  logic        [           7:0] inj_bit,
+    // Seen by the proofs
+    output logic                         repair,
+    output logic                         recovering,
+    output logic        [   FAULT_W-1:0] fault_status,
+    output logic        [          23:0] watchdog_count
+);
+
+  logic started = 1'b0;
+  logic flush, fault_p, fault_n, irq;
+
+  klt_seq_if seq ();
+  klt_desc_if desc ();
+  klt_ctl_if ctl ();
+
+  // Reset in the first cycle only
+  assign rst = !started;
+  always_ff @(posedge clk) started <= 1'b1;
+
+  // Drive the ingress side
+  assign seq.sof_waiting = sof_waiting;
+  assign seq.frame_start = 1'b0;
+  assign seq.frame_end = frame_end;
+  assign seq.frame_abort = frame_abort;
+  assign seq.frame_count = frame_count;
+  assign seq.line_count = line_count;
+  assign seq.test_running = test_running;
+  assign seq.test_dropped = test_dropped;
+
+  // Drive the DMA side
+  assign desc.desc_ready = desc_ready;
+  assign desc.status_ready = status_ready;
+  assign desc.done = done;
+  assign desc.done_tag = done_tag;
+  assign desc.done_aborted = done_aborted;
+  assign desc.bus_error = bus_error;
+  assign desc.error_tag = error_tag;
+  assign desc.idle = 1'b1;
+
+  // Drive the register block side
+  assign ctl.start = start;
+  assign ctl.stop = stop;
+  assign ctl.hold = hold;
+  assign ctl.init_busy = 1'b0;
+  assign ctl.commit_done = 1'b0;
+  assign ctl.commit_failed = 1'b0;
+  assign ctl.repair_done = repair_done;
+  assign ctl.wdg_service = wdg_service;
+  assign ctl.test_request = test_request;
+  assign ctl.irq_clear = '0;
+  assign ctl.fault_clear = fault_clear;
+  assign ctl.irq_enable = '0;
+  assign ctl.safety_cfg = safety_cfg;
+  assign ctl.inj_arm = inj_arm;
+  assign ctl.inj_kind = inj_kind;
+  assign ctl.inj_target = inj_target;
+  assign ctl.inj_bit = inj_bit;
+
+  klt_safety #(
+      .PIPE_UNITS (PIPE_UNITS),
+      .FAULT_UNITS(FAULT_UNITS)
+  ) u_safety (
+      .clk           (clk),
+      .rst           (rst),
+      .seq           (seq),
+      .desc          (desc),
+      .ctl           (ctl),
+      .flush         (flush),
+      .unit_idle     (unit_idle),
+      .unit_fault    ({((FAULT_UNITS - 1) * FAULT_W)'(0), unit_fault}),
+      .unit_corrected('0),
+      .fault_p       (fault_p),
+      .fault_n       (fault_n),
+      .irq           (irq)
+  );
+
+  assign repair = ctl.repair;
+  assign recovering = ctl.recovering;
+  assign fault_status = ctl.fault_status;
+  assign watchdog_count = u_safety.watchdog_q;
+
+endmodule
