@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second review of the plan added six
-cases. Each row gives the failing case, its severity, the fix now in the
+cases, and a third review of the statistics unit, the test frame and fault
+injection added eight. Each row gives the failing case, its severity, the fix now in the
 design or the reason for none, and the test or run that covers it. A
 covering test marked *known* is in the suite but does not pass yet; it is
 listed in :doc:`known_issues`.
@@ -29,7 +30,7 @@ First review
      - Staging, committed set and backup. A commit is taken only with the
        pipeline idle, staging writes during a commit end in PSLVERR, and
        recovery repairs only from the backup.
-     - ``top_staging_rewrite`` (known, see :doc:`known_issues`), ``regs_directed`` (writes during a commit), ``fault_staging_ecc``
+     - ``top_staging_rewrite``, ``regs_directed`` (writes during a commit), ``fault_staging_ecc``
    * - 2
      - A double-bit error in a master word found halfway through the copy
        left the active table half new and half old.
@@ -167,3 +168,78 @@ Second review
        273-cycle check of the staging.
      - ``safety_directed`` (pending commit after an aborted frame); not
        yet run at the top level at full width
+
+Third review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 17
+     - A frame aborted after its statistics bank was complete but before
+       the colour unit had drained kept the complete bank, which no rule
+       released, so every later frame wrote the statistics of the frame
+       before it.
+     - high
+     - A bank is handed to the DMA only after the sequencer ends its
+       frame normally (``frame_done``). A flush discards every bank whose
+       frame has not ended, complete or not.
+     - PENDING
+   * - 18
+     - A flush cleared the histogram of the bank that the DMA was still
+       reading, because the fill pointer had already moved to it.
+     - medium
+     - A flush clears only a bank that has taken a frame's first pair and
+       whose frame has not ended.
+     - PENDING
+   * - 19
+     - The test frame was generated with the geometry and pattern of the
+       previous grant, because the shadow set loads only at a grant, so the
+       start-up test after a first commit always failed.
+     - high
+     - The committed set is loaded into the shadow at the test start, and
+       the generator latches it one cycle later.
+     - PENDING
+   * - 20
+     - A commit could start between the test start and the test frame's
+       grant and change the geometry of a frame already generated.
+     - medium
+     - Commits are held from the test start to the test frame's grant.
+     - PENDING
+   * - 21
+     - Sensor frames resumed right after the test frame's last beat, so at
+       3840 pixels the sensor SOF waited behind the test frame's drain and
+       the elastic buffer overflowed.
+     - high
+     - The drop window ends at the first sensor SOF after the test frame
+       has ended in the pipeline (``test_end``).
+     - PENDING
+   * - 22
+     - A fault during a test frame kept the fault pair up through the next
+       clean frame: the aborted test frame's late ``TEST_FRAME`` fault
+       cleared the next frame's tag bit.
+     - medium
+     - An aborted test frame raises no ``TEST_FRAME`` fault, and a
+       ``TEST_FRAME`` detection clears only the test frame's own tag bit.
+     - PENDING
+   * - 23
+     - An ``INJ_CTRL`` write in the cycle in which an applied injection
+       cleared ``ARM`` had no specified outcome, and the units' spent flags
+       could keep the new request from ever being applied.
+     - low
+     - The write wins, and the request to the units drops for a cycle
+       after every ``INJ_CTRL`` write, so the spent flags clear.
+     - PENDING
+   * - 24
+     - The histogram banks were not cleared after reset, so the first
+       frame after a random power-up state had wrong bins.
+     - low
+     - None needed in the design: reset clears every histogram counter.
+       The specification now says so.
+     - ``stats_rand_init``, ``top_reset_midframe``

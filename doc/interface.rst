@@ -213,7 +213,8 @@ Every pixel of the frame, in a zone or not, adds one to the bin ``(54 R + 183
 G + 19 B) >> 14`` (the BT.709 luma weights in 8 fraction bits, then the top 8
 of the 14 luma bits).
 
-The block of an aborted frame is not written. Status bit 4 of the record says
+The block of an aborted frame is not written, also when the frame is
+aborted after its last pixel has been counted. Reset clears both banks. Status bit 4 of the record says
 that the block was written and every burst of it was answered OKAY, and word
 ``0x1C`` of the record then holds the CRC-32 of the block's 4,096 bytes.
 
@@ -451,6 +452,11 @@ one FAULT_STATUS or IRQ_STATUS bit
 Two faults in one cycle                 both bits are set; the fault pair and
                                         the record show both
 START and STOP in one write             STOP wins
+TEST and STOP in one write              STOP wins; the write never ends in
+                                        PSLVERR
+INJ_CTRL write and the clear of ARM by  the write is stored, and the request
+an applied injection in one cycle       it arms is applied to the next write
+                                        of its target
 COMMIT and START in one write           the commit is taken first; START is
                                         accepted if a commit has completed
                                         before, otherwise the write ends in
@@ -522,9 +528,13 @@ A test frame checks the whole path from the input checker to memory without
 a sensor. Writing ``CTRL.TEST`` sets ``STATUS.TEST_PENDING``. The request is
 served while the block is running, at the first cycle in which a grant could
 be given if a SOF were waiting: no frame in flight, every unit idle, no
-commit and no recovery. The ingress then empties the elastic buffer and
-feeds it, in place of the sensor, with one frame of the committed geometry
-and Bayer phase (``STATUS.TEST_RUNNING``). It emits one beat a cycle, with
+commit and no recovery. In that cycle the committed set is loaded into
+the units, as at a grant, and no commit is taken from then until the test
+frame's grant, so the test frame is generated and checked with the
+configuration committed when the request was served. The ingress then
+empties the elastic buffer and feeds it, in place of the sensor, with one
+frame of the committed geometry, Bayer phase and ``TEST_FRAME`` pattern
+(``STATUS.TEST_RUNNING``). It emits one beat a cycle, with
 ``tuser[0]`` on the first beat, ``tlast`` on the last beat of each line and
 16 idle cycles after each line. It pauses while the elastic buffer is
 within one pair of full, so a late grant never overflows the buffer. The
@@ -533,10 +543,12 @@ sensor frame and gets its own frame count, descriptor and record, with
 status bit 5 set.
 
 Sensor beats that arrive from the start of the test frame until the first
-sensor SOF after its last beat are dropped without a fault and counted in
-``TEST_DROPPED``. The beats that were in the elastic buffer at the start are
-discarded uncounted. Sensor frames resume at the first SOF that arrives at
-the input after the test frame's last beat. While a frame is in flight the
+sensor SOF after the test frame has ended in the pipeline (its record queued
+for the DMA, whether or not it was aborted) are dropped without a fault and
+counted in ``TEST_DROPPED``. The beats that were in the elastic buffer at the
+start are discarded uncounted. Sensor frames resume at that SOF, which then
+meets an idle pipeline, so no sensor frame waits at the buffer head for the
+test frame's drain. While a frame is in flight the
 request waits for its end, so with the sensor streaming the test frame
 replaces the sensor frame that follows. A second ``TEST`` while a request
 is pending has no effect; one written while a test frame runs is served
@@ -545,9 +557,13 @@ after it. ``STOP`` cancels a pending request.
 The record of a test frame is checked in the DMA before it is written. If
 ``DMA_CTRL.STATS`` is clear, the CRCs of the two planes are compared with
 ``EXPECT_Y`` and ``EXPECT_UV``. If it is set, the statistics block's CRC is
-also compared with ``EXPECT_STATS``. A difference, or an aborted test frame,
-sets status bit 6 and raises the ``TEST_FRAME`` fault. The fault is not of
-the recovery class, and the pair drops after the next clean frame as usual.
+also compared with ``EXPECT_STATS``. A difference sets status bit 6 and
+raises the ``TEST_FRAME`` fault, which is not of the recovery class. An
+aborted test frame also has status bit 6 set, but raises no ``TEST_FRAME``
+fault, because the fault that aborted it has already been raised. The
+``TEST_FRAME`` fault concerns the test frame alone: it keeps that frame from
+clearing the fault pair, and a clean frame granted after the test frame
+clears the pair as usual (see `Fault pair`_).
 
 Pixel ``(x, y)`` of the test frame has the 12-bit value given by
 ``TEST_FRAME``:
@@ -644,7 +660,10 @@ controller treats them as a failure of the pair itself. The pair goes to
 fault within 16 cycles of the detection of any fault whose bit is not set in
 ``PAIR_MASK``. It returns to no fault when a frame that was granted after the
 last such detection completes with a record that is not aborted and no new
-fault. ``FAULT_STATUS`` bits stay set until the host clears them.
+fault. A ``TEST_FRAME`` detection counts as a detection for the test frame
+only, so a frame granted after the test frame can still clear the pair. A
+failed test frame never clears it. ``FAULT_STATUS`` bits stay set until the
+host clears them.
 
 Unit specifications
 -------------------

@@ -32,7 +32,8 @@ klt_color       ``frame``, ``tbl`` (klt_tbl_if.slave, 1 lane, 9-bit address,
                 24-bit words), ``in`` (42-bit), ``y_out`` (10-bit lanes, two
                 lumas), ``uv_out`` (10-bit lanes, [0] Cb, [1] Cr), ``fault``
 klt_stats       ``frame``, ``in`` (klt_pix_if.mon on the 42-bit stream from
-                cdiff to colour), ``rd`` (klt_stats_if.stats), ``fault``
+                cdiff to colour), ``frame_done`` (in), ``rd``
+                (klt_stats_if.stats), ``fault``
 klt_dma         ``frame``, ``desc`` (klt_desc_if.dma), ``y_in``, ``uv_in``,
                 ``stats`` (klt_stats_if.dma), flat m_axi_* ports, ``fault``
 klt_regs        flat APB ports, ``cfg_out`` (cfg_t), ``shd_tbl`` and
@@ -42,8 +43,8 @@ klt_safety      ``seq`` (klt_seq_if.ctrl), ``desc`` (klt_desc_if.ctrl),
                 ``ctl`` (klt_ctl_if.safety), ``flush``, ``unit_idle``
                 ([PIPE_UNITS-1:0]), ``unit_fault``
                 ([FAULT_UNITS-1:0][FAULT_W-1:0]), ``unit_corrected``
-                ([FAULT_UNITS-1:0][CORR_W-1:0]), ``fault_p``, ``fault_n``,
-                ``irq``
+                ([FAULT_UNITS-1:0][CORR_W-1:0]), ``frame_done`` (out),
+                ``fault_p``, ``fault_n``, ``irq``
 ==============  ==================================================================
 
 Every unit that holds a protected RAM (ingress, frontend, shading, green,
@@ -151,6 +152,9 @@ grant            to unit    one-cycle pulse: the SOF waiting at the buffer head 
 restart          to unit    one-cycle pulse (recovery): empty the elastic buffer and
                             wait for the first SOF that arrives at the input after
                             it
+test_end         to unit    one-cycle pulse: the test frame has ended in the
+                            pipeline (status record pushed, aborted or not);
+                            the ingress may then take the next sensor SOF
 drop             to unit    one-cycle pulse (frame abort from outside the ingress):
                             drop beats of the frame in flight up to the next SOF in
                             the buffer
@@ -168,7 +172,8 @@ frame_count      from unit  primary frame counter, advanced in the cycle
                             ``count_value`` in the cycle after ``count_load``
 line_count       from unit  primary line counter of the frame in flight
 test_running     from unit  high from the cycle after ``test_start`` until the
-                            first sensor SOF after the test frame's last beat
+                            first sensor SOF after ``test_end`` (or after a
+                            ``restart``)
 test_dropped     from unit  ``TEST_DROPPED``, sensor beats dropped for test
                             frames
 ===============  =========  ========================================================
@@ -192,10 +197,13 @@ Statistics readout
 ------------------
 
 ``klt_stats_if`` lets the DMA read a completed statistics bank. The
-statistics unit raises ``bank_valid`` with ``bank`` when a frame's bank is
-complete, before its ``frame.idle`` rises for that frame, so a bank exists
-exactly for each frame whose status record is pushed with
-``status_aborted`` low. The DMA reads words 0 to 255 (192 zone records, then
+statistics unit raises its ``frame.idle`` for a frame once the frame's bank
+is complete. It hands the bank over (``bank_valid`` with ``bank``) only
+after the sequencer has ended that frame normally, which it learns from
+``frame_done``, a one-cycle pulse of ``klt_safety`` in the cycle in which the
+status record is pushed with ``status_aborted`` low. A bank therefore exists
+exactly for each frame whose status record is pushed with ``status_aborted``
+low, and ``bank_valid`` rises at most two cycles after that push. The DMA reads words 0 to 255 (192 zone records, then
 64 words of four histogram bins, bin ``4k`` in bits [31:0] of word ``192 +
 k``) with ``rd_en`` and ``rd_addr`` and gets ``rd_data`` two cycles later,
 with ``rd_error`` set when the word had a double-bit error. It then pulses
@@ -204,8 +212,9 @@ without reading it when the frame's ``DMA_CTRL.STATS`` is clear or the frame
 was aborted after its pixels had passed. The unit clears a bank during or
 alongside its readout, so a released bank is ready for reuse at once. The statistics unit holds its
 ``frame.idle`` low while the bank that the next frame will fill has not been
-released, so the grant waits for the readout. A flush discards the bank in
-progress.
+released, so the grant waits for the readout. A flush discards every bank
+whose frame has not been ended by ``frame_done``, complete or not, and never
+touches a bank that has been handed over. Reset clears both banks.
 
 A record word is a 128-bit value with R in [31:0], G in [63:32], B in
 [95:64] and the clipped count in [127:96]. ``rd_error`` on a word makes the
