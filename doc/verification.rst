@@ -241,10 +241,20 @@ model_cpsnr_reduced   the CPSNR table and its target on the set at 64 x 48
 Top-level testbench
 -------------------
 
-The top-level testbench (``dv/top/klt_top_tb.sv``) connects ``klt_isp`` by
-its flat ports to four models of its surroundings and a scoreboard, all in
-``dv/tb``. One build serves every top-level test. You choose the test with
-``+TEST``, its vector folder with ``+VEC`` and its seed with ``+SEED``. The
+Both top-level testbenches, ``dv/top/klt_top_tb.sv`` and
+``dv/fault/klt_fault_tb.sv``, instantiate one harness,
+``dv/tb/klt_tb_harness.sv``, and keep only their own test procedures. The
+harness connects ``klt_isp`` by its flat ports to four models of its
+surroundings and a scoreboard, all in ``dv/tb``, and holds what every test
+shares: the clock, the reset and port checks, the cycle watchdog, the
+plusargs, the verdict, and the steps that program and commit a register
+set, start the block, send a frame, wait for records, the fault pair or a
+grant, and read and clear the fault status. A testbench reaches these as
+``h.send(0)`` or ``h.apb.write(...)``, and the design as ``h.dut``. Its own
+detections for the fault pair timing go in on the harness port
+``extra_detect``. One build serves every test of a testbench. You choose the
+test with ``+TEST``, its vector folder with ``+VEC`` and its seed with
+``+SEED``. The
 testbench runs in the simulator and also builds in Verilator 5.052
 (``--binary --timing``), which measures line and branch coverage. It uses no
 UVM, no sequence operators and no ``randomize()``.
@@ -276,7 +286,9 @@ klt_tb_axi_mem     Sparse byte memory behind the AXI4 write port. It drops
                    probability, answers in order after a set latency (300
                    cycles in the tests, any value allowed) plus optional
                    jitter, answers SLVERR or DECERR on the burst that covers
-                   a chosen address, and can withhold ``bvalid``.
+                   a chosen address, and can withhold ``bvalid``. With
+                   ``keep_bytes`` clear it stores no bytes, for runs of
+                   full-size frames.
 klt_tb_apb_host    Runs register sequences with ``write``, ``read``,
                    ``read_check`` and ``expect_error``. A write or read that
                    ends in PSLVERR is an error, and ``expect_error`` fails
@@ -289,8 +301,8 @@ klt_tb_safety_mon  Watches the fault pair as the safety controller does. It
                    counts the cycles from a detection to the first edge at
                    which the pair shows fault.
 klt_tb_scoreboard  Takes every answered burst from the memory model and
-                   checks the planes, records and CRCs of each frame against
-                   the expected files.
+                   checks the planes, statistics blocks, records and CRCs of
+                   each frame against the expected files.
 =================  ==========================================================
 
 The memory model checks the AXI rules of the interface specification on
@@ -312,7 +324,13 @@ compands them with the model's test curves, and runs ``top.run`` of the
 reference model on the same register writes and beats that the testbench
 sends. A frame that the testbench aborts with a bus error is marked aborted
 with status bits 0 and 1 and fault bit ``BUS_ERROR``, because the model has
-no bus.
+no bus. The same holds for SLVERR on the last burst of a statistics block,
+where the whole block is still expected in memory but the record is aborted,
+with status bit 4 and word 0x1C clear. A block is expected only for a frame
+that completes with ``DMA_CTRL.STATS`` set, and the generator stops with an
+error if the model gives none for such a frame or if the model's word 0x1C
+is not the CRC of its own block. ``dv/fault/gen_vectors.py`` writes its
+expectations through the same function.
 
 ====================  ======================================================
 file                  content
@@ -324,11 +342,20 @@ frames.txt            input frame number, width and height
 frame_N.hex           input frame N, one 12-bit code a line in raster order
 expect.txt            one line a granted frame in grant order: slot, frame
                       count, aborted, format, W, H, Y base, Y stride, UV
-                      base, UV stride and record address
+                      base, UV stride, record address, statistics block
+                      (0 none, 1 written) and statistics base
 y_N.hex, uv_N.hex     rows of each plane without padding, one byte a line,
                       for frames that complete
+stats_N.hex           the 4,096 bytes of the statistics block, for frames
+                      that write one
 rec_N.hex             the 32 record bytes
 ====================  ======================================================
+
+``gen_vectors.py --full-rate`` writes the two full-rate runs instead (see
+`Full-rate runs`_). Their input frames come from the noisy ramp and the
+colour tiles of the image set, which are drawn without oversampling, and
+their plane bytes are not written, because those runs check the record's
+CRCs only.
 
 Scoreboard
 ~~~~~~~~~~
@@ -357,6 +384,20 @@ planes. The testbench then checks:
   one output pixel per input pixel.
 
 The zlib check therefore runs in the testbench, not on a dump.
+
+A burst at the statistics base starts the block of the next expected frame
+that writes one, and the bursts after it inside 4,096 bytes belong to it.
+At the record the testbench checks that the block of a frame that must
+write one is complete, was answered before the record was issued and
+matches the model byte for byte, and that word 0x1C, when status bit 4 is
+set, equals the CRC-32 of the bytes written. A block written for a frame
+that must not write one shows up as a burst outside every plane and record,
+or as bytes written twice.
+
+With ``light`` set the scoreboard keeps no plane bytes. It requires the
+bursts of each plane in address order, row after row, folds them into a
+running CRC-32 and checks the record against it and against the model.
+Plane bytes are then not compared one by one.
 
 Tests
 ~~~~~
@@ -430,18 +471,91 @@ top_midline_stall          ``PROGRESS`` of 4,000 cycles and a stall of
                            recorded as aborted through recovery with fault
                            bit ``PROGRESS``, and the next two frames must
                            match the model, with the pair clear after them.
+top_stats_nv12,            The four frames of ``top_frames_nv12`` with
+top_stats_p010             ``DMA_CTRL.STATS`` set and zones of 4x1, 8x2, 0x4
+                           (no zone) and 5x3 pixels, so that the zones cover
+                           part of a frame, all of its width or none of it,
+                           and clip levels of 0x3000, 0x3FFF, 0 and 0x2000.
+                           Every block, word 0x1C and status bit 4 against
+                           the model.
+top_stats_phase_change     As ``top_back_to_back_commit`` with statistics
+                           on: the blocks of the RGGB and the GRBG frame.
+top_stats_back_to_back     Six 64x16 frames at minimum blanking with
+                           statistics and the bus load above. Prints the
+                           pairs held behind each SOF at its grant, and
+                           ``FAULT_STATUS`` must be clear at the end.
+top_sustained_minimum_     The same with 48 frames, so that a backlog at the
+blanking                   grant that grows from frame to frame reaches the
+                           buffer size.
+top_stats_abort            As ``top_abort_early`` with statistics on. The
+                           aborted frame writes no block and has bit 4 and
+                           word 0x1C clear.
+top_stats_slverr           SLVERR on the last statistics burst of a 128x16
+                           frame, then a good frame. The first record is
+                           aborted with the bus error bit, bit 4 and word
+                           0x1C clear, and its block still matches the
+                           model.
+top_wide_nv12,             Two frames of 3840x32 (GRBG in full range, then
+top_wide_p010              BGGR in limited range with the square-root gamma
+                           curve, each after its own commit) in 4,400-pixel
+                           line timing: 1,920 beats, then 280 idle cycles.
+                           Bit-exact against the model, with the bus load
+                           above.
+top_wide_short_line_       3840x32 frames in the same timing. A new set
+commit                     (P010, limited range, gamma) is committed in line
+                           2 of the first frame, whose line 10 is one pixel
+                           short and followed at once by the SOF of the
+                           second. The first frame must be aborted as
+                           malformed, the next two must match the new set,
+                           and ``FAULT_STATUS`` must hold ``MALFORMED``
+                           alone. Prints the pairs held behind the second
+                           SOF at its grant.
 =========================  ==================================================
+
+The full-width frames have 32 rows because the cascade reaches 9 rows (2 in
+the front end, 3 in green, 3 and 1 in the two colour-difference passes).
+Every line buffer is then filled at full length, the bottom rows are
+mirrored, and rows between the mirrored ones at the top and the bottom are
+checked as well.
+
+The pairs held at a grant are taken at the ports. The SOF of a frame stays
+at the head of the elastic buffer until its grant, so every beat of the
+frame that arrived before the grant is still in the buffer. The testbench
+polls ``FRAME_COUNT`` from the SOF on and counts the beats sent by then,
+which overstates the figure by the few cycles of an APB read. It is a lower
+bound of the peak occupancy, because the buffer can still grow after the
+grant while the units start.
 
 Top-level results
 ~~~~~~~~~~~~~~~~~
 
-All twelve top-level tests pass in the simulator on the integrated top level
-with their listed seeds, with every record, plane byte and CRC as the model
-and the bus give them, and no protocol or reset check failing. They also
-passed at seeds 301 to 303 for ``top_frames_p010``,
-``top_minimum_blanking``, ``top_staging_rewrite``, ``top_abort_early`` and
-``top_slverr_last_burst``, and at seeds 305 to 307 (with their random start)
-for ``top_reset_midframe``.
+The top-level tests were run in the simulator on the top level as it stood
+when this section was written, with the statistics unit and its DMA path in
+place. Every test passes at its listed seed except
+``top_sustained_minimum_blanking``, which is marked ``known``. The
+statistics and full-width tests also passed at seeds 311 and 312.
+
+================================  ===============================================
+figure                            measured
+================================  ===============================================
+elastic buffer peak, full-width   797 of 1,024 pairs (798 held behind the SOF at
+short line with a pending commit  the grant, from the ports)
+elastic buffer peak, six frames   312 of 1,024 pairs
+at minimum blanking with
+statistics
+elastic buffer peak, full-width   45 of 1,024 pairs
+frames
+pairs held at the grant, frames   6, 58, 108, 178, 226 and 278
+1 to 6 at minimum blanking
+================================  ===============================================
+
+At 64x16 with 2 cycles of line blanking and 12 line times of frame
+blanking, each grant comes about 52 cycles later after its SOF than the one
+before, with or without statistics. The backlog therefore grows by that
+much every frame, and ``top_sustained_minimum_blanking`` overflows the
+elastic buffer at its 36th frame (a record with ``EB_OVERFLOW`` and the
+recovery bit). The later frames of that test then differ from the model,
+which has no overflow.
 
 =======================================  =========  ======
 fault pair latency                       measured   target
@@ -459,15 +573,59 @@ while the pipeline keeps up with the input. The same figure was seen with a
 short line at line 6. Where the buffer still holds beats, the figure from
 the input grows by their number: a short line in the first frame after START
 (``top_short_line_sof``) gave 28 cycles, and one in a frame that waited for
-its grant (``top_abort_early``) gave 42. Built with the design in Verilator
-5.052, the testbench passes all twelve tests there too, each from a
-two-state start of zeros. No coverage was measured.
+its grant (``top_abort_early``) gave 42. The harness also builds in Verilator
+5.052 (with the options of ``make coverage``), and ``top_wide_p010`` passes
+there.
+
+Full-rate runs
+~~~~~~~~~~~~~~
+
+Two runs check the requirements' full rate: 3840x2160 frames in 4400x2250
+timing (1,920 beats and 280 idle cycles a line, 90 idle line times between
+frames), two pixels a clock, ``awready`` and ``wready`` each dropped on 25%
+of cycles from the fixed seed of the run, and every response 300 cycles
+after the last beat of its burst. Statistics are on. The second frame is
+committed in the vertical blanking after the first (limited range, gamma,
+other zones and clip level), and the commit must end before the second SOF.
+A run passes when ``FAULT_STATUS`` is clear at the end (so no
+``EB_OVERFLOW``) and both records, their plane CRCs and their statistics
+CRCs equal the model's. The scoreboard runs light, and the memory model
+keeps no bytes.
+
+They are not part of ``make test``. ``make perf`` runs ``scripts/perf.sh``,
+which reads ``dv/lists/perf.list`` (the format of the test lists), writes the
+vectors into ``build/perf/vectors``, runs both frames side by side in the
+simulator from ``dv/top/klt_top_full_rate.f`` (which sizes the sensor model
+for a full frame) and prints the figures. The outstanding bursts are counted
+by the memory model at the AXI ports.
+
+================================  ===========  ===========
+figure                            P010         NV12
+================================  ===========  ===========
+result                            pass         pass
+cycles, both frames               9,901,404    9,901,404
+bursts                            200,104      102,550
+outstanding bursts, peak          16 of 16     16 of 16
+elastic buffer peak               45 of 1,024  45 of 1,024
+pairs held at the grants          6 and 6      6 and 6
+commit in the blanking            18,212       18,212
+(cycles from the first register
+write to its end)
+DMA FIFO peaks                    not          not
+                                  measured     measured
+================================  ===========  ===========
+
+``make perf`` took 411 s on a loaded machine: 222 s for the vectors and the
+rest for both runs side by side. The DMA FIFO peaks are not measured,
+because :doc:`dma` gives no path to the FIFO occupancy yet.
 
 Running
 ~~~~~~~
 
 ``make test T=top_`` runs the list. Each test writes its log to
-``build/test``. To build the testbench in Verilator, give it
+``build/test``. The harness reads the elastic buffer occupancy at
+``u_ingress.held`` (given in :doc:`ingress`), and every test prints its peak
+in the summary. To build the testbench in Verilator, give it
 ``dv/top/klt_top_tb.f`` with ``--binary --timing -Wno-TIMESCALEMOD``, because
 the testbench sets a time unit and the design files do not, and run it with
 ``+verilator+error+limit+1000`` so that a failed check does not end the run.
@@ -498,10 +656,11 @@ Fault and recovery tests
 ------------------------
 
 A second top-level testbench, ``dv/fault/klt_fault_tb.sv``, checks how the
-block detects and recovers from upsets in its own storage. It uses the same
-sensor, memory, host and safety controller models and the same scoreboard as
-``klt_top_tb``, so every frame is still compared byte for byte with the
-model. The upsets are made in the testbench by flipping bits of the RAM and
+block detects and recovers from upsets in its own storage. It instantiates
+the same harness as ``klt_top_tb``, so every frame is still compared byte
+for byte with the model, and it adds the reports of the green line-buffer
+decoder and the shadow decoder to the fault pair timing through
+``extra_detect``. The upsets are made in the testbench by flipping bits of the RAM and
 register models through hierarchical paths, or by ``INJ_CTRL`` where the
 block offers an injection.
 
@@ -601,13 +760,9 @@ fault_linebuf_single       One bit of a green line-buffer word is flipped
 Results
 ~~~~~~~
 
-The tests were run on the top level as it stood when this section was
-written, at the seeds of the list and at seeds 311 and 412. Every test
-passes except ``fault_shadow_double``, which is marked ``known``. The block
-itself recovers in that test (aborted record, repaired shadow word, both
-later frames bit-exact), but the register checker fails at the edge of the
-upset. Its property that only an apply pass writes the reserve allows no
-upset of the reserve, although the scrubber reports one as ``ECC_BACKUP``.
+The tests were run again on the shared harness, at the seeds of the list,
+on the top level as it stood when this section was written. All eight pass,
+``fault_shadow_double`` included.
 
 =======================================  =========  ======
 fault pair latency                       measured   target

@@ -162,36 +162,15 @@ def write_test(directory, test):
     with open(os.path.join(directory, "expect.txt"), "w") as listing:
         for slot, (item, result) in enumerate(zip(test["frames"], results)):
             cfg = regs.decode(regs.image(sets[item["set"]]["regs"]))
-            geom, dma_cfg = cfg["geom"], cfg["dma"]
+            geom = cfg["geom"]
             fields = dict(result["record_fields"])
+            fields.setdefault("crc_stats", 0)
             aborted = bool(item["recovery"])
             fields["faults"] |= item["faults"] | item["recovery"]
             fields["corrected"] = item["corrected"]
             if aborted:
                 fields["status"] = dma.ST_ABORTED | dma.ST_RECOVERY
-                fields["crc_y"] = 0
-                fields["crc_uv"] = 0
-            else:
-                top_vectors.write_bytes(os.path.join(directory, f"y_{slot}.hex"),
-                                        b"".join(result["y_rows"]))
-                top_vectors.write_bytes(os.path.join(directory, f"uv_{slot}.hex"),
-                                        b"".join(result["uv_rows"]))
-            record = dma.record_bytes(
-                fields["frame_count"],
-                fields["status"],
-                fields["crc_y"],
-                fields["crc_uv"],
-                fields["corrected"],
-                fields["faults"],
-                fields["width"],
-                fields["height"],
-            )
-            top_vectors.write_bytes(os.path.join(directory, f"rec_{slot}.hex"), record)
-            listing.write(
-                f"{slot} {result['frame_count']:08x} {int(aborted)} {dma_cfg['format']} "
-                f"{geom['width']} {geom['height']} {dma_cfg['y_base']:010x} {dma_cfg['y_stride']} "
-                f"{dma_cfg['uv_base']:010x} {dma_cfg['uv_stride']} {result['record_address']:010x}\n"
-            )
+            top_vectors.write_expectation(directory, listing, slot, result, cfg, fields, aborted)
             state = "aborted by recovery" if aborted else "good"
             print(f"  frame {result['frame_count']}: {geom['width']}x{geom['height']} {state}, "
                   f"faults {fields['faults']:#x}, corrected {fields['corrected']}")

@@ -6,4 +6,5 @@ dv/tb/klt_tb_axi_mem.sv
 dv/tb/klt_tb_apb_host.sv
 dv/tb/klt_tb_safety_mon.sv
 dv/tb/klt_tb_scoreboard.sv
+dv/tb/klt_tb_harness.sv
 dv/fault/klt_fault_tb.sv

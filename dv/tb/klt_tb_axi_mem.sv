@@ -56,6 +56,7 @@ module klt_tb_axi_mem
   int unsigned resp_latency = 1;
   int unsigned resp_jitter = 0;
   bit hold_b = 0;
+  bit keep_bytes = 1;
   error_t error_q[$];
 
   // Memory and traffic
@@ -139,8 +140,9 @@ module klt_tb_axi_mem
                    head.addr
                    ));
         burst.data[index] = one_beat.data;
-        for (int lane = 0; lane < int'(BEAT_BYTES); lane++)
-        memory[head.addr+40'(index*BEAT_BYTES+lane)] = one_beat.data[8*lane+:8];
+        if (keep_bytes)
+          for (int lane = 0; lane < int'(BEAT_BYTES); lane++)
+          memory[head.addr+40'(index*BEAT_BYTES+lane)] = one_beat.data[8*lane+:8];
       end
       resp = RESP_OKAY;
       for (int index = 0; index < error_q.size(); index++) begin

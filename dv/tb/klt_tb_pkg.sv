@@ -21,6 +21,7 @@ package klt_tb_pkg;
   localparam logic [15:0] REG_BAYER = 16'h104;
   localparam logic [15:0] REG_COLOR_CTRL = 16'h430;
   localparam logic [15:0] REG_Y_BASE_LO = 16'h600;
+  localparam logic [15:0] REG_STATS_BASE_LO = 16'h618;
   localparam logic [15:0] REG_DMA_CTRL = 16'h628;
   localparam logic [15:0] REG_PAIR_MASK = 16'h710;
   localparam logic [15:0] REG_GAMMA_BASE = 16'h8000;
@@ -45,6 +46,7 @@ package klt_tb_pkg;
   localparam int unsigned REC_BUS_ERROR = 1;
   localparam int unsigned REC_MALFORMED = 2;
   localparam int unsigned REC_RECOVERY = 3;
+  localparam int unsigned REC_STATS = 4;
 
   localparam int unsigned RECORD_BYTES = 32;
   localparam int unsigned BEAT_BYTES = 16;

@@ -5,10 +5,11 @@
 module klt_tb_scoreboard
   import klt_tb_pkg::*;
 #(
-    parameter int unsigned MAX_SLOTS = 32
+    parameter int unsigned MAX_SLOTS = 64
 ) ();
 
   localparam int unsigned META_SLOTS = 16;
+  localparam int unsigned STATS_BYTES = 4096;
 
   typedef struct packed {
     int unsigned     slot;
@@ -18,7 +19,15 @@ module klt_tb_scoreboard
     int unsigned     bytes;
     bit              claimed;
     bit              error_seen;
+    longint unsigned next_offset;
+    logic [31:0]     crc;
   } group_t;
+
+  // Statistics block presence: none, written and compared
+  typedef enum int {
+    STATS_NONE,
+    STATS_WRITTEN
+  } stats_e;
 
   // Expected frames in grant order
   int unsigned slots = 0;
@@ -32,13 +41,24 @@ module klt_tb_scoreboard
   int unsigned slot_y_stride[MAX_SLOTS];
   int unsigned slot_uv_stride[MAX_SLOTS];
   logic [39:0] slot_meta[MAX_SLOTS];
+  stats_e slot_stats[MAX_SLOTS];
+  logic [39:0] slot_stats_base[MAX_SLOTS];
   bit slot_recorded[MAX_SLOTS];
   string directory;
+
+  // Keep no plane bytes; check the row order and stream the CRC instead
+  bit light = 0;
+  logic [31:0] crc_table[256];
 
   // Captured plane bytes, keyed by group and offset
   group_t groups[$];
   logic [7:0] image[longint unsigned];
   int unsigned next_slot[2] = '{0, 0};
+
+  // Captured statistics blocks
+  group_t stats_groups[$];
+  logic [7:0] stats_image[longint unsigned];
+  int unsigned next_stats_slot = 0;
 
   logic [31:0] expected[$];
   logic [31:0] expected_record[$];
@@ -49,8 +69,14 @@ module klt_tb_scoreboard
   int unsigned aborted_records = 0;
   int unsigned failures = 0;
   int unsigned plane_bursts = 0;
+  int unsigned stats_bursts = 0;
+  int unsigned stats_blocks = 0;
   logic [31:0] last_status = 0;
   logic [31:0] last_flags = 0;
+
+  initial begin
+    for (int index = 0; index < 256; index++) crc_table[index] = crc32_byte(32'(index), 8'd0);
+  end
 
   function automatic void fail(input string message);
     failures++;
@@ -77,9 +103,9 @@ module klt_tb_scoreboard
   task automatic load(input string vector_directory);
     int file;
     int fields;
-    int unsigned slot, aborted, p010, width, height, y_stride, uv_stride;
+    int unsigned slot, aborted, p010, width, height, y_stride, uv_stride, stats;
     logic [31:0] count;
-    logic [39:0] y_base, uv_base, meta;
+    logic [39:0] y_base, uv_base, meta, stats_base;
     directory = vector_directory;
     file = $fopen({directory, "/expect.txt"}, "r");
     if (file == 0) $fatal(1, "scoreboard: cannot open %s/expect.txt", directory);
@@ -89,7 +115,7 @@ module klt_tb_scoreboard
     )) begin
       fields = $fscanf(
           file,
-          "%d %h %d %d %d %d %h %d %h %d %h\n",
+          "%d %h %d %d %d %d %h %d %h %d %h %d %h\n",
           slot,
           count,
           aborted,
@@ -100,10 +126,12 @@ module klt_tb_scoreboard
           y_stride,
           uv_base,
           uv_stride,
-          meta
+          meta,
+          stats,
+          stats_base
       );
       if (fields <= 0) break;
-      if (fields != 11 || slot != slots || slot >= MAX_SLOTS)
+      if (fields != 13 || slot != slots || slot >= MAX_SLOTS || stats > 1)
         $fatal(1, "scoreboard: line %0d of expect.txt does not parse", slots + 1);
       slot_count[slot] = count;
       slot_aborted[slot] = aborted != 0;
@@ -115,6 +143,8 @@ module klt_tb_scoreboard
       slot_uv_base[slot] = uv_base;
       slot_uv_stride[slot] = uv_stride;
       slot_meta[slot] = meta;
+      slot_stats[slot] = stats_e'(stats);
+      slot_stats_base[slot] = stats_base;
       slot_recorded[slot] = 0;
       slots++;
     end
@@ -146,6 +176,7 @@ module klt_tb_scoreboard
       group.slot = next_slot[uv];
       group.uv = uv;
       group.start_cycle = burst.aw_cycle;
+      group.crc = 32'hFFFF_FFFF;
       groups.push_back(group);
       index = groups.size() - 1;
       next_slot[uv]++;
@@ -161,25 +192,155 @@ module klt_tb_scoreboard
     if (groups[index].claimed)
       fail($sformatf("%s burst at %h arrived after the frame's record", plane_name(uv), burst.addr
            ));
-    for (int beat = 0; beat < int'(beats); beat++) begin
-      for (int lane = 0; lane < int'(BEAT_BYTES); lane++) begin
-        key = (longint'(index) << 32) | (offset + beat * BEAT_BYTES + lane);
-        if (image.exists(key))
-          fail($sformatf(
-               "%s byte at %h written twice in one frame",
-               plane_name(
-                   uv
-               ),
-               burst.addr + beat * BEAT_BYTES + lane
-               ));
-        image[key] = burst.data[beat][8*lane+:8];
+    if (light) stream_plane(index, burst, offset);
+    else
+      for (int beat = 0; beat < int'(beats); beat++) begin
+        for (int lane = 0; lane < int'(BEAT_BYTES); lane++) begin
+          key = (longint'(index) << 32) | (offset + beat * BEAT_BYTES + lane);
+          if (image.exists(key))
+            fail($sformatf(
+                 "%s byte at %h written twice in one frame",
+                 plane_name(
+                     uv
+                 ),
+                 burst.addr + beat * BEAT_BYTES + lane
+                 ));
+          image[key] = burst.data[beat][8*lane+:8];
+        end
       end
-    end
     groups[index].bytes += beats * BEAT_BYTES;
     if (burst.b_cycle > groups[index].last_b_cycle) groups[index].last_b_cycle = burst.b_cycle;
     if (burst.resp[1]) groups[index].error_seen = 1;
     plane_bursts++;
     return 1;
+  endfunction
+
+  // Fold a burst into the running CRC of its plane; the bursts of a plane
+  // must then come in address order, row after row
+  function automatic void stream_plane(input int index, input burst_t burst,
+                                       input longint unsigned offset);
+    int unsigned slot;
+    int unsigned stride;
+    logic [31:0] crc;
+    logic [7:0] value;
+    slot   = groups[index].slot;
+    stride = plane_stride(slot, groups[index].uv);
+    if (offset != groups[index].next_offset)
+      fail($sformatf(
+           "%s burst at %h is out of order, expected offset %0d",
+           plane_name(
+               groups[index].uv
+           ),
+           burst.addr,
+           groups[index].next_offset
+           ));
+    crc = groups[index].crc;
+    for (int beat = 0; beat <= int'(burst.len); beat++)
+    for (int lane = 0; lane < int'(BEAT_BYTES); lane++) begin
+      value = burst.data[beat][8*lane+:8];
+      crc   = crc_table[crc[7:0]^value] ^ (crc >> 8);
+    end
+    groups[index].crc = crc;
+    groups[index].next_offset = offset + (burst.len + 1) * BEAT_BYTES;
+    if (groups[index].next_offset % stride == row_bytes(slot))
+      groups[index].next_offset += stride - row_bytes(slot);
+  endfunction
+
+  // Place a statistics burst into its block; returns 0 if it is in none
+  function automatic bit take_stats(input burst_t burst);
+    int index;
+    int unsigned slot;
+    longint unsigned offset;
+    longint unsigned key;
+    group_t group;
+
+    // Start a block at its base address
+    while (next_stats_slot < slots && slot_stats[next_stats_slot] == STATS_NONE) next_stats_slot++;
+    if (next_stats_slot < slots && burst.addr == slot_stats_base[next_stats_slot]) begin
+      group = '0;
+      group.slot = next_stats_slot;
+      group.start_cycle = burst.aw_cycle;
+      stats_groups.push_back(group);
+      next_stats_slot++;
+    end
+    index = stats_groups.size() - 1;
+    if (index < 0) return 0;
+    slot = stats_groups[index].slot;
+    if (burst.addr < slot_stats_base[slot] || burst.addr >= slot_stats_base[slot] + STATS_BYTES)
+      return 0;
+    offset = burst.addr - slot_stats_base[slot];
+    if (offset + (burst.len + 1) * BEAT_BYTES > STATS_BYTES)
+      fail($sformatf("statistics burst at %h runs past the block", burst.addr));
+    if (stats_groups[index].claimed)
+      fail($sformatf("statistics burst at %h arrived after the frame's record", burst.addr));
+    for (int beat = 0; beat <= int'(burst.len); beat++)
+    for (int lane = 0; lane < int'(BEAT_BYTES); lane++) begin
+      key = (longint'(index) << 32) | (offset + beat * BEAT_BYTES + lane);
+      if (stats_image.exists(key))
+        fail($sformatf(
+             "statistics byte at %h written twice in one frame",
+             burst.addr + beat * BEAT_BYTES + lane
+             ));
+      stats_image[key] = burst.data[beat][8*lane+:8];
+    end
+    stats_groups[index].bytes += (burst.len + 1) * BEAT_BYTES;
+    if (burst.b_cycle > stats_groups[index].last_b_cycle)
+      stats_groups[index].last_b_cycle = burst.b_cycle;
+    if (burst.resp[1]) stats_groups[index].error_seen = 1;
+    stats_bursts++;
+    return 1;
+  endfunction
+
+  // Compare a statistics block with the model; returns the CRC of its bytes
+  function automatic logic [31:0] check_stats(input int index, input logic [31:0] frame_count,
+                                              input int unsigned slot);
+    string file;
+    logic [31:0] crc;
+    logic [7:0] seen;
+    int unsigned mismatches;
+    longint unsigned key;
+    file = $sformatf("%s/stats_%0d.hex", directory, slot);
+    if (read_hex(file, expected) != int'(STATS_BYTES)) begin
+      fail($sformatf("%s does not hold %0d bytes", file, STATS_BYTES));
+      return 32'd0;
+    end
+    if (stats_groups[index].bytes != STATS_BYTES)
+      fail($sformatf(
+           "frame %0d wrote %0d statistics bytes, expected %0d",
+           frame_count,
+           stats_groups[index].bytes,
+           STATS_BYTES
+           ));
+    crc = 32'hFFFF_FFFF;
+    mismatches = 0;
+    for (int offset = 0; offset < int'(STATS_BYTES); offset++) begin
+      key  = (longint'(index) << 32) | longint'(offset);
+      seen = stats_image.exists(key) ? stats_image[key] : 8'hxx;
+      if (stats_image.exists(key)) crc = crc32_byte(crc, seen);
+      if (seen !== expected[offset][7:0]) begin
+        if (mismatches < 8)
+          $display(
+              "scoreboard: frame %0d statistics byte %0d (word %0d) is %h, expected %h",
+              frame_count,
+              offset,
+              offset / 4,
+              seen,
+              expected[offset][7:0]
+          );
+        mismatches++;
+      end
+    end
+    if (mismatches != 0)
+      fail($sformatf(
+           "frame %0d statistics block differs from the model in %0d bytes", frame_count, mismatches
+           ));
+    stats_blocks++;
+    return ~crc;
+  endfunction
+
+  function automatic int find_stats(input int unsigned slot);
+    foreach (stats_groups[index]) if (stats_groups[index].slot == slot) return index;
+    return -1;
   endfunction
 
   // Oldest unclaimed group of a plane issued before a record
@@ -200,6 +361,7 @@ module klt_tb_scoreboard
     longint unsigned key;
     crc = 32'hFFFF_FFFF;
     if (index < 0) return 32'd0;
+    if (light) return ~groups[index].crc;
     slot = groups[index].slot;
     for (int row = 0; row < int'(plane_rows(slot, groups[index].uv)); row++)
     for (int column = 0; column < int'(row_bytes(slot)); column++) begin
@@ -217,11 +379,6 @@ module klt_tb_scoreboard
     longint unsigned key;
     logic [7:0] seen;
     size = plane_rows(slot, uv) * row_bytes(slot);
-    file = $sformatf("%s/%s_%0d.hex", directory, plane_name(uv).tolower(), slot);
-    if (read_hex(file, expected) != int'(size)) begin
-      fail($sformatf("%s does not hold %0d bytes", file, size));
-      return;
-    end
     if (index < 0) begin
       fail($sformatf("frame %0d wrote no %s plane", slot_count[slot], plane_name(uv)));
       return;
@@ -245,6 +402,12 @@ module klt_tb_scoreboard
            ),
            size
            ));
+    if (light) return;
+    file = $sformatf("%s/%s_%0d.hex", directory, plane_name(uv).tolower(), slot);
+    if (read_hex(file, expected) != int'(size)) begin
+      fail($sformatf("%s does not hold %0d bytes", file, size));
+      return;
+    end
     mismatches = 0;
     for (int row = 0; row < int'(plane_rows(slot, uv)); row++)
     for (int column = 0; column < int'(row_bytes(slot)); column++) begin
@@ -284,8 +447,8 @@ module klt_tb_scoreboard
     logic [7:0] bytes[RECORD_BYTES];
     logic [31:0] words[8];
     int slot;
-    int y_group, uv_group;
-    logic [31:0] y_crc, uv_crc;
+    int y_group, uv_group, stats_group;
+    logic [31:0] y_crc, uv_crc, stats_crc;
     string file;
     for (int index = 0; index < int'(RECORD_BYTES); index++)
     bytes[index] = burst.data[index/BEAT_BYTES][8*(index%BEAT_BYTES)+:8];
@@ -362,6 +525,24 @@ module klt_tb_scoreboard
            uv_crc
            ));
 
+    // Check the statistics block and its CRC word
+    stats_group = find_stats(slot);
+    if (slot_stats[slot] == STATS_WRITTEN && stats_group < 0)
+      fail($sformatf("frame %0d wrote no statistics block", words[0]));
+    if (stats_group >= 0) begin
+      stats_groups[stats_group].claimed = 1;
+      if (stats_groups[stats_group].last_b_cycle >= burst.aw_cycle)
+        fail($sformatf("record of frame %0d issued before its statistics responses", words[0]));
+      stats_crc = check_stats(stats_group, words[0], slot);
+      if (words[1][REC_STATS] && words[7] !== stats_crc)
+        fail($sformatf(
+             "record of frame %0d gives statistics CRC %h, the bytes written give %h",
+             words[0],
+             words[7],
+             stats_crc
+             ));
+    end
+
     if (slot_aborted[slot]) begin
       aborted_records++;
       if (!words[1][REC_ABORTED]) fail($sformatf("frame %0d is not marked aborted", words[0]));
@@ -370,8 +551,9 @@ module klt_tb_scoreboard
       compare_plane(y_group, slot, 0);
       compare_plane(uv_group, slot, 1);
     end
-    $display("scoreboard: frame %0d record status %h flags %h CRC %h %h, %0d failures so far",
-             words[0], words[1], words[5], words[2], words[3], failures);
+    $display(
+        "scoreboard: frame %0d record status %h flags %h CRC %h %h statistics %h, %0d failures so far",
+        words[0], words[1], words[5], words[2], words[3], words[7], failures);
   endfunction
 
   // Route one answered burst
@@ -385,7 +567,7 @@ module klt_tb_scoreboard
     if (burst.addr >= meta_base && burst.addr < meta_base + META_SLOTS * RECORD_BYTES) begin
       if (burst.addr[4:0] != 5'd0) fail($sformatf("record at %h is not aligned", burst.addr));
       take_record(burst);
-    end else if (!take_plane(burst, 0) && !take_plane(burst, 1)) begin
+    end else if (!take_stats(burst) && !take_plane(burst, 0) && !take_plane(burst, 1)) begin
       fail($sformatf(
            "burst at %h of %0d beats is outside every plane and record", burst.addr, burst.len + 1
            ));
@@ -414,6 +596,9 @@ module klt_tb_scoreboard
     groups.delete();
     image.delete();
     next_slot = '{0, 0};
+    stats_groups.delete();
+    stats_image.delete();
+    next_stats_slot = 0;
     for (int index = 0; index < int'(slots); index++) slot_recorded[index] = 0;
     records = 0;
     $display("scoreboard: restarted after reset");

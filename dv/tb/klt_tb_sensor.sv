@@ -42,6 +42,9 @@ module klt_tb_sensor
   int unsigned frames_sent = 0;
   int current_line = -1;
   int unsigned beats_sent = 0;
+  int unsigned sofs_sent = 0;
+  int unsigned sof_beats = 0;
+  longint unsigned sof_cycle = 0;
   int unsigned reset_edges = 0;
   bit seen_reset = 0;
   bit low_before = 0;
@@ -60,6 +63,11 @@ module klt_tb_sensor
     cycle <= cycle + 1;
     if (mark) mark_cycle <= cycle;
     if (tvalid) beats_sent <= beats_sent + 1;
+    if (tvalid && tuser) begin
+      sofs_sent <= sofs_sent + 1;
+      sof_beats <= beats_sent;
+      sof_cycle <= cycle;
+    end
   end
 
   // Check tready against the reset state; the edge that first sees rst_n low
@@ -84,16 +92,19 @@ module klt_tb_sensor
     random_state = seed_state(seed, 1);
   endtask
 
+  // Read a frame file, one 12-bit code a line; the last pixel is preset
+  // unknown to tell a short file
   task automatic load_frame(input string file, input int unsigned frame_width,
                             input int unsigned frame_height);
-    logic [31:0] values[$];
-    if (frame_width * frame_height > MAX_PIXELS)
+    int unsigned count;
+    count = frame_width * frame_height;
+    if (count > MAX_PIXELS)
       $fatal(1, "sensor: frame %0dx%0d is larger than the model holds", frame_width, frame_height);
-    width  = frame_width;
+    width = frame_width;
     height = frame_height;
-    if (read_hex(file, values) != int'(frame_width * frame_height))
-      $fatal(1, "sensor: %s does not hold %0d pixels", file, frame_width * frame_height);
-    foreach (values[index]) pixels[index] = values[index][11:0];
+    pixels[count-1] = 'x;
+    $readmemh(file, pixels, 0, count - 1);
+    if ($isunknown(pixels[count-1])) $fatal(1, "sensor: %s does not hold %0d pixels", file, count);
   endtask
 
   task automatic clear_malformations();

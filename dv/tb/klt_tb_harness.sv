@@ -1,0 +1,510 @@
+// Top-level test harness
+
+`timescale 1ns / 1ps
+
+module klt_tb_harness
+  import klt_tb_pkg::*;
+#(
+    parameter int unsigned MAX_PIXELS = 3840 * 32
+) (
+    input logic extra_detect
+);
+
+  localparam real CLOCK_PERIOD = 3.0;
+  localparam int unsigned GRANT_LIMIT = 200000;
+  localparam int unsigned EB_PAIRS = 1024;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  // Sensor stream
+  logic s_axis_tvalid;
+  logic s_axis_tready;
+  logic [31:0] s_axis_tdata;
+  logic [3:0] s_axis_tkeep;
+  logic s_axis_tuser;
+  logic s_axis_tlast;
+  logic sensor_mark;
+
+  // Memory port
+  logic [3:0] m_axi_awid;
+  logic [39:0] m_axi_awaddr;
+  logic [7:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic [3:0] m_axi_awcache;
+  logic [2:0] m_axi_awprot;
+  logic m_axi_awvalid;
+  logic m_axi_awready;
+  logic [127:0] m_axi_wdata;
+  logic [15:0] m_axi_wstrb;
+  logic m_axi_wlast;
+  logic m_axi_wvalid;
+  logic m_axi_wready;
+  logic [3:0] m_axi_bid;
+  logic [1:0] m_axi_bresp;
+  logic m_axi_bvalid;
+  logic m_axi_bready;
+
+  // Host port
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [15:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+  logic fault_p;
+  logic fault_n;
+
+  logic detect;
+
+  string test_name;
+  string vector_directory;
+  int unsigned seed = 1;
+  longint unsigned watchdog_cycles = 4_000_000;
+  longint unsigned cycle = 0;
+  int unsigned reset_edges = 0;
+  bit seen_reset = 0;
+  bit low_before = 0;
+
+  always #(CLOCK_PERIOD / 2) clk = ~clk;
+
+  klt_isp dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tkeep (s_axis_tkeep),
+      .s_axis_tuser (s_axis_tuser),
+      .s_axis_tlast (s_axis_tlast),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .paddr        (paddr),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .prdata       (prdata),
+      .pready       (pready),
+      .pslverr      (pslverr),
+      .irq          (irq),
+      .fault_p      (fault_p),
+      .fault_n      (fault_n)
+  );
+
+  klt_tb_sensor #(
+      .MAX_PIXELS(MAX_PIXELS)
+  ) sensor (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(s_axis_tvalid),
+      .tready(s_axis_tready),
+      .tdata (s_axis_tdata),
+      .tkeep (s_axis_tkeep),
+      .tuser (s_axis_tuser),
+      .tlast (s_axis_tlast),
+      .mark  (sensor_mark)
+  );
+
+  klt_tb_axi_mem mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .awsize (m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .awcache(m_axi_awcache),
+      .awprot (m_axi_awprot),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .wdata  (m_axi_wdata),
+      .wstrb  (m_axi_wstrb),
+      .wlast  (m_axi_wlast),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready)
+  );
+
+  klt_tb_apb_host apb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr)
+  );
+
+  // Time the fault pair from the bus, the sensor and any report the
+  // testbench adds
+  assign detect = (m_axi_bvalid && m_axi_bready && m_axi_bresp[1]) || sensor_mark || extra_detect;
+
+  klt_tb_safety_mon safety (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .fault_p(fault_p),
+      .fault_n(fault_n),
+      .detect (detect)
+  );
+
+  klt_tb_scoreboard scoreboard ();
+
+  // Track the elastic buffer occupancy at the path that the ingress
+  // specification gives
+  int unsigned eb_peak = 0;
+  always @(posedge clk) begin
+    if (rst_n && !$isunknown(dut.u_ingress.held) && dut.u_ingress.held > eb_peak)
+      eb_peak <= dut.u_ingress.held;
+  end
+
+  // Hand answered bursts to the scoreboard
+  always @(posedge clk) begin
+    while (mem.done_q.size() != 0) scoreboard.take(mem.done_q.pop_front());
+  end
+
+  // Count cycles and stop a hung test
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= watchdog_cycles) begin
+      $display(
+          "watchdog: %0d records, %0d bursts issued, %0d answered, %0d beats, %0d sensor beats",
+          scoreboard.records, mem.aw_count, mem.b_count, mem.w_count, sensor.beats_sent);
+      $fatal(1, "watchdog: %s ran %0d cycles without finishing", test_name, watchdog_cycles);
+    end
+  end
+
+  // Check the other ports against the reset table
+  always @(posedge clk) begin
+    low_before <= !rst_n;
+    if (!rst_n) begin
+      if (low_before && {pready, m_axi_awvalid, m_axi_wvalid, m_axi_bready, irq} !== 5'b00000)
+        tb_error($sformatf(
+                 "reset: pready %b awvalid %b wvalid %b bready %b irq %b in reset",
+                 pready,
+                 m_axi_awvalid,
+                 m_axi_wvalid,
+                 m_axi_bready,
+                 irq
+                 ));
+      seen_reset  <= 1'b1;
+      reset_edges <= 0;
+    end else if (seen_reset) begin
+      if (reset_edges < 1000) reset_edges <= reset_edges + 1;
+      if (reset_edges == 1 && {pready, m_axi_awvalid, m_axi_wvalid, m_axi_bready, irq} !== 5'b00000)
+        tb_error($sformatf(
+                 "reset: pready %b awvalid %b wvalid %b bready %b irq %b in reset",
+                 pready,
+                 m_axi_awvalid,
+                 m_axi_wvalid,
+                 m_axi_bready,
+                 irq
+                 ));
+      if (reset_edges == 2 && {m_axi_awvalid, m_axi_wvalid, irq} !== 3'b000)
+        tb_error($sformatf(
+                 "reset: awvalid %b wvalid %b irq %b in the first cycle after reset",
+                 m_axi_awvalid,
+                 m_axi_wvalid,
+                 irq
+                 ));
+      if (reset_edges >= 2 && m_axi_bready !== 1'b1)
+        tb_error($sformatf(
+                 "reset: bready is %b in cycle %0d after reset", m_axi_bready, reset_edges - 1));
+      if (reset_edges >= 2 && $isunknown({pready, irq, fault_p, fault_n}))
+        tb_error($sformatf("reset: unknown value on pready, irq or the fault pair out of reset"));
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Test start and end
+
+  // Read the plusargs, seed the models and load the expected frames
+  task automatic begin_test();
+    if (!$value$plusargs("TEST=%s", test_name)) $fatal(1, "no +TEST given");
+    if (!$value$plusargs("VEC=%s", vector_directory)) $fatal(1, "no +VEC given");
+    void'($value$plusargs("SEED=%d", seed));
+    void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
+    $display("test %s, seed %0d, vectors %s, watchdog %0d cycles", test_name, seed,
+             vector_directory, watchdog_cycles);
+    sensor.set_seed(seed);
+    mem.set_seed(seed);
+    scoreboard.load(vector_directory);
+    @(posedge clk);
+  endtask
+
+  // Settle, check the totals and print the verdict
+  task automatic end_test();
+    repeat (200) @(posedge clk);
+    if (scoreboard.missing_records() != 0)
+      tb_error($sformatf("%0d expected frames have no record", scoreboard.missing_records()));
+    if (safety.invalid_states != 0)
+      tb_error($sformatf("fault pair showed %0d invalid states", safety.invalid_states));
+    $display("summary: %0d records (%0d good, %0d aborted), %0d plane bursts, %0d failures",
+             scoreboard.records, scoreboard.good_records, scoreboard.aborted_records,
+             scoreboard.plane_bursts, scoreboard.failures);
+    $display("summary: %0d bursts, at most %0d outstanding, %0d cycles", mem.aw_count,
+             mem.max_outstanding, cycle);
+    $display("summary: elastic buffer peak %0d of %0d pairs", eb_peak, EB_PAIRS);
+    $display("summary: pair raised %0d times, longest measured latency %0d cycles", safety.rises,
+             safety.max_latency);
+    $display("summary: %0d checks failed", error_count);
+    if (error_count == 0) $display("PASS");
+    $finish;
+  endtask
+
+  // ------------------------------------------------------------------
+  // Common steps
+
+  // Hold reset, release it between edges and return in the first cycle
+  // after reset
+  task automatic reset_block(input int unsigned cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    @(negedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic load_registers(input int unsigned set);
+    string file_name;
+    int file;
+    int fields;
+    logic [15:0] addr;
+    logic [31:0] data;
+    int unsigned writes;
+    file_name = $sformatf("%s/regs_%0d.txt", vector_directory, set);
+    file = $fopen(file_name, "r");
+    if (file == 0) $fatal(1, "cannot open %s", file_name);
+    writes = 0;
+    while (!$feof(
+        file
+    )) begin
+      fields = $fscanf(file, "%h %h\n", addr, data);
+      if (fields <= 0) break;
+      if (fields != 2) $fatal(1, "%s: line %0d does not parse", file_name, writes + 1);
+      apb.write(addr, data);
+      writes++;
+    end
+    $fclose(file);
+    $display("registers: set %0d written, %0d words", set, writes);
+  endtask
+
+  task automatic wait_status(input int unsigned bit_index, input logic value,
+                             input int unsigned limit);
+    logic [31:0] status;
+    int unsigned polls;
+    polls = 0;
+    do begin
+      apb.read(REG_STATUS, status);
+      polls++;
+      if (polls > limit)
+        $fatal(1, "STATUS bit %0d did not become %b in %0d reads", bit_index, value, limit);
+    end while (status[bit_index] !== value);
+  endtask
+
+  task automatic commit();
+    apb.write(REG_CTRL, 32'd1 << CTRL_COMMIT);
+    wait_status(STATUS_BUSY, 1'b0, 200000);
+    apb.read_check(REG_STATUS, 32'd1 << STATUS_COMMITTED, 32'd1 << STATUS_COMMITTED);
+    $display("registers: commit done at cycle %0d", cycle);
+  endtask
+
+  task automatic start();
+    apb.write(REG_CTRL, 32'd1 << CTRL_START);
+    $display("control: started at cycle %0d", cycle);
+  endtask
+
+  task automatic bring_up(input int unsigned set);
+    reset_block(16);
+    wait_status(STATUS_INIT_BUSY, 1'b0, 20000);
+    load_registers(set);
+    commit();
+    apb.write(REG_IRQ_ENABLE, 32'h1F);
+    start();
+  endtask
+
+  task automatic load_input(input int unsigned frame);
+    string file_name;
+    int file;
+    int fields;
+    int unsigned index, width, height;
+    file_name = $sformatf("%s/frames.txt", vector_directory);
+    file = $fopen(file_name, "r");
+    if (file == 0) $fatal(1, "cannot open %s", file_name);
+    do begin
+      fields = $fscanf(file, "%d %d %d\n", index, width, height);
+      if (fields != 3) $fatal(1, "%s lists no input frame %0d", file_name, frame);
+    end while (index != frame);
+    $fclose(file);
+    sensor.load_frame($sformatf("%s/frame_%0d.hex", vector_directory, frame), width, height);
+  endtask
+
+  task automatic send(input int unsigned frame);
+    load_input(frame);
+    $display("sensor: frame %0d (%0dx%0d) at cycle %0d", frame, sensor.width, sensor.height, cycle);
+    sensor.send_frame();
+  endtask
+
+  // Print what the host can see, before a test gives up
+  task automatic report_state();
+    logic [31:0] status, faults, frames, irqs;
+    apb.read(REG_STATUS, status);
+    apb.read(REG_FAULT_STATUS, faults);
+    apb.read(REG_FRAME_COUNT, frames);
+    apb.read(REG_IRQ_STATUS, irqs);
+    $display("state: STATUS %h FAULT_STATUS %h FRAME_COUNT %0d IRQ_STATUS %h pair %b%b", status,
+             faults, frames, irqs, fault_p, fault_n);
+    $display("state: %0d records, %0d bursts issued, %0d answered, %0d sensor beats",
+             scoreboard.records, mem.aw_count, mem.b_count, sensor.beats_sent);
+    scoreboard.check_waiting_planes();
+  endtask
+
+  task automatic wait_records(input int unsigned count, input int unsigned limit);
+    longint unsigned started;
+    started = cycle;
+    while (scoreboard.records < count) begin
+      @(posedge clk);
+      if (cycle - started > limit) begin
+        report_state();
+        $fatal(1, "%0d of %0d records written after %0d cycles", scoreboard.records, count, limit);
+      end
+    end
+  endtask
+
+  task automatic wait_pair(input logic value, input int unsigned limit);
+    longint unsigned started;
+    started = cycle;
+    while (fault_p !== value) begin
+      @(posedge clk);
+      if (cycle - started > limit) begin
+        tb_error($sformatf("fault pair not %b after %0d cycles", value, limit));
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_pair_clear(input int unsigned limit);
+    longint unsigned started;
+    started = cycle;
+    while (fault_p !== 1'b0) begin
+      @(posedge clk);
+      if (cycle - started > limit) begin
+        tb_error($sformatf("fault pair still at fault %0d cycles after the clean frame", limit));
+        return;
+      end
+    end
+  endtask
+
+  // Bus load of the targets, with overrides for debugging
+  task automatic set_bus_load();
+    int unsigned value;
+    mem.aw_drop_percent = 25;
+    mem.w_drop_percent = 25;
+    mem.resp_latency = 300;
+    if ($value$plusargs("DROP=%d", value)) begin
+      mem.aw_drop_percent = value;
+      mem.w_drop_percent  = value;
+    end
+    if ($value$plusargs("LATENCY=%d", value)) mem.resp_latency = value;
+    $display("memory: %0d%% ready drops, %0d-cycle responses", mem.aw_drop_percent,
+             mem.resp_latency);
+  endtask
+
+  // Poll FRAME_COUNT from a sensor SOF until that frame is granted. The SOF
+  // holds the buffer head until the grant, so every beat of the frame that
+  // arrived by then is still in the elastic buffer.
+  task automatic measure_grant(input int unsigned sof_number, input logic [31:0] count,
+                               output int unsigned held_pairs, output longint unsigned waited);
+    logic [31:0] value;
+    longint unsigned started;
+    held_pairs = 0;
+    waited = 0;
+    wait (sensor.sofs_sent >= sof_number);
+    started = cycle;
+    do begin
+      apb.read(REG_FRAME_COUNT, value);
+      if (cycle - started > GRANT_LIMIT) begin
+        tb_error(
+            $sformatf(
+            "grant: FRAME_COUNT %0d, frame %0d not granted in %0d cycles", value, count, GRANT_LIMIT
+            ));
+        return;
+      end
+    end while (value < count);
+    if (sensor.sofs_sent != sof_number) begin
+      $display("grant: frame %0d granted after a later SOF arrived", count);
+      return;
+    end
+    held_pairs = sensor.beats_sent - sensor.sof_beats;
+    waited = cycle - sensor.sof_cycle;
+    $display("grant: frame %0d granted %0d cycles after its SOF, %0d pairs held", count, waited,
+             held_pairs);
+  endtask
+
+  // ------------------------------------------------------------------
+  // Checks
+
+  task automatic clear_faults();
+    apb.write(REG_FAULT_STATUS, 32'hFFFF_FFFF);
+    apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  endtask
+
+  task automatic check_fault(input int unsigned bit_index);
+    logic [31:0] faults;
+    apb.read(REG_FAULT_STATUS, faults);
+    if (!faults[bit_index]) tb_error($sformatf("FAULT_STATUS %h lacks bit %0d", faults, bit_index));
+    else $display("faults: FAULT_STATUS %h", faults);
+  endtask
+
+  task automatic check_no_faults(input string when);
+    logic [31:0] faults;
+    apb.read(REG_FAULT_STATUS, faults);
+    if (faults != 32'd0) tb_error($sformatf("FAULT_STATUS %h %s", faults, when));
+    if (fault_p !== 1'b0) tb_error($sformatf("fault pair at fault %s", when));
+  endtask
+
+  task automatic check_status_bit(input int unsigned bit_index, input logic value);
+    if (scoreboard.last_status[bit_index] !== value)
+      tb_error($sformatf(
+               "record status %h: bit %0d is not %b", scoreboard.last_status, bit_index, value));
+  endtask
+
+  function automatic logic [39:0] last_plane_byte(input int unsigned slot, input bit uv);
+    return scoreboard.plane_base(slot, uv) +
+        40'((scoreboard.plane_rows(slot, uv) - 1) * scoreboard.plane_stride(slot, uv) +
+            scoreboard.row_bytes(slot) - 1);
+  endfunction
+
+endmodule
