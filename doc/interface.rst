@@ -132,11 +132,18 @@ abort`_). The ingress then drops beats up to the next SOF in the buffer. When
 the malformation is an early SOF, that SOF starts the next frame, so a line
 one pixel short followed at once by SOF loses only the malformed frame.
 
-The minimum vertical blanking is 12 line times: the first beat of a frame
-must not arrive earlier than 12 x (W/2 + horizontal blanking) clocks after the
-last beat of the previous frame. With it, the pipeline drain and a pending
-commit fit in the elastic buffer at every width. Shorter blanking is allowed
-but may overflow the buffer at large widths.
+The pipeline takes a frame only once the previous one has drained, and it
+moves a line through its line buffers in ``W/2 + 3`` clocks. A sensor must
+therefore leave at least 3 idle cycles after each line, and at least
+``9 (W/2 + 3) + 200`` clocks between the last beat of a frame and the first
+beat of the next (515 clocks at ``W`` = 64, 17,507 at 3,840, which the
+4400x2250 timing exceeds five times over). With statistics on, the first beats
+of two frames in a row must also be at least twice the memory's write
+response time plus 400 clocks apart (with the memory ready three cycles in
+four), because the DMA holds the descriptors of two frames and writes a
+4,096-byte block for each. With this blanking the
+pipeline drain and a pending commit fit in the elastic buffer at every width.
+Shorter blanking is allowed but may overflow the buffer.
 
 Memory output
 -------------
@@ -295,7 +302,8 @@ offset  name            type  fields
                               since reset), [3] INIT_BUSY, [4] LOCKED,
                               [5] RECOVERING, [6] FRAME_ACTIVE, [7]
                               COMMIT_FAILED (the last commit was cancelled),
-                              [8] TEST_PENDING, [9] TEST_RUNNING
+                              [8] TEST_PENDING, [9] TEST_RUNNING (sensor
+                              input is dropped for a test frame)
 0x00C   FRAME_COUNT     RO    frames granted since reset
 0x010   CORR_COUNT      RO    single-bit errors corrected since reset,
                               saturating

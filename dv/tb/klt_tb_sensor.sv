@@ -25,6 +25,7 @@ module klt_tb_sensor
   // Timing knobs
   int unsigned line_blank = 8;
   int unsigned frame_blank_lines = 12;
+  int unsigned frame_blank_cycles = 0;
   int unsigned gap_percent = 0;
 
   // Malformations of the next frame, -1 when off
@@ -182,7 +183,9 @@ module klt_tb_sensor
     current_line = -1;
     frames_sent++;
     clear_malformations();
-    idle(frame_blank_lines * (width / 2 + line_blank));
+    // Take the frame blanking in cycles where one is set
+    if (frame_blank_cycles != 0) idle(frame_blank_cycles);
+    else idle(frame_blank_lines * (width / 2 + line_blank));
   endtask
 
 endmodule

@@ -356,6 +356,8 @@ module klt_top_tb;
     h.set_bus_load();
     h.bring_up(0);
     h.sensor.line_blank = 2;
+    void'($value$plusargs("LINE_BLANK=%d", h.sensor.line_blank));
+    void'($value$plusargs("FRAME_BLANK=%d", h.sensor.frame_blank_cycles));
     most_held = 0;
     longest_wait = 0;
     fork
