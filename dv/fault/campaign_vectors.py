@@ -1,0 +1,488 @@
+#!/usr/bin/env python3
+# Test frame and fault campaign vectors
+
+import argparse
+import glob
+import os
+import re
+import shutil
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "model"))
+sys.path.insert(0, os.path.join(HERE, "..", "top"))
+
+from klt_model import cfa, dma, regs, testframe, top  # noqa: E402
+import gen_vectors as top_vectors  # noqa: E402
+
+# Fault bits of the interface specification
+FLT_ECC_DATA = 2
+FLT_ECC_CONFIG = 3
+FLT_ECC_STAGING = 4
+
+# Register offsets
+SHD_CTRL = 0x200
+TEST_FRAME = 0x108
+EXPECT_Y = 0x630
+EXPECT_UV = 0x634
+EXPECT_STATS = 0x638
+COLOR_CTRL = 0x430
+SHADING_WORD_0 = 0x4000
+GAMMA_WORD_0 = 0x8000
+STATS_BASE_LO = 0x618
+
+# Campaign frames: 64x16 with long line blanking, so that every unit has
+# finished its row before the next line arrives and an injection armed in
+# the blanking lands in the first word of each unit's next row
+WIDTH = 64
+HEIGHT = 16
+LINE_BLANK = 160
+ARM_DELAY = 120
+DARK = 16
+MOVED_STATS = 0x10_0000
+
+# Documented pipeline timing with no stalls, in cycles from the sensor beat
+# at s_axis (ingress, front end, shading, green, colour difference, colour)
+INGRESS = 6
+FRONTEND = 13
+SHADING = 14
+GREEN = 15
+CDIFF = 40
+COLOR = 14
+FIFO_HEAD = 3
+SHADING_START = 41
+STATS_HANDOVER = 21
+STATS_READ = 2
+STATS_ZONES_X = 16
+UNTIMED = 16
+
+# Arrival of unit input row r, pair 0, after sensor line r + rows, pair pairs
+SHADING_IN = (2, 0, INGRESS + FRONTEND)
+GREEN_IN = (2, 0, INGRESS + FRONTEND + SHADING)
+CDIFF_IN = (5, 2, GREEN_IN[2] + GREEN)
+COLOR_IN = (9, 5, CDIFF_IN[2] + CDIFF)
+
+NAMES = {
+    0: "working register",
+    1: "shading grid staging",
+    2: "gamma LUT staging",
+    3: "elastic buffer",
+    4: "front-end line buffer",
+    5: "green line buffer",
+    6: "colour-difference pass-1 line buffer",
+    7: "colour-difference pass-2 line buffer",
+    8: "colour chroma row",
+    9: "shading grid active copy",
+    10: "gamma LUT active copy",
+    11: "DMA Y plane FIFO",
+    12: "DMA UV plane FIFO",
+    13: "statistics zone bank",
+    14: "DMA statistics FIFO",
+}
+
+
+def other_gamma():
+    entries = np.arange(1024)
+    return np.rint(4095 * (entries / 1023) ** 0.7).astype(np.int64)
+
+
+def lifted_grid():
+    grid = np.empty((4, regs.SHD_GRID, regs.SHD_GRID), dtype=np.int64)
+    axis = np.arange(regs.SHD_GRID) - regs.SHD_GRID // 2
+    radius = axis[None, :] ** 2 + axis[:, None] ** 2
+    for channel in range(4):
+        grid[channel] = 0x1000 + (radius * (5 + channel)) // 4
+    return grid
+
+
+def campaign_sets():
+    """Set A of every campaign test and set B that the staging targets commit."""
+    first = top_vectors.register_set(WIDTH, HEIGHT, cfa.RGGB, gamma=top_vectors.gamma_curve(),
+                                     stats=(8, 2, 0x3000))
+    first["regs"][SHD_CTRL] = 1
+    second = top_vectors.register_set(WIDTH, HEIGHT, cfa.RGGB, full_range=False, gamma=other_gamma(),
+                                      stats=(8, 2, 0x3000))
+    second["regs"][SHD_CTRL] = 1
+    second["shading"] = lifted_grid()
+    return first, second
+
+
+def register_lines(entry):
+    lines = dict(regs.image(entry["regs"]))
+    if entry.get("gamma") is not None:
+        lines.update(regs.gamma_words(entry["gamma"]))
+    if entry.get("shading") is not None:
+        lines.update(regs.shading_words(entry["shading"]))
+    return lines
+
+
+def write_sets(directory, sets):
+    # Write every register of every set, so that staging equals the model's image
+    register_offsets = sorted(set().union(*(regs.image(entry["regs"]) for entry in sets)))
+    for index, entry in enumerate(sets):
+        lines = register_lines(entry)
+        with open(os.path.join(directory, f"regs_{index}.txt"), "w") as out:
+            for offset in register_offsets:
+                out.write(f"{offset:04x} {lines.get(offset, 0):08x}\n")
+            for offset in sorted(set(lines) - set(register_offsets)):
+                out.write(f"{offset:04x} {lines[offset]:08x}\n")
+
+
+def segment_of(entry):
+    segment = {"regs": entry["regs"]}
+    for table in ("gamma", "shading"):
+        if entry.get(table) is not None:
+            segment[table] = entry[table]
+    return segment
+
+
+def dark_corner(raw):
+    """A frame with a black top-left block, so that gamma entry 0 is read at pixel (0, 0)."""
+    raw = raw.copy()
+    raw[:DARK, :DARK] = 0
+    return raw
+
+
+def write_frames(directory, frames):
+    """Input frames as the sensor plays them; returns the beats of each."""
+    beats = []
+    with open(os.path.join(directory, "frames.txt"), "w") as listing:
+        for index, raw in enumerate(frames):
+            height, width = raw.shape
+            listing.write(f"{index} {width} {height}\n")
+            with open(os.path.join(directory, f"frame_{index}.hex"), "w") as out:
+                out.write("".join(f"{value:03x}\n" for value in raw.reshape(-1)))
+            beats.append(top_vectors.beats_of(raw, {"width": width, "height": height}, None))
+    return beats
+
+
+def write_params(directory, params):
+    with open(os.path.join(directory, "campaign.txt"), "w") as out:
+        for key, value in params.items():
+            out.write(f"{key} {int(value)}\n")
+
+
+def write_results(directory, results, configs, overrides=None):
+    """expect.txt and the expected planes, blocks and records, one per result."""
+    overrides = overrides or {}
+    with open(os.path.join(directory, "expect.txt"), "w") as listing:
+        for slot, (result, cfg) in enumerate(zip(results, configs)):
+            fields = dict(result["record_fields"])
+            fields.setdefault("crc_stats", 0)
+            change = overrides.get(slot, {})
+            aborted = bool(change.get("aborted", False))
+            fields.update({key: value for key, value in change.items() if key != "aborted"})
+            block = None
+            if cfg["dma"]["stats_enable"] and not aborted:
+                block = top_vectors.statistics_block(result, cfg)
+            if aborted:
+                fields["crc_stats"] = 0
+            top_vectors.write_expectation(directory, listing, slot, result, cfg, fields, aborted, block)
+            kind = "test frame" if result.get("test") else "sensor frame"
+            state = "aborted" if aborted else "good"
+            print(f"  frame {result['frame_count']}: {kind}, {state}, status {fields['status']:#x}, "
+                  f"faults {fields['faults']:#x}", flush=True)
+
+
+def decode(entry):
+    return regs.decode(regs.image(entry["regs"]))
+
+
+# ----------------------------------------------------------------------
+# Known-answer test frame
+
+def kat_set(width, height, bayer, pattern, p010=False, stats=None, wrong=None):
+    """A set whose EXPECT registers hold the model's CRCs of its test frame.
+
+    wrong names an EXPECT register that is given a value one bit off.
+    """
+    entry = top_vectors.register_set(width, height, bayer, p010=p010, stats=stats)
+    entry["regs"][TEST_FRAME] = pattern
+    result = top.run([dict(segment_of(entry), test=True)])[0]
+    entry["regs"][EXPECT_Y] = result["crc_y"]
+    entry["regs"][EXPECT_UV] = result["crc_uv"]
+    entry["regs"][EXPECT_STATS] = result["crc_stats"] if stats is not None else 0
+    if wrong is not None:
+        entry["regs"][wrong] ^= 1
+    return entry
+
+
+def kat_test(directory, entry, layout, params=None):
+    """layout lists the frames in grant order: "test" or a sensor frame index.
+
+    Sensor frames named with a minus sign are sent but dropped for a test frame.
+    """
+    write_sets(directory, [entry])
+    geom = decode(entry)["geom"]
+    sensor = sorted({abs(item) for item in layout if item != "test"})
+    raws = [top_vectors.raw_frame(entry, index)[0] for index in range(max(sensor) + 1)]
+    beats = write_frames(directory, raws)
+
+    segments = []
+    first = True
+    for item in layout:
+        segment = segment_of(entry) if first else {}
+        first = False
+        if item == "test":
+            segment["test"] = True
+        elif item < 0:
+            continue
+        else:
+            segment["beats"] = list(beats[item])
+        segments.append(segment)
+    results = top.run(segments)
+    configs = [decode(entry)] * len(results)
+    for result in results:
+        if result.get("test"):
+            print(f"  test frame {result['frame_count']}: pattern {entry['regs'][TEST_FRAME]}, "
+                  f"{geom['width']}x{geom['height']} phase {geom['bayer']}, CRC {result['crc_y']:08x} "
+                  f"{result['crc_uv']:08x} statistics {result['crc_stats']:08x}, "
+                  f"{'fails' if result['test_failed'] else 'passes'} its check")
+    write_results(directory, results, configs)
+    write_params(directory, dict(params or {}, width=geom["width"], height=geom["height"]))
+
+
+def kat_scenarios():
+    tests = {}
+    tests["kat_startup"] = lambda d: kat_test(
+        d, kat_set(64, 16, cfa.RGGB, testframe.RAMP, stats=(4, 1, 0x3000)), ["test", 0, 1])
+    tests["kat_wrong_expect"] = lambda d: kat_test(
+        d, kat_set(64, 16, cfa.GRBG, testframe.LFSR, wrong=EXPECT_Y), ["test", 0, 1])
+    # Sensor frame 1 is replaced by the test frame requested during frame 0
+    tests["kat_streaming"] = lambda d: kat_test(
+        d, kat_set(64, 16, cfa.RGGB, testframe.CHECKER), [0, "test", -1, 2, 3],
+        {"dropped": 64 * 16 // 2})
+    tests["kat_bars"] = lambda d: kat_test(
+        d, kat_set(64, 16, cfa.RGGB, testframe.BARS), [0, "test"])
+    tests["kat_ramp"] = lambda d: kat_test(
+        d, kat_set(128, 16, cfa.GRBG, testframe.RAMP, p010=True), [0, "test"])
+    tests["kat_lfsr"] = lambda d: kat_test(
+        d, kat_set(64, 32, cfa.GBRG, testframe.LFSR, stats=(4, 2, 0x3800)), [0, "test"])
+    tests["kat_checker"] = lambda d: kat_test(
+        d, kat_set(96, 16, cfa.BGGR, testframe.CHECKER, p010=True, stats=(6, 1, 0x2000)),
+        [0, "test"])
+    tests["kat_request_rules"] = lambda d: kat_test(
+        d, kat_set(64, 16, cfa.GBRG, testframe.BARS), [0, 1])
+    return tests
+
+
+# ----------------------------------------------------------------------
+# Fault campaign
+
+def timing(target):
+    """Arm line, reference beat and the documented read window of a target.
+
+    The reference is a sensor beat of frame 1 (line, pair) from which the
+    faulted word is read after transit_min to transit_max cycles, by the unit
+    figures above. Stages that no document times get UNTIMED cycles.
+    """
+    if target == 3:
+        # The first beat of line 4 is the flipped word, decoded at the head
+        return {"arm_line": 4, "ref_line": 4, "ref_pair": 0, "transit_min": FIFO_HEAD,
+                "transit_max": INGRESS}
+    if target == 4:
+        # Row 4 word 0 is read when row 5 is taken
+        return {"arm_line": 4, "ref_line": 5, "ref_pair": 0, "transit_min": INGRESS,
+                "transit_max": INGRESS + FRONTEND}
+    if target == 5:
+        # Green row 2 is written while line 4 arrives and read with row 3 (line 5)
+        return {"arm_line": 4, "ref_line": 5, "ref_pair": 0, "transit_min": GREEN_IN[2],
+                "transit_max": GREEN_IN[2] + GREEN}
+    if target == 6:
+        # Colour-difference row 2 is taken during line 7 and read with row 3 (line 8)
+        start = CDIFF_IN[2] + CDIFF_IN[1]
+        return {"arm_line": 7, "ref_line": 8, "ref_pair": 0, "transit_min": start,
+                "transit_max": start + CDIFF}
+    if target == 7:
+        # Pass-1 row 2 is produced during line 10 and read with pass-1 row 3 (line 11)
+        start = CDIFF_IN[2] + CDIFF_IN[1]
+        return {"arm_line": 10, "ref_line": 11, "ref_pair": 0, "transit_min": start,
+                "transit_max": start + CDIFF}
+    if target == 8:
+        # Colour row 2 (even) is taken during line 11 and read with row 3 (line 12)
+        start = COLOR_IN[2] + COLOR_IN[1]
+        return {"arm_line": 11, "ref_line": 12, "ref_pair": 0, "transit_min": start,
+                "transit_max": start + COLOR}
+    if target == 9:
+        # The engines read grid rows 0 and 1 while the SOF waits at the shading input
+        return {"arm_line": -1, "ref_line": SHADING_IN[0], "ref_pair": 0,
+                "transit_min": SHADING_IN[2], "transit_max": SHADING_IN[2] + SHADING_START + SHADING}
+    if target == 10:
+        # Pixel (0, 0) is black, so gamma word 0 is read by the first pair
+        start = COLOR_IN[2] + COLOR_IN[1]
+        return {"arm_line": -1, "ref_line": COLOR_IN[0], "ref_pair": 0, "transit_min": start,
+                "transit_max": start + COLOR}
+    if target in (11, 12):
+        # Word 0 of colour row 2 (Y) or 3 (UV) holds pairs 0 to 7
+        start = COLOR_IN[2] + COLOR_IN[1] + 7 + COLOR + FIFO_HEAD
+        arm_line = 11 if target == 11 else 12
+        return {"arm_line": arm_line, "ref_line": arm_line, "ref_pair": 0, "transit_min": start,
+                "transit_max": start + UNTIMED}
+    # Targets 13 and 14 are read when the DMA reads the bank out, after the
+    # last pixel has left colour difference: two generated front-end rows,
+    # three green and four colour-difference rows follow the last sensor beat.
+    # The bank is handed over 21 cycles after a last pair that ends a zone
+    # row, and a word comes back two cycles after its read.
+    tail = (INGRESS + (WIDTH // 2 + 1) + FRONTEND + WIDTH // 2 + SHADING
+            + 3 * (WIDTH // 2 + 2) + GREEN + 4 * (WIDTH // 2 + 2) + CDIFF + STATS_HANDOVER
+            + STATS_READ)
+    if target == 13:
+        # The first record written after the arming is zone row 1, word 16
+        return {"arm_line": 11, "ref_line": HEIGHT - 1, "ref_pair": WIDTH // 2 - 1,
+                "transit_min": tail + STATS_ZONES_X, "transit_max": tail + STATS_ZONES_X + 4 * UNTIMED}
+    if target == 14:
+        # Block word 0 is the first word that enters the FIFO
+        return {"arm_line": 4, "ref_line": HEIGHT - 1, "ref_pair": WIDTH // 2 - 1,
+                "transit_min": tail + FIFO_HEAD, "transit_max": tail + FIFO_HEAD + 4 * UNTIMED}
+    raise ValueError(f"no timing for target {target}")
+
+
+def staging_word(target):
+    return {0: COLOR_CTRL, 1: SHADING_WORD_0, 2: GAMMA_WORD_0}[target]
+
+
+def staging_walk(target):
+    """Cycles for the scrubber to pass every word of the target's store."""
+    return 124 if target == 0 else 273
+
+
+def fault_bit(target):
+    if target <= 2:
+        return FLT_ECC_STAGING
+    if target in (9, 10):
+        return FLT_ECC_CONFIG
+    return FLT_ECC_DATA
+
+
+def campaign_test(directory, target, double):
+    first, second = campaign_sets()
+    params = {"target": target, "double": int(double), "flip_bit": 0, "fault_bit": fault_bit(target),
+              "line_blank": LINE_BLANK, "arm_delay": ARM_DELAY}
+    images = [dark_corner(top_vectors.raw_frame(first, index)[0]) for index in range(4)]
+
+    if target <= 2:
+        # Set A, then set B staged with one word rewritten after the arming
+        write_sets(directory, [first, second])
+        raws = images[:3] if double else images[:2]
+        beats = write_frames(directory, raws)
+        if double:
+            segments = [dict(segment_of(first), beats=beats[0] + beats[1]),
+                        dict(segment_of(second), beats=beats[2])]
+            entries = [first, first, second]
+        else:
+            segments = [dict(segment_of(first), beats=beats[0]),
+                        dict(segment_of(second), beats=beats[1])]
+            entries = [first, second]
+        params.update({"word": staging_word(target), "transit_min": 1,
+                       "transit_max": staging_walk(target)})
+        results = top.run(segments)
+        write_results(directory, results, [decode(entry) for entry in entries])
+        write_params(directory, params)
+        return
+
+    frames = 4 if double else 3
+    params.update(timing(target))
+    if target in (13, 14):
+        # Frame 1 writes its block elsewhere, so that any part of it written
+        # after its abort stands apart from the blocks of the other frames
+        moved = dict(first, regs=dict(first["regs"]))
+        moved["regs"][STATS_BASE_LO] = top_vectors.STATS_BASE + MOVED_STATS
+        write_sets(directory, [first, moved])
+        beats = write_frames(directory, images[:frames])
+        segments = [dict(segment_of(first), beats=beats[0]), dict(segment_of(moved), beats=beats[1]),
+                    dict(segment_of(first), beats=[beat for frame in beats[2:] for beat in frame])]
+        entries = [first, moved] + [first] * (frames - 2)
+        params["moved_stats"] = 1
+    else:
+        write_sets(directory, [first])
+        beats = write_frames(directory, images[:frames])
+        segments = [dict(segment_of(first), beats=[beat for frame in beats for beat in frame])]
+        entries = [first] * frames
+    results = top.run(segments)
+    overrides = {}
+    if double:
+        overrides[1] = {"aborted": True, "status": dma.ST_ABORTED | dma.ST_RECOVERY,
+                        "faults": 1 << fault_bit(target)}
+    write_results(directory, results, [decode(entry) for entry in entries], overrides)
+    write_params(directory, params)
+
+
+def campaign_scenarios():
+    tests = {}
+    for target in range(15):
+        for double in (False, True):
+            name = f"inject_{target:02d}_{'double' if double else 'single'}"
+            tests[name] = lambda d, t=target, x=double: campaign_test(d, t, x)
+    return tests
+
+
+# ----------------------------------------------------------------------
+# Latency table from the test logs
+
+LATENCY_LINE = re.compile(
+    r"latency: target (\d+) .*?pair (\d+) cycles after the reference, read after (\d+) to (\d+) "
+    r"cycles, so (-?\d+) to (-?\d+) cycles from the read")
+
+
+def summary(log_directory):
+    rows = []
+    for path in sorted(glob.glob(os.path.join(log_directory, "campaign_inject_*_double.log"))):
+        with open(path) as log:
+            text = log.read()
+        match = LATENCY_LINE.search(text)
+        name = os.path.basename(path)[:-4]
+        if match is None:
+            print(f"{name}: no latency line")
+            rows.append((name, None))
+            continue
+        target, measured, low, high, late, early = (int(value) for value in match.groups())
+        print(f"target {target:2d} {NAMES[target]:38s} {measured:4d} cycles after the reference, "
+              f"{late:4d} to {early:4d} from the read")
+        rows.append((name, (target, measured, late, early)))
+    measured = [row[1] for row in rows if row[1] is not None]
+    if not measured:
+        print("no latency measured")
+        return 1
+    late = max(measured, key=lambda row: row[2])
+    early = max(measured, key=lambda row: row[3])
+    print(f"worst against the latest documented read: target {late[0]} ({NAMES[late[0]]}), "
+          f"{late[2]} cycles (limit 16)")
+    print(f"worst against the earliest documented read: target {early[0]} ({NAMES[early[0]]}), "
+          f"{early[3]} cycles")
+    missing = [row[0] for row in rows if row[1] is None]
+    return 1 if missing else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="write the test frame and fault campaign vectors")
+    parser.add_argument("outdir", help="vector folder, or the log folder with --summary")
+    parser.add_argument("--only", help="write one test's vectors")
+    parser.add_argument("--summary", action="store_true", help="print the latency table of a run")
+    args = parser.parse_args()
+    if args.summary:
+        return summary(args.outdir)
+    failed = []
+    tests = dict(kat_scenarios(), **campaign_scenarios())
+    for name, write in tests.items():
+        if args.only and name != args.only:
+            continue
+        print(f"vectors for {name}", flush=True)
+        directory = os.path.join(args.outdir, name)
+        # Start from an empty folder so that no stale expectation survives a failure
+        shutil.rmtree(directory, ignore_errors=True)
+        os.makedirs(directory)
+        try:
+            write(directory)
+        except Exception as error:  # noqa: BLE001
+            print(f"  FAIL {name}: {type(error).__name__}: {error}")
+            failed.append(name)
+    if failed:
+        print(f"no expected data for {len(failed)} tests: {' '.join(failed)}")
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

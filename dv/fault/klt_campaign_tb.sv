@@ -1,0 +1,707 @@
+// Test frame and fault campaign testbench
+
+`timescale 1ns / 1ps
+
+module klt_campaign_tb;
+  import klt_tb_pkg::*;
+
+  localparam logic [15:0] REG_TEST_DROPPED = 16'h024;
+  localparam int unsigned CTRL_TEST = 3;
+  localparam int unsigned STATUS_RECOVERING = 5;
+  localparam int unsigned STATUS_COMMIT_FAILED = 7;
+  localparam int unsigned STATUS_TEST_PENDING = 8;
+  localparam int unsigned STATUS_TEST_RUNNING = 9;
+  localparam int unsigned IRQ_COMMIT_FAILED = 4;
+  localparam int unsigned REC_TEST_FRAME = 5;
+  localparam int unsigned REC_TEST_FAILED = 6;
+  localparam int unsigned FLT_TEST_FRAME_BIT = 11;
+  localparam int unsigned PAIR_LIMIT = 16;
+  localparam int unsigned RECORD_LIMIT = 400000;
+  localparam int unsigned SHADING_ACTIVE = 9;
+  localparam int unsigned GAMMA_ACTIVE = 10;
+  localparam int unsigned CORRECTED_OFFSET = 16;
+  localparam int unsigned FAULTS_OFFSET = 20;
+
+  logic reference_mark;
+
+  klt_tb_harness h (.extra_detect(reference_mark));
+
+  // ------------------------------------------------------------------
+  // Test parameters from the generator
+
+  int params[string];
+
+  task automatic load_params();
+    string file_name;
+    string key;
+    int value;
+    int file;
+    file_name = {h.vector_directory, "/campaign.txt"};
+    file = $fopen(file_name, "r");
+    if (file == 0) $fatal(1, "cannot open %s", file_name);
+    while ($fscanf(file, "%s %d\n", key, value) == 2) params[key] = value;
+    $fclose(file);
+  endtask
+
+  function automatic int param(input string key);
+    if (!params.exists(key)) $fatal(1, "campaign.txt has no %s", key);
+    return params[key];
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Sensor position at the port
+
+  int unsigned sof_count = 0;
+  int unsigned beat_line = 0;
+  int unsigned beat_pair = 0;
+
+  // Reference beat: SOF number (1 for the first frame), line and pair
+  int reference_sof = -1;
+  int reference_line = 0;
+  int reference_pair = 0;
+  bit reference_seen = 0;
+  longint unsigned reference_cycle = 0;
+
+  assign reference_mark = h.s_axis_tvalid === 1'b1 && !reference_seen &&
+      int'(h.s_axis_tuser ? sof_count + 1 : sof_count) == reference_sof &&
+      int'(h.s_axis_tuser ? 0 : beat_line) == reference_line &&
+      int'(h.s_axis_tuser ? 0 : beat_pair) == reference_pair;
+
+  always @(posedge h.clk) begin
+    if (h.rst_n === 1'b1 && h.s_axis_tvalid === 1'b1) begin
+      if (reference_mark) begin
+        reference_seen  = 1;
+        reference_cycle = h.cycle;
+      end
+      if (h.s_axis_tuser) begin
+        sof_count++;
+        beat_line = 0;
+        beat_pair = 0;
+      end
+      if (h.s_axis_tlast) begin
+        beat_line++;
+        beat_pair = 0;
+      end else begin
+        beat_pair++;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Fault pair rises
+
+  longint unsigned rise_cycles[$];
+  logic pair_before = 1'b1;
+
+  always @(posedge h.clk) begin
+    if (h.rst_n !== 1'b1) pair_before = 1'b1;
+    else begin
+      if (h.fault_p === 1'b1 && pair_before !== 1'b1) rise_cycles.push_back(h.cycle);
+      pair_before = h.fault_p;
+    end
+  end
+
+  function automatic longint first_rise_after(input longint unsigned from);
+    foreach (rise_cycles[index])
+    if (rise_cycles[index] >= from) return longint'(rise_cycles[index]);
+    return -1;
+  endfunction
+
+  function automatic int unsigned rises_after(input longint unsigned from);
+    int unsigned count;
+    count = 0;
+    foreach (rise_cycles[index]) if (rise_cycles[index] >= from) count++;
+    return count;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Record watch on the write channel
+
+  typedef struct {
+    logic [39:0] addr;
+    int unsigned beats;
+    longint unsigned cycle;
+  } address_t;
+
+  typedef struct {
+    logic [31:0] words[8];
+    longint unsigned aw_cycle;
+  } record_t;
+
+  address_t address_q[$];
+  logic [127:0] beat_q[$];
+  record_t records_seen[int unsigned];
+
+  // A record field that the testbench checks itself is copied from the record
+  // into the expectation before the response reaches the scoreboard
+  int unsigned free_corrected_from = 0;
+  int unsigned test_fault_count = 0;
+
+  function automatic int expected_slot(input logic [31:0] count);
+    for (int slot = 0; slot < int'(h.scoreboard.slots); slot++)
+    if (h.scoreboard.slot_count[slot] == count && !h.scoreboard.slot_recorded[slot]) return slot;
+    return -1;
+  endfunction
+
+  function automatic void patch_record(input int slot, input int unsigned offset,
+                                       input logic [31:0] value);
+    string file_name;
+    logic [31:0] bytes[$];
+    int file;
+    file_name = $sformatf("%s/rec_%0d.hex", h.vector_directory, slot);
+    if (read_hex(file_name, bytes) != int'(RECORD_BYTES)) begin
+      tb_error($sformatf("%s does not hold a record", file_name));
+      return;
+    end
+    for (int index = 0; index < 4; index++) bytes[offset+index] = 32'(value[8*index+:8]);
+    file = $fopen(file_name, "w");
+    foreach (bytes[index]) $fwrite(file, "%02h\n", bytes[index][7:0]);
+    $fclose(file);
+  endfunction
+
+  function automatic void take_record(input address_t address, input logic [127:0] beats[2]);
+    record_t record;
+    int slot;
+    logic [31:0] expected_bytes[$];
+    logic [31:0] expected_faults;
+    for (int word = 0; word < 8; word++) record.words[word] = beats[word/4][32*(word%4)+:32];
+    record.aw_cycle = address.cycle;
+    records_seen[record.words[0]] = record;
+    slot = expected_slot(record.words[0]);
+    if (slot < 0) return;
+
+    if (free_corrected_from != 0 && record.words[0] >= free_corrected_from)
+      patch_record(slot, CORRECTED_OFFSET, record.words[4]);
+
+    // The TEST_FRAME fault may come after the next frame's grant
+    if (record.words[0] == test_fault_count) begin
+      void'(read_hex($sformatf("%s/rec_%0d.hex", h.vector_directory, slot), expected_bytes));
+      expected_faults = {
+        expected_bytes[FAULTS_OFFSET+3][7:0],
+        expected_bytes[FAULTS_OFFSET+2][7:0],
+        expected_bytes[FAULTS_OFFSET+1][7:0],
+        expected_bytes[FAULTS_OFFSET][7:0]
+      };
+      if (record.words[5] == (expected_faults | (32'd1 << FLT_TEST_FRAME_BIT))) begin
+        $display("record: frame %0d carries the TEST_FRAME fault of the test frame before it",
+                 record.words[0]);
+        patch_record(slot, FAULTS_OFFSET, record.words[5]);
+      end
+    end
+  endfunction
+
+  always @(posedge h.clk) begin
+    logic [39:0] meta_base;
+    logic [127:0] record_beats[2];
+    address_t head;
+    if (h.rst_n !== 1'b1) begin
+      address_q.delete();
+      beat_q.delete();
+    end else begin
+      if (h.m_axi_awvalid && h.m_axi_awready)
+        address_q.push_back('{addr: h.m_axi_awaddr, beats: h.m_axi_awlen + 1, cycle: h.cycle});
+      if (h.m_axi_wvalid && h.m_axi_wready) beat_q.push_back(h.m_axi_wdata);
+      while (address_q.size() != 0 && beat_q.size() >= int'(address_q[0].beats)) begin
+        head = address_q.pop_front();
+        meta_base = h.scoreboard.slot_meta[0] -
+            40'((h.scoreboard.slot_count[0] % 16) * RECORD_BYTES);
+        if (head.beats == 2 && head.addr >= meta_base && head.addr < meta_base + 16 * RECORD_BYTES)
+        begin
+          record_beats[0] = beat_q[0];
+          record_beats[1] = beat_q[1];
+          take_record(head, record_beats);
+        end
+        repeat (head.beats) void'(beat_q.pop_front());
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Common steps
+
+  task automatic read_status(output logic [31:0] status);
+    h.apb.read(REG_STATUS, status);
+  endtask
+
+  task automatic request_test();
+    h.apb.write(REG_CTRL, 32'd1 << CTRL_TEST);
+    $display("control: TEST written at cycle %0d, sensor frame %0d line %0d", h.cycle, sof_count,
+             beat_line);
+  endtask
+
+  // Reset, program and commit, without START
+  task automatic program_block();
+    h.reset_block(16);
+    h.wait_status(STATUS_INIT_BUSY, 1'b0, 20000);
+    h.load_registers(0);
+    h.commit();
+    h.apb.write(REG_IRQ_ENABLE, 32'h1F);
+  endtask
+
+  // The request must have been served; TEST_RUNNING may stay set until the
+  // first sensor SOF after the test frame, because the drop of sensor beats
+  // lasts until then
+  task automatic wait_test_served(input int unsigned limit);
+    logic [31:0] status;
+    int unsigned polls;
+    polls = 0;
+    do begin
+      read_status(status);
+      polls++;
+      if (polls > limit) begin
+        tb_error($sformatf("STATUS %h: test request still pending", status));
+        return;
+      end
+    end while (status[STATUS_TEST_PENDING]);
+    $display("control: STATUS %h after the test frame", status);
+  endtask
+
+  task automatic check_test_idle(input string when);
+    logic [31:0] status;
+    read_status(status);
+    if (status[STATUS_TEST_PENDING] || status[STATUS_TEST_RUNNING])
+      tb_error($sformatf("STATUS %h: test request pending or running %s", status, when));
+  endtask
+
+  task automatic check_test_record(input logic failed);
+    h.check_status_bit(REC_TEST_FRAME, 1'b1);
+    h.check_status_bit(REC_TEST_FAILED, failed);
+    $display("record: test frame status %h", h.scoreboard.last_status);
+  endtask
+
+  task automatic check_dropped(input logic [31:0] expected);
+    logic [31:0] dropped;
+    h.apb.read(REG_TEST_DROPPED, dropped);
+    $display("control: TEST_DROPPED %0d, expected %0d", dropped, expected);
+    if (dropped != expected)
+      tb_error($sformatf("TEST_DROPPED is %0d, expected %0d", dropped, expected));
+  endtask
+
+  task automatic check_faults_exactly(input logic [31:0] expected, input string when);
+    logic [31:0] faults;
+    h.apb.read(REG_FAULT_STATUS, faults);
+    $display("faults: FAULT_STATUS %h %s", faults, when);
+    if (faults != expected)
+      tb_error($sformatf("FAULT_STATUS %h %s, expected %h", faults, when, expected));
+  endtask
+
+  task automatic wait_cycles(input int unsigned cycles);
+    repeat (cycles) @(posedge h.clk);
+  endtask
+
+  // ------------------------------------------------------------------
+  // Known-answer test frame
+
+  // Start-up as an integrator does it: START and TEST in one write, the test
+  // frame first, then sensor frames
+  task automatic test_kat_startup();
+    logic [31:0] status;
+    h.set_bus_load();
+    program_block();
+    h.apb.write(REG_CTRL, (32'd1 << CTRL_START) | (32'd1 << CTRL_TEST));
+    $display("control: START and TEST written at cycle %0d", h.cycle);
+    read_status(status);
+    $display("control: STATUS %h after START and TEST", status);
+    if (!status[STATUS_RUNNING]) tb_error($sformatf("STATUS %h: not running after START", status));
+    if (!status[STATUS_TEST_PENDING] && !status[STATUS_TEST_RUNNING])
+      tb_error($sformatf("STATUS %h: no test request pending or running", status));
+    h.wait_records(1, RECORD_LIMIT);
+    check_test_record(1'b0);
+    wait_test_served(1000);
+    h.check_no_faults("after the test frame");
+    check_dropped(0);
+    h.send(0);
+    h.send(1);
+    h.wait_records(3, RECORD_LIMIT);
+    check_test_idle("after the sensor frames");
+    h.check_no_faults("after the sensor frames");
+    if (h.safety.rises != 0) tb_error("the fault pair rose");
+  endtask
+
+  // A test frame against a wrong EXPECT_Y, then clean sensor frames
+  task automatic test_kat_wrong_expect();
+    longint pair_cycle;
+    longint unsigned record_cycle;
+    h.set_bus_load();
+    test_fault_count = 2;
+    program_block();
+    h.start();
+    request_test();
+    h.wait_records(1, RECORD_LIMIT);
+    check_test_record(1'b1);
+    h.wait_pair(1'b1, 2000);
+    h.check_fault(FLT_TEST_FRAME_BIT);
+    record_cycle = records_seen[1].aw_cycle;
+    pair_cycle   = first_rise_after(0);
+    $display("latency: fault pair %0d cycles after the test frame's record address",
+             pair_cycle - longint'(record_cycle));
+
+    // The pair drops after the next clean frame
+    h.send(0);
+    h.wait_records(2, RECORD_LIMIT);
+    h.wait_pair_clear(2000);
+    h.send(1);
+    h.wait_records(3, RECORD_LIMIT);
+    check_faults_exactly(32'd1 << FLT_TEST_FRAME_BIT, "after the clean frames");
+    h.clear_faults();
+    h.check_no_faults("after the clear");
+    if (h.safety.rises != 1) tb_error($sformatf("the fault pair rose %0d times", h.safety.rises));
+  endtask
+
+  // A request during a sensor frame: the test frame replaces the next sensor
+  // frame and sensor frames resume at the SOF after it
+  task automatic test_kat_streaming();
+    logic [31:0] status;
+    longint unsigned running_cycle;
+    longint unsigned finished_cycle;
+    int unsigned running_sof;
+    int unsigned finished_sof;
+    h.set_bus_load();
+    h.sensor.frame_blank_lines = 20;
+    h.bring_up(0);
+    fork
+      begin
+        for (int unsigned frame = 0; frame < 4; frame++) h.send(frame);
+      end
+      begin
+        wait (sof_count == 1 && beat_line == 4);
+        request_test();
+        read_status(status);
+        if (!status[STATUS_TEST_PENDING])
+          tb_error($sformatf("STATUS %h: TEST not pending while a frame is in flight", status));
+
+        // Follow the test frame from the host
+        do read_status(status); while (!status[STATUS_TEST_RUNNING]);
+        running_cycle = h.cycle;
+        running_sof   = sof_count;
+        do read_status(status); while (status[STATUS_TEST_RUNNING]);
+        finished_cycle = h.cycle;
+        finished_sof   = sof_count;
+        $display(
+            "control: TEST_RUNNING from cycle %0d (after sensor SOF %0d) to %0d (after SOF %0d)",
+            running_cycle, running_sof, finished_cycle, finished_sof);
+
+        // The expected drop count holds only if the test frame starts before
+        // the SOF of sensor frame 1
+        if (running_sof != 1)
+          tb_error($sformatf("the test frame started after sensor SOF %0d", running_sof));
+      end
+    join
+    h.wait_records(4, RECORD_LIMIT);
+    check_test_idle("after the sensor frames resumed");
+    check_dropped(param("dropped"));
+    h.check_no_faults("after the streamed frames");
+    if (h.safety.rises != 0) tb_error("the fault pair rose");
+  endtask
+
+  // A sensor frame, then a test frame of the set's pattern, so that the
+  // pattern is checked apart from the first grant after a commit
+  task automatic test_kat_pattern();
+    h.set_bus_load();
+    h.bring_up(0);
+    h.send(0);
+    h.wait_records(1, RECORD_LIMIT);
+    request_test();
+    h.wait_records(2, RECORD_LIMIT);
+    check_test_record(1'b0);
+    wait_test_served(1000);
+    h.check_no_faults("after the test frame");
+    check_dropped(0);
+  endtask
+
+  // TEST before any commit ends in PSLVERR, and STOP cancels a pending request
+  task automatic test_kat_request_rules();
+    logic [31:0] status;
+    h.set_bus_load();
+    h.reset_block(16);
+    h.wait_status(STATUS_INIT_BUSY, 1'b0, 20000);
+    h.apb.expect_error(1'b1, REG_CTRL, 32'd1 << CTRL_TEST, 4'hF);
+    h.apb.expect_error(1'b1, REG_CTRL, (32'd1 << CTRL_START) | (32'd1 << CTRL_TEST), 4'hF);
+    read_status(status);
+    $display("control: STATUS %h after the refused requests", status);
+    if (status[STATUS_TEST_PENDING] || status[STATUS_TEST_RUNNING] || status[STATUS_RUNNING])
+      tb_error($sformatf("STATUS %h: a refused request took effect", status));
+
+    h.load_registers(0);
+    h.commit();
+    h.apb.write(REG_IRQ_ENABLE, 32'h1F);
+    h.start();
+    fork
+      h.send(0);
+      begin
+        wait (sof_count == 1 && beat_line == 4);
+        request_test();
+        read_status(status);
+        if (!status[STATUS_TEST_PENDING])
+          tb_error($sformatf("STATUS %h: TEST not pending while a frame is in flight", status));
+        wait (beat_line == 8);
+        h.apb.write(REG_CTRL, 32'd1 << CTRL_STOP);
+        read_status(status);
+        $display("control: STOP written at cycle %0d, STATUS %h", h.cycle, status);
+        if (status[STATUS_TEST_PENDING] || status[STATUS_TEST_RUNNING])
+          tb_error($sformatf("STATUS %h: STOP did not cancel the test request", status));
+      end
+    join
+    h.wait_records(1, RECORD_LIMIT);
+    h.wait_status(STATUS_RUNNING, 1'b0, 2000);
+
+    // No test frame may follow the next START
+    h.start();
+    wait_cycles(3000);
+    if (h.scoreboard.records != 1)
+      tb_error($sformatf("%0d records after the second START", h.scoreboard.records));
+    read_status(status);
+    if (status[STATUS_TEST_PENDING] || status[STATUS_TEST_RUNNING])
+      tb_error($sformatf("STATUS %h: test request after the second START", status));
+    h.send(1);
+    h.wait_records(2, RECORD_LIMIT);
+    check_dropped(0);
+    h.check_no_faults("after the frames");
+  endtask
+
+  // ------------------------------------------------------------------
+  // Fault campaign
+
+  int target;
+  bit double_flip;
+  string target_kind;
+
+  function automatic logic [31:0] inject_word();
+    return 32'd1 | (32'(double_flip) << 1) | (32'(target) << 8) | (32'(param("flip_bit")) << 16);
+  endfunction
+
+  task automatic arm();
+    h.apb.write(REG_INJ_CTRL, inject_word());
+    $display("inject: target %0d %s flip of bit %0d armed at cycle %0d, sensor frame %0d line %0d",
+             target, target_kind, param("flip_bit"), h.cycle, sof_count, beat_line);
+  endtask
+
+  task automatic check_applied();
+    logic [31:0] inj;
+    h.apb.read(REG_INJ_CTRL, inj);
+    if (inj[0]) tb_error($sformatf("INJ_CTRL %h: the flip was never applied", inj));
+    else $display("inject: INJ_CTRL %h, flip applied", inj);
+  endtask
+
+  // Print and check the pair latency against the documented read window
+  task automatic report_latency(input longint unsigned reference, input longint unsigned armed,
+                                input string what);
+    longint rise;
+    longint measured;
+    int transit_min;
+    int transit_max;
+    transit_min = param("transit_min");
+    transit_max = param("transit_max");
+    rise = first_rise_after(armed);
+    if (rise < 0) begin
+      tb_error($sformatf("latency: target %0d, the fault pair never rose", target));
+      return;
+    end
+    measured = rise - longint'(reference);
+    $display(
+        "latency: target %0d (%s), pair %0d cycles after the reference, read after %0d to %0d cycles, so %0d to %0d cycles from the read",
+        target, what, measured, transit_min, transit_max, measured - transit_max,
+        measured - transit_min);
+    if (measured < 0)
+      tb_error(
+          $sformatf(
+          "latency: target %0d, the pair rose %0d cycles before the reference", target, -measured));
+    else if (measured - transit_max > longint'(PAIR_LIMIT))
+      tb_error($sformatf(
+               "latency: target %0d, pair %0d cycles after the latest documented read",
+               target,
+               measured - transit_max
+               ));
+  endtask
+
+  // Targets 3 to 14: a flip in frame 1, recovery, frames 2 and 3
+  task automatic test_inject_pipeline();
+    logic [31:0] corrected_before;
+    logic [31:0] corrected_after;
+    longint unsigned armed;
+    int unsigned record_sum;
+    bit moved;
+    h.set_bus_load();
+    h.sensor.line_blank = param("line_blank");
+    moved = params.exists("moved_stats");
+    h.bring_up(0);
+    h.send(0);
+    h.wait_records(1, RECORD_LIMIT);
+    if (moved) begin
+      h.load_registers(1);
+      h.commit();
+    end
+    h.apb.read(REG_CORR_COUNT, corrected_before);
+    rise_cycles.delete();
+    reference_sof  = 2;
+    reference_line = param("ref_line");
+    reference_pair = param("ref_pair");
+    if (!double_flip) free_corrected_from = 2;
+
+    // Table targets take the flip at the next commit
+    if (target == SHADING_ACTIVE || target == GAMMA_ACTIVE) begin
+      arm();
+      armed = h.cycle;
+      h.commit();
+      check_applied();
+      h.send(1);
+    end else begin
+      fork
+        h.send(1);
+        begin
+          wait (sof_count == 2 && beat_line == param("arm_line"));
+          wait_cycles(param("arm_delay"));
+          arm();
+          armed = h.cycle;
+        end
+      join
+    end
+    h.wait_records(2, RECORD_LIMIT);
+    check_applied();
+    if (!reference_seen) tb_error("the reference beat was never sent");
+    if (moved) begin
+      h.load_registers(0);
+      h.commit();
+    end
+
+    if (double_flip) begin
+      report_latency(reference_cycle, armed, $sformatf(
+                     "frame 1 line %0d pair %0d", reference_line, reference_pair));
+      h.check_fault(param("fault_bit"));
+      h.send(2);
+      h.wait_records(3, RECORD_LIMIT);
+      h.wait_pair_clear(2000);
+      h.send(3);
+      h.wait_records(4, RECORD_LIMIT);
+      h.wait_status(STATUS_RECOVERING, 1'b0, 100);
+      check_faults_exactly(32'd1 << param("fault_bit"), "after the recovery");
+      h.clear_faults();
+      h.check_no_faults("after the clear");
+      if (rises_after(armed) != 1)
+        tb_error($sformatf("the fault pair rose %0d times after the flip", rises_after(armed)));
+    end else begin
+      h.send(2);
+      h.wait_records(3, RECORD_LIMIT);
+      h.apb.read(REG_CORR_COUNT, corrected_after);
+      record_sum = 0;
+      for (int unsigned count = 2; count <= 3; count++)
+      if (records_seen.exists(count)) record_sum += records_seen[count].words[4];
+      $display("corrected: CORR_COUNT %0d before, %0d after; records of frames 2 and 3 count %0d",
+               corrected_before, corrected_after, record_sum);
+      if (corrected_after == corrected_before) tb_error("CORR_COUNT did not count the flip");
+      if (!records_seen.exists(2) || records_seen[2].words[4] == 0)
+        tb_error("the record of the frame with the flip counts no corrected error");
+      if (record_sum > corrected_after - corrected_before)
+        tb_error($sformatf(
+                 "the records count %0d corrections, CORR_COUNT only %0d",
+                 record_sum,
+                 corrected_after - corrected_before
+                 ));
+      h.check_no_faults("after a corrected flip");
+      if (rise_cycles.size() != 0) tb_error("the fault pair rose for a corrected flip");
+    end
+  endtask
+
+  // Targets 0 to 2: a flip in a staging word of the next set
+  task automatic test_inject_staging();
+    logic [15:0] word;
+    logic [31:0] value;
+    logic [31:0] status;
+    logic [31:0] irqs;
+    logic [31:0] corrected_before;
+    logic [31:0] corrected_after;
+    longint unsigned written;
+    int unsigned walk;
+    word = 16'(param("word"));
+    walk = param("transit_max");
+    h.set_bus_load();
+    h.sensor.line_blank = param("line_blank");
+    h.bring_up(0);
+    h.send(0);
+    h.wait_records(1, RECORD_LIMIT);
+    h.load_registers(1);
+    h.apb.read(REG_CORR_COUNT, corrected_before);
+    rise_cycles.delete();
+
+    // Rewrite one word of the staged set behind the arming
+    h.apb.read(word, value);
+    arm();
+    h.apb.write(word, value);
+    written = h.cycle;
+    $display("inject: word %h rewritten with %h at cycle %0d", word, value, written);
+    check_applied();
+
+    if (!double_flip) begin
+      wait_cycles(2 * walk + 200);
+      h.apb.read(REG_CORR_COUNT, corrected_after);
+      $display("corrected: CORR_COUNT %0d before, %0d after the scrubber passes", corrected_before,
+               corrected_after);
+      if (corrected_after - corrected_before != 1)
+        tb_error($sformatf(
+                 "CORR_COUNT rose by %0d for one corrected staging word",
+                 corrected_after - corrected_before
+                 ));
+      h.check_no_faults("after a corrected staging word");
+      h.commit();
+      h.send(1);
+      h.wait_records(2, RECORD_LIMIT);
+      h.check_no_faults("after the new set");
+      if (rise_cycles.size() != 0) tb_error("the fault pair rose for a corrected flip");
+      return;
+    end
+
+    // The scrubber finds the word; the commit is then cancelled
+    h.wait_pair(1'b1, walk + 2 * PAIR_LIMIT);
+    wait_cycles(1);
+    report_latency(written, written, $sformatf("APB write of word %h", word));
+    h.check_fault(param("fault_bit"));
+    h.apb.write(REG_CTRL, 32'd1 << CTRL_COMMIT);
+    h.wait_status(STATUS_BUSY, 1'b0, 200000);
+    read_status(status);
+    h.apb.read(REG_IRQ_STATUS, irqs);
+    $display("registers: commit ended at cycle %0d, STATUS %h IRQ_STATUS %h", h.cycle, status,
+             irqs);
+    if (!status[STATUS_COMMIT_FAILED]) tb_error("commit: STATUS.COMMIT_FAILED not set");
+    if (!irqs[IRQ_COMMIT_FAILED]) tb_error("commit: IRQ_STATUS.COMMIT_FAILED not set");
+
+    // Rewrite the word, run a frame of the old set, then commit the new one
+    h.apb.write(word, value);
+    wait_cycles(walk + 200);
+    h.clear_faults();
+    h.send(1);
+    h.wait_records(2, RECORD_LIMIT);
+    h.wait_pair_clear(2000);
+    h.commit();
+    read_status(status);
+    if (status[STATUS_COMMIT_FAILED]) tb_error("commit: COMMIT_FAILED kept by a clean commit");
+    h.send(2);
+    h.wait_records(3, RECORD_LIMIT);
+    h.check_no_faults("after the new set");
+  endtask
+
+  // ------------------------------------------------------------------
+
+  initial begin
+    h.begin_test();
+    load_params();
+    if (h.test_name.substr(0, 5) == "inject") begin
+      target = param("target");
+      double_flip = param("double") != 0;
+      target_kind = double_flip ? "double" : "single";
+      $display("campaign: target %0d, %s flip", target, target_kind);
+      if (target <= 2) test_inject_staging();
+      else test_inject_pipeline();
+    end else begin
+      case (h.test_name)
+        "kat_startup": test_kat_startup();
+        "kat_wrong_expect": test_kat_wrong_expect();
+        "kat_streaming": test_kat_streaming();
+        "kat_pattern": test_kat_pattern();
+        "kat_request_rules": test_kat_request_rules();
+        default: $fatal(1, "unknown test %s", h.test_name);
+      endcase
+    end
+    h.end_test();
+  end
+
+endmodule
