@@ -156,10 +156,12 @@ pipeline and a pending grant, so buffered sensor beats and the beat in the
 input register in that cycle are discarded uncounted. The checker state, the line counter and the frame
 counter are kept. The input gate closes.
 
-The generator latches ``geom`` and ``cfg.test_pattern`` at the pulse and
-writes one frame of ``W`` x ``H`` pixels with the pattern given in the
-interface specification's "Known-answer test frame". With the pulse in cycle
-``T``, the SOF beat is written in cycle ``T + 2``. Each line is ``W/2``
+The sequencer loads the committed set into the shadow registers at the pulse,
+and the new values reach ``geom`` and ``cfg`` one cycle later. The generator
+therefore latches ``geom`` and ``cfg.test_pattern`` in the cycle after the
+pulse and writes one frame of ``W`` x ``H`` pixels with the pattern given in
+the interface specification's "Known-answer test frame". With the pulse in
+cycle ``T``, the SOF beat is written in cycle ``T + 3``. Each line is ``W/2``
 beats in consecutive cycles, ``eol`` set on the last, followed by 16 idle
 cycles, and the frame ends with the last beat of line ``H``. Lane 0 holds
 the left pixel. The pixel values need no multiplier. The ramp adds
@@ -171,11 +173,17 @@ do.
 
 ``seq.test_running`` is high from the cycle after ``test_start`` until the
 test window ends. In the window every sensor beat is dropped without a fault
-and counted in ``seq.test_dropped``. The window ends at the first sensor SOF
-that arrives on ``s_axis`` in or after the cycle in which the last test beat
-is written into the buffer. That SOF is not counted. As after a restart, it
-opens the gate when ``seq.run`` is high, and ``test_running`` falls two
-cycles after it arrives. ``s_axis_tready`` stays high throughout.
+and counted in ``seq.test_dropped``. The sequencer pulses ``seq.test_end``
+when the test frame has ended in the pipeline, that is when its status record
+is pushed, whether it was aborted or not. The window ends at the first sensor
+SOF that arrives on ``s_axis`` in or after the cycle of ``seq.test_end`` and
+after the last test beat has been written into the buffer. That SOF is not
+counted. As after a restart, it opens the gate when ``seq.run`` is high, and
+``test_running`` falls two cycles after it arrives. ``s_axis_tready`` stays
+high throughout. Because the window lasts until the test frame has drained,
+the sensor frame that follows meets an idle pipeline and never waits at the
+buffer head for the drain, which at 3,840 pixels a line would overflow the
+buffer.
 
 ==================  ===================================================
 signal              behaviour
@@ -188,8 +196,9 @@ signal              behaviour
 ==================  ===================================================
 
 A ``test_start`` while ``test_running`` is still high (the previous test
-frame is complete and no sensor SOF has come yet) starts another test frame
-and the window goes on. ``seq.restart`` or ``frame.flush`` during a test
+frame has ended and no sensor SOF has come yet) starts another test frame
+and the window goes on until a SOF after the ``seq.test_end`` of the new
+frame. ``seq.restart`` or ``frame.flush`` during a test
 frame stops the generator, ends the window and has its usual effect, so
 the next frame is the first sensor SOF after it. A sensor beat that arrived
 in the cycle before the pulse is still counted. ``seq.drop`` during a test
@@ -201,7 +210,7 @@ Buffer occupancy
 
 A test frame cannot overflow the buffer. The pipeline is idle at
 ``test_start``, and the test SOF waits at the head (``seq.sof_waiting``)
-from cycle ``T + 6``. The conditions under which the sequencer gave the
+from cycle ``T + 7``. The conditions under which the sequencer gave the
 pulse still hold, so it grants the SOF at once. From the grant on the buffer
 drains one pair per cycle while ``out.ready`` is high, and the generator
 writes at most one pair per cycle, so the buffer holds only the few pairs

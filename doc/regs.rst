@@ -151,7 +151,10 @@ whole old gamma table in force. At the end
 of the commit ``STATUS.COMMITTED`` is set, ``STATUS.COMMIT_FAILED`` is
 cleared, the sequencer gets ``commit_done`` and the shadow set is marked for
 loading at the next grant. At that grant all 124 shadow words take the reserve
-in one cycle.
+in one cycle. The safety manager also pulses ``ctl.grant`` at a test start, so
+a test frame is generated with the committed set. No commit can complete
+before the test frame's own grant, and that second pulse finds no new set and
+loads nothing.
 Tables need no step at the grant, because their active copies were written
 while the pipeline was idle and no frame can start before the grant.
 
@@ -307,6 +310,12 @@ For a flip above target 2, ``inj.arm`` is high while ``ARM`` is set, with
 ``double_flip`` set for kind 1 and ``target`` and ``bit_index`` taken from
 ``TARGET`` and ``BIT``. ``ARM`` is cleared at the clock edge that ends the
 cycle in which ``inj_done`` is high, so ``inj.arm`` is low in the next cycle.
+``inj.arm`` is also held low in the cycle after every ``INJ_CTRL`` write. A
+unit keeps a spent flag from its flip until ``inj.arm`` falls, and the gap
+clears that flag, so a request written while the previous one is still armed
+or being applied is applied to the next write of its target. An ``INJ_CTRL``
+write in the cycle of an ``inj_done`` is stored, and ``ARM`` then takes the
+written value.
 An ``inj_done`` pulse clears ``ARM`` only while the register block drives
 ``inj.arm``, and a kind 2 or 3 request is cleared only by the safety
 manager's acknowledge. A target that no unit holds is never acknowledged, so
@@ -398,6 +407,11 @@ model of the sequencer and of both table units. It checks:
   that meets such an error in its stage pass;
 * a double flip armed through ``INJ_CTRL`` on the next working write, which
   cancels the next commit;
+* an ``INJ_CTRL`` write in the access cycle of a unit's ``inj_done``: the
+  write is stored, ``inj.arm`` is low for one cycle, and a model unit with its
+  spent flag applies the new request exactly once at its next write;
+* ``inj.arm`` low in the cycle after every ``INJ_CTRL`` write, also a rewrite
+  of an armed request;
 * injection requests to the units: the fields of ``inj`` for a single and a
   double flip, ``ARM`` cleared in the cycle after ``inj_done``, ``ARM`` kept
   for a target that no unit holds and for a counter upset that sees a unit's

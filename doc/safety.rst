@@ -33,14 +33,15 @@ goes to stopping, or to stopped at once when no frame is in flight.
 Grant
 -----
 
-A grant is a one-cycle pulse on ``seq.grant`` and ``ctl.grant``. It is given
-in a cycle in which all of these hold:
+A grant is a one-cycle pulse on ``seq.grant`` and ``ctl.grant``
+(``ctl.grant`` also pulses at a test start, see `Test frame`_). It is given in
+a cycle in which all of these hold:
 
 * the state is running and no recovery is in progress;
 * the ingress shows ``sof_waiting``;
 * no frame is in flight and every bit of ``unit_idle`` is high;
 * the register block shows no ``hold`` (no commit pending or running, no
-  restore pass);
+  restore pass), except for the grant of a test frame (see `Test frame`_);
 * no descriptor is waiting and the DMA shows ``desc_ready``;
 * no test frame starts in this cycle (see `Test frame`_).
 
@@ -55,7 +56,7 @@ recovery is in progress and no test frame has been started without being
 granted yet. A commit pending at a grant therefore waits for the end of that
 frame, and a grant waits for a running commit. The test frame must not meet
 a commit between its start and its grant, because the generator has latched
-the geometry that the checker will use for it.
+the committed set of its start, which the checker will use for it.
 
 The frame count of a frame is the value of the frame counter after its grant,
 so the first frame after reset has count 1. The primary frame counter in the
@@ -82,20 +83,32 @@ write)
 
 A pending request is served while the state is running, in the first cycle
 in which every grant condition above holds except ``sof_waiting``. In that
-cycle ``seq.test_start`` is pulsed for one cycle, the flag is cleared and no
-grant is given, even when a sensor SOF is waiting. The ingress then empties
-its buffer and feeds the test frame, whose SOF is granted like any other.
-The first grant after ``seq.test_start`` is the test frame's grant, and its
-descriptor has ``desc.desc_test`` set. Every other descriptor has it clear.
-No second ``seq.test_start`` is given between a start and that grant. If a
-recovery or a completed stop pulses ``seq.restart`` before the grant, the
-test frame is dropped with the rest of the buffer and the next grant is an
-ordinary one.
+cycle ``seq.test_start`` and ``ctl.grant`` are pulsed for one cycle, the flag
+is cleared and no grant is given, even when a sensor SOF is waiting. The
+``ctl.grant`` pulse loads the committed set into the shadow, so the generator
+sees the geometry, Bayer phase and pattern of that set from the next cycle.
+The ingress then empties its buffer and feeds the test frame, whose SOF is
+granted like any other. The first grant after ``seq.test_start`` is the test
+frame's grant, and its descriptor has ``desc.desc_test`` set. Every other
+descriptor has it clear. No second ``seq.test_start`` is given between a
+start and that grant. If a recovery or a completed stop pulses
+``seq.restart`` before the grant, the test frame is dropped with the rest of
+the buffer and the next grant is an ordinary one.
+
+A ``COMMIT`` written after the test start raises ``hold``, but the commit may
+start only after the test frame, so the test frame's grant does not wait for
+that hold. The shadow load at that grant finds no new set, because no commit
+can complete in between, and changes nothing.
+
+When the status record of the test frame is pushed, after a normal end or an
+abort, ``seq.test_end`` pulses for one cycle. The ingress keeps dropping
+sensor beats until the first sensor SOF after that pulse, so the next sensor
+frame meets an idle pipeline.
 
 ``STATUS.TEST_RUNNING`` is ``seq.test_running`` and ``TEST_DROPPED`` is
 ``seq.test_dropped``, both passed on as the ingress drives them. A test
-frame is otherwise handled like a sensor frame, so an abort, a recovery or a
-commit hold applies to it in the same way.
+frame is otherwise handled like a sensor frame, so an abort or a recovery
+applies to it in the same way.
 
 Elastic buffer budget
 ~~~~~~~~~~~~~~~~~~~~~
@@ -139,6 +152,11 @@ errors reported between its grant and its end (saturating at
 ``0xFFFF_FFFF``) and the fault bits raised in that time. Records wait in a
 two-entry queue until the DMA takes them with ``status_ready``.
 
+``frame_done`` pulses in the cycle in which a normal end pushes its record.
+It tells the statistics unit that the frame's bank may be handed to the DMA.
+After an abort or a recovery it stays low, so the unit discards the bank at
+the flush, also when the bank was already complete.
+
 ``flush`` is a one-cycle pulse for the pixel units behind the ingress
 (frontend, shading, green, cdiff, colour, statistics). The ingress is
 controlled by ``seq.drop`` and ``seq.restart`` and the DMA by ``desc.abort``,
@@ -177,7 +195,8 @@ Every unit reports faults as one-cycle pulses at the bit positions of
 cycle, which it registers once before acting on them. ``TEST_FRAME`` is
 raised by the DMA and collected like any other unit fault. It is not of the
 recovery class, so it reaches ``FAULT_STATUS``, the interrupt and the fault
-pair but starts no recovery.
+pair but starts no recovery. The DMA raises it only for a test frame whose
+CRCs differ from the expected values, not for an aborted one.
 
 =================  ============================================================
 output             rule
@@ -207,6 +226,14 @@ keeps one bit per tag. A grant sets the bit of its tag, an unmasked detection
 clears every bit, and ``done`` clears the pair state only if the bit of
 ``done_tag`` is set. A frame in flight at the time of a fault can therefore
 never clear the pair.
+
+A ``TEST_FRAME`` detection concerns the test frame alone. The DMA reports it
+when it checks the test frame's record, and by then the next sensor frame
+may have been granted. If ``TEST_FRAME`` is the only unmasked detection of
+the cycle, it clears only the bits of the tags that were granted as test
+frames (a second set of bits, written at every grant), so a sensor frame
+granted after the test frame still clears the pair and the failed test frame
+never does. A test frame granted in the cycle of the detection gets no bit.
 
 Counters
 --------
@@ -272,6 +299,8 @@ desc            klt_desc_if.ctrl                   descriptors, aborts, records
 ctl             klt_ctl_if.safety                  register block
 flush           logic                              pulse to the pixel units
                                                    behind the ingress
+frame_done      logic                              pulse to the statistics unit
+                                                   at a normal frame end
 unit_idle       logic [PIPE_UNITS-1:0]             idle of every pixel unit and
                                                    the statistics unit
 unit_fault      logic [FAULT_UNITS-1:0][15:0]      fault pulses of every unit
@@ -321,6 +350,16 @@ ingress, the DMA, the pixel units and the register block. It checks:
   units are idle and the next SOF waits 800 cycles for the commit hold;
 * a counter upset armed for a target that holds no counter: no effect and
   ``ARM`` kept;
+* ``frame_done`` exactly in the cycles in which a record without the aborted
+  bit is pushed, and ``test_end`` exactly when the record of a test frame is
+  pushed, after a normal end and after a bus error abort;
+* ``ctl.grant`` at every grant and test start, and ``commit_allow`` low from
+  a test start to its grant;
+* a commit requested between a test start and its grant: the test frame is
+  granted, and the commit starts after its end;
+* a failed test frame that keeps the pair at fault while a sensor frame
+  granted after it clears the pair, and a ``TEST_FRAME`` detection together
+  with another fault, which clears every tag;
 * test frame requests: pending while a commit hold blocks them, a second
   request without effect, ``STOP`` cancelling the request, a request while
   stopped served as soon as ``START`` takes effect, ``desc_test`` on the test
@@ -339,9 +378,12 @@ recovery ends at most 9 cycles after it starts, for any faults, frames,
 test frame requests and host requests. The bound grows one for one with the
 repair time.
 ``klt_safety_chk`` checks the full bound of 1,330 cycles as concurrent SVA in
-every simulation. It also checks that a test start never meets a grant, a
-frame in flight, a commit hold or a recovery, and that a descriptor has
-``desc_test`` set only after a test start.
+every simulation. It checks that a grant never meets a frame in flight or a
+recovery, and meets a commit hold only after a test start. It also checks
+that a test start never meets a grant, a frame in flight, a commit hold or a
+recovery, that a descriptor has ``desc_test`` set only after a test start,
+and that every frame end finds room for its record in the status queue, so
+no ``frame_done`` or ``test_end`` is lost.
 
 ``formal/safety_watchdog.sby`` proves the watchdog window by k-induction at
 depth 20, for WDG_OPEN and WDG_CLOSE from 0 to 15 and over their full range.

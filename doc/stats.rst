@@ -7,31 +7,34 @@ It only watches that stream. A pair is taken in every cycle in which
 ``in.valid`` and ``in.ready`` are both high, two pixels a clock at full rate,
 and the unit has no way to hold the stream back. Each frame fills one of two
 banks. A bank holds 192 zone records in a RAM and 256 luma histogram counters
-in flops. When a frame is complete its bank is handed to the DMA over
-``klt_stats_if``, and the next frame fills the other bank. The contents of
+in flops. When a frame is complete and the sequencer has ended it normally,
+its bank is handed to the DMA over ``klt_stats_if``. The next frame fills the
+other bank. The contents of
 the block (zone sums, clipped counts and histogram bins) are defined in the
 interface specification, section "Statistics block".
 
 Ports
 -----
 
-=========  ======================  ================================================
-port       type                    function
-=========  ======================  ================================================
-clk        logic                   clock
-rst        logic                   synchronous reset
-geom       geom_cfg_t              frame geometry (only ``height`` is used)
-cfg        stats_cfg_t             ``zone_w``, ``zone_h``, ``clip_level``
-frame      klt_frame_if.unit       flush and idle
-in         klt_pix_if.mon          42-bit lanes: [13:0] R, [27:14] G, [41:28] B
-rd         klt_stats_if.stats      bank hand-over and readout
-inj        inj_req_t               fault injection request
-inj_done   logic (out)             one-cycle pulse when a requested flip is written
-fault      klt_fault_if.src        corrected count and ``FLT_ECC_DATA``
-=========  ======================  ================================================
+==========  ======================  ================================================
+port        type                    function
+==========  ======================  ================================================
+clk         logic                   clock
+rst         logic                   synchronous reset
+geom        geom_cfg_t              frame geometry (only ``height`` is used)
+cfg         stats_cfg_t             ``zone_w``, ``zone_h``, ``clip_level``
+frame       klt_frame_if.unit       flush and idle
+in          klt_pix_if.mon          42-bit lanes: [13:0] R, [27:14] G, [41:28] B
+frame_done  logic                   one-cycle pulse of the safety manager when it
+                                    ends a frame normally
+rd          klt_stats_if.stats      bank hand-over and readout
+inj         inj_req_t               fault injection request
+inj_done    logic (out)             one-cycle pulse when a requested flip is written
+fault       klt_fault_if.src        corrected count and ``FLT_ECC_DATA``
+==========  ======================  ================================================
 
 ``geom`` and ``cfg`` must be stable from the first pair of a frame until its
-bank is handed over, which the frame grant ensures.
+bank is complete, which the frame grant ensures.
 
 Pixel position
 --------------
@@ -106,13 +109,28 @@ Banks and readout
 -----------------
 
 The unit fills the banks alternately, starting with bank 0 after reset. A
-bank is complete when the last pair of its frame has left the histogram
-pipeline and all 12 zone rows are in the RAM. The unit then sets
-``rd.bank_valid`` with ``rd.bank`` and moves on to the other bank. With two
-complete banks waiting, the older one is shown first and the newer one in
-the cycle after the older one is released. ``rd.bank_valid`` and
+bank goes through four states:
+
+============  ================================================================
+state         meaning
+============  ================================================================
+free          cleared and ready for a frame
+filling       the first pair of a frame has been taken
+complete      the last pair of the frame has left the histogram pipeline and
+              all 12 zone rows are in the RAM
+shown         the sequencer has ended the frame normally, and the DMA may read
+              the bank
+============  ================================================================
+
+When a bank is complete the unit moves on to the other bank and can raise
+``frame.idle``, so the colour unit and the DMA may still be busy with the
+frame. The safety manager pulses ``frame_done`` when it pushes the frame's
+status record without the aborted bit, and in the next cycle the complete
+bank is shown (``rd.bank_valid`` with ``rd.bank``). A frame that is aborted
+never gets a ``frame_done``, so its bank is never shown. With two complete
+or two shown banks, the older one goes first. ``rd.bank_valid`` and
 ``rd.bank`` do not change until ``rd.release_bank``, and ``bank_valid`` falls
-in the cycle after the release unless the other bank is also complete.
+in the cycle after the release unless the other bank is also shown.
 
 Read word ``a`` of the shown bank by raising ``rd.rd_en`` with ``rd.rd_addr``
 in cycle *t*. ``rd.rd_data`` holds the word in cycle *t + 2* and keeps it
@@ -138,29 +156,32 @@ way.
 Frame control
 -------------
 
-``frame.idle`` is high when the unit holds no frame, the last frame's bank
-has been shown and the bank the next frame will fill is free. It is
-therefore low from the cycle after the first pair of a frame until the
-frame's bank is shown, and stays low while the bank for the next frame
-waits for its release, so the sequencer grants the next frame only after the
-readout. ``bank_valid`` for a frame always rises at least one cycle before
-``idle``.
+``frame.idle`` is high when the unit holds no frame and the bank that the
+next frame will fill is free. It is therefore low from the cycle after the
+first pair of a frame until the frame's bank is complete, and stays low while
+the bank for the next frame waits for its release, so the sequencer grants
+the next frame only after the readout. When the fill pointer names a shown
+bank while the other bank is free, which a flush can cause, the unit moves
+the pointer to the free bank.
 
 ``frame.flush`` acts in the cycle it is high. It clears the pipeline, the
-position counters, the zone accumulators, the shadow and the writer, and the
-histogram of the bank in progress, and returns the unit to idle without
-showing that bank. A complete bank that waits for its release is kept. A
-flush in the cycle in which a bank would complete discards it.
+position counters, the zone accumulators, the shadow and the writer, and
+returns every filling or complete bank to free, with its histogram cleared.
+A bank whose frame was flushed is therefore never shown, also when it was
+complete, and the next frame never sees its counts. A shown bank is never
+touched by a flush, so a readout in progress is not disturbed. A
+``frame_done`` in the cycle of a flush still shows its bank. Reset clears
+both banks.
 
 Latency
 -------
 
 A pair taken in cycle *t* is in the zone accumulators from cycle *t + 3* and
 in the histogram counters from cycle *t + 5*. When the frame's last pair is
-taken in cycle *t*, ``bank_valid`` rises in cycle *t + 21* if that pair ends
+taken in cycle *t*, the bank is complete in cycle *t + 21* if that pair ends
 a zone row, which then has to be written, and in cycle *t + 6* if the zone
 rows were complete before. ``idle`` follows one cycle later when the other
-bank is free.
+bank is free. ``bank_valid`` rises in the cycle after ``frame_done``.
 
 Zone bank RAM and ECC
 ---------------------
@@ -217,8 +238,10 @@ a_release_valid        ``release_bank`` only while ``bank_valid``
 a_read_addr            ``rd_addr`` below 256 with ``rd_en``
 a_bank_held            ``bank_valid`` and ``bank`` hold until a release
 a_sof_idle             a frame starts only while ``idle`` is high
-a_bank_before_idle     a started frame that is not flushed shows a bank before
-                       ``idle`` rises
+a_bank_before_idle     a started frame that is not flushed completes its bank
+                       before ``idle`` rises
+a_shown_after_done     ``bank_valid`` at most two cycles after a
+                       ``frame_done`` that finds a complete bank
 a_idle_empty           nothing in the pipeline while ``idle`` is high
 a_shadow_free          a zone row completes only after the previous one has
                        been drained

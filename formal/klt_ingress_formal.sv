@@ -17,6 +17,7 @@ module klt_ingress_formal
     input logic         [ 1:0] watch_pick,
     input bayer_e              bayer,
     input logic                test_start,
+    input logic                test_end,
     input ingress_cfg_t        cfg,
     input inj_req_t            inj
 );
@@ -43,7 +44,7 @@ module klt_ingress_formal
   assign rst = !started;
   always_ff @(posedge clk) started <= 1'b1;
 
-  // Run the sequencer without restarts, and start test frames at any time
+  // Run the sequencer without restarts, and start and end test frames at any time
   assign seq.run = 1'b1;
   assign seq.grant = grant;
   assign seq.restart = 1'b0;
@@ -51,6 +52,7 @@ module klt_ingress_formal
   assign seq.count_load = 1'b0;
   assign seq.count_value = '0;
   assign seq.test_start = test_start;
+  assign seq.test_end = test_end;
   assign frame.flush = 1'b0;
   assign out.ready = out_ready;
 

@@ -48,7 +48,7 @@ module klt_safety_hookup
 );
 
   logic started = 1'b0;
-  logic flush, fault_p, fault_n, irq;
+  logic flush, frame_done, fault_p, fault_n, irq;
 
   klt_seq_if seq ();
   klt_desc_if desc ();
@@ -110,6 +110,7 @@ module klt_safety_hookup
       .unit_idle     (unit_idle),
       .unit_fault    ({((FAULT_UNITS - 1) * FAULT_W)'(0), unit_fault}),
       .unit_corrected('0),
+      .frame_done    (frame_done),
       .fault_p       (fault_p),
       .fault_n       (fault_n),
       .irq           (irq)

@@ -55,6 +55,7 @@ module klt_isp
   logic rst;
   cfg_t cfg;
   logic flush;
+  logic frame_done;
   logic [PIPE_UNITS-1:0] unit_idle;
   logic [FAULT_UNITS-1:0][FAULT_W-1:0] unit_fault;
   logic [FAULT_UNITS-1:0][CORR_W-1:0] unit_corrected;
@@ -250,16 +251,17 @@ module klt_isp
   );
 
   klt_stats u_stats (
-      .clk     (clk),
-      .rst     (rst),
-      .geom    (cfg.geom),
-      .cfg     (cfg.stats),
-      .frame   (stats_frame),
-      .in      (rgb_pix),
-      .rd      (stats),
-      .inj     (inj),
-      .inj_done(unit_inj_done[7]),
-      .fault   (stats_fault)
+      .clk       (clk),
+      .rst       (rst),
+      .geom      (cfg.geom),
+      .cfg       (cfg.stats),
+      .frame     (stats_frame),
+      .in        (rgb_pix),
+      .frame_done(frame_done),
+      .rd        (stats),
+      .inj       (inj),
+      .inj_done  (unit_inj_done[7]),
+      .fault     (stats_fault)
   );
 
   klt_dma u_dma (
@@ -330,6 +332,7 @@ module klt_isp
       .unit_idle     (unit_idle),
       .unit_fault    (unit_fault),
       .unit_corrected(unit_corrected),
+      .frame_done    (frame_done),
       .fault_p       (fault_p),
       .fault_n       (fault_n),
       .irq           (irq)

@@ -16,6 +16,7 @@ interface klt_seq_if;
   logic                count_load;
   logic [        31:0] count_value;
   logic                test_start;
+  logic                test_end;
   logic                test_running;
   logic [        31:0] test_dropped;
 
@@ -27,6 +28,7 @@ interface klt_seq_if;
       output count_load,
       output count_value,
       output test_start,
+      output test_end,
       input sof_waiting,
       input frame_start,
       input frame_end,
@@ -44,6 +46,7 @@ interface klt_seq_if;
       input count_load,
       input count_value,
       input test_start,
+      input test_end,
       output sof_waiting,
       output frame_start,
       output frame_end,

@@ -46,6 +46,7 @@ module klt_ingress
 
   // Test frame
   logic testing;
+  logic test_over;
   logic resume;
   logic sensor_valid;
   logic test_drop;
@@ -152,18 +153,25 @@ module klt_ingress
 
   assign gen_beat = '{sof: gen_sof, eol: gen_eol, half: 1'b0, data: gen_data};
 
-  // Drop sensor beats from the test start to the first SOF after the frame
-  assign resume = testing && !gen_busy && in_beat.sof;
+  // Drop sensor beats from the test start to the first SOF after the test
+  // frame's end in the pipeline. Resuming earlier would leave the sensor SOF
+  // waiting at the head through the drain, which overflows a wide frame.
+  assign resume = testing && test_over && !gen_busy && in_beat.sof;
   assign sensor_valid = in_valid && (!testing || resume);
   assign test_drop = in_valid && testing && !resume;
 
   always_ff @(posedge clk) begin
     if (rst || restart) begin
-      testing <= 1'b0;
+      testing   <= 1'b0;
+      test_over <= 1'b0;
     end else if (seq.test_start) begin
-      testing <= 1'b1;
+      testing   <= 1'b1;
+      test_over <= 1'b0;
     end else if (in_valid && resume) begin
-      testing <= 1'b0;
+      testing   <= 1'b0;
+      test_over <= 1'b0;
+    end else if (seq.test_end && testing) begin
+      test_over <= 1'b1;
     end
   end
 

@@ -29,6 +29,7 @@ bind klt_ingress klt_ingress_chk u_ingress_chk (
     .frame_abort  (seq.frame_abort),
     .malformed    (fault.fault[FLT_MALFORMED]),
     .test_start   (seq.test_start),
+    .test_end     (seq.test_end),
     .test_running (seq.test_running),
     .test_dropped (seq.test_dropped),
     .gen_busy     (gen_busy),

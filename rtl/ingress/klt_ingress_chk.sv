@@ -31,6 +31,7 @@ module klt_ingress_chk
     input logic                      frame_abort,
     input logic                      malformed,
     input logic                      test_start,
+    input logic                      test_end,
     input logic                      test_running,
     input logic [              31:0] test_dropped,
     input logic                      gen_busy,
@@ -172,9 +173,19 @@ module klt_ingress_chk
   end
 
   // No sensor beat enters while a test frame runs, except the SOF that ends it
+  logic test_ended_q;
+
+  always_ff @(posedge clk) begin
+    if (rst || restart || test_start) begin
+      test_ended_q <= 1'b0;
+    end else if (test_end) begin
+      test_ended_q <= 1'b1;
+    end
+  end
+
   a_sensor_blocked :
   assert property (@(posedge clk) disable iff (rst || restart)
-      test_running && push && !gen_valid |-> push_sof && !gen_busy)
+      test_running && push && !gen_valid |-> push_sof && !gen_busy && test_ended_q)
   else $error("sensor beat stored while the test frame runs");
 
   a_test_end :

@@ -49,6 +49,7 @@ module klt_ingress_gen
   logic [BAR_W-1:0] last_bar_pair;
 
   // Position
+  logic load;
   logic running;
   logic first;
   logic [GAP_W-1:0] gap;
@@ -71,15 +72,25 @@ module klt_ingress_gen
   assign line_end = column == last_pair;
   assign frame_end = line_end && row == last_row;
   assign lfsr_next = lfsr_step(lfsr);
-  assign busy = running || valid;
+  assign busy = load || running || valid;
 
   // Run one frame per start
+  // The settings are taken in the cycle after the start, because the shadow
+  // set loaded at the start reaches geom and pattern only then.
   always_ff @(posedge clk) begin
     if (rst || stop) begin
+      load <= 1'b0;
+    end else begin
+      load <= start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || stop || start) begin
       running <= 1'b0;
       valid   <= 1'b0;
       gap     <= '0;
-    end else if (start) begin
+    end else if (load) begin
       running <= 1'b1;
       valid   <= 1'b0;
       gap     <= '0;
@@ -96,7 +107,7 @@ module klt_ingress_gen
 
   // Latch the geometry and step through the frame
   always_ff @(posedge clk) begin
-    if (start) begin
+    if (load) begin
       pattern_q     <= pattern;
       bayer_q       <= geom.bayer;
       last_pair     <= geom.width[WIDTH_W-1:1] - 1'b1;

@@ -85,6 +85,7 @@ module klt_regs_apb
   // Direct registers
   logic [4:0] irq_enable_q;
   logic inj_arm_q;
+  logic inj_written_q;
   logic [1:0] inj_kind_q;
   logic [7:0] inj_target_q;
   logic [7:0] inj_bit_q;
@@ -339,6 +340,7 @@ module klt_regs_apb
     if (rst) begin
       irq_enable_q <= '0;
       inj_arm_q <= 1'b0;
+      inj_written_q <= 1'b0;
       inj_kind_q <= '0;
       inj_target_q <= '0;
       inj_bit_q <= '0;
@@ -346,6 +348,9 @@ module klt_regs_apb
       if (direct_write && offset_q == ADDR_IRQ_ENABLE) begin
         irq_enable_q <= pwdata[4:0];
       end
+
+      // A write wins over the clear by an applied flip in the same cycle
+      inj_written_q <= direct_write && offset_q == ADDR_INJ_CTRL;
       if (direct_write && offset_q == ADDR_INJ_CTRL) begin
         inj_arm_q <= pwdata[0];
         inj_kind_q <= pwdata[2:1];
@@ -370,7 +375,9 @@ module klt_regs_apb
       (gam_req && pwrite && inj_target_q == INJ_GAM_STAGING));
 
   // Send flips above the staging targets to the units
-  assign unit_inj = regs_inj && inj_target_q > INJ_GAM_STAGING;
+  // Drop the request for the cycle after an INJ_CTRL write, so that the units
+  // clear the spent flag of the previous arming before the new one is seen.
+  assign unit_inj = regs_inj && inj_target_q > INJ_GAM_STAGING && !inj_written_q;
   assign inj.arm = unit_inj;
   assign inj.double_flip = inj_kind_q == INJ_DOUBLE;
   assign inj.target = inj_target_q;

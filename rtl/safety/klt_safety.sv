@@ -15,6 +15,7 @@ module klt_safety
     input  logic             [ PIPE_UNITS-1:0]              unit_idle,
     input  logic             [FAULT_UNITS-1:0][FAULT_W-1:0] unit_fault,
     input  logic             [FAULT_UNITS-1:0][ CORR_W-1:0] unit_corrected,
+    output logic                                            frame_done,
     output logic                                            fault_p,
     output logic                                            fault_n,
     output logic                                            irq
@@ -49,12 +50,13 @@ module klt_safety
   logic grant_ready;
   logic grant;
   logic all_idle;
-  logic frame_done;
+  logic normal_end;
   logic malformed_abort;
   logic bus_abort;
   logic recovery_start;
   logic restart;
   logic end_frame;
+  logic status_push;
 
   // Fault collection
   logic [FAULT_W-1:0] own_faults;
@@ -65,7 +67,9 @@ module klt_safety
   logic irq_q;
   logic pair_p_q, pair_n_q;
   logic [TAGS-1:0] clean_candidate_q;
+  logic [TAGS-1:0] test_tag_q;
   logic pair_detect;
+  logic pair_test_only;
   logic [31:0] corr_count_q;
   logic [CORR_SUM_W-1:0] corrected_sum;
 
@@ -115,16 +119,18 @@ module klt_safety
 
   // Decide the frame events
   assign all_idle = &unit_idle;
+  // A commit requested after a test start waits for the test frame's grant, so
+  // that grant must not wait for the commit
   assign grant_ready = run_q == RUN_RUNNING && !recovering_q && !frame_active_q && all_idle &&
-      !ctl.hold && !desc_pending_q && desc.desc_ready && !recovery_start;
+      (!ctl.hold || test_armed_q) && !desc_pending_q && desc.desc_ready && !recovery_start;
   assign grant = grant_ready && seq.sof_waiting && !test_start;
   assign recovery_start = |(detect_q & RECOVERY_FAULTS) && !recovering_q;
   assign malformed_abort = frame_active_q && seq.frame_abort && !recovery_start;
   assign bus_abort = frame_active_q && desc.bus_error && desc.error_tag == tag_q &&
       !recovery_start && !malformed_abort;
-  assign frame_done = frame_active_q && frame_ended_q && all_idle && !recovery_start &&
+  assign normal_end = frame_active_q && frame_ended_q && all_idle && !recovery_start &&
       !malformed_abort && !bus_abort;
-  assign end_frame = frame_done || malformed_abort || bus_abort ||
+  assign end_frame = normal_end || malformed_abort || bus_abort ||
       (recovery_start && frame_active_q);
 
   // Step the run state and the frame in flight
@@ -231,7 +237,8 @@ module klt_safety
   logic status_tail_q;
   logic status_pop;
 
-  assign status_pop = desc.status_valid && desc.status_ready;
+  assign status_push = end_frame && status_count_q < 2'(STATUS_DEPTH);
+  assign status_pop  = desc.status_valid && desc.status_ready;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -239,27 +246,30 @@ module klt_safety
       status_head_q  <= 1'b0;
       status_tail_q  <= 1'b0;
     end else begin
-      if (end_frame && status_count_q < 2'(STATUS_DEPTH)) begin
+      if (status_push) begin
         status_tail_q <= !status_tail_q;
       end
       if (status_pop) begin
         status_head_q <= !status_head_q;
       end
-      status_count_q <= status_count_q + 2'(end_frame && status_count_q < 2'(STATUS_DEPTH)) -
-          2'(status_pop);
+      status_count_q <= status_count_q + 2'(status_push) - 2'(status_pop);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (end_frame && status_count_q < 2'(STATUS_DEPTH)) begin
+    if (status_push) begin
       status_tag[status_tail_q] <= tag_q;
       status_corrected[status_tail_q] <= frame_corrected_q;
       // The ingress raises MALFORMED in the cycle of its abort, a cycle before
       // detect_q holds it, so the reports of this cycle are taken as well.
       status_faults[status_tail_q] <= frame_faults_q | detect_q | detect_d;
-      status_aborted[status_tail_q] <= !frame_done;
+      status_aborted[status_tail_q] <= !normal_end;
     end
   end
+
+  // Tell the statistics unit and the ingress how the frame ended
+  assign frame_done = status_push && normal_end;
+  assign seq.test_end = status_push && desc_test_q;
 
   assign desc.status_valid = status_count_q != '0;
   assign desc.status_tag = status_tag[status_head_q];
@@ -288,6 +298,7 @@ module klt_safety
 
   // Collect faults, interrupts and the fault pair
   assign pair_detect = |(detect_q & ~ctl.safety_cfg.pair_mask);
+  assign pair_test_only = (detect_q & ~ctl.safety_cfg.pair_mask) == FAULT_W'(1 << FLT_TEST_FRAME);
 
   always_comb begin
     irq_set = '0;
@@ -307,17 +318,32 @@ module klt_safety
       pair_p_q <= 1'b0;
       pair_n_q <= 1'b1;
       clean_candidate_q <= '0;
+      test_tag_q <= '0;
     end else begin
       detect_q <= detect_d;
       fault_status_q <= (fault_status_q & ~ctl.fault_clear) | detect_q;
       irq_status_q <= (irq_status_q & ~ctl.irq_clear) | irq_set;
       irq_q <= |(irq_status_q & ctl.irq_enable);
 
-      // A frame granted after the last fault may clear the pair
+      // Mark the tags of test frames
+      if (grant) begin
+        test_tag_q[tag_q+1'b1] <= test_armed_q;
+      end
+
+      // A frame granted after the last fault may clear the pair. A failed test
+      // frame bars the test frames only, because the DMA checks its record when
+      // later frames may already have been granted.
       if (pair_detect) begin
-        clean_candidate_q <= '0;
         pair_p_q <= 1'b1;
         pair_n_q <= 1'b0;
+        if (pair_test_only) begin
+          clean_candidate_q <= clean_candidate_q & ~test_tag_q;
+          if (grant) begin
+            clean_candidate_q[tag_q+1'b1] <= !test_armed_q;
+          end
+        end else begin
+          clean_candidate_q <= '0;
+        end
       end else begin
         if (grant) begin
           clean_candidate_q[tag_q+1'b1] <= 1'b1;
@@ -425,11 +451,11 @@ module klt_safety
   assign unused_inputs = ^{ctl.safety_cfg.lock, ctl.inj_bit[7:5]};
 
   // Report to the register block
-  // Hold commits between a test start and its grant, because the generator
-  // latched the geometry that the test frame is checked against
+  // Load the shadow at a test start as at a grant, and hold commits until the
+  // test frame's grant, so the generator and the checker see one set
   assign ctl.commit_allow = !frame_active_q && all_idle && !grant && !recovering_q &&
       !recovery_start && !test_start && !test_armed_q;
-  assign ctl.grant = grant;
+  assign ctl.grant = grant || test_start;
   assign ctl.repair = recovery_start;
   assign ctl.running = run_q != RUN_STOPPED;
   assign ctl.recovering = recovering_q;

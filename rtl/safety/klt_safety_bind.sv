@@ -23,5 +23,7 @@ bind klt_safety klt_safety_chk u_safety_chk (
     .wdg_close   (ctl.safety_cfg.wdg_close),
     .wdg_fault   (watchdog_fault),
     .test_start  (test_start),
-    .desc_test   (desc.desc_test)
+    .desc_test   (desc.desc_test),
+    .end_frame   (end_frame),
+    .status_push (status_push)
 );

@@ -27,7 +27,9 @@ module klt_safety_chk
     input logic [       23:0] wdg_close,
     input logic               wdg_fault,
     input logic               test_start,
-    input logic               desc_test
+    input logic               desc_test,
+    input logic               end_frame,
+    input logic               status_push
 );
 
   // Rails differ out of reset and show fault in reset
@@ -36,9 +38,6 @@ module klt_safety_chk
 
   // An unmasked detection reaches the pair within 16 cycles
   assert property (@(posedge clk) disable iff (rst) |(detect & ~pair_mask) |-> ##[0:16] fault_p);
-
-  // One frame at a time, never during a commit hold or a recovery
-  assert property (@(posedge clk) disable iff (rst) grant |-> !frame_active && !hold && !recovering);
 
   // A test frame starts only where a grant could be given, and never with one
   assert property (@(posedge clk) disable iff (rst)
@@ -53,6 +52,15 @@ module klt_safety_chk
   end
 
   assert property (@(posedge clk) disable iff (rst) grant |=> !desc_test || $past(test_started_q));
+
+  // One frame at a time, never during a recovery, and never during a commit
+  // hold unless the hold came after a test start
+  assert property (@(posedge clk) disable iff (rst)
+                   grant |-> !frame_active && (!hold || test_started_q) && !recovering);
+
+  // Every frame end finds room for its record, so frame_done and test_end are
+  // never lost
+  assert property (@(posedge clk) disable iff (rst) end_frame |-> status_push);
 
   // Recovery returns to run within its bound
   assert property (@(posedge clk) disable iff (rst) $rose(

@@ -9,6 +9,7 @@ module klt_stats
     input  stats_cfg_t        cfg,
            klt_frame_if.unit  frame,
            klt_pix_if.mon     in,
+    input  logic              frame_done,
            klt_stats_if.stats rd,
     input  inj_req_t          inj,
     output logic              inj_done,
@@ -33,6 +34,13 @@ module klt_stats
     FRAME_DONE
   } frame_state_e;
 
+  typedef enum logic [1:0] {
+    BANK_FREE,
+    BANK_FILLING,
+    BANK_COMPLETE,
+    BANK_SHOWN
+  } bank_state_e;
+
   // Zone index, saturating at its limit, and offset inside the zone
   typedef struct packed {
     logic [INDEX_W-1:0] index;
@@ -53,8 +61,10 @@ module klt_stats
   endfunction
 
   frame_state_e                                      state;
+  bank_state_e                                       bank_state  [BANKS];
   logic                                              fill_bank;
-  logic         [BANKS-1:0]                          bank_full;
+  logic                                              fill_free;
+  logic                                              newest_bank;
   logic                                              shown_bank;
   logic         [LANES-1:0][CHANNELS-1:0][PIX_W-1:0] in_rgb;
   logic                                              transfer;
@@ -63,7 +73,8 @@ module klt_stats
 
   assign in_rgb = in.data;
   assign transfer = in.valid && in.ready;
-  assign start = transfer && in.sof && state == FRAME_IDLE && !bank_full[fill_bank];
+  assign fill_free = bank_state[fill_bank] == BANK_FREE;
+  assign start = transfer && in.sof && state == FRAME_IDLE && fill_free;
   assign accept = start || (transfer && state == FRAME_RUN);
 
   // Place the pair in the zone grid
@@ -173,35 +184,78 @@ module klt_stats
     end
   end
 
-  // Hand over and release banks
-  // The older of two complete banks is shown first. Completion and release
-  // can meet in one cycle, but only on different banks.
+  // Step the banks
+  // A bank is shown only after the sequencer has ended its frame normally, so a
+  // flush can still discard a complete bank. The older of two banks in one state
+  // goes first. A shown bank is never touched by a flush.
   logic             complete;
   logic             release_bank;
+  logic             confirm;
+  logic             confirm_bank;
+  logic [BANKS-1:0] discard;
   logic [BANKS-1:0] clear_bank;
 
   assign complete = !frame.flush && state == FRAME_DRAIN && !valid1 && !start1 && !hist_busy &&
       zone_complete;
   assign release_bank = rd.release_bank && rd.bank_valid;
-  assign shown_bank = bank_full[fill_bank] ? fill_bank : !fill_bank;
+
+  always_comb begin
+    confirm = frame_done && (bank_state[0] == BANK_COMPLETE || bank_state[1] == BANK_COMPLETE);
+    if (bank_state[0] == BANK_COMPLETE && bank_state[1] == BANK_COMPLETE) begin
+      confirm_bank = !newest_bank;
+    end else begin
+      confirm_bank = bank_state[1] == BANK_COMPLETE;
+    end
+
+    if (bank_state[0] == BANK_SHOWN && bank_state[1] == BANK_SHOWN) begin
+      shown_bank = !newest_bank;
+    end else begin
+      shown_bank = bank_state[1] == BANK_SHOWN;
+    end
+
+    for (int bank = 0; bank < BANKS; bank++) begin
+      discard[bank] = frame.flush &&
+          (bank_state[bank] == BANK_FILLING || bank_state[bank] == BANK_COMPLETE) &&
+          !(confirm && confirm_bank == 1'(bank));
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      fill_bank <= 1'b0;
-      bank_full <= '0;
+      fill_bank   <= 1'b0;
+      newest_bank <= 1'b1;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        bank_state[bank] <= BANK_FREE;
+      end
     end else begin
-      if (release_bank) begin
-        bank_full[shown_bank] <= 1'b0;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (discard[bank]) begin
+          bank_state[bank] <= BANK_FREE;
+        end else if (release_bank && shown_bank == 1'(bank)) begin
+          bank_state[bank] <= BANK_FREE;
+        end else if (confirm && confirm_bank == 1'(bank)) begin
+          bank_state[bank] <= BANK_SHOWN;
+        end else if (complete && fill_bank == 1'(bank)) begin
+          bank_state[bank] <= BANK_COMPLETE;
+        end else if (start && !frame.flush && fill_bank == 1'(bank)) begin
+          bank_state[bank] <= BANK_FILLING;
+        end
+      end
+
+      // Fill the banks in turn, and move off a bank that is still shown
+      if (start && !frame.flush) begin
+        newest_bank <= fill_bank;
       end
       if (complete) begin
-        bank_full[fill_bank] <= 1'b1;
-        fill_bank            <= !fill_bank;
+        fill_bank <= !fill_bank;
+      end else if (state == FRAME_IDLE && !fill_free && bank_state[!fill_bank] == BANK_FREE) begin
+        fill_bank <= !fill_bank;
       end
     end
   end
 
   // Clear a released histogram one cycle late, so that a read issued with the
-  // release still sees the counts. A flush clears the bank in progress only.
+  // release still sees the counts. A flush clears the banks it discards.
   logic released;
   logic released_bank;
 
@@ -219,27 +273,13 @@ module klt_stats
 
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
-      clear_bank[bank] = (released && released_bank == 1'(bank)) ||
-          (frame.flush && fill_bank == 1'(bank) && !bank_full[bank]);
+      clear_bank[bank] = (released && released_bank == 1'(bank)) || discard[bank];
     end
   end
 
-  // Show the older bank and report idle
-  // Releasing the older of two complete banks shows the newer one in the next
-  // cycle, so idle waits one more cycle for that bank to be seen first
-  logic revealed;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      revealed <= 1'b0;
-    end else begin
-      revealed <= release_bank && &bank_full;
-    end
-  end
-
-  assign rd.bank_valid = |bank_full;
+  assign rd.bank_valid = bank_state[0] == BANK_SHOWN || bank_state[1] == BANK_SHOWN;
   assign rd.bank = shown_bank;
-  assign frame.idle = state == FRAME_IDLE && !bank_full[fill_bank] && !revealed;
+  assign frame.idle = state == FRAME_IDLE && fill_free;
 
   // Count the luma histogram
   logic                                    read_hist;

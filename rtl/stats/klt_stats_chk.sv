@@ -8,6 +8,9 @@ module klt_stats_chk (
     input logic       in_valid,
     input logic       in_ready,
     input logic       in_sof,
+    input logic       frame_done,
+    input logic       complete,
+    input logic       complete_waiting,
     input logic       bank_valid,
     input logic       bank,
     input logic       release_bank,
@@ -51,24 +54,9 @@ module klt_stats_chk (
   assert property (@(posedge clk) disable iff (rst || flush) in_valid && in_ready && in_sof |-> idle)
   else $error("frame started while the statistics unit is not idle");
 
-  // Every completed frame hands over a bank before idle
+  // Every started frame completes its bank before idle
   logic owed;
   logic handed;
-  logic shown;
-  logic valid_before;
-  logic release_before;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      valid_before   <= 1'b0;
-      release_before <= 1'b0;
-    end else begin
-      valid_before   <= bank_valid;
-      release_before <= release_bank;
-    end
-  end
-
-  assign shown = bank_valid && (!valid_before || release_before);
 
   always_ff @(posedge clk) begin
     if (rst || flush) begin
@@ -81,7 +69,7 @@ module klt_stats_chk (
       if (idle) begin
         owed <= 1'b0;
       end
-      if (shown) begin
+      if (complete) begin
         handed <= 1'b1;
       end
     end
@@ -89,7 +77,13 @@ module klt_stats_chk (
 
   a_bank_before_idle :
   assert property (@(posedge clk) disable iff (rst || flush) idle && owed |-> handed)
-  else $error("statistics unit idle before the bank of its frame was shown");
+  else $error("statistics unit idle before the bank of its frame was complete");
+
+  // A normal frame end shows the complete bank
+  a_shown_after_done :
+  assert property (@(posedge clk) disable iff (rst)
+      frame_done && complete_waiting |-> ##[1:2] bank_valid)
+  else $error("statistics bank not shown after the frame end");
 
   // Nothing in flight while idle
   a_idle_empty :

@@ -110,6 +110,9 @@ module tb_ingress;
 
   // Reference of the test frame window
   bit window;
+  bit test_over;
+  bit test_model_due;
+  bit test_end_auto;
   bit test_written;
   bit check_timing;
   bit check_dropped;
@@ -349,6 +352,23 @@ module tb_ingress;
     seq.test_start <= 1'b0;
   endtask
 
+  // Pulse test_start and change the settings in the next cycle, as the shadow
+  // load at the start does
+  task automatic pulse_test_start_then(int new_width, int new_height, bayer_e bayer,
+                                       test_pattern_e pattern);
+    @(posedge clk);
+    seq.test_start <= 1'b1;
+    @(posedge clk);
+    seq.test_start <= 1'b0;
+    width  = new_width;
+    height = new_height;
+    beats  = new_width / 2;
+    geom.width <= WIDTH_W'(new_width);
+    geom.height <= HEIGHT_W'(new_height);
+    geom.bayer <= bayer;
+    cfg.test_pattern <= pattern;
+  endtask
+
   task automatic arm_injection(bit double_flip, inj_target_e target, int bit_index);
     @(posedge clk);
     inj <= '{
@@ -384,6 +404,28 @@ module tb_ingress;
       end
     end
   end
+
+  // End the test frame in the pipeline a few cycles after its last beat passed,
+  // as the sequencer does when it pushes the frame's record
+  initial begin
+    seq.test_end = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (seq.frame_end && window && test_written && test_end_auto && !rst) begin
+        repeat ($urandom_range(20)) @(posedge clk);
+        seq.test_end <= 1'b1;
+        @(posedge clk);
+        seq.test_end <= 1'b0;
+      end
+    end
+  end
+
+  task automatic pulse_test_end();
+    @(posedge clk);
+    seq.test_end <= 1'b1;
+    @(posedge clk);
+    seq.test_end <= 1'b0;
+  endtask
 
   // Random output backpressure
   always @(posedge clk) begin
@@ -423,6 +465,8 @@ module tb_ingress;
       sent.delete();
       staged_valid = 1'b0;
       window = 1'b0;
+      test_over = 1'b0;
+      test_model_due = 1'b0;
       test_written = 1'b0;
       want_dropped = 0;
     end
@@ -445,22 +489,36 @@ module tb_ingress;
       inj.arm <= 1'b0;
     end
 
-    resume = staged_valid && window && test_written && staged.sof;
+    // The generator takes the settings of the cycle after the start
+    if (test_model_due) begin
+      test_model_due = 1'b0;
+      model_test_frame();
+    end
+
+    resume = staged_valid && window && test_over && test_written && staged.sof;
     if (staged_valid && window && !resume && want_dropped < 64'hFFFF_FFFF) want_dropped++;
     if (seq.restart || frame.flush) begin
       model_reset();
       window = 1'b0;
+      test_over = 1'b0;
+      test_model_due = 1'b0;
     end else if (seq.test_start) begin
       model_discard();
       model_gate = 1'b0;
       window = 1'b1;
+      test_over = 1'b0;
       test_written = 1'b0;
       test_pushes = 0;
       test_start_cycle = cycles;
       waiting_cycle = 0;
-      model_test_frame();
+      test_model_due = 1'b1;
     end else begin
-      if (resume) window = 1'b0;
+      if (resume) begin
+        window = 1'b0;
+        test_over = 1'b0;
+      end else if (seq.test_end && window) begin
+        test_over = 1'b1;
+      end
       if (staged_valid && !window && staged.model) begin
         model_input(staged.sof, staged.eol, staged.half, staged.data);
       end
@@ -469,16 +527,16 @@ module tb_ingress;
     // Time the test SOF to the head
     if (check_timing && window && waiting_cycle == 0 && seq.sof_waiting) begin
       waiting_cycle = cycles - test_start_cycle;
-      if (waiting_cycle != 6) begin
-        $error("test SOF waiting %0d cycles after the start, expected 6", waiting_cycle);
+      if (waiting_cycle != 7) begin
+        $error("test SOF waiting %0d cycles after the start, expected 7", waiting_cycle);
         errors++;
       end
     end
 
     // Count the test beats written, and time them when the output never stalls
     if (window && !test_written && u_dut.push) begin
-      if (check_timing && test_pushes == 0 && cycles - test_start_cycle != 2) begin
-        $error("SOF of the test frame written %0d cycles after the start, expected 2",
+      if (check_timing && test_pushes == 0 && cycles - test_start_cycle != 3) begin
+        $error("SOF of the test frame written %0d cycles after the start, expected 3",
                cycles - test_start_cycle);
         errors++;
       end
@@ -531,6 +589,9 @@ module tb_ingress;
     inj = '0;
     seq.test_start = 1'b0;
     window = 1'b0;
+    test_over = 1'b0;
+    test_model_due = 1'b0;
+    test_end_auto = 1'b1;
     test_written = 1'b0;
     check_timing = 1'b0;
     check_dropped = 1'b1;
@@ -929,6 +990,82 @@ module tb_ingress;
     send_frame(GOOD);
     drain();
     check_counts("restart during a test frame");
+
+    // The generator takes the settings that appear in the cycle after the start
+    $display("test frame settings from the cycle after the start");
+    gap_percent   = 10;
+    ready_percent = 70;
+    for (int round = 0; round < 2; round++) begin
+      if (round == 0) begin
+        set_geometry(3840, 18, BAYER_BGGR);
+        cfg.test_pattern = TEST_LFSR;
+        pulse_test_start_then(64, 16, BAYER_GRBG, TEST_RAMP);
+      end else begin
+        set_geometry(64, 16, BAYER_RGGB);
+        cfg.test_pattern = TEST_CHECKER;
+        pulse_test_start_then(128, 20, BAYER_GBRG, TEST_BARS);
+      end
+      drain();
+      if (!test_written) begin
+        $error("settings after the start: test frame of %0dx%0d not written", width, height);
+        errors++;
+      end
+      check_counts($sformatf("test frame %0dx%0d set after the start", width, height));
+      send_frame(GOOD);
+      drain();
+    end
+
+    // Sensor beats stay dropped until the first SOF after test_end
+    $display("drop window held until the test frame ends");
+    begin
+      longint dropped_before;
+      int pairs_before;
+      test_end_auto = 1'b0;
+      set_geometry(64, 16, BAYER_GRBG);
+      cfg.test_pattern = TEST_CHECKER;
+      pulse_test_start();
+      drain();
+      dropped_before = want_dropped;
+      pairs_before   = seen_pairs;
+      send_frame(GOOD);
+      send_frame(GOOD);
+      drain();
+      if (!seq.test_running || seen_pairs != pairs_before ||
+          want_dropped - dropped_before != 2 * height * beats) begin
+        $error("before test_end: test_running %b, %0d pairs out, %0d beats dropped",
+               seq.test_running, seen_pairs - pairs_before, want_dropped - dropped_before);
+        errors++;
+      end
+      pulse_test_end();
+      send_frame(GOOD);
+      drain();
+      if (seq.test_running || seen_pairs != pairs_before + height * beats) begin
+        $error("after test_end: test_running %b, %0d pairs out", seq.test_running,
+               seen_pairs - pairs_before);
+        errors++;
+      end
+      check_counts("drop window until test_end");
+
+      // End the test frame in the middle of a sensor frame, whose rest is dropped
+      pulse_test_start();
+      drain();
+      pairs_before = seen_pairs;
+      fork
+        repeat (3) send_frame(GOOD);
+        begin
+          repeat (100) @(posedge clk);
+          pulse_test_end();
+        end
+      join
+      drain();
+      if (seq.test_running || seen_pairs != pairs_before + 2 * height * beats) begin
+        $error("test_end in a sensor frame: test_running %b, %0d pairs out", seq.test_running,
+               seen_pairs - pairs_before);
+        errors++;
+      end
+      check_counts("test_end in a sensor frame");
+      test_end_auto = 1'b1;
+    end
 
     // Flip bits on the way into the buffer
     $display("elastic buffer injection");

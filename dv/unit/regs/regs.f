@@ -10,6 +10,7 @@ rtl/common/klt_stats_if.sv
 rtl/common/klt_ctl_if.sv
 rtl/common/klt_secded_enc.sv
 rtl/common/klt_secded_dec.sv
+rtl/common/klt_inj_mask.sv
 rtl/common/klt_ram_sp.sv
 rtl/common/models/fakeram7_2048x39.sv
 -f rtl/regs/regs.f

@@ -57,7 +57,24 @@ module tb_regs;
       .ctl     (ctl),
       .fault   (fault),
       .inj     (inj),
-      .inj_done(inj_done)
+      .inj_done(inj_done || unit_done)
+  );
+
+  // One unit store with its spent flag, for the green line buffer
+  logic unit_write = 1'b0;
+  logic unit_done;
+  logic [39:0] unit_mask;
+
+  klt_inj_mask #(
+      .CODE_W(40),
+      .TARGET(INJ_GREEN_ROW)
+  ) u_unit (
+      .clk  (clk),
+      .rst  (rst),
+      .inj  (inj),
+      .write(unit_write),
+      .mask (unit_mask),
+      .done (unit_done)
   );
 
   always #1.5 clk = !clk;
@@ -790,6 +807,8 @@ module tb_regs;
     $display("test: injection into the pixel units");
     write_ok(ADDR_INJ_CTRL, {8'd0, 8'd7, 8'(INJ_GREEN_ROW), 5'd0, 2'd0, 1'b1});
     @(negedge clk);
+    check(!inj.arm, "inj.arm high in the cycle after the INJ_CTRL write");
+    @(negedge clk);
     check(inj.arm && !inj.double_flip && inj.target == 8'(INJ_GREEN_ROW) && inj.bit_index == 8'd7,
           "single flip request to the units");
     check(!ctl.inj_arm, "unit flip passed to the safety manager");
@@ -805,6 +824,8 @@ module tb_regs;
     check(!inj.arm, "ARM still set in the cycle after inj_done");
     read_expect(ADDR_INJ_CTRL, {8'd0, 8'd7, 8'(INJ_GREEN_ROW), 5'd0, 2'd0, 1'b0});
     write_ok(ADDR_INJ_CTRL, {8'd0, 8'd18, 8'(INJ_DMA_STATS), 5'd0, 2'd1, 1'b1});
+    @(negedge clk);
+    check(!inj.arm, "inj.arm high in the cycle after the INJ_CTRL write");
     @(negedge clk);
     check(inj.arm && inj.double_flip && inj.target == 8'(INJ_DMA_STATS) && inj.bit_index == 8'd18,
           "double flip request to the units");
@@ -832,6 +853,61 @@ module tb_regs;
     write_ok(ADDR_INJ_CTRL, 32'h0);
     @(negedge clk);
     check(!inj.arm, "ARM not cleared by a rewrite");
+
+    // An INJ_CTRL write in the cycle of an applied flip is stored, and the
+    // unit applies the new request at its next write
+    $display("test: INJ_CTRL write in the cycle of inj_done");
+    begin
+      int unsigned flips;
+      write_ok(ADDR_INJ_CTRL, {8'd0, 8'd4, 8'(INJ_GREEN_ROW), 5'd0, 2'd0, 1'b1});
+      wait_cycles(3);
+      fork
+        write_ok(ADDR_INJ_CTRL, {8'd0, 8'd9, 8'(INJ_GREEN_ROW), 5'd0, 2'd1, 1'b1});
+        begin
+          // Write into the unit in the access cycle of the APB write
+          @(negedge clk);
+          @(negedge clk);
+          check(inj.arm && penable, "no armed request in the access cycle");
+          unit_write = 1'b1;
+          #0.1;
+          check(unit_done && unit_mask == 40'h10, "first flip not applied in the access cycle");
+          @(negedge clk);
+          unit_write = 1'b0;
+        end
+      join
+      @(negedge clk);
+      read(ADDR_INJ_CTRL, data);
+      check(data == {8'd0, 8'd9, 8'(INJ_GREEN_ROW), 5'd0, 2'd1, 1'b1},
+            "INJ_CTRL write lost against inj_done");
+
+      // Write into the unit until the flip is taken
+      flips = 0;
+      for (int attempt = 0; attempt < 4; attempt++) begin
+        @(negedge clk);
+        unit_write = 1'b1;
+        #0.1;
+        if (unit_done) begin
+          flips++;
+          check(unit_mask == 40'h600, "second flip has the wrong bits");
+        end
+        @(negedge clk);
+        unit_write = 1'b0;
+      end
+      check(flips == 1, $sformatf("%0d flips of the second request, expected 1", flips));
+      read(ADDR_INJ_CTRL, data);
+      check(!data[0], "ARM still set after the second flip");
+
+      // The arm falls for a cycle after every INJ_CTRL write
+      write_ok(ADDR_INJ_CTRL, {8'd0, 8'd2, 8'(INJ_GREEN_ROW), 5'd0, 2'd0, 1'b1});
+      wait_cycles(2);
+      check(inj.arm, "request not armed");
+      write_ok(ADDR_INJ_CTRL, {8'd0, 8'd3, 8'(INJ_GREEN_ROW), 5'd0, 2'd0, 1'b1});
+      @(negedge clk);
+      check(!inj.arm, "arm kept across a rewrite of INJ_CTRL");
+      @(negedge clk);
+      check(inj.arm && inj.bit_index == 8'd3, "rewritten request not armed");
+      write_ok(ADDR_INJ_CTRL, 32'h0);
+    end
 
     // Random traffic against a model of staging, committed and shadow sets
     if ($value$plusargs("random=%d", random_steps)) begin

@@ -19,6 +19,7 @@ module tb_safety;
   logic [FAULT_UNITS-1:0][FAULT_W-1:0] unit_fault = '0;
   logic [FAULT_UNITS-1:0][CORR_W-1:0] unit_corrected = '0;
   logic fault_p, fault_n, irq;
+  logic frame_done;
 
   klt_seq_if seq ();
   klt_desc_if desc ();
@@ -37,6 +38,7 @@ module tb_safety;
       .unit_idle     (unit_idle),
       .unit_fault    (unit_fault),
       .unit_corrected(unit_corrected),
+      .frame_done    (frame_done),
       .fault_p       (fault_p),
       .fault_n       (fault_n),
       .irq           (irq)
@@ -213,6 +215,53 @@ module tb_safety;
     if (!rst && desc.abort) begin
       abort_count <= abort_count + 1;
       last_abort_tag <= desc.abort_tag;
+    end
+  end
+
+  // Frame end pulses against the records: with status_ready always high, a
+  // record pushed in one cycle is taken in the next
+  logic test_tags[1<<TAG_W];
+  logic frame_done_q = 1'b0;
+  logic test_end_q = 1'b0;
+  logic test_armed = 1'b0;
+  int unsigned frame_done_count = 0;
+  int unsigned test_end_count = 0;
+  int unsigned ctl_grant_count = 0;
+
+  always @(posedge clk) begin
+    frame_done_q <= !rst && frame_done;
+    test_end_q   <= !rst && seq.test_end;
+    if (rst) begin
+      test_armed <= 1'b0;
+    end else begin
+      if (desc.desc_valid && desc.desc_ready) test_tags[desc.desc_tag] <= desc.desc_test;
+      if (frame_done) frame_done_count <= frame_done_count + 1;
+      if (seq.test_end) test_end_count <= test_end_count + 1;
+      if (ctl.grant) ctl_grant_count <= ctl_grant_count + 1;
+      if (frame_done_q !== (desc.status_valid && !desc.status_aborted)) begin
+        errors++;
+        $error("frame_done %b in the cycle before record valid %b aborted %b at cycle %0d",
+               frame_done_q, desc.status_valid, desc.status_aborted, cycle);
+      end
+      if (test_end_q !== (desc.status_valid && test_tags[desc.status_tag] === 1'b1)) begin
+        errors++;
+        $error("test_end %b in the cycle before record valid %b of tag %0d at cycle %0d",
+               test_end_q, desc.status_valid, desc.status_tag, cycle);
+      end
+
+      // The shadow set loads at a test start as at a grant, and no commit
+      // may start before the test frame's grant
+      if (ctl.grant !== (seq.grant || seq.test_start)) begin
+        errors++;
+        $error("ctl.grant %b with grant %b and test start %b at cycle %0d", ctl.grant, seq.grant,
+               seq.test_start, cycle);
+      end
+      if (seq.test_start) test_armed <= 1'b1;
+      else if (seq.grant || seq.restart) test_armed <= 1'b0;
+      if ((test_armed || seq.test_start) && ctl.commit_allow) begin
+        errors++;
+        $error("commit allowed between a test start and its grant at cycle %0d", cycle);
+      end
     end
   end
 
@@ -815,6 +864,127 @@ module tb_safety;
     clean_frame();
     wait_cycles(3);
     check(!fault_p, "pair not dropped after the test frame cases");
+
+    // A failed test frame keeps the pair at fault, and a sensor frame granted
+    // before the DMA reported it still clears the pair
+    $display("test: failed test frame and the fault pair");
+    begin
+      logic [TAG_W-1:0] sensor_tag;
+      int unsigned done_mark;
+      int unsigned end_mark;
+      int unsigned grant_mark;
+      starts = test_start_count;
+      grant_mark = ctl_grant_count;
+      pulse(test_request);
+      wait_cycles(3);
+      check(test_start_count == starts + 1 && ctl_grant_count == grant_mark + 1,
+            "no shadow load at the test start");
+      offer_frame(granted);
+      check(granted && ctl_grant_count == grant_mark + 2, "test frame grant without a shadow load");
+      wait_cycles(2);
+      check(last_desc_test, "test frame descriptor without desc_test");
+      tag = dut.tag_q;
+      done_mark = frame_done_count;
+      end_mark = test_end_count;
+      run_lines();
+      end_frame();
+      wait_cycles(2);
+      check(frame_done_count == done_mark + 1 && test_end_count == end_mark + 1,
+            "no frame_done or test_end at the test frame's end");
+      test_running = 1'b0;
+      offer_frame(granted);
+      check(granted, "sensor frame after the test frame not granted");
+      sensor_tag = dut.tag_q;
+      fork
+        run_lines();
+        begin
+          wait_cycles(30);
+          report_fault(FLT_TEST_FRAME);
+          expect_pair_within(PAIR_LIMIT);
+          dma_done(tag, 1'b0);
+          wait_cycles(3);
+          check(fault_p, "failed test frame cleared the pair");
+        end
+      join
+      end_frame();
+      check(test_end_count == end_mark + 1, "test_end at a sensor frame's end");
+      dma_done(sensor_tag, 1'b0);
+      wait_cycles(3);
+      check(!fault_p && fault_n, "sensor frame granted after the test frame kept the pair");
+
+      // Another fault clears every tag as before
+      offer_frame(granted);
+      sensor_tag = dut.tag_q;
+      fork
+        run_lines();
+        begin
+          wait_cycles(30);
+          report_fault(FLT_TEST_FRAME);
+          report_fault(FLT_BUS_TIMEOUT);
+          expect_pair_within(PAIR_LIMIT);
+        end
+      join
+      end_frame();
+      dma_done(sensor_tag, 1'b0);
+      wait_cycles(3);
+      check(fault_p, "frame in flight at a bus timeout cleared the pair");
+      clean_frame();
+      wait_cycles(3);
+      check(!fault_p, "pair not dropped after a clean frame");
+
+      // A commit requested after the test start waits for the test frame,
+      // which is granted in spite of the hold
+      $display("test: commit requested between a test start and its grant");
+      starts = test_start_count;
+      pulse(test_request);
+      wait_cycles(3);
+      check(test_start_count == starts + 1, "test frame not started");
+      hold = 1'b1;
+      offer_frame(granted, 50);
+      check(granted, "test frame grant held by a commit requested after the test start");
+      tag = dut.tag_q;
+      check(!ctl.commit_allow, "commit allowed during the test frame");
+      run_lines();
+      end_frame();
+      dma_done(tag, 1'b0);
+      test_running = 1'b0;
+      wait_cycles(2);
+      check(ctl.commit_allow, "commit not allowed after the test frame");
+      offer_frame(granted, 50);
+      check(!granted, "sensor frame granted during a commit hold");
+      hold = 1'b0;
+      wait_cycles(2);
+      clean_frame();
+
+      // An aborted test frame ends the drop window, but is no normal end
+      $display("test: test frame aborted by a bus error");
+      pulse(test_request);
+      wait_cycles(3);
+      offer_frame(granted);
+      check(granted, "test frame not granted");
+      tag = dut.tag_q;
+      done_mark = frame_done_count;
+      end_mark = test_end_count;
+      @(negedge clk);
+      unit_idle = '0;
+      wait_cycles(40);
+      @(negedge clk);
+      bus_error = 1'b1;
+      error_tag = tag;
+      @(negedge clk);
+      bus_error = 1'b0;
+      wait_cycles(2);
+      check(test_end_count == end_mark + 1 && frame_done_count == done_mark,
+            "aborted test frame: test_end or frame_done wrong");
+      check(last_status_aborted && last_status_tag == tag, "aborted test frame record");
+      unit_idle = '1;
+      dma_done(tag, 1'b1);
+      test_running = 1'b0;
+      done_mark = frame_done_count;
+      clean_frame();
+      check(frame_done_count == done_mark + 1 && test_end_count == end_mark + 1,
+            "clean frame after the aborted test frame");
+    end
 
     // Stop with a frame in flight
     $display("test: stop");

@@ -45,17 +45,23 @@ module tb_stats;
   logic recovery_flush;
   assign frame.flush = cut_flush || recovery_flush;
 
+  // Normal frame end from the sequencer model
+  logic frame_done;
+  logic done_owed;
+  logic [2:0] done_history;
+
   klt_stats u_stats (
-      .clk     (clk),
-      .rst     (rst),
-      .geom    (geom),
-      .cfg     (cfg),
-      .frame   (frame),
-      .in      (pix),
-      .rd      (rd),
-      .inj     (inj),
-      .inj_done(inj_done),
-      .fault   (fault)
+      .clk       (clk),
+      .rst       (rst),
+      .geom      (geom),
+      .cfg       (cfg),
+      .frame     (frame),
+      .in        (pix),
+      .frame_done(frame_done),
+      .rd        (rd),
+      .inj       (inj),
+      .inj_done  (inj_done),
+      .fault     (fault)
   );
 
   always @(posedge clk) begin
@@ -214,8 +220,8 @@ module tb_stats;
       if (rd.bank_valid && (!bank_valid_before || rd.bank != bank_before || release_before)) begin
         banks_announced <= banks_announced + 1;
       end
-      if (frame.idle && !idle_before && inject == "none" && banks_announced < frames_complete) begin
-        $error("idle rose with %0d banks announced for %0d completed frames", banks_announced,
+      if (done_history[2] && inject == "none" && banks_announced < frames_complete) begin
+        $error("frame end with %0d banks announced for %0d completed frames", banks_announced,
                frames_complete);
         errors_seen++;
       end
@@ -232,6 +238,19 @@ module tb_stats;
       bank_valid_before <= rd.bank_valid;
       bank_before <= rd.bank;
       release_before <= rd.release_bank;
+    end
+  end
+
+  // End a frame normally once the unit is idle after its last pair and no
+  // flush is pending; a flush ends the owed frame aborted instead
+  always @(posedge clk) begin
+    frame_done   <= 1'b0;
+    done_history <= {done_history[1:0], frame_done};
+    if (rst || frame.flush) begin
+      done_owed <= 1'b0;
+    end else if (done_owed && frame.idle && !recovery_due && !frame_done) begin
+      frame_done <= 1'b1;
+      done_owed  <= 1'b0;
     end
   end
 
@@ -535,6 +554,7 @@ module tb_stats;
     end
     banks_expected.push_back('{frame_number: number, loose: 1'b0, info: info});
     frames_complete++;
+    done_owed = 1'b1;
     frames_sent++;
     $display("[%0d] frame %0d sent: %0dx%0d zone %0dx%0d clip %0d", cycle, number, info.width,
              info.height, info.zone_w, info.zone_h, info.clip);
@@ -618,6 +638,9 @@ module tb_stats;
     cut_flush = 1'b0;
     recovery_flush = 1'b0;
     recovery_due = 1'b0;
+    frame_done = 1'b0;
+    done_owed = 1'b0;
+    done_history = '0;
     recovery_wait = 0;
     pix.valid = 1'b0;
     pix.ready = 1'b1;
