@@ -221,9 +221,19 @@ G + 19 B) >> 14`` (the BT.709 luma weights in 8 fraction bits, then the top 8
 of the 14 luma bits).
 
 The block of an aborted frame is not written, also when the frame is
-aborted after its last pixel has been counted. Reset clears both banks. Status bit 4 of the record says
-that the block was written and every burst of it was answered OKAY, and word
-``0x1C`` of the record then holds the CRC-32 of the block's 4,096 bytes.
+aborted after its last pixel has been counted. Reset clears both banks.
+Status bit 4 of the record says that the block was written and every burst
+of it was answered OKAY, and word ``0x1C`` of the record then holds the
+CRC-32 of the block's 4,096 bytes.
+
+The block is read out of its bank after the frame has ended. A single-bit
+error corrected in that readout is counted in ``CORR_COUNT`` and in the
+frame's own record. A double-bit error raises ``ECC_DATA`` and a recovery,
+as any uncorrectable error in a data store does, and ends the block early:
+the bursts issued before the error stay written, no further statistics
+burst is issued, and the frame's record is marked aborted, with the
+recovery bit and ``ECC_DATA`` in its fault flags. The block of such a frame
+is incomplete, and only the record says so.
 
 Metadata record
 ~~~~~~~~~~~~~~~
@@ -241,9 +251,11 @@ offset  content (32-bit little-endian words)
 0x08    CRC-32 of the Y plane (not defined if aborted)
 0x0C    CRC-32 of the UV plane (not defined if aborted)
 0x10    corrected-error count of the frame (single-bit errors
-        corrected between this frame's grant and its end)
+        corrected between this frame's grant and its end, and
+        in the readout of its statistics block)
 0x14    fault flags: the fault status bits raised between this
-        frame's grant and its end
+        frame's grant and its end, and ``ECC_DATA`` after a
+        double-bit error in its statistics readout
 0x18    width [11:0] and height [27:16] of the committed
         geometry of the frame, also when it was malformed
 0x1C    CRC-32 of the statistics block when status bit 4 is

@@ -206,7 +206,8 @@ exactly for each frame whose status record is pushed with ``status_aborted``
 low, and ``bank_valid`` rises at most two cycles after that push. The DMA reads words 0 to 255 (192 zone records, then
 64 words of four histogram bins, bin ``4k`` in bits [31:0] of word ``192 +
 k``) with ``rd_en`` and ``rd_addr`` and gets ``rd_data`` two cycles later,
-with ``rd_error`` set when the word had a double-bit error. It then pulses
+with ``rd_error`` set when the word had a double-bit error and
+``rd_corrected`` (0 to 2) giving the single-bit errors corrected in it. It then pulses
 ``release_bank``, which ends ``bank_valid``. The DMA releases the bank
 without reading it when the frame's ``DMA_CTRL.STATS`` is clear or the frame
 was aborted after its pixels had passed. The unit clears a bank during or
@@ -217,6 +218,7 @@ whose frame has not been ended by ``frame_done``, complete or not, and never
 touches a bank that has been handed over. Reset clears both banks.
 
 A record word is a 128-bit value with R in [31:0], G in [63:32], B in
-[95:64] and the clipped count in [127:96]. ``rd_error`` on a word makes the
-DMA stop the block, write no further statistics burst and mark the record
-aborted.
+[95:64] and the clipped count in [127:96]. The DMA adds ``rd_corrected`` to
+the record's corrected-error count. ``rd_error`` on a word makes the DMA
+stop the block, write no further statistics burst, and mark the record
+aborted with the recovery bit and ``ECC_DATA`` in its fault flags.
