@@ -1,14 +1,16 @@
 DMA
 ===
 
-``klt_dma`` writes the Y and UV planes of each frame and its metadata record
-to memory through the AXI4 write master. It packs the 10-bit samples of the
-colour unit into 128-bit words, computes a CRC-32 of each plane, queues the
-words in one FIFO per plane and cuts them into bursts. The record of a frame
-is written after every burst of that frame has been answered, and its status
-is taken from those answers. The DMA works from frame descriptors queued by
-the sequencer at each grant, so every granted frame gets its own record with
-its own addresses, also when it is aborted before any of its data arrives.
+``klt_dma`` writes the Y and UV planes of each frame, its statistics block
+and its metadata record to memory through the AXI4 write master. It packs
+the 10-bit samples of the colour unit into 128-bit words, computes a CRC-32
+of each plane, queues the words in one FIFO per plane and cuts them into
+bursts. After the last plane burst of a frame has been granted it reads the
+frame's statistics bank, and after every burst of the frame has been
+answered it writes the record, whose status is taken from those answers.
+The DMA works from frame descriptors queued by the sequencer at each grant,
+so every granted frame gets its own record with its own addresses, also when
+it is aborted before any of its data arrives.
 
 Ports
 -----
@@ -17,34 +19,67 @@ Ports
 port       type                  function
 =========  ====================  ==================================================
 geom       geom_cfg_t            frame geometry, latched with each descriptor
-cfg        dma_cfg_t             addresses, strides, format and response limit,
-                                 latched with each descriptor (``resp_limit`` is
-                                 used as it is)
+cfg        dma_cfg_t             addresses, strides, format, statistics enable,
+                                 expected CRCs and response limit, latched with
+                                 each descriptor (``resp_limit`` is used as it is)
 frame      klt_frame_if.unit     idle (``flush`` is not used, see `Abort`_)
 desc       klt_desc_if.dma       descriptors, aborts, status records, done
 y_in       klt_pix_if.snk        10-bit lanes, two lumas a beat
 uv_in      klt_pix_if.snk        10-bit lanes, lane 0 Cb, lane 1 Cr
-stats      klt_stats_if.dma      statistics readout, tied off
+stats      klt_stats_if.dma      statistics bank readout and release
 m_axi_*    flat                  AXI4 write master, see the interface
                                  specification
-fault      klt_fault_if.src      corrected count, ECC_DATA, BUS_ERROR, BUS_TIMEOUT
+fault      klt_fault_if.src      corrected count, ECC_DATA, BUS_ERROR,
+                                 BUS_TIMEOUT, TEST_FRAME
+inj        inj_req_t             fault injection request
+inj_done   logic                 pulse when a flip has been applied
 =========  ====================  ==================================================
+
+Modules
+-------
+
+================  ==========================================================
+module            content
+================  ==========================================================
+klt_dma           instances, requests to the arbiter, faults and idle
+klt_dma_pkg       requester numbers and the slot settings type
+klt_dma_slots     descriptor slots, status intake, input frame, statistics
+                  phase and record readiness
+klt_dma_intake    two-entry input buffer with the purge of an aborted frame
+klt_dma_plane     input buffer, packer, CRC, data FIFO and burst builder of
+                  one plane (instances ``u_y`` and ``u_uv``)
+klt_dma_stats     bank reader, statistics FIFO, burst cutting and block CRC
+klt_dma_issue     arbiter, AW register slice, outstanding count, response
+                  order queue and response timeout
+klt_dma_write     W order queue and W engine
+klt_dma_record    record words, status and test frame compare, ``done``,
+                  ``bus_error`` and ``FLT_TEST_FRAME``
+================  ==========================================================
 
 Frames and descriptors
 ----------------------
 
 The DMA holds up to two frames, each in a slot with its tag, frame count,
-``cfg`` and ``geom`` as latched when the descriptor was taken. ``desc_ready``
-is high while a slot is free and the DMA is out of reset, and
-``status_ready`` is high out of reset. A slot is freed when the response to the
-frame's record has been collected. Records are written in descriptor order.
+test flag, ``cfg`` and ``geom`` as latched when the descriptor was taken.
+``desc_ready`` is high while a slot is free and the DMA is out of reset. A
+slot is freed when the response to the frame's record has been collected.
+Records are written in descriptor order.
+
+``status_ready`` is high out of reset, except while a descriptor waits and
+the status on ``desc`` belongs to no slot. That status is held until the
+descriptor has been taken, because an aborted frame can end before the DMA
+has room for its descriptor. Any other status whose tag no slot holds is
+taken and dropped.
 
 The input streams carry the frames in descriptor order. The oldest slot whose
 input is not complete is the input frame, and every beat taken on ``y_in``
 and ``uv_in`` belongs to it. Its input is complete after ``H`` luma rows and
 ``H/2`` chroma rows (counted in words from the row size, so ``eol`` is not
-used), or at once when it is aborted. While
-no slot waits for input, both inputs are held not ready.
+used), or at once when it is aborted. While no slot waits for input, the
+plane input buffers fill and then hold their inputs not ready.
+
+Each plane takes its input through ``klt_dma_intake``, a two-entry buffer
+whose ``ready`` comes from a flop. See `Abort`_ for its purge.
 
 Packing
 -------
@@ -72,58 +107,112 @@ is therefore queued only after all its words are in the FIFO, so its address
 can be issued at once and ``wvalid`` never drops inside a burst. The input is
 held not ready while the FIFO or the burst queue of its plane is full.
 
+Statistics block
+----------------
+
+The statistics phase of a frame starts when it is the oldest slot, its input
+is complete, its status has arrived and every one of its plane bursts has
+been granted. A frame whose status arrived with ``status_aborted`` has no
+bank and skips the phase.
+
+When ``DMA_CTRL.STATS`` was set for the frame and the frame is not aborted,
+``klt_dma_stats`` waits for ``bank_valid``, reads words 0 to 255 with
+``rd_en`` and ``rd_addr`` and pushes each ``rd_data`` into a 32-word
+statistics FIFO (two checked halves, as in the plane FIFOs). A read is issued
+only while the FIFO has room for it and for every read still in flight. When
+the last word has arrived, ``release_bank`` is pulsed. The block is written
+at ``STATS_BASE`` in bursts cut at every 256-byte boundary, so no burst is
+longer than 16 beats or crosses a 4 KB page. A burst requests only when all
+its words are in the FIFO. The CRC-32 of the 4,096 bytes is computed as the
+words are pushed.
+
+Otherwise the bank is released without being read. Banks arrive in frame
+order, so a bank owed a release is released first, as soon as it is
+presented, and the record does not wait for it. ``bank_valid`` is ignored
+for three cycles from each release, so it may fall up to two cycles after
+``release_bank``.
+
+The block is stopped, and the frame's record marked aborted, when:
+
+* ``rd_error`` is set on a word. No further read is issued and the word and
+  every later one are not pushed;
+* the frame is aborted during the readout (a SLVERR or DECERR on one of its
+  bursts, or ``abort`` with its tag);
+* a double-bit error is read from the statistics FIFO. The frame has left the
+  pixel units, so the recovery that follows would not abort it.
+
+A stopped block issues no further burst. The bursts already granted are
+sent in full, the bank is released once no read is in flight, and the words
+left in the FIFO are then cleared.
+
 Issue
 -----
 
-A round-robin arbiter chooses among three requesters: the Y burst queue, the
-UV burst queue and the record of the oldest frame. A request is granted when
-the AW register slice has room, fewer than 16 bursts are outstanding and the
-W order queue has room. A granted burst enters the slice (``awid`` 0, INCR,
-16-byte beats) and the W order queue, and from then on counts as
-outstanding until its response. The slice holds two addresses and presents
-the first on AW in the cycle after the grant. Its room is taken from a flop,
-so ``awready`` never reaches the arbiter or the burst queues in the same
-cycle. A burst waiting in the slice already counts as outstanding, so at
-most 16 bursts are ever outstanding on the bus. The W engine sends the bursts in the order of
-that queue, each from its own FIFO or from the record, with ``wlast`` on the
-last beat.
+A round-robin arbiter chooses among four requesters: the Y burst queue, the
+UV burst queue, the statistics block and the record of the oldest frame. The
+search starts at the requester after the last one granted and wraps after
+the record. A request is granted when the AW register slice has room, fewer
+than 16 bursts are outstanding and the W order queue has room. A granted
+burst enters the slice (``awid`` 0, INCR, 16-byte beats) and the W order
+queue, and from then on counts as outstanding until its response. The slice
+holds two addresses and presents the first on AW in the cycle after the
+grant. Its room is taken from a flop, so ``awready`` never reaches the
+arbiter or the burst queues in the same cycle. A burst waiting in the slice
+already counts as outstanding, so at most 16 bursts are ever outstanding on
+the bus. The W engine sends the bursts in the order of that queue, each from
+its own FIFO or from the record, with ``wlast`` on the last beat.
+
+Record
+------
 
 The record of a frame requests when the frame's input is complete, its
-status has arrived on ``desc``, none of its bursts waits in a burst queue and
-every burst of the frame already issued has been answered. It is written as
-one burst of two beats at ``META_BASE + 32 x (frame count mod 16)`` with the
-layout of the interface specification. The status word is:
+status has arrived, its statistics phase is over, none of its bursts waits in
+a burst queue and every burst of the frame already issued has been answered.
+It is written as one burst of two beats at ``META_BASE + 32 x (frame count
+mod 16)`` with the layout of the interface specification. The status word is:
 
 ====  =================================================================
 bit   set when
 ====  =================================================================
-0     the frame was aborted (``abort`` of its tag, ``status_aborted``, or
-      a SLVERR or DECERR on one of its bursts)
-1     a SLVERR or DECERR was returned for one of the frame's plane bursts
+0     the frame was aborted (``abort`` of its tag, ``status_aborted``, a
+      SLVERR or DECERR on one of its bursts, or a stopped statistics
+      block)
+1     a SLVERR or DECERR was returned for one of the frame's plane or
+      statistics bursts
 2     ``status_faults`` has ``FLT_MALFORMED``
 3     ``status_faults`` has one of ``FLT_EB_OVERFLOW``, ``FLT_ECC_DATA``,
       ``FLT_ECC_CONFIG``, ``FLT_PROGRESS`` or ``FLT_COUNTER`` (the frame
       went through recovery)
-4     never set: the statistics unit is not built
+4     all 256 words of the statistics block were sent and every
+      statistics burst was answered OKAY
+5     the descriptor had ``desc_test`` (a test frame)
+6     a test frame whose record differs from the expected CRCs, or that
+      was aborted
 ====  =================================================================
+
+For a test frame, the CRCs are compared in the cycle in which the record is
+granted: the Y and UV CRCs with ``expect_crc_y`` and ``expect_crc_uv``, and,
+when ``DMA_CTRL.STATS`` was set for the frame, record word ``0x1C`` with
+``expect_crc_stats``. A difference, or bit 0, sets bit 6 and pulses
+``FLT_TEST_FRAME`` for one cycle, once per record.
 
 The fault word of the record is ``status_faults`` with ``FLT_BUS_ERROR`` and
 ``FLT_BUS_TIMEOUT`` added when the DMA raised them for the frame's bursts.
 The CRC words are those of the bytes that entered the FIFOs for the frame, so
 for an aborted frame they cover only the data received before the abort (0,
-the CRC of no bytes, when none was received). A status whose tag no slot
-holds is taken and dropped.
+the CRC of no bytes, when none was received). Word ``0x1C`` is the block's
+CRC when bit 4 is set and 0 otherwise.
 
 Responses
 ---------
 
 ``bready`` is high out of reset. Responses are matched in order with the
-issued bursts. EXOKAY counts as OKAY. A SLVERR or DECERR on a plane burst
-sets the frame's bus error and aborted bits, pulses ``bus_error`` with the
-frame's tag as ``error_tag`` and raises ``FLT_BUS_ERROR``. A SLVERR or DECERR
-on the record is not retried: it raises ``bus_error`` and ``FLT_BUS_ERROR``
-only. The response to the record pulses ``done`` with the tag and the aborted
-bit, and frees the slot.
+issued bursts. EXOKAY counts as OKAY. A SLVERR or DECERR on a plane or
+statistics burst sets the frame's bus error and aborted bits, pulses
+``bus_error`` with the frame's tag as ``error_tag`` and raises
+``FLT_BUS_ERROR``. A SLVERR or DECERR on the record is not retried: it raises
+``bus_error`` and ``FLT_BUS_ERROR`` only. The response to the record pulses
+``done`` with the tag and the aborted bit, and frees the slot.
 
 A response counter runs while at least one burst has had its last W beat
 taken and has no response yet, and restarts at every response. When it
@@ -147,29 +236,48 @@ error marks its own frame. For an aborted frame:
 * exactly one record is written for it, with the aborted bit set, after its
   status has arrived.
 
-An abort of a tag that no slot holds has no effect. The DMA does not act on
-``frame.flush`` because the flush that comes with an abort may find an earlier
-frame still queued in the DMA. The abort by tag ends the aborted frame alone.
+An abort of a tag that no slot holds marks no slot. The frame is then marked
+by its aborted status when its descriptor has been taken.
+
+The DMA does not act on ``frame.flush`` because the flush that comes with an
+abort may find an earlier frame still queued in the DMA. An abort always
+names the newest granted frame and comes in the cycle of the flush, while
+the flushed colour unit withdraws its output beat in the next cycle. At an
+abort each ``klt_dma_intake`` therefore drops a held beat with ``sof`` and
+every beat behind it, and keeps the beats ahead of it, which end an earlier
+frame. Without the purge, a SOF of the aborted frame that waits behind the
+end of the previous frame would start the next frame. The purge applies
+to the beat taken in the abort cycle as well.
 
 Idle
 ----
 
-``desc.idle`` and ``frame.idle`` are high when no slot is in use, both FIFOs
-and burst queues are empty and no burst is outstanding.
+``desc.idle`` and ``frame.idle`` are high when no slot is in use, all three
+FIFOs and both burst queues are empty, the statistics reader is idle and no
+burst is outstanding. A release still owed to a bank that has not been
+presented does not hold them low.
 
-Errors
-------
+Errors and injection
+--------------------
 
-The FIFO words carry SECDED. A corrected single-bit error is counted in
-``fault.corrected``. A double-bit error raises ``FLT_ECC_DATA``, and the
-word is sent as read. The recovery that follows aborts the frame.
+The FIFO words and queue entries carry SECDED. A corrected single-bit error
+is counted in ``fault.corrected``. A double-bit error raises ``FLT_ECC_DATA``,
+and the word is sent as read. The recovery that follows aborts the frame in
+flight, and a bad statistics word also stops its block (see `Statistics
+block`_).
 
-Statistics
-----------
+Each data FIFO has a ``klt_inj_mask`` at the ``inject`` port of its low half,
+so the flip lands in the first codeword (72 bits) of the next word written.
 
-The statistics unit is not built. The DMA holds ``stats.rd_en`` and
-``stats.release_bank`` low, never writes a statistics block and never sets
-status bit 4.
+===================  ==================  ====================================
+target               FIFO                word flipped
+===================  ==================  ====================================
+``INJ_DMA_Y_FIFO``   ``u_y`` data FIFO   next luma word packed
+``INJ_DMA_UV_FIFO``  ``u_uv`` data FIFO  next chroma word packed
+``INJ_DMA_STATS``    statistics FIFO     next bank word read
+===================  ==================  ====================================
+
+``inj_done`` is the OR of the three masks' ``done``.
 
 Throughput
 ----------
@@ -178,20 +286,48 @@ At full rate in P010 the two planes need 0.5 beats a clock on odd rows.
 With 16 outstanding bursts of 16 beats and 300-cycle responses the master
 carries about 0.75 beats a clock, so the FIFOs absorb the odd rows and drain
 on even rows. The input is held not ready only while a plane FIFO or burst
-queue is full, which the 256-word FIFOs avoid at full rate (see below).
+queue is full, which the 256-word FIFOs avoid at full rate (see below). The
+statistics block adds 17 bursts at most per frame, which the vertical
+blanking covers.
+
+Occupancy signals
+-----------------
+
+The full-rate run at the top level reads the peaks of these signals. Paths
+are given from ``klt_isp``.
+
+==============================  ============================================
+path                            value
+==============================  ============================================
+``u_dma.data_count[0]``         Y data FIFO words (also ``u_dma.u_y.data_count``)
+``u_dma.data_count[1]``         UV data FIFO words (also
+                                ``u_dma.u_uv.data_count``)
+``u_dma.data_count[2]``         statistics FIFO words (also
+                                ``u_dma.u_stats.data_count``)
+``u_dma.outstanding``           bursts granted and not yet answered, 0 to 16
+                                (also ``u_dma.u_issue.outstanding``)
+==============================  ============================================
 
 Verification
 ------------
 
 The unit testbench (``tb_dma``) drives both inputs the way the colour unit
-does, with random samples, and checks every plane byte of every clean frame
-and every record against values it computes itself (zlib CRC-32 included).
-Its memory model drops ``awready`` and ``wready`` on 25% of cycles, answers
-after 1 to 300 cycles (700 in one test), accepts W ahead of AW and can
-withhold ``bvalid``. The bound checker ``klt_dma_chk`` asserts the AXI rules
+does and checks every plane and block byte of every clean frame and every
+record against values it computes itself (zlib CRC-32 included). The samples
+come from a hash of frame, plane, row and column, so the testbench knows a
+frame's CRCs before it streams it. Its memory model drops ``awready`` and
+``wready`` on 25% of cycles, answers after 1 to 300 cycles (700 in one test),
+accepts W ahead of AW and can withhold ``bvalid``. Its statistics source
+holds random banks in frame order, presents each after a random delay,
+answers reads exactly two cycles after ``rd_en``, can set ``rd_error`` on a
+chosen word, drops ``bank_valid`` one or two cycles after a release, and
+checks that every bank is released once and read in order in full when its
+block is written. The bound checker ``klt_dma_chk`` asserts the AXI rules
 (burst length, 4 KB pages, alignment, AW and W stability, WLAST position, at
-most 16 outstanding), that a burst is granted only with its words queued,
-and beat conservation between each FIFO input and W.
+most 16 outstanding), the input hold rule (a beat may be withdrawn only in
+the cycle after an abort), the readout rules (reads and releases only while
+a bank is presented, words below 256), that a burst is granted only with its
+words queued, and beat conservation between each FIFO input and W.
 
 ==================  =========================================================
 test                what it covers
@@ -210,6 +346,26 @@ dma_ecc             single-bit flips in the Y FIFO words while a frame
                     passes (memory exact, corrections counted, no fault),
                     then double-bit flips (``FLT_ECC_DATA``), the abort that
                     follows and clean frames
+dma_stats           frames with statistics on, off and mixed at random
+                    bases: block bytes, record CRC, status bit 4, bank
+                    released unread and no block written when off
+dma_stats_errors    SLVERR on the last statistics burst, DECERR on the
+                    first, ``rd_error`` on a random, the first and the last
+                    word, and an aborted frame with statistics on, each
+                    followed by clean frames
+dma_test_frame      test frames that match with and without statistics,
+                    differ in Y, UV or the statistics CRC, and an aborted
+                    one: status bits 5 and 6 and one ``FLT_TEST_FRAME``
+                    pulse per failed record
+dma_inject          single and double flips injected into the Y, UV and
+                    statistics FIFOs (exactly one correction and memory
+                    exact, or ``FLT_ECC_DATA`` and an aborted record), and a
+                    target of another unit left armed
+dma_flush           an abort with the flush while the input is held: a SOF
+                    and the next beat of a frame waiting for a slot, and a
+                    SOF waiting behind a frame whose last chroma beats are
+                    still to come; the good frames on either side are exact
+dma_aw_stall        the clean run with ``awready`` dropped on 90% of cycles
 dma_measure         3840-pixel P010 lines at 4400x2250 line timing, 25%
                     drops, responses after exactly 300 cycles
 ==================  =========================================================
@@ -228,19 +384,25 @@ largest lag behind the sensor       0 pairs
 ==================================  ============
 
 The formal proof ``formal/dma_beats.sby`` runs the DMA with 8-word plane
-FIFOs and 4-entry burst queues at 64-pixel lines, with free input beats,
-descriptors, aborts, statuses, resets and bus handshakes. Both of its tasks
-are bounded model checks:
+FIFOs, 4-entry burst queues, a 16-word statistics FIFO and an 8-entry W
+order queue, at 64x16 frames or at 16x2 frames, whose statistics block
+starts within the bound. Descriptors, aborts, statuses, statistics banks and
+read errors, resets and bus handshakes are free. The data check runs as four
+parallel tasks, one for each plane and format, at 64x16 frames.
 
-=====  =====  ================================================================
-task   depth  property
-=====  =====  ================================================================
-count  30     the words pushed into each FIFO equal the words sent on W, the
-              words dropped for aborted frames and the words still held, and
-              every W beat loaded is sent exactly once
-data   20     with every input beat numbered, a chosen word of a chosen plane
-              leaves on W unchanged and in its place
-=====  =====  ================================================================
+============  =====  ==========================================================
+task          depth  property
+============  =====  ==========================================================
+count         30     the words pushed into each of the three FIFOs equal the
+                     words sent on W, the words dropped for aborted frames or
+                     cleared from a stopped block and the words still held, and
+                     every W beat loaded is sent exactly once (bounded)
+data_*        20     with every input beat numbered, a chosen word of the
+                     task's plane leaves on W unchanged and in its place
+                     (bounded)
+reach         30     a statistics burst of a clean 16x2 frame is granted
+                     (cover, so the count task sees the statistics requester)
+============  =====  ==========================================================
 
 The same conservation rules run as concurrent assertions in every
 simulation through ``klt_dma_chk``.

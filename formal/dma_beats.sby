@@ -1,26 +1,44 @@
-# DMA beat conservation at 64-pixel lines with 8-word plane FIFOs and
-# 4-entry burst queues. Both tasks are bounded proofs:
-#   count  depth 30: words pushed into each FIFO equal words sent on W,
-#          dropped for aborted frames and still held; every loaded W beat
-#          is sent exactly once
+# DMA beat conservation with 8-word plane FIFOs, 4-entry burst queues, a
+# 16-word statistics FIFO and an 8-entry W order queue, at 64x16 frames or at
+# 16x2 frames, whose statistics block starts within the bound. All tasks are
+# bounded proofs:
+#   count  depth 30: words pushed into each of the three FIFOs equal words
+#          sent on W, dropped for aborted frames or cleared from a stopped
+#          block and still held; every loaded W beat is sent exactly once
 #   data   depth 20: with every beat numbered, a chosen word of a chosen
 #          plane leaves on W unchanged and in its place, so no word is
-#          lost, duplicated or reordered
+#          lost, duplicated or reordered; one task per plane and format,
+#          at 64x16 frames
+#   reach  cover, depth 30: a clean 16x2 frame gets a statistics burst
+#          granted within the bound
 [tasks]
 count
-data
+data_y_nv12 data
+data_y_p010 data
+data_uv_nv12 data
+data_uv_p010 data
+reach
 
 [options]
-mode bmc
+count: mode bmc
 count: depth 30
+data: mode bmc
 data: depth 20
+reach: mode cover
+reach: depth 30
 
 [engines]
-smtbmc bitwuzla
+count: abc bmc3
+data: smtbmc yices
+reach: smtbmc yices
 
 [script]
-count: read_slang --top dma_beats_formal klt_pkg.sv klt_secded_pkg.sv klt_pix_if.sv klt_frame_if.sv klt_fault_if.sv klt_desc_if.sv klt_stats_if.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_1r1w.sv klt_fifo.sv klt_skid.sv klt_crc32.sv klt_dma_plane.sv klt_dma.sv dma_beats_formal.sv
-data: read_slang -D WATCH_DATA --top dma_beats_formal klt_pkg.sv klt_secded_pkg.sv klt_pix_if.sv klt_frame_if.sv klt_fault_if.sv klt_desc_if.sv klt_stats_if.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_1r1w.sv klt_fifo.sv klt_skid.sv klt_crc32.sv klt_dma_plane.sv klt_dma.sv dma_beats_formal.sv
+count: read_slang --top dma_beats_formal klt_pkg.sv klt_secded_pkg.sv klt_pix_if.sv klt_frame_if.sv klt_fault_if.sv klt_desc_if.sv klt_stats_if.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_1r1w.sv klt_fifo.sv klt_skid.sv klt_crc32.sv klt_inj_mask.sv klt_dma_pkg.sv klt_dma_intake.sv klt_dma_plane.sv klt_dma_stats.sv klt_dma_issue.sv klt_dma_write.sv klt_dma_record.sv klt_dma_slots.sv klt_dma.sv dma_beats_formal.sv
+reach: read_slang -D REACH_STATS --top dma_beats_formal klt_pkg.sv klt_secded_pkg.sv klt_pix_if.sv klt_frame_if.sv klt_fault_if.sv klt_desc_if.sv klt_stats_if.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_1r1w.sv klt_fifo.sv klt_skid.sv klt_crc32.sv klt_inj_mask.sv klt_dma_pkg.sv klt_dma_intake.sv klt_dma_plane.sv klt_dma_stats.sv klt_dma_issue.sv klt_dma_write.sv klt_dma_record.sv klt_dma_slots.sv klt_dma.sv dma_beats_formal.sv
+data_y_nv12: read_slang -D WATCH_DATA -D WATCH_PLANE=0 -D WATCH_FORMAT=0 --top dma_beats_formal klt_pkg.sv klt_secded_pkg.sv klt_pix_if.sv klt_frame_if.sv klt_fault_if.sv klt_desc_if.sv klt_stats_if.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_1r1w.sv klt_fifo.sv klt_skid.sv klt_crc32.sv klt_inj_mask.sv klt_dma_pkg.sv klt_dma_intake.sv klt_dma_plane.sv klt_dma_stats.sv klt_dma_issue.sv klt_dma_write.sv klt_dma_record.sv klt_dma_slots.sv klt_dma.sv dma_beats_formal.sv
+data_y_p010: read_slang -D WATCH_DATA -D WATCH_PLANE=0 -D WATCH_FORMAT=1 --top dma_beats_formal klt_pkg.sv klt_secded_pkg.sv klt_pix_if.sv klt_frame_if.sv klt_fault_if.sv klt_desc_if.sv klt_stats_if.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_1r1w.sv klt_fifo.sv klt_skid.sv klt_crc32.sv klt_inj_mask.sv klt_dma_pkg.sv klt_dma_intake.sv klt_dma_plane.sv klt_dma_stats.sv klt_dma_issue.sv klt_dma_write.sv klt_dma_record.sv klt_dma_slots.sv klt_dma.sv dma_beats_formal.sv
+data_uv_nv12: read_slang -D WATCH_DATA -D WATCH_PLANE=1 -D WATCH_FORMAT=0 --top dma_beats_formal klt_pkg.sv klt_secded_pkg.sv klt_pix_if.sv klt_frame_if.sv klt_fault_if.sv klt_desc_if.sv klt_stats_if.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_1r1w.sv klt_fifo.sv klt_skid.sv klt_crc32.sv klt_inj_mask.sv klt_dma_pkg.sv klt_dma_intake.sv klt_dma_plane.sv klt_dma_stats.sv klt_dma_issue.sv klt_dma_write.sv klt_dma_record.sv klt_dma_slots.sv klt_dma.sv dma_beats_formal.sv
+data_uv_p010: read_slang -D WATCH_DATA -D WATCH_PLANE=1 -D WATCH_FORMAT=1 --top dma_beats_formal klt_pkg.sv klt_secded_pkg.sv klt_pix_if.sv klt_frame_if.sv klt_fault_if.sv klt_desc_if.sv klt_stats_if.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_1r1w.sv klt_fifo.sv klt_skid.sv klt_crc32.sv klt_inj_mask.sv klt_dma_pkg.sv klt_dma_intake.sv klt_dma_plane.sv klt_dma_stats.sv klt_dma_issue.sv klt_dma_write.sv klt_dma_record.sv klt_dma_slots.sv klt_dma.sv dma_beats_formal.sv
 prep -top dma_beats_formal
 
 [files]
@@ -37,6 +55,14 @@ rtl/common/klt_ram_1r1w.sv
 rtl/common/klt_fifo.sv
 rtl/common/klt_skid.sv
 rtl/common/klt_crc32.sv
+rtl/common/klt_inj_mask.sv
+rtl/dma/klt_dma_pkg.sv
+rtl/dma/klt_dma_intake.sv
 rtl/dma/klt_dma_plane.sv
+rtl/dma/klt_dma_stats.sv
+rtl/dma/klt_dma_issue.sv
+rtl/dma/klt_dma_write.sv
+rtl/dma/klt_dma_record.sv
+rtl/dma/klt_dma_slots.sv
 rtl/dma/klt_dma.sv
 formal/dma_beats_formal.sv

@@ -3,59 +3,73 @@
 module dma_beats_formal
   import klt_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst,
-    input logic                        y_valid,
-    input logic                        y_sof,
-    input logic [      1:0][YUV_W-1:0] y_data,
-    input logic                        uv_valid,
-    input logic                        uv_sof,
-    input logic [      1:0][YUV_W-1:0] uv_data,
-    input logic                        desc_valid,
-    input logic [TAG_W-1:0]            desc_tag,
-    input logic                        abort,
-    input logic [TAG_W-1:0]            abort_tag,
-    input logic                        status_valid,
-    input logic [TAG_W-1:0]            status_tag,
-    input logic                        status_aborted,
-    input logic                        awready,
-    input logic                        wready,
-    input logic                        bvalid,
-    input logic [      1:0]            bresp
+    input logic                             clk,
+    input logic                             rst,
+    input logic                             y_valid,
+    input logic                             y_sof,
+    input logic [           1:0][YUV_W-1:0] y_data,
+    input logic                             uv_valid,
+    input logic                             uv_sof,
+    input logic [           1:0][YUV_W-1:0] uv_data,
+    input logic                             desc_valid,
+    input logic [     TAG_W-1:0]            desc_tag,
+    input logic                             abort,
+    input logic [     TAG_W-1:0]            abort_tag,
+    input logic                             status_valid,
+    input logic [     TAG_W-1:0]            status_tag,
+    input logic                             status_aborted,
+    input logic                             stats_enable,
+    input logic                             bank_valid,
+    input logic [AXI_DATA_W-1:0]            rd_data,
+    input logic                             rd_error,
+    input logic                             awready,
+    input logic                             wready,
+    input logic                             bvalid,
+    input logic [           1:0]            bresp
 );
 
   localparam int unsigned FIFO_DEPTH = 8;
   localparam int unsigned BURST_DEPTH = 4;
+  localparam int unsigned STATS_DEPTH = 16;
+  localparam int unsigned ORDER_DEPTH = 8;
   localparam int unsigned COUNT_W = 8;
+  localparam int unsigned SOURCES = 3;
 
   // Free constants: registers that hold an arbitrary initial value
   logic    [AXI_ADDR_W-1:0] y_base;
   logic    [AXI_ADDR_W-1:0] uv_base;
+  logic    [AXI_ADDR_W-1:0] stats_base;
   format_e                  format;
+  logic                     short_frame;
   logic                     watch_plane_bit;
   logic    [           2:0] watch_index;
 
   always_ff @(posedge clk) begin
     y_base          <= y_base;
     uv_base         <= uv_base;
+    stats_base      <= stats_base;
     format          <= format;
+    short_frame     <= short_frame;
     watch_plane_bit <= watch_plane_bit;
     watch_index     <= watch_index;
   end
 
-  // Frame of 64 pixels a line, NV12 or P010, free addresses
+  // Frame of 64x16 pixels, or 16x2 so that the statistics block starts within
+  // the bound; NV12 or P010, free addresses
   cfg_t cfg;
 
   always_comb begin
     cfg = '0;
-    cfg.geom.width = WIDTH_W'(64);
-    cfg.geom.height = HEIGHT_W'(16);
+    cfg.geom.width = short_frame ? WIDTH_W'(16) : WIDTH_W'(64);
+    cfg.geom.height = short_frame ? HEIGHT_W'(2) : HEIGHT_W'(16);
     cfg.dma.y_base = {y_base[AXI_ADDR_W-1:4], 4'b0};
     cfg.dma.uv_base = {uv_base[AXI_ADDR_W-1:4], 4'b0};
     cfg.dma.y_stride = 16'd256;
     cfg.dma.uv_stride = 16'd256;
     cfg.dma.meta_base = '0;
     cfg.dma.format = format;
+    cfg.dma.stats_enable = stats_enable;
+    cfg.dma.stats_base = {stats_base[AXI_ADDR_W-1:4], 4'b0};
     cfg.dma.resp_limit = 16'hFFFF;
   end
 
@@ -78,6 +92,7 @@ module dma_beats_formal
   assign desc.desc_valid = desc_valid;
   assign desc.desc_tag = desc_tag;
   assign desc.desc_frame = 32'(desc_tag);
+  assign desc.desc_test = 1'b0;
   assign desc.abort = abort;
   assign desc.abort_tag = abort_tag;
   assign desc.status_valid = status_valid;
@@ -85,9 +100,10 @@ module dma_beats_formal
   assign desc.status_corrected = '0;
   assign desc.status_faults = '0;
   assign desc.status_aborted = status_aborted;
-  assign stats.bank_valid = 1'b0;
+  assign stats.bank_valid = bank_valid;
   assign stats.bank = 1'b0;
-  assign stats.rd_data = '0;
+  assign stats.rd_data = rd_data;
+  assign stats.rd_error = rd_error;
 
   logic [AXI_ADDR_W-1:0] awaddr;
   logic [           7:0] awlen;
@@ -99,7 +115,9 @@ module dma_beats_formal
 
   klt_dma #(
       .FIFO_DEPTH (FIFO_DEPTH),
-      .BURST_DEPTH(BURST_DEPTH)
+      .BURST_DEPTH(BURST_DEPTH),
+      .STATS_DEPTH(STATS_DEPTH),
+      .ORDER_DEPTH(ORDER_DEPTH)
   ) u_dma (
       .clk          (clk),
       .rst          (rst),
@@ -128,7 +146,9 @@ module dma_beats_formal
       .m_axi_bresp  (bresp),
       .m_axi_bvalid (bvalid),
       .m_axi_bready (bready),
-      .fault        (fault)
+      .fault        (fault),
+      .inj          ('0),
+      .inj_done     ()
   );
 
   // Start in reset
@@ -159,10 +179,10 @@ module dma_beats_formal
     if (in_flight == '0) assume (!bvalid);
   end
 
-  // Count words through each plane
-  logic [        1:0][COUNT_W-1:0] pushed;
-  logic [        1:0][COUNT_W-1:0] sent;
-  logic [        1:0][COUNT_W-1:0] dropped;
+  // Count words through each FIFO
+  logic [SOURCES-1:0][COUNT_W-1:0] pushed;
+  logic [SOURCES-1:0][COUNT_W-1:0] sent;
+  logic [SOURCES-1:0][COUNT_W-1:0] dropped;
   logic [COUNT_W-1:0]              loaded;
   logic [COUNT_W-1:0]              accepted;
 
@@ -174,11 +194,15 @@ module dma_beats_formal
       loaded   <= '0;
       accepted <= '0;
     end else begin
-      for (int plane = 0; plane < 2; plane++) begin
-        pushed[plane] <= pushed[plane] + COUNT_W'(u_dma.data_push[plane]);
-        sent[plane] <= sent[plane] + COUNT_W'(u_dma.beat_send && u_dma.burst_source == 2'(plane));
-        dropped[plane] <= dropped[plane]
-            + COUNT_W'(u_dma.beat_drop && u_dma.burst_source == 2'(plane));
+      for (int source = 0; source < SOURCES; source++) begin
+        pushed[source] <= pushed[source] + COUNT_W'(u_dma.data_push[source]);
+        sent[source] <= sent[source]
+            + COUNT_W'(u_dma.beat_send && u_dma.burst_source == 2'(source));
+        dropped[source] <= dropped[source]
+            + COUNT_W'(u_dma.beat_drop && u_dma.burst_source == 2'(source));
+      end
+      if (u_dma.stats_clear) begin
+        dropped[2] <= dropped[2] + COUNT_W'(u_dma.data_count[2]);
       end
       loaded   <= loaded + COUNT_W'(u_dma.beat_send);
       accepted <= accepted + COUNT_W'(wvalid && wready);
@@ -232,11 +256,40 @@ module dma_beats_formal
   end
 `endif
 
+  // Split the data check into parallel tasks by plane and format, at 64x16
+`ifdef WATCH_PLANE
+  always_comb begin
+    assume (watch_plane_bit == 1'(`WATCH_PLANE));
+    assume (format == format_e'(`WATCH_FORMAT));
+    assume (!short_frame);
+  end
+`endif
+
+  // Steer the cover run to a clean short frame with statistics
+`ifdef REACH_STATS
+  always_comb begin
+    assume (short_frame);
+    assume (stats_enable);
+    assume (!abort);
+    assume (!status_aborted);
+    assume (!rd_error);
+    if (started) assume (!rst);
+  end
+`endif
+
+  // Reach a granted statistics burst within the bound
+  always_ff @(posedge clk) begin
+    if (started && !rst) begin
+      cover (u_dma.grant[2]);
+    end
+  end
+
   // Properties
   always_ff @(posedge clk) begin
     if (started && !rst) begin
-      for (int plane = 0; plane < 2; plane++) begin
-        assert (pushed[plane] == sent[plane] + dropped[plane] + COUNT_W'(u_dma.data_count[plane]));
+      for (int source = 0; source < SOURCES; source++) begin
+        assert (pushed[source] == sent[source] + dropped[source]
+                + COUNT_W'(u_dma.data_count[source]));
       end
       assert (loaded == accepted + COUNT_W'(wvalid));
 `ifdef WATCH_DATA

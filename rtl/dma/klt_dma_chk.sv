@@ -3,33 +3,81 @@
 module klt_dma_chk
   import klt_pkg::*;
 (
-    input logic                                        clk,
-    input logic                                        rst,
-    input logic [AXI_ADDR_W-1:0]                       awaddr,
-    input logic [           7:0]                       awlen,
-    input logic                                        awvalid,
-    input logic                                        awready,
-    input logic [AXI_DATA_W-1:0]                       wdata,
-    input logic                                        wlast,
-    input logic                                        wvalid,
-    input logic                                        wready,
-    input logic                                        bvalid,
-    input logic                                        bready,
-    input logic                                        idle,
-    input logic                                        issue,
-    input logic [           1:0]                       issue_source,
-    input logic [           3:0]                       issue_len,
-    input logic [           1:0]                       word_push,
-    input logic [           1:0]                       data_pop,
-    input logic [           1:0][DMA_FIFO_COUNT_W-1:0] data_count,
-    input logic                                        beat_send,
-    input logic                                        beat_drop,
-    input logic [           1:0]                       burst_source,
-    input logic                                        burst_aborted
+    input logic                                          clk,
+    input logic                                          rst,
+    input logic [  AXI_ADDR_W-1:0]                       awaddr,
+    input logic [             7:0]                       awlen,
+    input logic                                          awvalid,
+    input logic                                          awready,
+    input logic [  AXI_DATA_W-1:0]                       wdata,
+    input logic                                          wlast,
+    input logic                                          wvalid,
+    input logic                                          wready,
+    input logic                                          bvalid,
+    input logic                                          bready,
+    input logic                                          idle,
+    input logic                                          y_valid,
+    input logic                                          y_ready,
+    input logic                                          y_sof,
+    input logic [             1:0][           YUV_W-1:0] y_data,
+    input logic                                          uv_valid,
+    input logic                                          uv_ready,
+    input logic                                          uv_sof,
+    input logic [             1:0][           YUV_W-1:0] uv_data,
+    input logic                                          abort,
+    input logic                                          bank_valid,
+    input logic                                          release_bank,
+    input logic                                          rd_en,
+    input logic [STATS_ADDR_W-1:0]                       rd_addr,
+    input logic                                          issue,
+    input logic [             1:0]                       issue_source,
+    input logic [             3:0]                       issue_len,
+    input logic [             2:0]                       word_push,
+    input logic [             2:0]                       data_pop,
+    input logic [             2:0][DMA_FIFO_COUNT_W-1:0] data_count,
+    input logic                                          stats_clear,
+    input logic                                          beat_send,
+    input logic                                          beat_drop,
+    input logic [             1:0]                       burst_source,
+    input logic                                          burst_aborted
 );
 
   localparam int unsigned PAGE_BEATS = 256;
   localparam int unsigned COUNT_W = 32;
+  localparam int unsigned DATA_SOURCES = 3;
+
+  // The producer holds a beat until it is taken. The flush that comes with an
+  // abort may withdraw it in the next cycle.
+  a_y_held :
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && y_valid && !y_ready && !abort |=> y_valid && $stable(
+      y_sof
+  ) && $stable(
+      y_data
+  ))
+  else $error("Y input changed before ready");
+
+  a_uv_held :
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && uv_valid && !uv_ready && !abort |=> uv_valid && $stable(
+      uv_sof
+  ) && $stable(
+      uv_data
+  ))
+  else $error("UV input changed before ready");
+
+  // Read a bank only while it is presented, word by word
+  a_read_bank :
+  assert property (@(posedge clk) disable iff (rst) rd_en |-> bank_valid)
+  else $error("statistics read without a bank");
+
+  a_read_range :
+  assert property (@(posedge clk) disable iff (rst) rd_en |-> rd_addr < STATS_ADDR_W'(STATS_WORDS))
+  else $error("statistics read at word %0d", rd_addr);
+
+  a_release_bank :
+  assert property (@(posedge clk) disable iff (rst) release_bank |-> bank_valid && !rd_en)
+  else $error("statistics bank released while absent or being read");
 
   // No burst over 16 beats or across a 4 KB page
   a_burst_length :
@@ -120,32 +168,33 @@ module klt_dma_chk
   else $error("WLAST out of place");
 
   // Issue a burst only when its words are queued
-  logic [1:0][COUNT_W-1:0] owed;
+  logic [DATA_SOURCES-1:0][COUNT_W-1:0] owed;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       owed <= '0;
     end else begin
-      for (int plane = 0; plane < 2; plane++) begin
-        owed[plane] <= owed[plane]
-            + ((issue && issue_source == 2'(plane)) ? COUNT_W'(issue_len) + 1 : '0)
-            - COUNT_W'(data_pop[plane]);
+      for (int source = 0; source < DATA_SOURCES; source++) begin
+        owed[source] <= owed[source]
+            + ((issue && issue_source == 2'(source)) ? COUNT_W'(issue_len) + 1 : '0)
+            - COUNT_W'(data_pop[source]);
       end
     end
   end
 
-  for (genvar plane = 0; plane < 2; plane++) begin : g_plane
+  for (genvar source = 0; source < DATA_SOURCES; source++) begin : g_source
     a_data_queued :
-    assert property (@(posedge clk) disable iff (rst) owed[plane] <= COUNT_W'(data_count[plane]))
-    else $error("plane %0d: burst granted before its %0d words were queued", plane, owed[plane]);
+    assert property (@(posedge clk) disable iff (rst) owed[source] <= COUNT_W'(data_count[source]))
+    else $error("source %0d: burst granted before its %0d words were queued", source, owed[source]);
   end
 
-  // Beat conservation between the FIFO input and W
-  logic [        1:0][COUNT_W-1:0] pushed;
-  logic [        1:0][COUNT_W-1:0] sent;
-  logic [        1:0][COUNT_W-1:0] dropped;
-  logic [COUNT_W-1:0]              loaded;
-  logic [COUNT_W-1:0]              accepted;
+  // Beat conservation between each FIFO input and W; the statistics FIFO
+  // loses its unsent words only when a stopped block is cleared
+  logic [DATA_SOURCES-1:0][COUNT_W-1:0] pushed;
+  logic [DATA_SOURCES-1:0][COUNT_W-1:0] sent;
+  logic [DATA_SOURCES-1:0][COUNT_W-1:0] dropped;
+  logic [     COUNT_W-1:0]              loaded;
+  logic [     COUNT_W-1:0]              accepted;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -155,28 +204,31 @@ module klt_dma_chk
       loaded   <= '0;
       accepted <= '0;
     end else begin
-      for (int plane = 0; plane < 2; plane++) begin
-        pushed[plane] <= pushed[plane] + COUNT_W'(word_push[plane]);
-        sent[plane] <= sent[plane] + COUNT_W'(beat_send && burst_source == 2'(plane));
-        dropped[plane] <= dropped[plane] + COUNT_W'(beat_drop && burst_source == 2'(plane));
+      for (int source = 0; source < DATA_SOURCES; source++) begin
+        pushed[source] <= pushed[source] + COUNT_W'(word_push[source]);
+        sent[source] <= sent[source] + COUNT_W'(beat_send && burst_source == 2'(source));
+        dropped[source] <= dropped[source] + COUNT_W'(beat_drop && burst_source == 2'(source));
+      end
+      if (stats_clear) begin
+        dropped[2] <= dropped[2] + COUNT_W'(data_count[2]);
       end
       loaded   <= loaded + COUNT_W'(beat_send);
       accepted <= accepted + COUNT_W'(wvalid && wready);
     end
   end
 
-  for (genvar plane = 0; plane < 2; plane++) begin : g_conserve
+  for (genvar source = 0; source < DATA_SOURCES; source++) begin : g_conserve
     a_conserve :
     assert property (@(posedge clk) disable iff (rst)
-        pushed[plane] == sent[plane] + dropped[plane] + COUNT_W'(data_count[plane]))
+        pushed[source] == sent[source] + dropped[source] + COUNT_W'(data_count[source]))
     else
       $error(
-          "plane %0d: %0d words pushed, %0d sent, %0d dropped, %0d held",
-          plane,
-          pushed[plane],
-          sent[plane],
-          dropped[plane],
-          data_count[plane]
+          "source %0d: %0d words pushed, %0d sent, %0d dropped, %0d held",
+          source,
+          pushed[source],
+          sent[source],
+          dropped[source],
+          data_count[source]
       );
   end
 

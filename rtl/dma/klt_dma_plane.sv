@@ -4,11 +4,13 @@ module klt_dma_plane
   import klt_pkg::*;
 #(
     parameter int unsigned FIFO_DEPTH  = DMA_FIFO_DEPTH,
-    parameter int unsigned BURST_DEPTH = DMA_BURST_DEPTH
+    parameter int unsigned BURST_DEPTH = DMA_BURST_DEPTH,
+    parameter inj_target_e TARGET      = INJ_DMA_Y_FIFO
 ) (
     input  logic                                 clk,
     input  logic                                 rst,
            klt_pix_if.snk                        in,
+    input  logic                                 purge,
     input  logic                                 active,
     input  logic                                 slot,
     input  format_e                              format,
@@ -32,32 +34,38 @@ module klt_dma_plane
     output logic                                 burst_push,
     output logic                                 burst_push_slot,
     output logic          [                 2:0] corrected,
-    output logic                                 uncorrectable
+    output logic                                 uncorrectable,
+    input  inj_req_t                             inj,
+    output logic                                 inj_done
 );
 
   localparam int unsigned HALF_W = AXI_DATA_W / 2;
+  localparam int unsigned HALF_CODE_W = HALF_W + RAM_CHECK_W;
   localparam int unsigned BURST_W = DMA_WORD_ADDR_W + 4 + 1;
   localparam int unsigned PAGE_WORDS_W = 8;
   localparam int unsigned BEAT_COUNT_W = 3;
   localparam int unsigned ROW_WORDS_W = WIDTH_W - 3;
 
-  // Input skid buffer
+  // Input buffer
   logic                  skid_valid;
   logic                  skid_ready;
   logic                  skid_sof;
   logic [1:0][YUV_W-1:0] skid_sample;
 
-  klt_skid #(
-      .WIDTH(1 + 2 * YUV_W)
-  ) u_skid (
+  klt_dma_intake #(
+      .WIDTH(2 * YUV_W)
+  ) u_intake (
       .clk      (clk),
       .rst      (rst),
       .in_valid (in.valid),
       .in_ready (in.ready),
-      .in_data  ({in.sof, in.data}),
+      .in_sof   (in.sof),
+      .in_data  (in.data),
+      .purge    (purge),
       .out_valid(skid_valid),
       .out_ready(skid_ready),
-      .out_data ({skid_sof, skid_sample})
+      .out_sof  (skid_sof),
+      .out_data (skid_sample)
   );
 
   logic unused_eol;
@@ -135,6 +143,21 @@ module klt_dma_plane
     end
   end
 
+  // Flip injected bits into the low half
+  logic [HALF_CODE_W-1:0] inject;
+
+  klt_inj_mask #(
+      .CODE_W(HALF_CODE_W),
+      .TARGET(TARGET)
+  ) u_inj (
+      .clk  (clk),
+      .rst  (rst),
+      .inj  (inj),
+      .write(word_done),
+      .mask (inject),
+      .done (inj_done)
+  );
+
   // Data FIFO in two checked halves
   logic [1:0] half_full;
   logic [1:0] half_empty;
@@ -153,7 +176,7 @@ module klt_dma_plane
         .clear        (1'b0),
         .push         (word_done),
         .wdata        (word[HALF_W*half+:HALF_W]),
-        .inject       ('0),
+        .inject       ((half == 0) ? inject : '0),
         .full         (half_full[half]),
         .pop          (data_pop),
         .rdata        (data_rdata[HALF_W*half+:HALF_W]),

@@ -12,10 +12,18 @@ rtl/common/models/fakeregfile_128x64.sv
 rtl/common/klt_fifo.sv
 rtl/common/klt_skid.sv
 rtl/common/klt_crc32.sv
+rtl/common/klt_inj_mask.sv
 rtl/common/klt_fifo_chk.sv
 rtl/common/klt_skid_chk.sv
 rtl/common/klt_linebuf_chk.sv
+rtl/dma/klt_dma_pkg.sv
+rtl/dma/klt_dma_intake.sv
 rtl/dma/klt_dma_plane.sv
+rtl/dma/klt_dma_stats.sv
+rtl/dma/klt_dma_issue.sv
+rtl/dma/klt_dma_write.sv
+rtl/dma/klt_dma_record.sv
+rtl/dma/klt_dma_slots.sv
 rtl/dma/klt_dma.sv
 dv/unit/dma/tb_dma.sv
 rtl/common/klt_common_bind.sv

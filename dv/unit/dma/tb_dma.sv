@@ -5,8 +5,8 @@ module tb_dma;
 
   localparam int unsigned CLOCK_NS = 3;
   localparam int unsigned META_BASE = 32'h0080_0000;
-  localparam int unsigned STATUS_ABORTED = 0;
-  localparam int unsigned STATUS_BUS = 1;
+  localparam int unsigned BLOCK_BYTES = 4096;
+  localparam int unsigned HALF_CODE_W = AXI_DATA_W / 2 + RAM_CHECK_W;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -21,6 +21,9 @@ module tb_dma;
   int unsigned latency_max;
   int unsigned latency_min;
   int unsigned gap_percent;
+  int unsigned stats_percent;
+  logic [15:0] resp_limit;
+  logic bus_stalled;
   longint unsigned cycle;
 
   // Design under test
@@ -32,23 +35,25 @@ module tb_dma;
   klt_stats_if stats ();
   klt_fault_if fault ();
 
-  logic [  AXI_ID_W-1:0] awid;
-  logic [AXI_ADDR_W-1:0] awaddr;
-  logic [           7:0] awlen;
-  logic [           2:0] awsize;
-  logic [           1:0] awburst;
-  logic [           3:0] awcache;
-  logic [           2:0] awprot;
-  logic                  awvalid;
-  logic                  awready;
-  logic [AXI_DATA_W-1:0] wdata;
-  logic [          15:0] wstrb;
-  logic                  wlast;
-  logic                  wvalid;
-  logic                  wready;
-  logic [           1:0] bresp;
-  logic                  bvalid;
-  logic                  bready;
+  logic     [  AXI_ID_W-1:0] awid;
+  logic     [AXI_ADDR_W-1:0] awaddr;
+  logic     [           7:0] awlen;
+  logic     [           2:0] awsize;
+  logic     [           1:0] awburst;
+  logic     [           3:0] awcache;
+  logic     [           2:0] awprot;
+  logic                      awvalid;
+  logic                      awready;
+  logic     [AXI_DATA_W-1:0] wdata;
+  logic     [          15:0] wstrb;
+  logic                      wlast;
+  logic                      wvalid;
+  logic                      wready;
+  logic     [           1:0] bresp;
+  logic                      bvalid;
+  logic                      bready;
+  inj_req_t                  inj;
+  logic                      inj_done;
 
   klt_dma u_dma (
       .clk          (clk),
@@ -78,13 +83,12 @@ module tb_dma;
       .m_axi_bresp  (bresp),
       .m_axi_bvalid (bvalid),
       .m_axi_bready (bready),
-      .fault        (fault)
+      .fault        (fault),
+      .inj          (inj),
+      .inj_done     (inj_done)
   );
 
   assign frame.flush = 1'b0;
-  assign stats.bank_valid = 1'b0;
-  assign stats.bank = 1'b0;
-  assign stats.rd_data = '0;
 
   // Cycle counter and watchdog
   always @(posedge clk) begin
@@ -116,8 +120,10 @@ module tb_dma;
   longint unsigned last_due;
   logic hold_b;
 
-  // Error injection: the burst with this AW index gets this response
+  // Error injection: the burst with this AW index, or the burst that ends at
+  // this address, gets this response
   int error_index;
+  longint unsigned error_end;
   logic [1:0] error_resp;
 
   function automatic logic chance(int unsigned percent);
@@ -178,7 +184,8 @@ module tb_dma;
           if (due <= last_due) due = last_due + 1;
           last_due = due;
           response.time_due = due;
-          response.resp = (int'(head.index) == error_index) ? error_resp : 2'b00;
+          response.resp = (int'(head.index) == error_index
+                           || head.addr + 16 * (head.len + 1) == error_end) ? error_resp : 2'b00;
           b_queue.push_back(response);
           void'(aw_queue.pop_front());
           beat_in_burst = 0;
@@ -200,6 +207,127 @@ module tb_dma;
     end
   end
 
+  // Frames as granted
+  typedef struct {
+    int unsigned     number;
+    int unsigned     width;
+    int unsigned     height;
+    format_e         format;
+    longint unsigned y_base;
+    longint unsigned uv_base;
+    int unsigned     y_stride;
+    int unsigned     uv_stride;
+    logic            stats;
+    longint unsigned stats_base;
+    logic            test;
+    logic [31:0]     expect_y;
+    logic [31:0]     expect_uv;
+    logic [31:0]     expect_stats;
+    int              error_word;
+  } frame_t;
+
+  frame_t frames[int unsigned];
+  logic stats_expected[int unsigned];
+
+  // Statistics source: banks in frame order, each presented until released
+  typedef struct {
+    int unsigned     number;
+    longint unsigned ready_cycle;
+    int              error_word;
+  } bank_t;
+
+  bank_t bank_queue[$];
+  logic [AXI_DATA_W-1:0] bank_words[int unsigned][$];
+  int unsigned bank_reads[int unsigned];
+  int unsigned bank_released[int unsigned];
+  logic bank_parity;
+  logic read_stage1;
+  logic [8:0] read_addr1;
+  int unsigned release_hold;
+  int unsigned stats_model_errors;
+
+  function automatic logic [AXI_DATA_W-1:0] random_word();
+    return {$urandom(), $urandom(), $urandom(), $urandom()};
+  endfunction
+
+  // Make the bank of a frame whose status will not be aborted
+  task automatic provide_bank(input int unsigned number);
+    bank_t entry;
+    if (!bank_words.exists(number)) begin
+      for (int word = 0; word < STATS_WORDS; word++) begin
+        bank_words[number].push_back(random_word());
+      end
+    end
+    entry.number = number;
+    entry.ready_cycle = cycle + $urandom_range(12);
+    entry.error_word = frames.exists(number) ? frames[number].error_word : -1;
+    bank_reads[number] = 0;
+    bank_queue.push_back(entry);
+    while (cycle < entry.ready_cycle) @(posedge clk);
+  endtask
+
+  assign stats.bank = bank_parity;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      read_stage1 <= 1'b0;
+      stats.bank_valid <= 1'b0;
+      bank_parity <= 1'b0;
+      stats.rd_data <= 'x;
+      stats.rd_error <= 1'b0;
+      release_hold = 0;
+    end else begin
+      // Answer reads two cycles after rd_en
+      read_stage1 <= stats.rd_en;
+      read_addr1 <= stats.rd_addr;
+      stats.rd_data <= 'x;
+      stats.rd_error <= 1'b0;
+      if (read_stage1) begin
+        if (bank_queue.size() == 0) begin
+          $error("statistics data owed with no bank");
+          stats_model_errors++;
+        end else begin
+          stats.rd_data  <= bank_words[bank_queue[0].number][read_addr1];
+          stats.rd_error <= (int'(read_addr1) == bank_queue[0].error_word);
+        end
+      end
+      if (stats.rd_en) begin
+        if (!stats.bank_valid || release_hold != 0) begin
+          $error("statistics read without a bank");
+          stats_model_errors++;
+        end else begin
+          if (int'(stats.rd_addr) != bank_reads[bank_queue[0].number]) begin
+            $error("bank of frame %0d: word %0d read, expected %0d", bank_queue[0].number,
+                   stats.rd_addr, bank_reads[bank_queue[0].number]);
+            stats_model_errors++;
+          end
+          bank_reads[bank_queue[0].number]++;
+        end
+      end
+
+      // End bank_valid in the next cycle or one later
+      if (stats.release_bank) begin
+        if (!stats.bank_valid || release_hold != 0) begin
+          $error("statistics bank released while none is presented");
+          stats_model_errors++;
+        end else begin
+          bank_released[bank_queue[0].number] = bank_reads[bank_queue[0].number];
+          if ($urandom_range(1) == 0) begin
+            void'(bank_queue.pop_front());
+            bank_parity <= !bank_parity;
+          end else begin
+            release_hold = 1;
+          end
+        end
+      end else if (release_hold != 0) begin
+        release_hold = 0;
+        void'(bank_queue.pop_front());
+        bank_parity <= !bank_parity;
+      end
+      stats.bank_valid <= (bank_queue.size() != 0) && (bank_queue[0].ready_cycle <= cycle + 1);
+    end
+  end
+
   // Sequencer side
   logic [TAG_W-1:0] abort_request[$];
   int unsigned records_done;
@@ -208,9 +336,11 @@ module tb_dma;
   int unsigned timeout_faults;
   int unsigned bus_faults;
   int unsigned data_faults;
+  int unsigned test_faults;
+  int unsigned test_faults_expected;
+  int unsigned inj_done_count;
   int unsigned corrected_total;
   logic flipping;
-  logic bus_stalled;
   int unsigned flip_bits;
 
   // Flip bits in the words held by the Y FIFO, as an upset would
@@ -241,11 +371,30 @@ module tb_dma;
       if (fault.fault[FLT_BUS_TIMEOUT]) timeout_faults++;
       if (fault.fault[FLT_BUS_ERROR]) bus_faults++;
       if (fault.fault[FLT_ECC_DATA]) data_faults++;
+      if (fault.fault[FLT_TEST_FRAME]) test_faults++;
+      if (inj_done) inj_done_count++;
       corrected_total += fault.corrected;
     end
   end
 
+  // Drop the injection request in the cycle after it was applied
+  always @(posedge clk) begin
+    if (inj_done) inj.arm <= 1'b0;
+  end
+
+  task automatic arm_injection(input inj_target_e target, input logic double_flip,
+                               input int unsigned bit_index);
+    @(negedge clk);
+    inj.target      = target;
+    inj.double_flip = double_flip;
+    inj.bit_index   = INJ_BIT_W'(bit_index);
+    inj.arm         = 1'b1;
+  endtask
+
+  logic abort_seen[int unsigned];
+
   task automatic send_abort(input logic [TAG_W-1:0] tag);
+    abort_seen[tag] = 1'b1;
     @(negedge clk);
     desc.abort     = 1'b1;
     desc.abort_tag = tag;
@@ -266,19 +415,6 @@ module tb_dma;
   end
 
   // Frame bookkeeping
-  typedef struct {
-    int unsigned     number;
-    int unsigned     width;
-    int unsigned     height;
-    format_e         format;
-    longint unsigned y_base;
-    longint unsigned uv_base;
-    int unsigned     y_stride;
-    int unsigned     uv_stride;
-    logic            aborted;
-  } frame_t;
-
-  frame_t frames[int unsigned];
   logic [7:0] expected[longint unsigned];
   logic [7:0] frame_expected[int unsigned][longint unsigned];
   int unsigned current_frame;
@@ -287,6 +423,7 @@ module tb_dma;
   int unsigned beat_stall_run;
   int unsigned beat_stall_max;
   int unsigned fifo_max;
+  int unsigned sample_salt;
 
   function automatic logic [31:0] crc32(input logic [7:0] data[$]);
     logic [31:0] crc;
@@ -302,6 +439,20 @@ module tb_dma;
 
   logic [7:0] y_bytes [int unsigned][$];
   logic [7:0] uv_bytes[int unsigned][$];
+
+  // Sample of a frame at a place, known before the frame is streamed
+  function automatic logic [9:0] sample_at(input int unsigned number, input int unsigned plane,
+                                           input int unsigned row, input int unsigned column);
+    logic [31:0] hash;
+    hash = sample_salt ^ (number * 32'h9E37_79B1) ^ (plane * 32'h7FEB_352D)
+        ^ (row * 32'h85EB_CA6B) ^ (column * 32'hC2B2_AE35);
+    hash ^= hash >> 15;
+    hash *= 32'h2C1B_3C6D;
+    hash ^= hash >> 12;
+    hash *= 32'h297A_2D39;
+    hash ^= hash >> 15;
+    return hash[9:0];
+  endfunction
 
   // Name the plane rather than pass its queue, because Verilator takes no ref to an array element
   function automatic void put_sample(input format_e format, input longint unsigned addr,
@@ -328,51 +479,96 @@ module tb_dma;
     end
   endfunction
 
-  // Stream one frame like the colour unit, stopping at an abort of its tag
-  task automatic stream_frame(input frame_t info, input int unsigned stop_row,
-                              input logic full_rate);
+  // Work out the plane bytes of a frame and their CRCs
+  function automatic void prepare_frame(input frame_t info);
     int unsigned sample_bytes;
-    logic [TAG_W-1:0] tag;
-    tag = TAG_W'(info.number);
     current_frame = info.number;
     sample_bytes = (info.format == FMT_P010) ? 2 : 1;
     y_bytes[info.number] = {};
     uv_bytes[info.number] = {};
     for (int unsigned row = 0; row < info.height; row++) begin
+      for (int unsigned column = 0; column < info.width; column++) begin
+        put_sample(info.format, info.y_base + row * info.y_stride + sample_bytes * column,
+                   sample_at(info.number, 0, row, column), info.number, 1'b0);
+      end
+      if (row[0]) begin
+        for (int unsigned column = 0; column < info.width; column++) begin
+          put_sample(info.format, info.uv_base + (row / 2) * info.uv_stride + sample_bytes * column,
+                     sample_at(info.number, 1, row, column), info.number, 1'b1);
+        end
+      end
+    end
+  endfunction
+
+  // Bytes and CRC of a frame's statistics block
+  function automatic logic [31:0] block_crc(input int unsigned number);
+    logic [7:0] bytes[$];
+    for (int word = 0; word < STATS_WORDS; word++) begin
+      for (int byte_index = 0; byte_index < 16; byte_index++) begin
+        bytes.push_back(bank_words[number][word][8*byte_index+:8]);
+      end
+    end
+    return crc32(bytes);
+  endfunction
+
+  function automatic void expect_block(input int unsigned number);
+    for (int word = 0; word < STATS_WORDS; word++) begin
+      for (int byte_index = 0; byte_index < 16; byte_index++) begin
+        frame_expected[number][frames[number].stats_base+16*word+byte_index] =
+            bank_words[number][word][8*byte_index+:8];
+      end
+    end
+  endfunction
+
+  // Stream one frame like the colour unit, stopping at an abort of its tag.
+  // The last uv_tail_held chroma beats are left for send_uv_tail.
+  int unsigned uv_tail_held;
+
+  task automatic send_uv_tail(input frame_t info, input int unsigned count);
+    for (int unsigned pair = info.width / 2 - count; pair < info.width / 2; pair++) begin
+      @(negedge clk);
+      uv_in.valid = 1'b1;
+      uv_in.sof = 1'b0;
+      uv_in.eol = (pair == info.width / 2 - 1);
+      uv_in.data = {
+        sample_at(info.number, 1, info.height - 1, 2 * pair + 1),
+        sample_at(info.number, 1, info.height - 1, 2 * pair)
+      };
+      do @(posedge clk); while (!uv_in.ready);
+      @(negedge clk);
+      uv_in.valid = 1'b0;
+    end
+  endtask
+
+  task automatic stream_frame(input frame_t info, input int unsigned stop_row,
+                              input logic full_rate);
+    logic [TAG_W-1:0] tag;
+    tag = TAG_W'(info.number);
+    for (int unsigned row = 0; row < info.height; row++) begin
       if (row == stop_row) return;
       for (int unsigned pair = 0; pair < info.width / 2; pair++) begin
-        logic [9:0] luma[2];
-        logic [9:0] chroma[2];
         logic y_pending;
         logic uv_pending;
-        // The flush that follows a bus error ends the stream between beats
-        if (bus_error_seen.exists(tag)) return;
+        // The flush that comes with an abort ends the stream between beats
+        if (bus_error_seen.exists(tag) || abort_seen.exists(tag)) return;
         if (!full_rate && chance(gap_percent)) begin
           repeat ($urandom_range(1, 4)) @(negedge clk);
         end
-        for (int lane = 0; lane < 2; lane++) begin
-          luma[lane]   = 10'($urandom());
-          chroma[lane] = 10'($urandom());
-          put_sample(info.format,
-                     info.y_base + row * info.y_stride + sample_bytes * (2 * pair + lane),
-                     luma[lane], info.number, 1'b0);
-        end
         y_in.valid = 1'b1;
-        y_in.sof   = (row == 0) && (pair == 0);
-        y_in.eol   = (pair == info.width / 2 - 1);
-        y_in.data  = {luma[1], luma[0]};
-        y_pending  = 1'b1;
-        uv_pending = row[0];
-        if (row[0]) begin
-          for (int lane = 0; lane < 2; lane++) begin
-            put_sample(info.format,
-                       info.uv_base + (row / 2) * info.uv_stride + sample_bytes * (2 * pair + lane),
-                       chroma[lane], info.number, 1'b1);
-          end
+        y_in.sof = (row == 0) && (pair == 0);
+        y_in.eol = (pair == info.width / 2 - 1);
+        y_in.data = {
+          sample_at(info.number, 0, row, 2 * pair + 1), sample_at(info.number, 0, row, 2 * pair)
+        };
+        y_pending = 1'b1;
+        uv_pending = row[0] && !(row == info.height - 1 && pair + uv_tail_held >= info.width / 2);
+        if (uv_pending) begin
           uv_in.valid = 1'b1;
-          uv_in.sof   = (row == 1) && (pair == 0);
-          uv_in.eol   = (pair == info.width / 2 - 1);
-          uv_in.data  = {chroma[1], chroma[0]};
+          uv_in.sof = (row == 1) && (pair == 0);
+          uv_in.eol = (pair == info.width / 2 - 1);
+          uv_in.data = {
+            sample_at(info.number, 1, row, 2 * pair + 1), sample_at(info.number, 1, row, 2 * pair)
+          };
         end
         while (y_pending || uv_pending) begin
           @(posedge clk);
@@ -392,26 +588,40 @@ module tb_dma;
     end
   endtask
 
-  // Hand a descriptor to the DMA
+  // Hand a descriptor to the DMA once the bank the frame will fill is free
   task automatic grant_frame(input frame_t info);
     frames[info.number] = info;
+    abort_seen.delete(TAG_W'(info.number));
+    if (!y_bytes.exists(info.number)) prepare_frame(info);
+    while (bank_queue.size() >= 2) @(negedge clk);
     @(negedge clk);
-    cfg.geom.width    = WIDTH_W'(info.width);
-    cfg.geom.height   = HEIGHT_W'(info.height);
-    cfg.dma.format    = info.format;
-    cfg.dma.y_base    = AXI_ADDR_W'(info.y_base);
-    cfg.dma.uv_base   = AXI_ADDR_W'(info.uv_base);
-    cfg.dma.y_stride  = 16'(info.y_stride);
-    cfg.dma.uv_stride = 16'(info.uv_stride);
-    desc.desc_valid   = 1'b1;
-    desc.desc_tag     = TAG_W'(info.number);
-    desc.desc_frame   = info.number;
+    cfg.geom.width           = WIDTH_W'(info.width);
+    cfg.geom.height          = HEIGHT_W'(info.height);
+    cfg.dma.format           = info.format;
+    cfg.dma.y_base           = AXI_ADDR_W'(info.y_base);
+    cfg.dma.uv_base          = AXI_ADDR_W'(info.uv_base);
+    cfg.dma.y_stride         = 16'(info.y_stride);
+    cfg.dma.uv_stride        = 16'(info.uv_stride);
+    cfg.dma.stats_enable     = info.stats;
+    cfg.dma.stats_base       = AXI_ADDR_W'(info.stats_base);
+    cfg.dma.expect_crc_y     = info.expect_y;
+    cfg.dma.expect_crc_uv    = info.expect_uv;
+    cfg.dma.expect_crc_stats = info.expect_stats;
+    desc.desc_valid          = 1'b1;
+    desc.desc_tag            = TAG_W'(info.number);
+    desc.desc_frame          = info.number;
+    desc.desc_test           = info.test;
     do @(posedge clk); while (!desc.desc_ready);
     @(negedge clk);
     desc.desc_valid = 1'b0;
+    cfg.dma = 'x;
+    cfg.dma.meta_base = AXI_ADDR_W'(META_BASE);
+    cfg.dma.resp_limit = resp_limit;
   endtask
 
+  // Push the status, after the statistics bank when the frame was not aborted
   task automatic push_status(input int unsigned number, input logic aborted);
+    if (!aborted) provide_bank(number);
     @(negedge clk);
     desc.status_valid     = 1'b1;
     desc.status_tag       = TAG_W'(number);
@@ -431,12 +641,15 @@ module tb_dma;
     end
   end
 
-  // Check one frame's record and, if clean, its planes
+  // Check one frame's record and, if clean, its planes and statistics block
   task automatic check_frame(input int unsigned number, input logic expect_aborted,
                              input logic expect_bus);
     frame_t info;
     longint unsigned record_addr;
     logic [31:0] word[8];
+    logic expect_stats;
+    logic expect_fail;
+    logic [31:0] stats_crc;
     info = frames[number];
     record_addr = META_BASE + 32 * (number % 16);
     for (int index = 0; index < 8; index++) begin
@@ -446,18 +659,43 @@ module tb_dma;
         word[index][8*byte_index+:8] = memory.exists(addr) ? memory[addr] : 8'hxx;
       end
     end
+
+    // Work out the expected status bits
+    expect_stats = info.stats && !expect_aborted;
+    stats_crc = expect_stats ? block_crc(number) : 32'b0;
+    expect_fail = info.test &&
+        (expect_aborted || crc32(y_bytes[number]) != info.expect_y || crc32(uv_bytes[number]) !=
+         info.expect_uv || (info.stats && stats_crc != info.expect_stats));
+    if (expect_fail) test_faults_expected++;
+
     if (word[0] !== number) begin
       $error("frame %0d: record frame count %h", number, word[0]);
       errors_seen++;
     end
-    if (word[1][STATUS_ABORTED] !== expect_aborted || word[1][STATUS_BUS] !== expect_bus) begin
-      $error("frame %0d: record status %h, expected aborted %0d bus %0d", number, word[1],
-             expect_aborted, expect_bus);
+    if (word[1] !== {25'b0, expect_fail, info.test, expect_stats, word[1][3:2], expect_bus,
+                     expect_aborted}) begin
+      $error("frame %0d: record status %h, expected aborted %0d bus %0d stats %0d test %0d %0d",
+             number, word[1], expect_aborted, expect_bus, expect_stats, info.test, expect_fail);
       errors_seen++;
     end
     if (word[4] !== number * 3 || word[6] !== {4'b0, 12'(info.height), 4'b0, 12'(info.width)}) begin
       $error("frame %0d: record words 4 and 6 are %h %h", number, word[4], word[6]);
       errors_seen++;
+    end
+    if (word[7] !== stats_crc) begin
+      $error("frame %0d: statistics CRC %h, expected %h", number, word[7], stats_crc);
+      errors_seen++;
+    end
+    stats_expected[number] = expect_stats;
+    if (expect_stats) expect_block(number);
+    if (!info.stats) begin
+      for (int unsigned offset = 0; offset < BLOCK_BYTES; offset += 16) begin
+        if (memory.exists(info.stats_base + offset)) begin
+          $error("frame %0d: statistics block written with statistics off", number);
+          errors_seen++;
+          break;
+        end
+      end
     end
     if (!expect_aborted && frame_expected.exists(number)) begin
       foreach (frame_expected[number][addr]) expected[addr] = frame_expected[number][addr];
@@ -472,7 +710,7 @@ module tb_dma;
     end
   endtask
 
-  // Compare every expected plane byte of clean frames
+  // Compare every expected plane and block byte of clean frames
   task automatic check_memory();
     int unsigned mismatches;
     mismatches = 0;
@@ -507,7 +745,13 @@ module tb_dma;
     info.uv_stride = row_bytes + 16 * (pad + 1);
     info.y_base = 64'h1_0000_0000 + 64'h0010_0000 * number + 16 * $urandom_range(255);
     info.uv_base = 64'h2_0000_0000 + 64'h0010_0000 * number + 16 * $urandom_range(255);
-    info.aborted = 1'b0;
+    info.stats = 1'b0;
+    info.stats_base = 64'h3_0000_0000 + 64'h0001_0000 * number + 16 * $urandom_range(255);
+    info.test = 1'b0;
+    info.expect_y = '0;
+    info.expect_uv = '0;
+    info.expect_stats = '0;
+    info.error_word = -1;
     return info;
   endfunction
 
@@ -531,12 +775,14 @@ module tb_dma;
           $urandom_range(
               300)
       );
+      info.stats = chance(stats_percent);
       grant_frame(info);
       stream_frame(info, info.height, full_rate);
       push_status(info.number, 1'b0);
       frame_number++;
-      $display("[%0d] frame %0d: %0dx%0d %s streamed", cycle, info.number, info.width, info.height,
-               info.format == FMT_P010 ? "P010" : "NV12");
+      $display("[%0d] frame %0d: %0dx%0d %s%s streamed", cycle, info.number, info.width,
+               info.height, info.format == FMT_P010 ? "P010" : "NV12",
+               info.stats ? " with statistics" : "");
     end
     wait_records(frame_number);
     for (int unsigned number = first; number < frame_number; number++) begin
@@ -549,9 +795,19 @@ module tb_dma;
     if (!$value$plusargs("mode=%s", mode)) mode = "clean";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    sample_salt = $urandom();
+    uv_tail_held = 0;
+    stats_percent = 0;
+    resp_limit = 16'hFFFF;
+    error_end = 0;
+    test_faults = 0;
+    test_faults_expected = 0;
+    inj_done_count = 0;
+    stats_model_errors = 0;
+    inj = '0;
     drop_percent = 25;
-    latency_max  = 300;
-    latency_min  = 1;
+    latency_max = 300;
+    latency_min = 1;
     void'($value$plusargs("latency=%d", latency_max));
     if (!$value$plusargs("aw_drop=%d", aw_drop_percent)) aw_drop_percent = drop_percent;
     gap_percent = 20;
@@ -581,6 +837,7 @@ module tb_dma;
     desc.desc_valid = 1'b0;
     desc.desc_tag = '0;
     desc.desc_frame = '0;
+    desc.desc_test = 1'b0;
     desc.status_valid = 1'b0;
     desc.status_tag = '0;
     desc.status_corrected = '0;
@@ -610,12 +867,22 @@ module tb_dma;
       "reset": run_reset();
       "measure": run_measure();
       "ecc": run_ecc();
+      "stats": run_stats();
+      "stats_errors": run_stats_errors();
+      "test_frame": run_test_frames();
+      "inject": run_inject();
+      "flush": run_flush();
       default: $fatal(1, "unknown mode %s", mode);
     endcase
 
-    repeat (20) @(negedge clk);
+    repeat (40) @(negedge clk);
     if (!u_dma.idle) begin
       $error("DMA not idle at the end");
+      errors_seen++;
+    end
+    check_banks();
+    if (test_faults != test_faults_expected) begin
+      $error("%0d TEST_FRAME pulses, expected %0d", test_faults, test_faults_expected);
       errors_seen++;
     end
     if (errors_seen != 0) $fatal(1, "%0d checks failed", errors_seen);
@@ -759,7 +1026,8 @@ module tb_dma;
   // Withheld response raises the timeout fault
   task automatic run_timeout();
     frame_t info;
-    cfg.dma.resp_limit = 16'd400;
+    resp_limit = 16'd400;
+    cfg.dma.resp_limit = resp_limit;
     run_clean(1, 1'b0);
     if (timeout_faults != 0) begin
       $error("timeout fault with responses inside the limit");
@@ -806,17 +1074,24 @@ module tb_dma;
     last_due            = 0;
     info                = make_frame(frame_number, 64, 16, FMT_NV12, 0);
     frames[info.number] = info;
-    cfg.geom.width      = WIDTH_W'(info.width);
-    cfg.geom.height     = HEIGHT_W'(info.height);
-    cfg.dma.format      = info.format;
-    cfg.dma.y_base      = AXI_ADDR_W'(info.y_base);
-    cfg.dma.uv_base     = AXI_ADDR_W'(info.uv_base);
-    cfg.dma.y_stride    = 16'(info.y_stride);
-    cfg.dma.uv_stride   = 16'(info.uv_stride);
-    desc.desc_valid     = 1'b1;
-    desc.desc_tag       = TAG_W'(info.number);
-    desc.desc_frame     = info.number;
-    rst                 = 1'b0;
+    prepare_frame(info);
+    cfg.dma.stats_enable     = 1'b0;
+    cfg.dma.expect_crc_y     = '0;
+    cfg.dma.expect_crc_uv    = '0;
+    cfg.dma.expect_crc_stats = '0;
+    cfg.dma.stats_base       = '0;
+    desc.desc_test           = 1'b0;
+    cfg.geom.width           = WIDTH_W'(info.width);
+    cfg.geom.height          = HEIGHT_W'(info.height);
+    cfg.dma.format           = info.format;
+    cfg.dma.y_base           = AXI_ADDR_W'(info.y_base);
+    cfg.dma.uv_base          = AXI_ADDR_W'(info.uv_base);
+    cfg.dma.y_stride         = 16'(info.y_stride);
+    cfg.dma.uv_stride        = 16'(info.uv_stride);
+    desc.desc_valid          = 1'b1;
+    desc.desc_tag            = TAG_W'(info.number);
+    desc.desc_frame          = info.number;
+    rst                      = 1'b0;
     fork
       begin
         do @(posedge clk); while (!desc.desc_ready);
@@ -877,41 +1152,24 @@ module tb_dma;
   endtask
 
   task automatic stream_row(input frame_t info, input int unsigned row);
-    int unsigned sample_bytes;
-    sample_bytes  = (info.format == FMT_P010) ? 2 : 1;
-    current_frame = info.number;
-    if (row == 0) begin
-      y_bytes[info.number]  = {};
-      uv_bytes[info.number] = {};
-    end
     for (int unsigned pair = 0; pair < info.width / 2; pair++) begin
-      logic [9:0] luma[2];
-      logic [9:0] chroma[2];
       logic y_pending;
       logic uv_pending;
-      for (int lane = 0; lane < 2; lane++) begin
-        luma[lane]   = 10'($urandom());
-        chroma[lane] = 10'($urandom());
-        put_sample(info.format,
-                   info.y_base + row * info.y_stride + sample_bytes * (2 * pair + lane), luma[lane],
-                   info.number, 1'b0);
-      end
       y_in.valid = 1'b1;
-      y_in.sof   = (row == 0) && (pair == 0);
-      y_in.eol   = (pair == info.width / 2 - 1);
-      y_in.data  = {luma[1], luma[0]};
-      y_pending  = 1'b1;
+      y_in.sof = (row == 0) && (pair == 0);
+      y_in.eol = (pair == info.width / 2 - 1);
+      y_in.data = {
+        sample_at(info.number, 0, row, 2 * pair + 1), sample_at(info.number, 0, row, 2 * pair)
+      };
+      y_pending = 1'b1;
       uv_pending = row[0];
       if (row[0]) begin
-        for (int lane = 0; lane < 2; lane++) begin
-          put_sample(info.format,
-                     info.uv_base + (row / 2) * info.uv_stride + sample_bytes * (2 * pair + lane),
-                     chroma[lane], info.number, 1'b1);
-        end
         uv_in.valid = 1'b1;
-        uv_in.sof   = (row == 1) && (pair == 0);
-        uv_in.eol   = (pair == info.width / 2 - 1);
-        uv_in.data  = {chroma[1], chroma[0]};
+        uv_in.sof = (row == 1) && (pair == 0);
+        uv_in.eol = (pair == info.width / 2 - 1);
+        uv_in.data = {
+          sample_at(info.number, 1, row, 2 * pair + 1), sample_at(info.number, 1, row, 2 * pair)
+        };
       end
       while (y_pending || uv_pending) begin
         @(posedge clk);
@@ -933,6 +1191,365 @@ module tb_dma;
         backlog_max = cycle - (schedule_start + row * 2467 + pair + 1);
       end
     end
+  endtask
+
+  // Every bank released once, read in full when its block was written
+  task automatic check_banks();
+    int unsigned waited;
+    waited = 0;
+    while (bank_queue.size() != 0 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (bank_queue.size() != 0) begin
+      $error("%0d statistics banks never released", bank_queue.size());
+      errors_seen++;
+    end
+    foreach (bank_reads[number]) begin
+      if (!bank_released.exists(number)) begin
+        $error("bank of frame %0d not released", number);
+        errors_seen++;
+      end else if (frames.exists(number) && frames[number].error_word < 0) begin
+        if ((!frames[number].stats && bank_released[number] != 0) || (stats_expected.exists(
+                number
+            ) && stats_expected[number] && bank_released[number] != STATS_WORDS)) begin
+          $error("bank of frame %0d released after %0d reads", number, bank_released[number]);
+          errors_seen++;
+        end
+      end
+    end
+    if (stats_model_errors != 0) errors_seen++;
+    $display("statistics: %0d banks released", bank_released.size());
+  endtask
+
+  // Frames with and without statistics
+  task automatic run_stats();
+    stats_percent = 100;
+    run_clean(3, 1'b0);
+    stats_percent = 0;
+    run_clean(2, 1'b0);
+    stats_percent = 50;
+    run_clean(5, 1'b0);
+    check_memory();
+  endtask
+
+  // One frame with statistics and an error somewhere in the block
+  typedef enum {
+    ERROR_NONE,
+    ERROR_FIRST,
+    ERROR_LAST
+  } burst_error_e;
+
+  task automatic stats_frame(input int error_word, input burst_error_e error_burst,
+                             input logic [1:0] resp, input logic expect_aborted,
+                             input logic expect_bus, input string what);
+    frame_t info;
+    info = make_frame(frame_number, 64, 16, FMT_NV12, 0);
+    info.stats = 1'b1;
+    info.error_word = error_word;
+    case (error_burst)
+      ERROR_FIRST: error_end = (info.stats_base | 255) + 1;
+      ERROR_LAST: error_end = info.stats_base + BLOCK_BYTES;
+      default: error_end = 0;
+    endcase
+    error_resp = resp;
+    grant_frame(info);
+    stream_frame(info, info.height, 1'b0);
+    push_status(info.number, 1'b0);
+    frame_number++;
+    wait_records(frame_number);
+    error_end = 0;
+    check_frame(info.number, expect_aborted, expect_bus);
+    if (expect_bus && !bus_error_seen.exists(TAG_W'(info.number))) begin
+      $error("frame %0d: no bus error reported", info.number);
+      errors_seen++;
+    end
+    bus_error_seen.delete();
+    $display("[%0d] frame %0d: %s checked", cycle, info.number, what);
+  endtask
+
+  task automatic run_stats_errors();
+    int unsigned faults_before;
+    stats_percent = 100;
+    run_clean(1, 1'b0);
+
+    // SLVERR on the last statistics burst, DECERR on the first
+    faults_before = bus_faults;
+    stats_frame(-1, ERROR_LAST, 2'b10, 1'b1, 1'b1, "SLVERR on the last statistics burst");
+    run_clean(1, 1'b0);
+    stats_frame(-1, ERROR_FIRST, 2'b11, 1'b1, 1'b1, "DECERR on the first statistics burst");
+    if (bus_faults != faults_before + 2) begin
+      $error("%0d bus faults for two error responses", bus_faults - faults_before);
+      errors_seen++;
+    end
+    run_clean(1, 1'b0);
+
+    // Double-bit error read from the bank
+    stats_frame($urandom_range(STATS_WORDS - 1), ERROR_NONE, 2'b10, 1'b1, 1'b0,
+                "bank read error at a random word");
+    stats_frame(0, ERROR_NONE, 2'b10, 1'b1, 1'b0, "bank read error on the first word");
+    stats_frame(STATS_WORDS - 1, ERROR_NONE, 2'b10, 1'b1, 1'b0, "bank read error on the last word");
+    run_clean(2, 1'b0);
+
+    // An aborted frame with statistics on has no bank
+    begin
+      frame_t info;
+      info = make_frame(frame_number, 64, 16, FMT_P010, 1);
+      info.stats = 1'b1;
+      grant_frame(info);
+      send_abort(TAG_W'(info.number));
+      push_status(info.number, 1'b1);
+      frame_number++;
+      run_clean(1, 1'b0);
+      check_frame(frame_number - 2, 1'b1, 1'b0);
+    end
+    check_memory();
+  endtask
+
+  // Test frames: compare with the expected CRCs
+  task automatic test_frame(input logic stats_on, input logic [31:0] y_flip,
+                            input logic [31:0] uv_flip, input logic [31:0] stats_flip,
+                            input int unsigned stop_row, input string what);
+    frame_t info;
+    int unsigned expected_before;
+    info = make_frame(
+        frame_number,
+        64 + 32 * $urandom_range(
+            3
+        ),
+        16,
+        format_e'($urandom_range(
+            1
+        )),
+        $urandom_range(
+            4)
+    );
+    info.test = 1'b1;
+    info.stats = stats_on;
+    frames[info.number] = info;
+    prepare_frame(info);
+    if (stats_on) begin
+      bank_words[info.number] = {};
+      for (int word = 0; word < STATS_WORDS; word++) begin
+        bank_words[info.number].push_back(random_word());
+      end
+      info.expect_stats = block_crc(info.number) ^ stats_flip;
+    end
+    info.expect_y   = crc32(y_bytes[info.number]) ^ y_flip;
+    info.expect_uv  = crc32(uv_bytes[info.number]) ^ uv_flip;
+    expected_before = test_faults_expected;
+    grant_frame(info);
+    stream_frame(info, stop_row, 1'b0);
+    if (stop_row < info.height) begin
+      send_abort(TAG_W'(info.number));
+      push_status(info.number, 1'b1);
+    end else begin
+      push_status(info.number, 1'b0);
+    end
+    frame_number++;
+    wait_records(frame_number);
+    repeat (2) @(posedge clk);
+    check_frame(info.number, stop_row < info.height, 1'b0);
+    if (test_faults != test_faults_expected) begin
+      $error("frame %0d: %0d TEST_FRAME pulses, expected %0d", info.number, test_faults,
+             test_faults_expected);
+      errors_seen++;
+    end
+    $display("[%0d] test frame %0d: %s, %0d TEST_FRAME pulse", cycle, info.number, what,
+             test_faults_expected - expected_before);
+  endtask
+
+  task automatic run_test_frames();
+    run_clean(1, 1'b0);
+    test_frame(1'b0, 0, 0, 0, 1000, "match without statistics");
+    test_frame(1'b1, 0, 0, 0, 1000, "match with statistics");
+    test_frame(1'b0, 32'h0000_0001, 0, 0, 1000, "Y CRC differs");
+    test_frame(1'b0, 0, 32'h8000_0000, 0, 1000, "UV CRC differs");
+    test_frame(1'b1, 0, 0, 32'h0001_0000, 1000, "statistics CRC differs");
+    test_frame(1'b1, 0, 0, 0, 3, "aborted");
+    run_clean(1, 1'b0);
+    check_memory();
+  endtask
+
+  // Injection into each FIFO: one flip corrected, two reported
+  task automatic inject_frame(input inj_target_e target, input logic double_flip);
+    frame_t info;
+    int unsigned before_done;
+    int unsigned before_data;
+    logic expect_aborted;
+    info = make_frame(frame_number, 64, 16, format_e'($urandom_range(1)), 0);
+    info.stats = (target == INJ_DMA_STATS);
+    before_done = inj_done_count;
+    before_data = data_faults;
+    corrected_total = 0;
+    arm_injection(target, double_flip, $urandom_range(HALF_CODE_W - 2));
+    grant_frame(info);
+
+    // The recovery after a double flip in a plane FIFO aborts the frame. A
+    // statistics word belongs to a frame that has left the pixel units.
+    expect_aborted = double_flip;
+    if (double_flip && target != INJ_DMA_STATS) begin
+      fork
+        begin
+          while (data_faults == before_data) @(posedge clk);
+          send_abort(TAG_W'(info.number));
+        end
+      join_none
+      stream_frame(info, info.height, 1'b0);
+      while (data_faults == before_data) @(posedge clk);
+      repeat (4) @(posedge clk);
+      push_status(info.number, 1'b1);
+    end else begin
+      stream_frame(info, info.height, 1'b0);
+      push_status(info.number, 1'b0);
+    end
+    frame_number++;
+    wait_records(frame_number);
+    check_frame(info.number, expect_aborted, 1'b0);
+    if (inj_done_count != before_done + 1 || inj.arm) begin
+      $error("target %0d: %0d flips applied", target, inj_done_count - before_done);
+      errors_seen++;
+    end
+    if (!double_flip && (corrected_total != 1 || data_faults != before_data)) begin
+      $error("target %0d: single flip gave %0d corrections and %0d ECC_DATA", target,
+             corrected_total, data_faults - before_data);
+      errors_seen++;
+    end
+    if (double_flip && data_faults == before_data) begin
+      $error("target %0d: double flip raised no ECC_DATA", target);
+      errors_seen++;
+    end
+    $display("[%0d] target %0d, %s flip: %0d corrected, %0d ECC_DATA", cycle, target,
+             double_flip ? "double" : "single", corrected_total, data_faults - before_data);
+  endtask
+
+  task automatic run_inject();
+    inj_target_e targets[3];
+    targets = '{INJ_DMA_Y_FIFO, INJ_DMA_UV_FIFO, INJ_DMA_STATS};
+    stats_percent = 100;
+    run_clean(1, 1'b0);
+    foreach (targets[index]) begin
+      inject_frame(targets[index], 1'b0);
+      inject_frame(targets[index], 1'b1);
+      run_clean(1, 1'b0);
+    end
+
+    // A target of another unit is never applied here
+    arm_injection(INJ_STATS_BANK, 1'b0, 3);
+    run_clean(1, 1'b0);
+    if (!inj.arm) begin
+      $error("injection for another unit was applied");
+      errors_seen++;
+    end
+    inj.arm = 1'b0;
+    check_memory();
+  endtask
+
+  // Offer beats of a frame until one is held for 20 cycles
+  task automatic offer_until_held(input frame_t info);
+    int unsigned held;
+    for (int unsigned pair = 0; pair < info.width / 2; pair++) begin
+      held = 0;
+      @(negedge clk);
+      y_in.valid = 1'b1;
+      y_in.sof = (pair == 0);
+      y_in.eol = 1'b0;
+      y_in.data = {
+        sample_at(info.number, 0, 0, 2 * pair + 1), sample_at(info.number, 0, 0, 2 * pair)
+      };
+      do begin
+        @(posedge clk);
+        if (!y_in.ready) held++;
+      end while (!y_in.ready && held < 20);
+      if (held >= 20) return;
+      @(negedge clk);
+      y_in.valid = 1'b0;
+    end
+    $error("frame %0d: input never held", info.number);
+    errors_seen++;
+  endtask
+
+  // Flush with the DMA input held: the intake holds the first beats of a
+  // frame whose descriptor waits for a slot, and the beat behind them is
+  // withdrawn a cycle after the abort, as the flushed colour unit does
+  task automatic run_flush();
+    frame_t info;
+    int unsigned first;
+    run_clean(1, 1'b0);
+    first  = frame_number;
+    hold_b = 1'b1;
+    for (int index = 0; index < 2; index++) begin
+      info = make_frame(frame_number, 64, 8, FMT_NV12, 0);
+      grant_frame(info);
+      stream_frame(info, info.height, 1'b0);
+      push_status(info.number, 1'b0);
+      frame_number++;
+    end
+    info = make_frame(frame_number, 64, 16, FMT_NV12, 0);
+    fork
+      grant_frame(info);
+    join_none
+    offer_until_held(info);
+    if (!(y_in.valid && !y_in.ready && u_dma.used == '1 && u_dma.u_y.skid_valid
+          && u_dma.u_y.skid_sof)) begin
+      $error("flush case not reached: the input is not held behind a SOF");
+      errors_seen++;
+    end
+    $display("[%0d] frame %0d: input held with both slots in use, flush and abort", cycle,
+             info.number);
+    @(negedge clk);
+    desc.abort     = 1'b1;
+    desc.abort_tag = TAG_W'(info.number);
+    @(negedge clk);
+    desc.abort  = 1'b0;
+    y_in.valid  = 1'b0;
+    uv_in.valid = 1'b0;
+    fork
+      push_status(info.number, 1'b1);
+    join_none
+    frame_number++;
+    repeat (200) @(negedge clk);
+    hold_b = 1'b0;
+    wait_records(frame_number);
+    check_frame(first, 1'b0, 1'b0);
+    check_frame(first + 1, 1'b0, 1'b0);
+    check_frame(first + 2, 1'b1, 1'b0);
+    run_clean(1, 1'b0);
+
+    // The intake holds a SOF of the next frame behind the end of this one,
+    // which still waits for its last chroma beats when the next is aborted
+    info = make_frame(frame_number, 64, 8, FMT_P010, 0);
+    grant_frame(info);
+    uv_tail_held = 2;
+    stream_frame(info, info.height, 1'b0);
+    uv_tail_held = 0;
+    push_status(info.number, 1'b0);
+    frame_number++;
+    begin
+      frame_t next;
+      next = make_frame(frame_number, 64, 16, FMT_NV12, 0);
+      grant_frame(next);
+      offer_until_held(next);
+      if (!(u_dma.aborted == '0 && u_dma.u_y.skid_valid && u_dma.u_y.skid_sof)) begin
+        $error("flush case not reached: no SOF held behind an unfinished frame");
+        errors_seen++;
+      end
+      $display("[%0d] frame %0d: SOF held behind frame %0d, flush and abort", cycle, next.number,
+               info.number);
+      @(negedge clk);
+      desc.abort     = 1'b1;
+      desc.abort_tag = TAG_W'(next.number);
+      @(negedge clk);
+      desc.abort = 1'b0;
+      y_in.valid = 1'b0;
+      push_status(next.number, 1'b1);
+      send_uv_tail(info, 2);
+      frame_number++;
+    end
+    run_clean(2, 1'b0);
+    check_frame(frame_number - 4, 1'b0, 1'b0);
+    check_frame(frame_number - 3, 1'b1, 1'b0);
+    check_memory();
   endtask
 
 endmodule

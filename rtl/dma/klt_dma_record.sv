@@ -1,0 +1,142 @@
+// DMA metadata records
+
+module klt_dma_record
+  import klt_pkg::*;
+  import klt_dma_pkg::*;
+(
+    input  logic                            clk,
+    input  logic                            rst,
+           klt_desc_if.dma                  desc,
+    input  logic           [ DMA_SLOTS-1:0] status_take,
+    input  slot_cfg_t      [ DMA_SLOTS-1:0] slot_cfg,
+    input  logic           [ DMA_SLOTS-1:0] aborted,
+    input  logic           [ DMA_SLOTS-1:0] bus_failed,
+    input  logic           [ DMA_SLOTS-1:0] timed_out,
+    input  logic           [ DMA_SLOTS-1:0] stats_written,
+    input  logic           [ DMA_SLOTS-1:0] stats_failed,
+    input  logic                            input_ptr,
+    input  logic                            y_end,
+    input  logic                            uv_end,
+    input  logic           [          31:0] y_crc,
+    input  logic           [          31:0] uv_crc,
+    input  logic           [          31:0] stats_crc,
+    input  logic                            record_ptr,
+    input  logic                            record_grant,
+    input  logic                            record_done,
+    input  logic                            response,
+    input  logic                            response_error,
+    input  logic                            response_slot,
+    input  logic                            beat_slot,
+    input  logic                            beat_phase,
+    output logic           [AXI_DATA_W-1:0] record_beat,
+    output logic                            test_fault
+);
+
+  logic [DMA_SLOTS-1:0][       31:0] crc_y;
+  logic [DMA_SLOTS-1:0][       31:0] crc_uv;
+  logic [DMA_SLOTS-1:0][       31:0] status_word;
+  logic [DMA_SLOTS-1:0][       31:0] corrected_count;
+  logic [DMA_SLOTS-1:0][FAULT_W-1:0] fault_flags;
+
+  // Status word, with the test frame compare
+  logic [         31:0]              record_status;
+  logic [  FAULT_W-1:0]              record_faults;
+  logic                              record_aborted;
+  logic                              record_stats;
+  logic                              crc_differs;
+
+  assign record_faults  = fault_flags[record_ptr];
+  assign record_aborted = aborted[record_ptr] || status_word[record_ptr][0];
+  assign record_stats   = stats_written[record_ptr] && !stats_failed[record_ptr];
+
+  always_comb begin
+    crc_differs = (crc_y[record_ptr] != slot_cfg[record_ptr].expect_crc_y)
+        || (crc_uv[record_ptr] != slot_cfg[record_ptr].expect_crc_uv);
+    if (slot_cfg[record_ptr].stats_enable) begin
+      crc_differs = crc_differs
+          || ((record_stats ? stats_crc : 32'b0) != slot_cfg[record_ptr].expect_crc_stats);
+    end
+  end
+
+  always_comb begin
+    record_status = '0;
+    record_status[REC_ABORTED] = record_aborted;
+    record_status[REC_BUS_ERROR] = bus_failed[record_ptr];
+    record_status[REC_MALFORMED] = record_faults[FLT_MALFORMED];
+    record_status[REC_RECOVERY] = record_faults[FLT_EB_OVERFLOW] || record_faults[FLT_ECC_DATA]
+        || record_faults[FLT_ECC_CONFIG] || record_faults[FLT_PROGRESS]
+        || record_faults[FLT_COUNTER];
+    record_status[REC_STATS] = record_stats;
+    record_status[REC_TEST_FRAME] = slot_cfg[record_ptr].test;
+    record_status[REC_TEST_FAIL] = slot_cfg[record_ptr].test && (record_aborted || crc_differs);
+  end
+
+  // Latch CRCs, status and the record word
+  always_ff @(posedge clk) begin
+    if (y_end) begin
+      crc_y[input_ptr] <= y_crc;
+    end
+    if (uv_end) begin
+      crc_uv[input_ptr] <= uv_crc;
+    end
+    for (int slot = 0; slot < DMA_SLOTS; slot++) begin
+      if (status_take[slot]) begin
+        corrected_count[slot] <= desc.status_corrected;
+        fault_flags[slot]     <= desc.status_faults;
+        status_word[slot]     <= {31'b0, desc.status_aborted};
+      end
+    end
+    if (record_grant) begin
+      status_word[record_ptr] <= record_status;
+      fault_flags[record_ptr] <= fault_flags[record_ptr]
+          | (FAULT_W'(bus_failed[record_ptr]) << FLT_BUS_ERROR)
+          | (FAULT_W'(timed_out[record_ptr]) << FLT_BUS_TIMEOUT);
+    end
+  end
+
+  // Record beats
+  always_comb begin
+    if (!beat_phase) begin
+      record_beat = {
+        crc_uv[beat_slot], crc_y[beat_slot], status_word[beat_slot], slot_cfg[beat_slot].frame_count
+      };
+    end else begin
+      record_beat = {
+        status_word[beat_slot][REC_STATS] ? stats_crc : 32'b0,
+        4'b0,
+        slot_cfg[beat_slot].height,
+        4'b0,
+        slot_cfg[beat_slot].width,
+        32'(fault_flags[beat_slot]),
+        corrected_count[beat_slot]
+      };
+    end
+  end
+
+  // Done, bus error and test frame reports
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      desc.done      <= 1'b0;
+      desc.bus_error <= 1'b0;
+      test_fault     <= 1'b0;
+    end else begin
+      desc.done      <= record_done;
+      desc.bus_error <= response && response_error;
+      test_fault     <= record_grant && record_status[REC_TEST_FAIL];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (record_done) begin
+      desc.done_tag     <= slot_cfg[response_slot].tag;
+      desc.done_aborted <= status_word[response_slot][0];
+    end
+    if (response && response_error) begin
+      desc.error_tag <= slot_cfg[response_slot].tag;
+    end
+  end
+
+  logic unused_bits;
+  assign unused_bits = ^{record_faults[FAULT_W-1:FLT_COUNTER+1], record_faults[FLT_WATCHDOG:FLT_ECC_STAGING]};
+
+endmodule
