@@ -132,6 +132,11 @@ presented, and the record does not wait for it. ``bank_valid`` is ignored
 for three cycles from each release, so it may fall up to two cycles after
 ``release_bank``.
 
+The corrections reported with each word on ``rd_corrected`` are added to the
+frame's corrected-error count, as are the corrections of the statistics FIFO.
+This holds for every word that arrives, also after the block has been
+stopped, because the statistics unit counts them all in ``CORR_COUNT``.
+
 The block is stopped, and the frame's record marked aborted, when:
 
 * ``rd_error`` is set on a word. No further read is issued and the word and
@@ -141,9 +146,11 @@ The block is stopped, and the frame's record marked aborted, when:
 * a double-bit error is read from the statistics FIFO. The frame has left the
   pixel units, so the recovery that follows would not abort it.
 
-A stopped block issues no further burst. The bursts already granted are
-sent in full, the bank is released once no read is in flight, and the words
-left in the FIFO are then cleared.
+For the two double-bit errors the record also gets the recovery bit and
+``FLT_ECC_DATA`` in its fault word, because ``FLT_ECC_DATA`` starts a
+recovery. A stopped block issues no further burst. The bursts already
+granted are sent in full and stay written, the bank is released once no
+read is in flight, and the words left in the FIFO are then cleared.
 
 Issue
 -----
@@ -180,9 +187,10 @@ bit   set when
 1     a SLVERR or DECERR was returned for one of the frame's plane or
       statistics bursts
 2     ``status_faults`` has ``FLT_MALFORMED``
-3     ``status_faults`` has one of ``FLT_EB_OVERFLOW``, ``FLT_ECC_DATA``,
+3     the fault word has one of ``FLT_EB_OVERFLOW``, ``FLT_ECC_DATA``,
       ``FLT_ECC_CONFIG``, ``FLT_PROGRESS`` or ``FLT_COUNTER`` (the frame
-      went through recovery)
+      went through recovery, or its statistics readout had a double-bit
+      error)
 4     all 256 words of the statistics block were sent and every
       statistics burst was answered OKAY
 5     the descriptor had ``desc_test`` (a test frame)
@@ -193,11 +201,16 @@ bit   set when
 For a test frame, the CRCs are compared in the cycle in which the record is
 granted: the Y and UV CRCs with ``expect_crc_y`` and ``expect_crc_uv``, and,
 when ``DMA_CTRL.STATS`` was set for the frame, record word ``0x1C`` with
-``expect_crc_stats``. A difference, or bit 0, sets bit 6 and pulses
-``FLT_TEST_FRAME`` for one cycle, once per record.
+``expect_crc_stats``. A difference sets bit 6 and pulses ``FLT_TEST_FRAME``
+for one cycle, once per record. An aborted test frame also has bit 6 set but
+pulses no ``FLT_TEST_FRAME``, because the fault that aborted it has already
+been raised.
 
-The fault word of the record is ``status_faults`` with ``FLT_BUS_ERROR`` and
-``FLT_BUS_TIMEOUT`` added when the DMA raised them for the frame's bursts.
+The corrected-error count of the record is ``status_corrected`` plus the
+corrections of the statistics readout, saturating at 2\ :sup:`32` - 1. The
+fault word is ``status_faults`` with ``FLT_BUS_ERROR`` and
+``FLT_BUS_TIMEOUT`` added when the DMA raised them for the frame's bursts,
+and ``FLT_ECC_DATA`` added after a double-bit error in the readout.
 The CRC words are those of the bytes that entered the FIFOs for the frame, so
 for an aborted frame they cover only the data received before the abort (0,
 the CRC of no bytes, when none was received). Word ``0x1C`` is the block's
@@ -260,11 +273,12 @@ presented does not hold them low.
 Errors and injection
 --------------------
 
-The FIFO words and queue entries carry SECDED. A corrected single-bit error
-is counted in ``fault.corrected``. A double-bit error raises ``FLT_ECC_DATA``,
-and the word is sent as read. The recovery that follows aborts the frame in
-flight, and a bad statistics word also stops its block (see `Statistics
-block`_).
+The FIFO words and queue entries carry SECDED. A corrected single-bit error is
+counted in ``fault.corrected``, and one in the statistics FIFO is also added
+to the record of the frame being read out. A double-bit error raises
+``FLT_ECC_DATA``, and the word is sent as read. The recovery that follows
+aborts the frame in flight, and a bad statistics word also stops its block
+(see `Statistics block`_).
 
 Each data FIFO has a ``klt_inj_mask`` at the ``inject`` port of its low half,
 so the flip lands in the first codeword (72 bits) of the next word written.
@@ -312,22 +326,25 @@ Verification
 ------------
 
 The unit testbench (``tb_dma``) drives both inputs the way the colour unit
-does and checks every plane and block byte of every clean frame and every
-record against values it computes itself (zlib CRC-32 included). The samples
-come from a hash of frame, plane, row and column, so the testbench knows a
-frame's CRCs before it streams it. Its memory model drops ``awready`` and
-``wready`` on 25% of cycles, answers after 1 to 300 cycles (700 in one test),
-accepts W ahead of AW and can withhold ``bvalid``. Its statistics source
-holds random banks in frame order, presents each after a random delay,
-answers reads exactly two cycles after ``rd_en``, can set ``rd_error`` on a
-chosen word, drops ``bank_valid`` one or two cycles after a release, and
-checks that every bank is released once and read in order in full when its
-block is written. The bound checker ``klt_dma_chk`` asserts the AXI rules
-(burst length, 4 KB pages, alignment, AW and W stability, WLAST position, at
-most 16 outstanding), the input hold rule (a beat may be withdrawn only in
-the cycle after an abort), the readout rules (reads and releases only while
-a bank is presented, words below 256), that a burst is granted only with its
-words queued, and beat conservation between each FIFO input and W.
+does and checks every plane and block byte of every clean frame and every word
+of every record against values it computes itself (zlib CRC-32 included). The
+expected corrected-error count is the status count plus the corrections that
+its statistics source reported with the words read. The samples come from a
+hash of frame, plane, row and column, so the testbench knows a frame's CRCs
+before it streams it. Its memory model drops ``awready`` and ``wready`` on 25%
+of cycles, answers after 1 to 300 cycles (700 in one test), accepts W ahead of
+AW and can withhold ``bvalid``. Its statistics source holds random banks in
+frame order, presents each after a random delay, answers reads exactly two
+cycles after ``rd_en``, reports one or two corrections on ``rd_corrected``
+with about 3% of the words, can set ``rd_error`` on a chosen word, drops
+``bank_valid`` one or two cycles after a release, and checks that every bank
+is released once and read in order in full when its block is written. The
+bound checker ``klt_dma_chk`` asserts the AXI rules (burst length, 4 KB pages,
+alignment, AW and W stability, WLAST position, at most 16 outstanding), the
+input hold rule (a beat may be withdrawn only in the cycle after an abort),
+the readout rules (reads and releases only while a bank is presented, words
+below 256), that a burst is granted only with its words queued, and beat
+conservation between each FIFO input and W.
 
 ==================  =========================================================
 test                what it covers
@@ -347,20 +364,30 @@ dma_ecc             single-bit flips in the Y FIFO words while a frame
                     then double-bit flips (``FLT_ECC_DATA``), the abort that
                     follows and clean frames
 dma_stats           frames with statistics on, off and mixed at random
-                    bases: block bytes, record CRC, status bit 4, bank
-                    released unread and no block written when off
+                    bases: block bytes, record CRC, status bit 4, readout
+                    corrections in the record, bank released unread and no
+                    block written when off
 dma_stats_errors    SLVERR on the last statistics burst, DECERR on the
                     first, ``rd_error`` on a random, the first and the last
-                    word, and an aborted frame with statistics on, each
-                    followed by clean frames
+                    word (record aborted with the recovery bit and
+                    ``FLT_ECC_DATA``, only words ahead of the error written
+                    and exact), and an aborted frame with statistics on,
+                    each followed by clean frames
 dma_test_frame      test frames that match with and without statistics,
-                    differ in Y, UV or the statistics CRC, and an aborted
-                    one: status bits 5 and 6 and one ``FLT_TEST_FRAME``
-                    pulse per failed record
+                    differ in Y, UV or the statistics CRC, are aborted with
+                    and without a CRC difference, or have ``rd_error`` in
+                    the block: status bits 5 and 6, and one
+                    ``FLT_TEST_FRAME`` pulse per record that differs and is
+                    not aborted
 dma_inject          single and double flips injected into the Y, UV and
                     statistics FIFOs (exactly one correction and memory
-                    exact, or ``FLT_ECC_DATA`` and an aborted record), and a
-                    target of another unit left armed
+                    exact, or ``FLT_ECC_DATA`` and an aborted record), a
+                    statistics FIFO correction counted in the record and a
+                    statistics FIFO double flip giving the recovery bit and
+                    ``FLT_ECC_DATA`` in it, and a target of another unit
+                    left armed
+dma_readout         corrections on every word read, with a bank read error,
+                    statistics FIFO flips and test frames
 dma_flush           an abort with the flush while the input is held: a SOF
                     and the next beat of a frame waiting for a slot, and a
                     SOF waiting behind a frame whose last chroma beats are
@@ -386,9 +413,10 @@ largest lag behind the sensor       0 pairs
 The formal proof ``formal/dma_beats.sby`` runs the DMA with 8-word plane
 FIFOs, 4-entry burst queues, a 16-word statistics FIFO and an 8-entry W
 order queue, at 64x16 frames or at 16x2 frames, whose statistics block
-starts within the bound. Descriptors, aborts, statuses, statistics banks and
-read errors, resets and bus handshakes are free. The data check runs as four
-parallel tasks, one for each plane and format, at 64x16 frames.
+starts within the bound. Descriptors, aborts, statuses, statistics banks,
+read errors and corrections, resets and bus handshakes are free. The data
+check runs as four parallel tasks, one for each plane and format, at 64x16
+frames.
 
 ============  =====  ==========================================================
 task          depth  property

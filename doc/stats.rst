@@ -200,12 +200,14 @@ bits          content
 The bank being filled is only written and the shown bank is only read, so
 the writer and the DMA never meet on one RAM. Both codewords of a read word
 are decoded in the cycle before ``rd_data``. A single-bit error is corrected
-and counted in ``fault.corrected`` (0 to 2 per word). A double-bit error in
-either codeword sets ``rd.rd_error`` with that word and raises
-``FLT_ECC_DATA``. The word is returned as received. ``fault`` and
-``rd_error`` come from flops and are valid in the cycle of ``rd_data``. The
-RAM is not scrubbed, so a word read twice reports its error twice. The
-histogram flops carry no check bits.
+and counted in ``fault.corrected``, and ``rd.rd_corrected`` gives the same
+count (0 to 2) with the word, so that the DMA can add it to the frame's
+record. A double-bit error in either codeword sets ``rd.rd_error`` with that
+word and raises ``FLT_ECC_DATA``. The word is returned as received.
+``fault``, ``rd_corrected`` and ``rd_error`` come from flops and are valid in
+the cycle of ``rd_data``. They are 0 for histogram words, because the
+histogram flops carry no check bits. The RAM is not scrubbed, so a word read
+twice reports its error twice.
 
 Fault injection
 ---------------
@@ -221,8 +223,8 @@ row or a zero record of a zone row below the frame, as the writer order
 above gives. A flipped record that belongs to a frame that is then flushed
 is overwritten by the next frame and never read.
 
-A single flip is corrected and counted when the DMA reads the word, and the
-block is unchanged. A double flip sets ``rd_error`` on that word and raises
+A single flip is corrected when the DMA reads the word, counted on
+``fault.corrected`` and ``rd_corrected``, and the block is unchanged. A double flip sets ``rd_error`` on that word and raises
 ``FLT_ECC_DATA``.
 
 Checker

@@ -22,6 +22,7 @@ module dma_beats_formal
     input logic                             bank_valid,
     input logic [AXI_DATA_W-1:0]            rd_data,
     input logic                             rd_error,
+    input logic [           1:0]            rd_corrected,
     input logic                             awready,
     input logic                             wready,
     input logic                             bvalid,
@@ -104,6 +105,7 @@ module dma_beats_formal
   assign stats.bank = 1'b0;
   assign stats.rd_data = rd_data;
   assign stats.rd_error = rd_error;
+  assign stats.rd_corrected = rd_corrected;
 
   logic [AXI_ADDR_W-1:0] awaddr;
   logic [           7:0] awlen;

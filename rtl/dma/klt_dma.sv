@@ -161,6 +161,7 @@ module klt_dma
   logic                       stats_finished;
   logic                       stats_complete;
   logic                       stats_error;
+  logic [                1:0] stats_read_fixed;
   logic [               31:0] stats_crc;
   logic                       stats_busy;
   logic                       stats_request;
@@ -186,6 +187,7 @@ module klt_dma
       .finished     (stats_finished),
       .written      (stats_complete),
       .read_error   (stats_error),
+      .read_fixed   (stats_read_fixed),
       .crc          (stats_crc),
       .busy         (stats_busy),
       .request      (stats_request),
@@ -205,6 +207,13 @@ module klt_dma
   );
 
   assign data_count[SOURCE_STATS] = DMA_FIFO_COUNT_W'(stats_count);
+
+  // Collect the readout's corrections and errors for the record frame
+  logic [2:0] readout_fixed;
+  logic       readout_error;
+
+  assign readout_fixed = 3'(stats_read_fixed) + 3'(stats_fixed[0]) + 3'(stats_fixed[1]);
+  assign readout_error = stats_error || stats_broken;
 
   // Requests to the arbiter
   logic [REQUESTERS-1:0]                      request;
@@ -373,7 +382,7 @@ module klt_dma
       .timeout        (timeout),
       .timeout_slot   (timeout_slot),
       .stats_busy     (stats_busy),
-      .stats_error    (stats_error || stats_broken),
+      .stats_error    (readout_error),
       .stats_finished (stats_finished),
       .stats_complete (stats_complete),
       .slot_cfg       (slot_cfg),
@@ -417,6 +426,8 @@ module klt_dma
       .y_crc         (y_crc),
       .uv_crc        (uv_crc),
       .stats_crc     (stats_crc),
+      .readout_fixed (readout_fixed),
+      .readout_error (readout_error),
       .record_ptr    (record_ptr),
       .record_grant  (grant[SOURCE_RECORD]),
       .record_done   (record_done),

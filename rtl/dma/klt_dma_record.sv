@@ -20,6 +20,8 @@ module klt_dma_record
     input  logic           [          31:0] y_crc,
     input  logic           [          31:0] uv_crc,
     input  logic           [          31:0] stats_crc,
+    input  logic           [           2:0] readout_fixed,
+    input  logic                            readout_error,
     input  logic                            record_ptr,
     input  logic                            record_grant,
     input  logic                            record_done,
@@ -86,6 +88,16 @@ module klt_dma_record
         status_word[slot]     <= {31'b0, desc.status_aborted};
       end
     end
+
+    // Add the readout's corrections and errors to the record frame. Its status
+    // has been taken already, so the two updates never meet.
+    if (readout_fixed != '0) begin
+      corrected_count[record_ptr] <= (corrected_count[record_ptr] > ~32'(readout_fixed)) ? '1
+          : corrected_count[record_ptr] + 32'(readout_fixed);
+    end
+    if (readout_error) begin
+      fault_flags[record_ptr] <= fault_flags[record_ptr] | FAULT_W'(1 << FLT_ECC_DATA);
+    end
     if (record_grant) begin
       status_word[record_ptr] <= record_status;
       fault_flags[record_ptr] <= fault_flags[record_ptr]
@@ -122,7 +134,7 @@ module klt_dma_record
     end else begin
       desc.done      <= record_done;
       desc.bus_error <= response && response_error;
-      test_fault     <= record_grant && record_status[REC_TEST_FAIL];
+      test_fault     <= record_grant && record_status[REC_TEST_FAIL] && !record_aborted;
     end
   end
 

@@ -15,6 +15,7 @@ module klt_dma_stats
     output logic                                       finished,
     output logic                                       written,
     output logic                                       read_error,
+    output logic            [                     1:0] read_fixed,
     output logic            [                    31:0] crc,
     output logic                                       busy,
     output logic                                       request,
@@ -130,6 +131,10 @@ module klt_dma_stats
   assign arrive = read_landing;
   assign data_push = arrive && !halt && !stats.rd_error;
   assign read_error = arrive && !halt && stats.rd_error;
+
+  // Pass on the corrections of every word that arrives, also after a stop,
+  // because the statistics unit counts each of them in CORR_COUNT
+  assign read_fixed = arrive ? stats.rd_corrected : '0;
 
   // Release the bank once no read is in flight
   always_ff @(posedge clk) begin

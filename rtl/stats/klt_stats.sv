@@ -377,10 +377,12 @@ module klt_stats
   always_ff @(posedge clk) begin
     if (rst) begin
       rd.rd_error     <= 1'b0;
+      rd.rd_corrected <= '0;
       fault.corrected <= '0;
       fault.fault     <= '0;
     end else begin
       rd.rd_error     <= zone_read && zone_broken;
+      rd.rd_corrected <= zone_read ? zone_corrected : '0;
       fault.corrected <= zone_read ? CORR_W'(zone_corrected) : '0;
       fault.fault     <= zone_read && zone_broken ? FAULT_W'(1 << FLT_ECC_DATA) : '0;
     end

@@ -22,6 +22,7 @@ module tb_dma;
   int unsigned latency_min;
   int unsigned gap_percent;
   int unsigned stats_percent;
+  int unsigned fix_percent;
   logic [15:0] resp_limit;
   logic bus_stalled;
   longint unsigned cycle;
@@ -229,6 +230,12 @@ module tb_dma;
   frame_t frames[int unsigned];
   logic stats_expected[int unsigned];
 
+  // Record additions from the readout, and the faults pushed with each status
+  int unsigned readout_fixed[int unsigned];
+  int unsigned fifo_fixed[int unsigned];
+  logic readout_broken[int unsigned];
+  logic [FAULT_W-1:0] pushed_faults[int unsigned];
+
   // Statistics source: banks in frame order, each presented until released
   typedef struct {
     int unsigned     number;
@@ -238,6 +245,7 @@ module tb_dma;
 
   bank_t bank_queue[$];
   logic [AXI_DATA_W-1:0] bank_words[int unsigned][$];
+  logic [1:0] bank_fixes[int unsigned][$];
   int unsigned bank_reads[int unsigned];
   int unsigned bank_released[int unsigned];
   logic bank_parity;
@@ -258,6 +266,12 @@ module tb_dma;
         bank_words[number].push_back(random_word());
       end
     end
+    if (!bank_fixes.exists(number)) begin
+      for (int word = 0; word < STATS_WORDS; word++) begin
+        bank_fixes[number].push_back(chance(fix_percent) ? 2'($urandom_range(2, 1)) : 2'd0);
+      end
+    end
+    readout_fixed[number] = 0;
     entry.number = number;
     entry.ready_cycle = cycle + $urandom_range(12);
     entry.error_word = frames.exists(number) ? frames[number].error_word : -1;
@@ -275,6 +289,7 @@ module tb_dma;
       bank_parity <= 1'b0;
       stats.rd_data <= 'x;
       stats.rd_error <= 1'b0;
+      stats.rd_corrected <= '0;
       release_hold = 0;
     end else begin
       // Answer reads two cycles after rd_en
@@ -282,13 +297,16 @@ module tb_dma;
       read_addr1 <= stats.rd_addr;
       stats.rd_data <= 'x;
       stats.rd_error <= 1'b0;
+      stats.rd_corrected <= '0;
       if (read_stage1) begin
         if (bank_queue.size() == 0) begin
           $error("statistics data owed with no bank");
           stats_model_errors++;
         end else begin
-          stats.rd_data  <= bank_words[bank_queue[0].number][read_addr1];
+          stats.rd_data <= bank_words[bank_queue[0].number][read_addr1];
           stats.rd_error <= (int'(read_addr1) == bank_queue[0].error_word);
+          stats.rd_corrected <= bank_fixes[bank_queue[0].number][read_addr1];
+          readout_fixed[bank_queue[0].number] += bank_fixes[bank_queue[0].number][read_addr1];
         end
       end
       if (stats.rd_en) begin
@@ -627,6 +645,7 @@ module tb_dma;
     desc.status_tag       = TAG_W'(number);
     desc.status_corrected = 32'(number * 3);
     desc.status_faults    = aborted ? FAULT_W'(1 << FLT_MALFORMED) : '0;
+    pushed_faults[number] = desc.status_faults;
     desc.status_aborted   = aborted;
     do @(posedge clk); while (!desc.status_ready);
     @(negedge clk);
@@ -649,6 +668,10 @@ module tb_dma;
     logic [31:0] word[8];
     logic expect_stats;
     logic expect_fail;
+    logic broken;
+    logic [FAULT_W-1:0] faults;
+    int unsigned corrections;
+    logic [31:0] status;
     logic [31:0] stats_crc;
     info = frames[number];
     record_addr = META_BASE + 32 * (number % 16);
@@ -660,26 +683,50 @@ module tb_dma;
       end
     end
 
-    // Work out the expected status bits
+    // Work out the expected status bits and fault flags
+    broken = readout_broken.exists(number) && readout_broken[number];
     expect_stats = info.stats && !expect_aborted;
     stats_crc = expect_stats ? block_crc(number) : 32'b0;
     expect_fail = info.test &&
         (expect_aborted || crc32(y_bytes[number]) != info.expect_y || crc32(uv_bytes[number]) !=
          info.expect_uv || (info.stats && stats_crc != info.expect_stats));
-    if (expect_fail) test_faults_expected++;
+    if (expect_fail && !expect_aborted) test_faults_expected++;
+    faults = pushed_faults.exists(number) ? pushed_faults[number] : '0;
+    if (expect_bus) faults[FLT_BUS_ERROR] = 1'b1;
+    if (broken) faults[FLT_ECC_DATA] = 1'b1;
+    corrections = number * 3;
+    if (readout_fixed.exists(number)) corrections += readout_fixed[number];
+    if (fifo_fixed.exists(number)) corrections += fifo_fixed[number];
 
     if (word[0] !== number) begin
       $error("frame %0d: record frame count %h", number, word[0]);
       errors_seen++;
     end
-    if (word[1] !== {25'b0, expect_fail, info.test, expect_stats, word[1][3:2], expect_bus,
-                     expect_aborted}) begin
-      $error("frame %0d: record status %h, expected aborted %0d bus %0d stats %0d test %0d %0d",
-             number, word[1], expect_aborted, expect_bus, expect_stats, info.test, expect_fail);
+    status = {
+      25'b0,
+      expect_fail,
+      info.test,
+      expect_stats,
+      broken,
+      faults[FLT_MALFORMED],
+      expect_bus,
+      expect_aborted
+    };
+    if (word[1] !== status) begin
+      $error("frame %0d: record status %h, expected %h", number, word[1], status);
       errors_seen++;
     end
-    if (word[4] !== number * 3 || word[6] !== {4'b0, 12'(info.height), 4'b0, 12'(info.width)}) begin
-      $error("frame %0d: record words 4 and 6 are %h %h", number, word[4], word[6]);
+    if (word[4] !== corrections) begin
+      $error("frame %0d: record counts %0d corrections, expected %0d", number, word[4],
+             corrections);
+      errors_seen++;
+    end
+    if ((word[5] & ~(32'd1 << FLT_BUS_TIMEOUT)) !== 32'(faults)) begin
+      $error("frame %0d: record fault flags %h, expected %h", number, word[5], faults);
+      errors_seen++;
+    end
+    if (word[6] !== {4'b0, 12'(info.height), 4'b0, 12'(info.width)}) begin
+      $error("frame %0d: record geometry %h", number, word[6]);
       errors_seen++;
     end
     if (word[7] !== stats_crc) begin
@@ -798,6 +845,7 @@ module tb_dma;
     sample_salt = $urandom();
     uv_tail_held = 0;
     stats_percent = 0;
+    fix_percent = 3;
     resp_limit = 16'hFFFF;
     error_end = 0;
     test_faults = 0;
@@ -871,6 +919,7 @@ module tb_dma;
       "stats_errors": run_stats_errors();
       "test_frame": run_test_frames();
       "inject": run_inject();
+      "readout": run_readout();
       "flush": run_flush();
       default: $fatal(1, "unknown mode %s", mode);
     endcase
@@ -1219,7 +1268,13 @@ module tb_dma;
       end
     end
     if (stats_model_errors != 0) errors_seen++;
-    $display("statistics: %0d banks released", bank_released.size());
+    begin
+      int unsigned fixed_sum;
+      fixed_sum = 0;
+      foreach (readout_fixed[number]) fixed_sum += readout_fixed[number];
+      $display("statistics: %0d banks released, %0d corrections reported with the words read",
+               bank_released.size(), fixed_sum);
+    end
   endtask
 
   // Frames with and without statistics
@@ -1247,6 +1302,7 @@ module tb_dma;
     info = make_frame(frame_number, 64, 16, FMT_NV12, 0);
     info.stats = 1'b1;
     info.error_word = error_word;
+    readout_broken[info.number] = (error_word >= 0);
     case (error_burst)
       ERROR_FIRST: error_end = (info.stats_base | 255) + 1;
       ERROR_LAST: error_end = info.stats_base + BLOCK_BYTES;
@@ -1260,12 +1316,43 @@ module tb_dma;
     wait_records(frame_number);
     error_end = 0;
     check_frame(info.number, expect_aborted, expect_bus);
+    if (error_word >= 0) check_partial_block(info.number);
     if (expect_bus && !bus_error_seen.exists(TAG_W'(info.number))) begin
       $error("frame %0d: no bus error reported", info.number);
       errors_seen++;
     end
     bus_error_seen.delete();
     $display("[%0d] frame %0d: %s checked", cycle, info.number, what);
+  endtask
+
+  // Only words ahead of a read error may be written, each as read
+  task automatic check_partial_block(input int unsigned number);
+    frame_t info;
+    int unsigned written;
+    info = frames[number];
+    written = 0;
+    for (int word = 0; word < STATS_WORDS; word++) begin
+      for (int byte_index = 0; byte_index < 16; byte_index++) begin
+        longint unsigned addr;
+        addr = info.stats_base + 16 * word + byte_index;
+        if (!memory.exists(addr)) continue;
+        if (word >= info.error_word) begin
+          $error("frame %0d: block word %0d written at or after the read error at word %0d",
+                 number, word, info.error_word);
+          errors_seen++;
+          return;
+        end
+        if (memory[addr] !== bank_words[number][word][8*byte_index+:8]) begin
+          $error("frame %0d: block word %0d byte %0d is %h, expected %h", number, word, byte_index,
+                 memory[addr], bank_words[number][word][8*byte_index+:8]);
+          errors_seen++;
+          return;
+        end
+        written++;
+      end
+    end
+    $display("[%0d] frame %0d: %0d block bytes written ahead of the read error at word %0d", cycle,
+             number, written, info.error_word);
   endtask
 
   task automatic run_stats_errors();
@@ -1309,7 +1396,8 @@ module tb_dma;
   // Test frames: compare with the expected CRCs
   task automatic test_frame(input logic stats_on, input logic [31:0] y_flip,
                             input logic [31:0] uv_flip, input logic [31:0] stats_flip,
-                            input int unsigned stop_row, input string what);
+                            input int unsigned stop_row, input int error_word, input string what);
+    logic aborted;
     frame_t info;
     int unsigned expected_before;
     info = make_frame(
@@ -1326,6 +1414,9 @@ module tb_dma;
     );
     info.test = 1'b1;
     info.stats = stats_on;
+    info.error_word = error_word;
+    readout_broken[info.number] = (error_word >= 0);
+    aborted = (stop_row < info.height) || (error_word >= 0);
     frames[info.number] = info;
     prepare_frame(info);
     if (stats_on) begin
@@ -1349,7 +1440,8 @@ module tb_dma;
     frame_number++;
     wait_records(frame_number);
     repeat (2) @(posedge clk);
-    check_frame(info.number, stop_row < info.height, 1'b0);
+    check_frame(info.number, aborted, 1'b0);
+    if (error_word >= 0) check_partial_block(info.number);
     if (test_faults != test_faults_expected) begin
       $error("frame %0d: %0d TEST_FRAME pulses, expected %0d", info.number, test_faults,
              test_faults_expected);
@@ -1361,12 +1453,14 @@ module tb_dma;
 
   task automatic run_test_frames();
     run_clean(1, 1'b0);
-    test_frame(1'b0, 0, 0, 0, 1000, "match without statistics");
-    test_frame(1'b1, 0, 0, 0, 1000, "match with statistics");
-    test_frame(1'b0, 32'h0000_0001, 0, 0, 1000, "Y CRC differs");
-    test_frame(1'b0, 0, 32'h8000_0000, 0, 1000, "UV CRC differs");
-    test_frame(1'b1, 0, 0, 32'h0001_0000, 1000, "statistics CRC differs");
-    test_frame(1'b1, 0, 0, 0, 3, "aborted");
+    test_frame(1'b0, 0, 0, 0, 1000, -1, "match without statistics");
+    test_frame(1'b1, 0, 0, 0, 1000, -1, "match with statistics");
+    test_frame(1'b0, 32'h0000_0001, 0, 0, 1000, -1, "Y CRC differs");
+    test_frame(1'b0, 0, 32'h8000_0000, 0, 1000, -1, "UV CRC differs");
+    test_frame(1'b1, 0, 0, 32'h0001_0000, 1000, -1, "statistics CRC differs");
+    test_frame(1'b1, 0, 0, 0, 3, -1, "aborted");
+    test_frame(1'b0, 32'h0000_0100, 0, 0, 5, -1, "aborted with a Y CRC difference");
+    test_frame(1'b1, 0, 0, 0, 1000, $urandom_range(STATS_WORDS - 1), "read error in the block");
     run_clean(1, 1'b0);
     check_memory();
   endtask
@@ -1388,6 +1482,10 @@ module tb_dma;
     // The recovery after a double flip in a plane FIFO aborts the frame. A
     // statistics word belongs to a frame that has left the pixel units.
     expect_aborted = double_flip;
+    if (target == INJ_DMA_STATS) begin
+      fifo_fixed[info.number] = double_flip ? 0 : 1;
+      readout_broken[info.number] = double_flip;
+    end
     if (double_flip && target != INJ_DMA_STATS) begin
       fork
         begin
@@ -1442,6 +1540,22 @@ module tb_dma;
       errors_seen++;
     end
     inj.arm = 1'b0;
+    check_memory();
+  endtask
+
+  // Corrections on every word read, with read errors and statistics FIFO flips
+  task automatic run_readout();
+    stats_percent = 100;
+    fix_percent   = 100;
+    run_clean(2, 1'b0);
+    stats_frame($urandom_range(STATS_WORDS - 1), ERROR_NONE, 2'b10, 1'b1, 1'b0,
+                "bank read error with every word corrected");
+    inject_frame(INJ_DMA_STATS, 1'b0);
+    inject_frame(INJ_DMA_STATS, 1'b1);
+    test_frame(1'b1, 0, 0, 0, 1000, 0, "read error on the first word");
+    test_frame(1'b1, 0, 0, 32'h0000_0002, 1000, -1, "statistics CRC differs, every word corrected");
+    run_clean(1, 1'b0);
+    fix_percent = 3;
     check_memory();
   endtask
 

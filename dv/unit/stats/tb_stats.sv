@@ -287,6 +287,7 @@ module tb_stats;
   int unsigned word_mismatches;
   int unsigned loose_mismatches;
   int unsigned read_errors;
+  int unsigned read_fixed;
   logic [1:0] pipe_valid;
   logic [1:0][STATS_ADDR_W-1:0] pipe_address;
 
@@ -303,6 +304,11 @@ module tb_stats;
     logic [WORD_W-1:0] want;
     want = reading.info.words[address];
     words_checked++;
+    read_fixed += rd.rd_corrected;
+    if (rd.rd_corrected > 1 || (rd.rd_corrected != 0 && inject != "single")) begin
+      $error("rd_corrected %0d on word %0d with a %s flip", rd.rd_corrected, address, inject);
+      errors_seen++;
+    end
     if (rd.rd_error) begin
       read_errors++;
       read_error_cycles.push_back(cycle);
@@ -619,6 +625,7 @@ module tb_stats;
     cycle = 0;
     errors_seen = 0;
     corrected_total = 0;
+    read_fixed = 0;
     data_faults = 0;
     inj_done_count = 0;
     frames_complete = 0;
@@ -670,10 +677,12 @@ module tb_stats;
 
     // Judge the injection
     if (inject == "single") begin
-      $display("single flip: %0d corrections, %0d ECC_DATA", corrected_total, data_faults);
-      if (inj_done_count != 1 || corrected_total == 0 || data_faults != 0) begin
-        $error("single flip: %0d applied, %0d corrected, %0d ECC_DATA", inj_done_count,
-               corrected_total, data_faults);
+      $display("single flip: %0d corrections, %0d with the words read, %0d ECC_DATA",
+               corrected_total, read_fixed, data_faults);
+      if (inj_done_count != 1 || corrected_total == 0 || data_faults != 0
+          || read_fixed != corrected_total) begin
+        $error("single flip: %0d applied, %0d corrected, %0d with the words read, %0d ECC_DATA",
+               inj_done_count, corrected_total, read_fixed, data_faults);
         errors_seen++;
       end
     end else if (inject == "double") begin
