@@ -343,11 +343,11 @@ frame_N.hex           input frame N, one 12-bit code a line in raster order
 expect.txt            one line a granted frame in grant order: slot, frame
                       count, aborted, format, W, H, Y base, Y stride, UV
                       base, UV stride, record address, statistics block
-                      (0 none, 1 written) and statistics base
+                      (0 none, 1 written, 2 cut short) and statistics base
 y_N.hex, uv_N.hex     rows of each plane without padding, one byte a line,
                       for frames that complete
 stats_N.hex           the 4,096 bytes of the statistics block, for frames
-                      that write one
+                      that write one or may write part of one
 rec_N.hex             the 32 record bytes
 ====================  ======================================================
 
@@ -393,6 +393,14 @@ matches the model byte for byte, and that word 0x1C, when status bit 4 is
 set, equals the CRC-32 of the bytes written. A block written for a frame
 that must not write one shows up as a burst outside every plane and record,
 or as bytes written twice.
+
+A block marked cut short belongs to a frame whose readout ends at a
+double-bit error. It may be missing, so a burst at a later frame's base
+still starts that frame's block, and once its record is in no burst is
+taken for it. When it is there, it must start at its base without a gap,
+end before 4,096 bytes and differ from the model in at most the two bits of
+the injected flip. The campaign also gives such a frame a statistics base
+of its own, so that its bursts cannot be mistaken for the next frame's.
 
 With ``light`` set the scoreboard keeps no plane bytes. It requires the
 bursts of each plane in address order, row after row, folds them into a
@@ -597,7 +605,10 @@ which reads ``dv/lists/perf.list`` (the format of the test lists), writes the
 vectors into ``build/perf/vectors``, runs both frames side by side in the
 simulator from ``dv/top/klt_top_full_rate.f`` (which sizes the sensor model
 for a full frame) and prints the figures. The outstanding bursts are counted
-by the memory model at the AXI ports.
+by the memory model at the AXI ports and at ``u_dma.outstanding``. The FIFO
+peaks are read at ``u_dma.data_count`` (Y, UV and statistics FIFO), the
+paths given in :doc:`dma`, and a run fails if one of them never rises above
+0.
 
 ================================  ===========  ===========
 figure                            P010         NV12
@@ -606,18 +617,21 @@ result                            pass         pass
 cycles, both frames               9,901,404    9,901,404
 bursts                            200,104      102,550
 outstanding bursts, peak          16 of 16     16 of 16
+(ports and inside the DMA)
 elastic buffer peak               45 of 1,024  45 of 1,024
 pairs held at the grants          6 and 6      6 and 6
 commit in the blanking            18,212       18,212
 (cycles from the first register
 write to its end)
-DMA FIFO peaks                    not          not
-                                  measured     measured
+Y FIFO peak                       27 of 256    21 of 256
+UV FIFO peak                      25 of 256    20 of 256
+statistics FIFO peak              32 of 32     32 of 32
 ================================  ===========  ===========
 
-``make perf`` took 411 s on a loaded machine: 222 s for the vectors and the
-rest for both runs side by side. The DMA FIFO peaks are not measured,
-because :doc:`dma` gives no path to the FIFO occupancy yet.
+``make perf`` took 305 s on a loaded machine: 152 s for the vectors and the
+rest for both runs side by side. The plane FIFOs stay below 11% of their
+depth. The statistics FIFO does fill up, and its reader then waits for
+room, which :doc:`dma` allows.
 
 Running
 ~~~~~~~

@@ -3,6 +3,7 @@
 
 import argparse
 import glob
+import io
 import os
 import re
 import shutil
@@ -21,6 +22,9 @@ import gen_vectors as top_vectors  # noqa: E402
 FLT_ECC_DATA = 2
 FLT_ECC_CONFIG = 3
 FLT_ECC_STAGING = 4
+
+# Statistics flag of expect.txt for a block that may be cut short or absent
+STATS_PARTIAL = 2
 
 # Register offsets
 SHD_CTRL = 0x200
@@ -165,7 +169,11 @@ def write_params(directory, params):
 
 
 def write_results(directory, results, configs, overrides=None):
-    """expect.txt and the expected planes, blocks and records, one per result."""
+    """expect.txt and the expected planes, blocks and records, one per result.
+
+    An override with partial_stats keeps the model's block of an aborted frame
+    and marks it in expect.txt as a prefix that may be written.
+    """
     overrides = overrides or {}
     with open(os.path.join(directory, "expect.txt"), "w") as listing:
         for slot, (result, cfg) in enumerate(zip(results, configs)):
@@ -173,15 +181,24 @@ def write_results(directory, results, configs, overrides=None):
             fields.setdefault("crc_stats", 0)
             change = overrides.get(slot, {})
             aborted = bool(change.get("aborted", False))
-            fields.update({key: value for key, value in change.items() if key != "aborted"})
+            partial = bool(change.get("partial_stats", False))
+            fields.update({key: value for key, value in change.items()
+                           if key not in ("aborted", "partial_stats")})
             block = None
-            if cfg["dma"]["stats_enable"] and not aborted:
+            if cfg["dma"]["stats_enable"] and (partial or not aborted):
                 block = top_vectors.statistics_block(result, cfg)
             if aborted:
                 fields["crc_stats"] = 0
-            top_vectors.write_expectation(directory, listing, slot, result, cfg, fields, aborted, block)
+            line = io.StringIO()
+            top_vectors.write_expectation(directory, line, slot, result, cfg, fields, aborted, block)
+            columns = line.getvalue().split()
+            if partial and block is not None:
+                columns[11] = str(STATS_PARTIAL)
+            listing.write(" ".join(columns) + "\n")
             kind = "test frame" if result.get("test") else "sensor frame"
             state = "aborted" if aborted else "good"
+            if partial and block is not None:
+                state += ", statistics block may be cut short"
             print(f"  frame {result['frame_count']}: {kind}, {state}, status {fields['status']:#x}, "
                   f"faults {fields['faults']:#x}", flush=True)
 
@@ -405,6 +422,9 @@ def campaign_test(directory, target, double):
     if double:
         overrides[1] = {"aborted": True, "status": dma.ST_ABORTED | dma.ST_RECOVERY,
                         "faults": 1 << fault_bit(target)}
+        # A readout error ends the block early and keeps the bursts issued before it
+        if target in (13, 14):
+            overrides[1]["partial_stats"] = True
     write_results(directory, results, [decode(entry) for entry in entries], overrides)
     write_params(directory, params)
 

@@ -23,10 +23,12 @@ module klt_tb_scoreboard
     logic [31:0]     crc;
   } group_t;
 
-  // Statistics block presence: none, written and compared
+  // Statistics block presence: none, written in full, or a prefix that may
+  // be missing (a block ended early by an uncorrectable readout error)
   typedef enum int {
     STATS_NONE,
-    STATS_WRITTEN
+    STATS_WRITTEN,
+    STATS_PARTIAL
   } stats_e;
 
   // Expected frames in grant order
@@ -131,7 +133,7 @@ module klt_tb_scoreboard
           stats_base
       );
       if (fields <= 0) break;
-      if (fields != 13 || slot != slots || slot >= MAX_SLOTS || stats > 1)
+      if (fields != 13 || slot != slots || slot >= MAX_SLOTS || stats > 2)
         $fatal(1, "scoreboard: line %0d of expect.txt does not parse", slots + 1);
       slot_count[slot] = count;
       slot_aborted[slot] = aborted != 0;
@@ -254,14 +256,21 @@ module klt_tb_scoreboard
     longint unsigned key;
     group_t group;
 
-    // Start a block at its base address
-    while (next_stats_slot < slots && slot_stats[next_stats_slot] == STATS_NONE) next_stats_slot++;
-    if (next_stats_slot < slots && burst.addr == slot_stats_base[next_stats_slot]) begin
-      group = '0;
-      group.slot = next_stats_slot;
-      group.start_cycle = burst.aw_cycle;
-      stats_groups.push_back(group);
-      next_stats_slot++;
+    // Start a block at its base address. A partial block may be absent, so
+    // the search goes on past it, and past it for good once its record is in,
+    // but never past a block that is owed.
+    for (int candidate = next_stats_slot; candidate < int'(slots); candidate++) begin
+      if (slot_stats[candidate] == STATS_NONE) continue;
+      if (slot_stats[candidate] == STATS_PARTIAL && slot_recorded[candidate]) continue;
+      if (burst.addr == slot_stats_base[candidate]) begin
+        group = '0;
+        group.slot = candidate;
+        group.start_cycle = burst.aw_cycle;
+        stats_groups.push_back(group);
+        next_stats_slot = candidate + 1;
+        break;
+      end
+      if (slot_stats[candidate] == STATS_WRITTEN) break;
     end
     index = stats_groups.size() - 1;
     if (index < 0) return 0;
@@ -336,6 +345,41 @@ module klt_tb_scoreboard
            ));
     stats_blocks++;
     return ~crc;
+  endfunction
+
+  // Compare the prefix of a block ended early with the model. The bytes
+  // written must start at the base without a gap, stop short of the end and
+  // differ from the model in at most the two bits of an injected flip.
+  function automatic void check_partial_stats(input int index, input logic [31:0] frame_count,
+                                              input int unsigned slot);
+    string file;
+    int unsigned written;
+    int unsigned bits;
+    longint unsigned key;
+    file = $sformatf("%s/stats_%0d.hex", directory, slot);
+    if (read_hex(file, expected) != int'(STATS_BYTES)) begin
+      fail($sformatf("%s does not hold %0d bytes", file, STATS_BYTES));
+      return;
+    end
+    written = stats_groups[index].bytes;
+    if (written >= STATS_BYTES)
+      fail($sformatf("frame %0d wrote its whole statistics block after the error", frame_count));
+    bits = 0;
+    for (int offset = 0; offset < int'(written) && offset < int'(STATS_BYTES); offset++) begin
+      key = (longint'(index) << 32) | longint'(offset);
+      if (!stats_image.exists(key)) begin
+        fail($sformatf("frame %0d statistics block has a gap at byte %0d", frame_count, offset));
+        return;
+      end
+      bits += $countones(stats_image[key] ^ expected[offset][7:0]);
+    end
+    $display("scoreboard: frame %0d wrote %0d of %0d statistics bytes, %0d bits off the model",
+             frame_count, written, STATS_BYTES, bits);
+    if (bits > 2)
+      fail(
+          $sformatf(
+          "frame %0d partial statistics block differs from the model in %0d bits", frame_count, bits
+          ));
   endfunction
 
   function automatic int find_stats(input int unsigned slot);
@@ -529,10 +573,16 @@ module klt_tb_scoreboard
     stats_group = find_stats(slot);
     if (slot_stats[slot] == STATS_WRITTEN && stats_group < 0)
       fail($sformatf("frame %0d wrote no statistics block", words[0]));
+    if (slot_stats[slot] == STATS_PARTIAL && stats_group < 0)
+      $display("scoreboard: frame %0d wrote none of its statistics block", words[0]);
     if (stats_group >= 0) begin
       stats_groups[stats_group].claimed = 1;
       if (stats_groups[stats_group].last_b_cycle >= burst.aw_cycle)
         fail($sformatf("record of frame %0d issued before its statistics responses", words[0]));
+    end
+    if (stats_group >= 0 && slot_stats[slot] == STATS_PARTIAL)
+      check_partial_stats(stats_group, words[0], slot);
+    else if (stats_group >= 0) begin
       stats_crc = check_stats(stats_group, words[0], slot);
       if (words[1][REC_STATS] && words[7] !== stats_crc)
         fail($sformatf(

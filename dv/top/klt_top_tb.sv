@@ -19,6 +19,29 @@ module klt_top_tb;
 
   klt_tb_harness #(.MAX_PIXELS(MAX_PIXELS)) h (.extra_detect(1'b0));
 
+`ifdef KLT_TB_FULL_FRAME
+  localparam int unsigned PLANE_FIFO_WORDS = 256;
+  localparam int unsigned STATS_FIFO_WORDS = 32;
+
+  // Track the DMA occupancy peaks at the paths of the DMA document
+  int unsigned y_fifo_peak = 0;
+  int unsigned uv_fifo_peak = 0;
+  int unsigned stats_fifo_peak = 0;
+  int unsigned outstanding_peak = 0;
+  always @(posedge h.clk) begin
+    if (h.rst_n === 1'b1) begin
+      if (!$isunknown(h.dut.u_dma.data_count[0]) && h.dut.u_dma.data_count[0] > y_fifo_peak)
+        y_fifo_peak <= h.dut.u_dma.data_count[0];
+      if (!$isunknown(h.dut.u_dma.data_count[1]) && h.dut.u_dma.data_count[1] > uv_fifo_peak)
+        uv_fifo_peak <= h.dut.u_dma.data_count[1];
+      if (!$isunknown(h.dut.u_dma.data_count[2]) && h.dut.u_dma.data_count[2] > stats_fifo_peak)
+        stats_fifo_peak <= h.dut.u_dma.data_count[2];
+      if (!$isunknown(h.dut.u_dma.outstanding) && h.dut.u_dma.outstanding > outstanding_peak)
+        outstanding_peak <= h.dut.u_dma.outstanding;
+    end
+  end
+`endif
+
   // ------------------------------------------------------------------
   // Tests
 
@@ -479,7 +502,14 @@ module klt_top_tb;
              EB_PAIRS);
     $display("figure: elastic buffer peak %0d of %0d pairs", h.eb_peak, EB_PAIRS);
     $display("figure: outstanding bursts at most %0d of 16", h.mem.max_outstanding);
-    $display("figure: DMA FIFO peaks not measured, no path is documented");
+`ifdef KLT_TB_FULL_FRAME
+    $display("figure: outstanding bursts inside the DMA at most %0d of 16", outstanding_peak);
+    $display("figure: Y FIFO peak %0d of %0d words", y_fifo_peak, PLANE_FIFO_WORDS);
+    $display("figure: UV FIFO peak %0d of %0d words", uv_fifo_peak, PLANE_FIFO_WORDS);
+    $display("figure: statistics FIFO peak %0d of %0d words", stats_fifo_peak, STATS_FIFO_WORDS);
+    if (y_fifo_peak == 0 || uv_fifo_peak == 0 || stats_fifo_peak == 0)
+      tb_error("a DMA FIFO count never rose above 0");
+`endif
     $display("figure: bursts %0d, beats %0d", h.mem.aw_count, h.mem.w_count);
   endtask
 
