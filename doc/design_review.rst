@@ -190,14 +190,14 @@ Third review
      - A bank is handed to the DMA only after the sequencer ends its
        frame normally (``frame_done``). A flush discards every bank whose
        frame has not ended, complete or not.
-     - PENDING
+     - ``review_stats_abort_slverr``, ``review_stats_abort_upset``
    * - 18
      - A flush cleared the histogram of the bank that the DMA was still
        reading, because the fill pointer had already moved to it.
      - medium
      - A flush clears only a bank that has taken a frame's first pair and
        whose frame has not ended.
-     - PENDING
+     - ``review_stats_readout_flush``
    * - 19
      - The test frame was generated with the geometry and pattern of the
        previous grant, because the shadow set loads only at a grant, so the
@@ -205,13 +205,13 @@ Third review
      - high
      - The committed set is loaded into the shadow at the test start, and
        the generator latches it one cycle later.
-     - PENDING
+     - ``review_test_first_commit``
    * - 20
      - A commit could start between the test start and the test frame's
        grant and change the geometry of a frame already generated.
      - medium
      - Commits are held from the test start to the test frame's grant.
-     - PENDING
+     - ``review_test_commit_hold``
    * - 21
      - Sensor frames resumed right after the test frame's last beat, so at
        3840 pixels the sensor SOF waited behind the test frame's drain and
@@ -219,7 +219,7 @@ Third review
      - high
      - The drop window ends at the first sensor SOF after the test frame
        has ended in the pipeline (``test_end``).
-     - PENDING
+     - ``review_test_wide_resume``
    * - 22
      - A fault during a test frame kept the fault pair up through the next
        clean frame: the aborted test frame's late ``TEST_FRAME`` fault
@@ -227,7 +227,7 @@ Third review
      - medium
      - An aborted test frame raises no ``TEST_FRAME`` fault, and a
        ``TEST_FRAME`` detection clears only the test frame's own tag bit.
-     - PENDING
+     - ``review_test_fault_pair``
    * - 23
      - An ``INJ_CTRL`` write in the cycle in which an applied injection
        cleared ``ARM`` had no specified outcome, and the units' spent flags
@@ -235,11 +235,11 @@ Third review
      - low
      - The write wins, and the request to the units drops for a cycle
        after every ``INJ_CTRL`` write, so the spent flags clear.
-     - PENDING
+     - ``review_inject_rearm``
    * - 24
      - The histogram banks were not cleared after reset, so the first
        frame after a random power-up state had wrong bins.
      - low
      - None needed in the design: reset clears every histogram counter.
        The specification now says so.
-     - ``stats_rand_init``, ``top_reset_midframe``
+     - ``review_stats_random_start``, ``stats_rand_init``, ``top_reset_midframe``
