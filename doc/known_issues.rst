@@ -2,57 +2,81 @@ Known issues
 ============
 
 Each line names a test that is marked ``known`` in its list, a target that
-is not met, a feature that is not built, or a weakness found while building
-and checking the block, with the reason.
+is not met, or a weakness found while building and checking the block, with
+the reason. Every feature of the requirements' three releases is built.
 
-Features not built
+Tests marked known
 ------------------
 
-* The statistics unit (zone sums, clipped counts, luma histogram) is not
-  built. No statistics block is written, ``DMA_CTRL.STATS`` has no effect
-  and status bit 4 of the record stays 0. Findings 8 and 10 of the design
-  review wait for it.
-* The known-answer test frame of the input checker is not built;
-  ``TEST_FRAME`` is stored but has no effect.
-* Fault injection into the line buffers, FIFOs and active tables of the
-  pixel units is not built. ``INJ_CTRL`` reaches the working registers, the
-  table staging, the frame and line counters and the timeouts only.
+* ``top_sustained_minimum_blanking`` sends 48 frames of 64x16 with 2 idle
+  cycles after each line and 12 line times between frames, which was the
+  minimum blanking that the interface specification first gave. The block
+  needs 1,003 cycles a frame against the 950 that this timing gives, so each
+  grant comes about 52 cycles later than the one before and the elastic
+  buffer overflows at frame 36. The specification now asks for at least 3
+  idle cycles a line and ``9 (W/2 + 3) + 200`` clocks between frames, and
+  ``top_sustained_spec_blanking`` runs 48 frames at that minimum with at
+  most 6 pairs held at a grant.
 
 Targets
 -------
 
-* Timing is met in synthesis only (``make synth``: +26.1 ps worst setup
-  slack at the slow corner, +20 ps by the layout estimate). The design has
-  not been placed and routed (``make pnr`` does not exist yet), hold has not
-  been timed, and no routed netlist has been checked for equivalence or
-  simulated.
+LAYOUT_TARGETS
 
-* The elastic-buffer target at full rate (3840x2160 in 4400x2250 timing,
-  25% ready drops, 300-cycle responses) is measured only at the DMA's own
-  testbench, over 64 lines (``dma_measure``: 25 of 256 FIFO words used, no
-  backpressure). No full frame has been run at the top level.
-* A commit takes up to 800 cycles (792 measured by ``regs_directed``),
-  not the 600 that the second review suggested, because the gamma LUT
-  reaches its unit through one lane of 512 words after the staging check.
-  The elastic buffer still holds the input of a pending commit (at most
-  about 810 pairs against 1,024), but this has not been run at the top
-  level at full width.
+* A commit takes up to 800 cycles (792 measured by ``regs_directed``), not
+  the 600 that the second review suggested, because the gamma LUT reaches
+  its unit through one lane of 512 words after the staging check. At full
+  width a line one pixel short followed at once by SOF, with a commit
+  pending, held at most 797 pairs in the 1,024-pair buffer
+  (``top_wide_short_line_commit``).
 
 Weaknesses
 ----------
 
-* The input skid buffer of the DMA is not flushed when the colour unit is,
-  because it may still hold the last beats of the previous frame. If a
-  flush meets a cycle in which the DMA holds ``ready`` low, the skid
-  checker's stability assertion would fire although no data of a good
-  frame is lost. No test has met this case.
 * ``top_fault_latency`` cannot see the detection point of a malformed frame
   at the ports. It subtracts the transit of an empty buffer (6 cycles) from
   the time seen at the input, which left 15 cycles against the 16-cycle
   target. The fault tests measure 2 to 3 cycles from the decoder report to
-  the pair inside the block.
+  the pair inside the block, and the injection campaign bounds each store
+  from a port-visible reference (worst 5 cycles after the latest documented
+  read, for the chroma row).
+* The injection campaign cannot place the scrubber from the ports, so for a
+  working-register flip it bounds the latency only to 119 cycles after the
+  APB write, and for the colour-difference pass-2 buffer to 30 cycles,
+  because the depth of pass 1 is not documented to the cycle.
 * The register block registers its address decode in the APB setup phase,
   so a master that skips the setup phase would get the decode of the
   previous address. APB4 always has a setup phase.
-* The frame in flight is lost with the abort; only the frame behind the
+* The frame in flight is lost with an abort. Only the frame behind the
   second SOF after a fault is checked bit-exact.
+* The pipeline takes a frame only after the previous one has drained, and
+  the grant also waits for a free DMA descriptor slot, although the DMA
+  needs the slot only when the frame's first pixels reach it. Shading
+  prepares its first row gains only when the SOF reaches it (41 cycles),
+  and the row gap of the front end and the row end of green do not
+  overlap, so a line takes ``W/2 + 3`` clocks through the chain. These set
+  the minimum blanking of the interface specification. None of them limits
+  the 4400x2250 timing (elastic-buffer peak 45 of 1,024 pairs, ``make
+  perf``).
+* The histogram banks are held in flops without ECC, the stated exception
+  of the architecture, because a read-modify-write of two data-dependent
+  bins every cycle cannot be served by a single-port RAM.
+* Each 192-word zone bank is mapped by the RAM wrapper onto four macros
+  that are about 91% empty, because the wrapper maps every array over
+  4,096 bits to whole macros.
+* Zone words are not scrubbed, so a zone word with a double-bit error
+  reports it at every read until the bank is written again.
+* A correction in the DMA's statistics FIFO during frame N's readout is
+  counted in N's record and also in the record of the frame in flight at
+  that moment, because the fault collector counts every correction made
+  while a frame is in flight.
+* A double-bit error in a DMA plane FIFO word of a frame that has already
+  left the pixel units does not mark that frame's record. The recovery
+  aborts the frame then in flight instead.
+* A flip armed with a ``BIT`` beyond the target's codeword is reported as
+  applied and clears ``ARM``, but flips nothing. A flip that lands in a
+  line buffer just before a flush, or in a shading grid word on a row that
+  the frame never reaches, is never read through the pixel path.
+* The DMA proof is bounded (beat counts at depth 30, data at depth 20). No
+  statistics beat reaches the W channel within the counting depth, so that
+  part is checked by simulation and the concurrent checks only.

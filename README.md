@@ -4,18 +4,22 @@ Kloten-ISP is an image signal processor for the front camera of an ADAS SoC,
 delivered as a SystemVerilog IP block. It takes 12-bit companded Bayer
 pixels from a CSI-2 receiver at two pixels per clock, reconstructs colour
 with an edge-directed, colour-difference demosaic, and writes NV12 or P010
-planes and a per-frame metadata record to memory over AXI4. Everything runs
+planes, a statistics block and a per-frame metadata record to memory over
+AXI4. Everything runs
 on one 333 MHz clock. Every line buffer, FIFO, table and configuration
 register carries SECDED, faults are reported on a dual-rail pair, and the
 block recovers at frame level without a reset.
 
 ```
- s_axis ──> ingress ──> frontend ──> shading ──> green ──> cdiff ──> color ──> dma ──> m_axi
-            (elastic    (decompand,  (lens grid,  (edge-    (R-G, B-G  (CCM,      (NV12/P010,
-             buffer,     black level, white       directed  two-pass   gamma,     CRC-32,
-             checks)     defects)     balance,    green)    rebuild)   BT.709,    records)
-                                      compress)                        4:2:0)
- APB ──> regs (working, backup, reserve and shadow sets, tables, scrub, lock)
+ s_axis ──> ingress ──> frontend ──> shading ──> green ──> cdiff ──┬──> color ──> dma ──> m_axi
+            (elastic    (decompand,  (lens grid,  (edge-    (R-G, B-G │   (CCM,      (NV12/P010,
+             buffer,     black level, white       directed  two-pass  │    gamma,     CRC-32,
+             checks,     defects)     balance,    green)    rebuild)  │    BT.709,    statistics
+             test frame)              compress)                       │    4:2:0)     block,
+                                                                      └──> stats ──>  records)
+                                                                          (zones, histogram,
+                                                                           two banks)
+ APB ──> regs (working, backup, reserve and shadow sets, tables, scrub, lock, injection)
          safety (sequencer, frame abort, recovery, fault collector, watchdog,
                  progress timeout, triple frame counter) ──> fault_p/fault_n, irq
 ```
@@ -24,8 +28,10 @@ block recovers at frame level without a reset.
 
 * Input: AXI4-Stream at two 12-bit pixels a beat, a 1,024-pair elastic
   buffer with SECDED, checks of line length, line count and SOF and end of
-  line order at the buffer output, frame abort of malformed frames, and a
-  stopped state after reset.
+  line order at the buffer output, frame abort of malformed frames, a
+  stopped state after reset, and a known-answer test frame (colour bars,
+  ramp, LFSR or checker) generated on a host command in place of the
+  sensor.
 * Front end: 16-knee PWL decompanding to 20 bits, per-phase black level,
   defect correction from the eight same-colour neighbours of a 5x5 window.
 * Shading and gain: a 33x33 lens-shading grid per Bayer channel, bilinear at
@@ -39,7 +45,12 @@ block recovers at frame level without a reset.
 * Colour: signed 3x3 matrix with saturation, a 1,024-entry interpolated
   gamma LUT held in six active copies, BT.709 at 10 bits in full or limited
   range, 4:2:0 chroma.
-* DMA: NV12 or P010 per frame, zlib-compatible CRC-32 of each plane, bursts
+* Statistics: a 16x12 grid of zone sums of R, G and B with clipped-pixel
+  counts and a 256-bin luma histogram, at two pixels per clock without
+  stalling the stream, in two banks that the DMA writes out per frame.
+* DMA: NV12 or P010 per frame, zlib-compatible CRC-32 of each plane and of
+  the statistics block, a hardware check of a test frame's CRCs against
+  expected values, bursts
   of at most 16 beats that never cross 4 KB or a row end, at most 16
   outstanding, a descriptor per granted frame and exactly one metadata
   record per frame, issued after every earlier response, with a clean abort
@@ -50,10 +61,10 @@ block recovers at frame level without a reset.
 * Safety: run-state sequencer and grant, frame abort, recovery without
   reset, a fault collector with masks to the dual-rail pair and to the
   interrupt, a window watchdog, a frame-progress timeout, triple frame
-  counters with a majority vote, duplicated line counters and fault
-  injection into registers, table staging and counters.
-* Not built: the statistics unit, the known-answer test frame and fault
-  injection into the pixel units' RAMs (see `doc/known_issues.rst`).
+  counters with a majority vote, duplicated line counters, and fault
+  injection into every SECDED-protected store (registers, table staging and
+  active copies, the elastic buffer, every line buffer, the chroma row, the
+  DMA FIFOs and the statistics banks), the counters and the timeouts.
 
 ## Running the checks
 
