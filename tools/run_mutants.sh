@@ -13,6 +13,8 @@ if [[ ! -s "$table" ]]; then
   echo "FAIL: $table is missing or empty"
   exit 1
 fi
+mapfile -t vector_dirs < <(grep -h '^gen ' dv/lists/*.tests |
+  awk '{ for (i = 4; i <= NF; i++) if ($i ~ /^build\// && $i !~ /^build\/vectors/) print $i }' | sort -u)
 killed=0
 waived=0
 survived=0
@@ -54,7 +56,12 @@ PY
     continue
   fi
   mkdir -p "$copy/build/run"
+  # Share the generated vectors; folders outside build/vectors are linked one by one
   ln -s "$PWD/build/vectors" "$copy/build/vectors"
+  for vectors in "${vector_dirs[@]}"; do
+    mkdir -p "$copy/$(dirname "$vectors")"
+    ln -s "$PWD/$vectors" "$copy/$vectors"
+  done
   # shellcheck disable=SC2086
   result=$(cd "$copy" && TEST_TIME_LIMIT=900 tools/run_one.sh build/run $spec 2>&1)
   if [[ "$result" == *time-out* ]]; then
