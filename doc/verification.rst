@@ -36,6 +36,8 @@ shading       ``run(linear, cfg, geom, grid)``    14-bit frame
 green         ``run(raw, cfg, geom)``             green plane, the sample at green sites
 cdiff         ``run(raw, green, cfg, geom)``      R, G and B, shape (H, W, 3)
 color         ``run(rgb, cfg, lut)``              luma (H, W) and chroma (H/2, W/2, 2), 10 bits
+stats         ``block(rgb, cfg)``                 the 4,096-byte statistics block
+testframe     ``pattern(kind, W, H, bayer)``      the 12-bit test frame of a ``TEST_FRAME`` pattern
 dma           ``run(luma, chroma, cfg, n)``       plane rows, CRCs, record and the list of writes
 check         ``check_record(memory, cfg, a)``    mismatches between a record and the planes read
                                                   back from a memory image
@@ -94,8 +96,12 @@ buffer overflow, stopped state, commit, ECC error, recovery or progress
 timeout, and the corrected-error count of every record is 0. An aborted
 frame gets its record fields (count, status, fault flags and geometry) but
 no CRCs and no plane writes, because how much of it reached memory depends
-on when the abort came. Statistics are not modelled, because the statistics
-unit is not built and the DMA never writes them.
+on when the abort came. A segment ``{"test": True}`` of ``top.run`` is a
+test frame. The model generates it from the committed geometry, Bayer phase
+and pattern, runs it like a sensor frame, sets status bit 5 and compares its
+CRCs with the ``EXPECT`` registers for status bit 6. The statistics block is
+computed for every frame and written when ``DMA_CTRL.STATS`` is set, and
+record word 0x1C holds its CRC-32.
 
 Synthetic image set
 -------------------
@@ -492,9 +498,15 @@ top_stats_back_to_back     Six 64x16 frames at minimum blanking with
                            statistics and the bus load above. Prints the
                            pairs held behind each SOF at its grant, and
                            ``FAULT_STATUS`` must be clear at the end.
-top_sustained_minimum_     The same with 48 frames, so that a backlog at the
+top_sustained_minimum\_    The same with 48 frames, so that a backlog at the
 blanking                   grant that grows from frame to frame reaches the
-                           buffer size.
+                           buffer size. It runs 2 idle cycles a line and 12
+                           line times between frames, below the minimum of
+                           the interface specification, and is a known
+                           failure.
+top_sustained_spec\_       The same 48 frames at the minimum blanking of the
+blanking                   interface specification (3 idle cycles a line,
+                           515 clocks between frames at 64 pixels).
 top_stats_abort            As ``top_abort_early`` with statistics on. The
                            aborted frame writes no block and has bit 4 and
                            word 0x1C clear.
@@ -509,7 +521,7 @@ top_wide_p010              BGGR in limited range with the square-root gamma
                            line timing: 1,920 beats, then 280 idle cycles.
                            Bit-exact against the model, with the bus load
                            above.
-top_wide_short_line_       3840x32 frames in the same timing. A new set
+top_wide_short_line\_      3840x32 frames in the same timing. A new set
 commit                     (P010, limited range, gamma) is committed in line
                            2 of the first frame, whose line 10 is one pixel
                            short and followed at once by the SOF of the
@@ -804,27 +816,28 @@ simulation. The run times are those of ``make formal`` on 8 cores.
 =================  =========================================  ==============================  ========
 job                property                                   method and size                 time
 =================  =========================================  ==============================  ========
-secded_32_7        every single flip of a 32-bit word with 7  complete at depth 1 (no state)  16 s
+secded_32_7        every single flip of a 32-bit word with 7  complete at depth 1 (no state)  36 s
                    check bits is corrected, every double
                    flip flagged
-secded_56_8        the same for 56 data bits and 8 check      complete at depth 1             53 s
+secded_56_8        the same for 56 data bits and 8 check      complete at depth 1             61 s
                    bits
 linebuf_order      no line-buffer row is read before it is    k-induction at depth 4, 4 rows  3 s
-                   written or overwritten before it is read   of 64-pixel lines, free stalls,
-                                                              clears and aborts
-regs_atomic        the pipeline sees the whole old or the     k-induction at depth 4, a       48 s
+                   written or overwritten before it is read   of 64-pixel lines, free
+                                                              stalls, clears and aborts
+regs_atomic        the pipeline sees the whole old or the     k-induction at depth 4, a       60 s
                    whole new shadow set within a frame        four-word register file, no
                                                               upsets assumed
-safety_recovery    recovery returns to run within a bound     k-induction at depth 20,        1 s
+safety_recovery    recovery returns to run within a bound     k-induction at depth 20,        2 s
                    (9 cycles plus the repair)                 repair answered within 8
                                                               cycles (assumed)
-dma_beats          the DMA loses and duplicates no beats      bounded: depth 30 (count) and   21 min
-                   (count), and a chosen word leaves on W     20 (data), 64-pixel lines,
-                   unchanged and in its place (data)          8-word FIFOs
-ingress_malformed  every malformed frame is flagged at its    k-induction at depth 20,        9 s
+dma_beats          the DMA loses and duplicates no beats of   bounded: depth 30 (count) and   6 min
+                   the planes and the statistics block        20 (data, four parallel tasks
+                   (count), and a chosen word leaves on W     by plane and format), 64-pixel
+                   unchanged and in its place (data)          and 16x2 frames, small FIFOs
+ingress_malformed  every malformed frame is flagged at its    k-induction at depth 20,        11 s
                    deciding beat, and no well-formed frame    64-pixel lines, 2 to 4 lines
                    is
-safety_watchdog    a service inside the window never faults,  k-induction at depth 20, small  4 s
+safety_watchdog    a service inside the window never faults,  k-induction at depth 20, small  2 s
                    one outside always does                    and full 24-bit windows
 =================  =========================================  ==============================  ========
 
