@@ -5,3 +5,5 @@ TEST_RUNNER := tools/run_tests.sh
 ELAB_CHECK := tools/elab.sh
 TOOL_VERSIONS := tools/versions.sh
 SYNTH := tools/synth.sh
+PNR := tools/pnr.sh
+GATESIM := tools/gatesim.sh
