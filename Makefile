@@ -30,6 +30,13 @@ elab:
 synth:
 	@$(SYNTH)
 
+.PHONY: pnr gatesim
+pnr:
+	@$(PNR)
+
+gatesim:
+	@$(GATESIM)
+
 formal:
 	@scripts/run_formal.sh
 
@@ -38,6 +45,10 @@ cpsnr:
 
 mutants: test
 	@tools/run_mutants.sh
+
+.PHONY: perf
+perf:
+	@scripts/perf.sh
 
 .PHONY: coverage
 coverage:

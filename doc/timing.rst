@@ -5,7 +5,8 @@ Kloten-ISP runs on one clock, ``clk``, at 333 MHz (3.0 ns), which drives the
 pipeline, the DMA and the APB port. The target is the requirement's 3.0 ns at
 the slow corner of ASAP7, with every path of the design timed against it.
 The constraints are in ``syn/klt_isp.sdc``, and the same file serves
-synthesis and the router. The synthesis commands are kept with the other
+synthesis of the whole block and the layout of each unit. The commands of
+synthesis, the router and the equivalence checker are kept with the other
 tool bindings in ``tools/``.
 
 Constraints
@@ -18,6 +19,7 @@ the units of the ASAP7 cell libraries.
 constraint             value                             applies to
 =====================  ================================  =====================================
 clock                  3000 ps period, 50% duty          ``clk``
+virtual clock          3000 ps period, ``clk_io``        reference of the port delays
 input delay, maximum   900 ps                            every input but ``clk``
 input delay, minimum   50 ps                             every input but ``clk``
 output delay, maximum  900 ps                            every output
@@ -40,10 +42,23 @@ asks every output to hold 50 ps after the edge for the receiving flop. The
 minimum delays serve the hold checks of the router, because synthesis times
 setup only.
 
+The port delays refer to the virtual clock ``clk_io`` and not to ``clk``,
+because they are budgets counted from the neighbour's register, whose clock
+comes through a tree like the one of this block. Synthesis counts a delay on
+a virtual clock from the clock edge at the registers. From clock tree
+synthesis on, the router gives ``clk_io`` the arrival of ``clk`` at the
+registers as its latency. Port delays on ``clk`` itself would count from the
+clock source instead, and every input would then lose the latency of the
+tree (about 450 ps at the slow corner in the colour unit) to hold, and every
+output the same to setup.
+
 ``rst_n`` is asynchronous at the pin and reaches only the two stages of the
 reset synchronizer, which settle it before the internal reset is used. No
 timing path can start there, so it is the one false path. There is no other
-exception and no multicycle path.
+exception and no multicycle path. A unit laid out on its own has the
+synchronized reset ``rst`` as an input instead, and it is timed like any
+other input, with one exception during the floorplan (see Running the
+layout).
 
 The requirements give no figure for clock jitter, so no clock uncertainty is
 set. Clocks are ideal in synthesis, and the router propagates them.
@@ -86,24 +101,195 @@ target. The first column is the first run on the complete design; its
 failing paths were then fixed in the RTL (register block address decode and
 scrub, CRC-32 matrices, demosaic weight rounding, shading and colour
 multiplies, front-end compare tree, a register slice on AW and registered
-colour fault outputs). The second column is the run on this tree.
+colour fault outputs). The second column is the run on this tree, which
+also holds the statistics unit and the test frame.
 
 ===================================  ====================  ====================
 figure                               first run             this tree
 ===================================  ====================  ====================
-cells                                401,582               395,809
-registers                            85,801                87,092
-area                                 323,342 um2           322,839 um2
-worst setup slack (ideal clock)      -361.5 ps             +26.1 ps
-total negative slack (ideal clock)   -280,464 ps           0 ps
-worst setup slack (layout estimate)  -231 ps               +20 ps
-failing endpoints                    4,061 in 13 groups    none
-run time (8 threads)                 92 to 114 s           62 s
+cells                                401,582               519,306
+registers                            85,801                115,101
+area                                 323,342 um2           368,532 um2
+worst setup slack (ideal clock)      -361.5 ps             -141.7 ps
+total negative slack (ideal clock)   -280,464 ps           -660.8 ps
+worst setup slack (layout estimate)  -231 ps               +3 ps
+failing endpoints                    4,061 in 13 groups    12 in 6 groups
+run time                             92 to 114 s           94 s (2 threads)
 ===================================  ====================  ====================
 
-Every path meets the 3.0 ns clock in synthesis. The margin is small: the
-closest paths are inside the compression curve of the shading unit
-(``klt_pwl``, +26.1 ps) and from the committed registers into the first
-multiply of the colour-difference estimates (+38.5 ps). The design has not
-been placed and routed, so these figures carry no wire or clock-tree delay
-beyond the layout estimate of synthesis, and hold has not been timed.
+Twelve endpoints miss the 3.0 ns clock in synthesis, all in the
+colour-difference unit. Each runs from a committed configuration register
+of the register block (``u_regs.u_file.shadow``) into the first multiply of
+the ratio test, ``cfg.ratio`` times a strength (``s1_product_a`` and
+``s1_product_b`` of the estimate in the first pass, ``s1_product_a`` and
+``s1_product_b`` of the red and blue rebuilds in the second). The worst,
+-141.7 ps, spends about 1.1 ns in the selection and fan-out of the
+configuration bit (up to 68 loads) before the multiplier starts, and the
+rest in the multiplier and its carry chain. The layout estimate of
+synthesis, with buffered fan-out, meets the clock by 3 ps.
+
+The path crosses from one unit into another, so the layout of each unit
+times only its own half against the port budget (see Running the layout),
+and the colour-difference unit meets the clock there. The fix belongs in the
+RTL: a register for ``cfg.ratio`` inside the colour-difference unit takes
+the fan-out off the path, at no cost in function, because the configuration
+changes only at a frame boundary.
+An earlier run of ``make synth`` on this tree, before the statistics unit
+was complete, missed by 11.7 ps at one endpoint inside the compression
+curve of the shading unit (``klt_pwl``, from the knee comparisons
+``s1_above`` to the segment offset ``s2_delta``), where one stage picks the
+segment from 16 comparisons, selects its knee and subtracts it in a carry
+chain of 20 bits. Synthesis draws its cells anew when the text changes, so
+paths with little margin move between runs.
+
+Running the layout
+------------------
+
+The block is placed and routed unit by unit, because the whole design (over
+500,000 cells) is far larger than one run of the router should take. You run
+it with ``make pnr``, which takes the ten units in turn: ``ingress``,
+``frontend``, ``shading``, ``green``, ``cdiff``, ``color``, ``stats``,
+``dma``, ``regs`` and ``safety``. ``PNR_UNITS="color dma" make pnr`` runs
+a subset, and ``NUM_CORES`` (4 by default) sets the threads. Each unit goes
+through four steps:
+
+#. Synthesis of the unit alone, with the settings of ``make synth`` and the
+   constraints above. The run keeps a copy of the sources it read.
+#. Place and route with OpenROAD-flow-scripts on the ASAP7 platform, from
+   the unit's netlist, with the settings of ``syn/pnr/config.mk``.
+#. An equivalence check of the routed netlist against the unit's RTL.
+#. A summary read from the reports of the flow.
+
+A unit is the top of its own run through a thin wrapper in ``syn/pnr/``
+(``klt_<unit>_pnr``). The wrapper gives the stream and table interfaces,
+whose widths are parameters, one flat port for each member, at the width
+that the top level builds. Synthesis splits the other interface ports,
+whose widths are fixed, into one port for each member of their modport
+(``frame.idle``, for example). The wrapper of the safety unit sets the unit
+counts of the top level. A run stops before synthesis if a wrapper leaves a
+port of its unit open, and the equivalence check refuses an undriven net, so
+a wrapper that falls behind its unit fails instead of laying out less logic.
+
+The same configuration and constraints serve every unit:
+
+=========================  ==================================================
+setting                    value
+=========================  ==================================================
+platform                   ASAP7, RVT cells
+corners                    WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V,
+                           25 C), each timed for setup and hold
+RAM macros                 ``fakeram7_2048x39`` and ``fakeregfile_128x64``,
+                           placed as macros with a 2 um halo; their Liberty
+                           models have one corner and serve both
+core utilization           45%, aspect ratio 1, 2 um margin
+placement density          0.60
+clock                      3.0 ns, as constrained above
+=========================  ==================================================
+
+The RTL of each unit has a synchronous reset, ``rst``, which reaches every
+control register through one net that synthesis leaves unbuffered. During
+the floorplan, before placement has buffered that net, the paths from
+``rst`` are left untimed, so that the timing repair of the floorplan does
+not act on one net of thousands of loads (``syn/pnr/reset_untimed.tcl``).
+They are timed again at the end of the floorplan
+(``syn/pnr/reset_timed.tcl``), and placement, every later step and every
+report time them.
+
+A unit passes when every net is routed, the router leaves no DRC violation,
+no setup or hold slack is negative at either corner, and the routed netlist
+is proved equal to the RTL. The summary prints one line a unit: cells
+(logic cells and macros, without taps, fillers and decaps), worst setup
+slack at WC, worst hold slack at BC, DRC violations, unrouted nets, the run
+time of the layout, and the result of the equivalence check. A missing
+report, a missing section or a line that cannot be read fails the unit.
+``make pnr`` fails if any unit fails. The netlists, layouts and reports stay
+in ``build/pnr/<unit>/``.
+
+The equivalence checker compares the RAM macros at their pins. Where
+synthesis finds a value that the RTL leaves open (an x), the check lets it
+take any value that serves, and the run says so.
+
+Paths between two units are timed in each unit against the port budget
+only, so a path that passes logic in both units is timed whole only in
+synthesis of the whole block.
+
+Routed results
+--------------
+
+These figures come from one run of ``make pnr`` with four threads, one unit
+at a time. Slacks are in picoseconds against the 3.0 ns clock, setup at WC
+and hold at BC. Each row names the command that reproduces it.
+
+=========  =======  ========  =======  =====  ========  ===========  ========  ===============================
+unit       cells    setup WC  hold BC  DRC    unrouted  equivalence  run time  make target
+=========  =======  ========  =======  =====  ========  ===========  ========  ===============================
+ingress    ..       ..        ..       1,552  ..        not run      44 s      ``PNR_UNITS=ingress make pnr``
+frontend   14,225   +690.5    +19.1    0      0         proved       73 s      ``PNR_UNITS=frontend make pnr``
+shading    43,710   +356.5    +20.6    0      0         proved       86 s      ``PNR_UNITS=shading make pnr``
+green      15,574   +494.2    +29.0    0      0         proved       60 s      ``PNR_UNITS=green make pnr``
+cdiff      48,191   +343.5    +21.2    0      0         proved       132 s     ``PNR_UNITS=cdiff make pnr``
+color      26,683   +512.2    +15.7    0      0         proved       78 s      ``PNR_UNITS=color make pnr``
+stats      106,414  +228.3    +9.2     0      0         proved       154 s     ``PNR_UNITS=stats make pnr``
+dma        ..       ..        ..       1,006  ..        not run      119 s     ``PNR_UNITS=dma make pnr``
+regs       327,262  +55.2     -167.1   0      0         proved       712 s     ``PNR_UNITS=regs make pnr``
+safety     3,850    +436.7    +6.5     0      0         proved       43 s      ``PNR_UNITS=safety make pnr``
+=========  =======  ========  =======  =====  ========  ===========  ========  ===============================
+
+Seven of the ten units pass (``..`` marks a figure that a failed run does
+not give). The same flow gives the same figures at two and at four threads.
+
+The register block routes and is proved equal to its RTL, but misses hold
+by 167.1 ps at BC (and by 24.1 ps at WC, at a data pin of a RAM macro). The
+paths that miss run from an input port to an output port with no register
+between them, such as the status count ``ctl.corr_count`` through the APB
+read multiplexer to ``prdata``, or ``pwdata`` to the clear pulses of
+``ctl``. The virtual clock of the ports takes one latency window for all
+corners, from the earliest arrival of ``clk`` at BC (170.7 ps) to the latest
+at WC (552.8 ps), so a path from port to port is launched at the one end of
+that window and checked at the other, and its hold repair would break setup.
+An earlier run of the register block, on an earlier state of its RTL, met
+both (311,748 cells, +104.4 ps setup at WC, +15.5 ps hold at BC).
+
+The ingress and the DMA do not route: the router leaves DRC violations
+(shorts, spacing and end-of-line faults on M4) at the pins of
+``fakeregfile_128x64``, the only units that place that macro. In the
+platform's abstract of the macro, half of its 210 signal pins end 24 nm
+from the end of a VDD or VSS stripe on the same track of M4, so no wire can
+reach them without a fault. A lower die utilization did not help (the
+ingress at 30% left 1,202 violations), and the flow stops at extraction, so
+these units have no timing figures. A trial run of both units, on the
+netlists of an earlier run, with a copy of the abstract whose supply stripes stop 0.24 um from the pin edge, and
+otherwise the same flow, routed with no violation:
+
+=========  =======  ========  =======  =====  ========
+unit       cells    setup WC  hold BC  DRC    unrouted
+=========  =======  ========  =======  =====  ========
+ingress    4,504    +583.8    +15.5    0      0
+dma        53,907   +600.7    +10.3    0      0
+=========  =======  ========  =======  =====  ========
+
+``make pnr`` keeps the platform's abstract, so both units fail there.
+
+Gate-level simulation
+---------------------
+
+``make gatesim`` runs the netlist of ``make synth`` (``build/synth/klt_isp.v``)
+in the simulator with the platform's cell models, without cell delays and
+from an unknown state, and the models of the RAM macros beside it. Two
+testbenches run:
+
+* ``klt_gate_reset_tb`` holds ``rst_n`` low for 16 cycles with every input
+  idle and checks, in each of the 8 cycles after release, that the control
+  outputs ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``,
+  ``s_axis_tready``, ``pready``, ``pslverr``, ``irq``, ``fault_p`` and
+  ``fault_n`` are known.
+* The top-level test ``top_frames_nv12`` with the top-level testbench and
+  vectors from the reference model.
+
+The harness of the top-level testbench reads the occupancy of the elastic
+buffer inside the ingress, which the flat netlist does not keep, so a probe
+is bound into the netlist (``dv/gate/``) and the peak that the test prints is
+0 there. On the netlist of the synthesis run above, both pass: the control
+outputs are known in the reset cycles already, and ``top_frames_nv12``
+passes all its checks in 17,045 cycles (26 s).
+

@@ -3,24 +3,24 @@
 module klt_frontend_pnr
   import klt_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst,
-    input  geom_cfg_t                geom,
-    input  frontend_cfg_t            cfg,
-           klt_frame_if.unit         frame,
-    input  logic                     in_valid,
-    output logic                     in_ready,
-    input  logic                     in_sof,
-    input  logic                     in_eol,
-    input  logic [1:0][RAW_W-1:0]    in_data,
-    output logic                     out_valid,
-    input  logic                     out_ready,
-    output logic                     out_sof,
-    output logic                     out_eol,
-    output logic [1:0][LIN_W-1:0]    out_data,
-           klt_fault_if.src          fault,
-    input  inj_req_t                 inj,
-    output logic                     inj_done
+    input  logic                              clk,
+    input  logic                              rst,
+    input  geom_cfg_t                         geom,
+    input  frontend_cfg_t                     cfg,
+           klt_frame_if.unit                  frame,
+    input  logic                              in_valid,
+    output logic                              in_ready,
+    input  logic                              in_sof,
+    input  logic                              in_eol,
+    input  logic             [1:0][RAW_W-1:0] in_data,
+    output logic                              out_valid,
+    input  logic                              out_ready,
+    output logic                              out_sof,
+    output logic                              out_eol,
+    output logic             [1:0][LIN_W-1:0] out_data,
+           klt_fault_if.src                   fault,
+    input  inj_req_t                          inj,
+    output logic                              inj_done
 );
 
   klt_pix_if #(.LANE_W(RAW_W)) in ();

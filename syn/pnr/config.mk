@@ -1,0 +1,33 @@
+# Unit layout settings
+
+# DESIGN_NAME (klt_<unit>_pnr) and SYNTH_NETLIST_FILES come from the caller,
+# one unit at a time
+export PLATFORM = asap7
+export PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+export SDC_FILE = $(PNR_DIR)/../klt_isp.sdc
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+
+# RAM macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY ?= 0.60
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+
+# Hooks
+export PRE_FLOORPLAN_TCL = $(PNR_DIR)/reset_untimed.tcl
+export POST_FLOORPLAN_TCL = $(PNR_DIR)/reset_timed.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)/unit_report.tcl

@@ -1,0 +1,54 @@
+// Colour-difference passes with flat stream ports
+
+module klt_cdiff_pnr
+  import klt_pkg::*;
+(
+    input  logic                                  clk,
+    input  logic                                  rst,
+    input  geom_cfg_t                             geom,
+    input  cdiff_cfg_t                            cfg,
+           klt_frame_if.unit                      frame,
+    input  logic                                  in_valid,
+    output logic                                  in_ready,
+    input  logic                                  in_sof,
+    input  logic                                  in_eol,
+    input  logic             [1:0][2 * PIX_W-1:0] in_data,
+    output logic                                  out_valid,
+    input  logic                                  out_ready,
+    output logic                                  out_sof,
+    output logic                                  out_eol,
+    output logic             [1:0][3 * PIX_W-1:0] out_data,
+           klt_fault_if.src                       fault,
+    input  inj_req_t                              inj,
+    output logic                                  inj_done
+);
+
+  klt_pix_if #(.LANE_W(2 * PIX_W)) in ();
+  klt_pix_if #(.LANE_W(3 * PIX_W)) out ();
+
+  assign in.valid = in_valid;
+  assign in.sof = in_sof;
+  assign in.eol = in_eol;
+  assign in.data = in_data;
+  assign in_ready = in.ready;
+
+  assign out_valid = out.valid;
+  assign out_sof = out.sof;
+  assign out_eol = out.eol;
+  assign out_data = out.data;
+  assign out.ready = out_ready;
+
+  klt_cdiff u_cdiff (
+      .clk     (clk),
+      .rst     (rst),
+      .geom    (geom),
+      .cfg     (cfg),
+      .frame   (frame),
+      .in      (in),
+      .out     (out),
+      .fault   (fault),
+      .inj     (inj),
+      .inj_done(inj_done)
+  );
+
+endmodule

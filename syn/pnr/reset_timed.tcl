@@ -1,0 +1,6 @@
+# Reset timed again
+
+set reset_ports [get_ports -quiet rst]
+if {[llength $reset_ports] > 0} {
+  unset_path_exceptions -from $reset_ports
+}

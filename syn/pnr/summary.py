@@ -1,0 +1,147 @@
+"""Unit layout summary from the flow's reports"""
+
+import re
+import sys
+from pathlib import Path
+
+SECTIONS = [("max", "WC"), ("min", "WC"), ("max", "BC"), ("min", "BC")]
+HEADER = re.compile(
+    r"^((max|min)_delay/(setup|hold) group \S+|Required Actual|Endpoint\s+Delay\s+Delay\s+Slack|-+)$"
+)
+ENDPOINT = re.compile(r"^(\S+) \(\S+\)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+) \((MET|VIOLATED)\)$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_unit_report(path):
+    """Cells, worst slack per delay and corner, and unrouted nets"""
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    figures = {"slack": {}}
+    section = None
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        line = " ".join(raw.split())
+        if not line:
+            continue
+        found = re.match(r"^(cells|unrouted) (\d+)$", line)
+        if found:
+            figures[found.group(1)] = int(found.group(2))
+            section = None
+            continue
+        found = re.match(r"^section (max|min) (WC|BC)$", line)
+        if found:
+            section = (found.group(1), found.group(2))
+            figures["slack"].setdefault(section, None)
+            continue
+        if section and HEADER.match(line):
+            continue
+        found = ENDPOINT.match(line)
+        if section and found:
+            slack = float(found.group(4))
+            worst = figures["slack"][section]
+            figures["slack"][section] = slack if worst is None else min(worst, slack)
+            continue
+        raise ReportError(f"{path}:{number}: unparsed line: {line}")
+    for key in ("cells", "unrouted"):
+        if key not in figures:
+            raise ReportError(f"{path}: no {key} line")
+    for section in SECTIONS:
+        if figures["slack"].get(section) is None:
+            raise ReportError(f"{path}: no path in section {' '.join(section)}")
+    return figures
+
+
+def count_drc(reports, logs):
+    """Violations left by the router, from its report and its last count"""
+    report = reports / "5_route_drc.rpt"
+    if not report.is_file():
+        raise ReportError(f"missing {report}")
+    listed = sum(1 for line in report.read_text().splitlines() if line.startswith("violation type:"))
+    log = logs / "5_2_route.log"
+    if not log.is_file():
+        raise ReportError(f"missing {log}")
+    counts = re.findall(r"Number of violations = (\d+)\.", log.read_text())
+    if not counts:
+        raise ReportError(f"{log}: no count of violations")
+    if int(counts[-1]) != listed:
+        raise ReportError(f"{report} lists {listed} violations, the route log ends with {counts[-1]}")
+    return listed
+
+
+def read_first_line(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    text = path.read_text().strip()
+    if not text:
+        raise ReportError(f"{path} is empty")
+    return text.splitlines()[0]
+
+
+def route_note(out, unit):
+    """The router's count, where a later report is missing"""
+    top = f"klt_{unit}_pnr"
+    flow = out / unit / "flow"
+    try:
+        drc = count_drc(flow / "reports" / "asap7" / top / "base", flow / "logs" / "asap7" / top / "base")
+    except ReportError:
+        return ""
+    return f" (the router left {drc} DRC violations)"
+
+
+def summarize(out, unit):
+    top = f"klt_{unit}_pnr"
+    flow = out / unit / "flow"
+    reports = flow / "reports" / "asap7" / top / "base"
+    logs = flow / "logs" / "asap7" / top / "base"
+    figures = read_unit_report(reports / "6_unit.rpt")
+    drc = count_drc(reports, logs)
+    runtime = read_first_line(out / unit / "runtime.txt")
+    if not runtime.isdigit():
+        raise ReportError(f"{out / unit / 'runtime.txt'}: unparsed line: {runtime}")
+    equivalence = read_first_line(out / unit / "equivalence.txt")
+    problems = []
+    for (delay, corner), slack in figures["slack"].items():
+        if slack < 0:
+            problems.append(f"{'setup' if delay == 'max' else 'hold'} slack {slack} ps at {corner}")
+    if drc:
+        problems.append(f"{drc} DRC violations")
+    if figures["unrouted"]:
+        problems.append(f"{figures['unrouted']} unrouted nets")
+    if not equivalence.startswith("pass"):
+        problems.append(f"equivalence {equivalence}")
+    row = (
+        f"{unit:9} {figures['cells']:>8} {figures['slack'][('max', 'WC')]:>10.1f} "
+        f"{figures['slack'][('min', 'BC')]:>10.1f} {drc:>5} {figures['unrouted']:>9} "
+        f"{int(runtime):>8}  {equivalence.split(',')[0]}"
+    )
+    return row, problems
+
+
+def main():
+    out = Path(sys.argv[1])
+    units = sys.argv[2:]
+    print("pnr: routed figures, setup at WC and hold at BC in ps, clock period 3000 ps")
+    print(f"{'unit':9} {'cells':>8} {'setup WC':>10} {'hold BC':>10} {'DRC':>5} {'unrouted':>9} "
+          f"{'time s':>8}  equivalence")
+    failed = []
+    for unit in units:
+        try:
+            row, problems = summarize(out, unit)
+        except ReportError as error:
+            print(f"{unit:9} FAIL: {error}{route_note(out, unit)}")
+            failed.append(unit)
+            continue
+        print(row + ("" if not problems else "  FAIL: " + ", ".join(problems)))
+        if problems:
+            failed.append(unit)
+    if failed:
+        print(f"pnr: {len(failed)} of {len(units)} units fail: {' '.join(failed)}")
+        return 1
+    print(f"pnr: all {len(units)} units pass")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
