@@ -48,6 +48,15 @@ module klt_cdiff_estimate
     CASE_BLEND = 3'd5
   } case_e;
 
+  // Register the thresholds next to their multiplies and compares. The
+  // committed set reaches this unit through the shadow decoders and a wide
+  // fan-out, and it changes only at a grant, long before the first pair.
+  cdiff_cfg_t cfg_q;
+
+  always_ff @(posedge clk) begin
+    cfg_q <= cfg;
+  end
+
   // Form products, sums and threshold tests
   logic                            s1_valid;
   logic        [       SIDE_W-1:0] s1_side;
@@ -83,13 +92,13 @@ module klt_cdiff_estimate
   always_ff @(posedge clk) begin
     if (en) begin
       s1_side       <= in_side;
-      s1_product_a  <= PRODUCT_W'(cfg.ratio) * PRODUCT_W'(strength_a);
-      s1_product_b  <= PRODUCT_W'(cfg.ratio) * PRODUCT_W'(strength_b);
+      s1_product_a  <= PRODUCT_W'(cfg_q.ratio) * PRODUCT_W'(strength_a);
+      s1_product_b  <= PRODUCT_W'(cfg_q.ratio) * PRODUCT_W'(strength_b);
       s1_strength_a <= strength_a;
       s1_strength_b <= strength_b;
-      s1_total_ok   <= 20'(total) > cfg.t1;
-      s1_low_a      <= 20'(strength_a) < cfg.t2;
-      s1_low_b      <= 20'(strength_b) < cfg.t2;
+      s1_total_ok   <= 20'(total) > cfg_q.t1;
+      s1_low_a      <= 20'(strength_a) < cfg_q.t2;
+      s1_low_b      <= 20'(strength_b) < cfg_q.t2;
       s1_side_a     <= $signed({1'b0, half_a1}) - $signed({1'b0, half_a2});
       s1_side_b     <= $signed({1'b0, half_b1}) - $signed({1'b0, half_b2});
       s1_sum_a      <= SUM_W'($signed(value_a1)) + SUM_W'($signed(value_a2));
@@ -145,8 +154,8 @@ module klt_cdiff_estimate
       s2_side <= s1_side;
       s2_dir_a <= (PRODUCT_W'({s1_strength_b, 8'b0}) > s1_product_a) && s1_total_ok && s1_low_a;
       s2_dir_b <= (PRODUCT_W'({s1_strength_a, 8'b0}) > s1_product_b) && s1_total_ok && s1_low_b;
-      s2_one_a <= 20'(side_a_abs) > cfg.de;
-      s2_one_b <= 20'(side_b_abs) > cfg.de;
+      s2_one_a <= 20'(side_a_abs) > cfg_q.de;
+      s2_one_b <= 20'(side_b_abs) > cfg_q.de;
       s2_sum_a <= s1_sum_a;
       s2_sum_b <= s1_sum_b;
       s2_dif_a <= s1_dif_a;

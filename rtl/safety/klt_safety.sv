@@ -72,6 +72,8 @@ module klt_safety
   logic pair_test_only;
   logic [31:0] corr_count_q;
   logic [CORR_SUM_W-1:0] corrected_sum;
+  logic [CORR_SUM_W-1:0] corrected_q;
+  logic [31:0] frame_corrected_end;
 
   // Test frame request
   logic test_pending_q;
@@ -259,7 +261,7 @@ module klt_safety
   always_ff @(posedge clk) begin
     if (status_push) begin
       status_tag[status_tail_q] <= tag_q;
-      status_corrected[status_tail_q] <= frame_corrected_q;
+      status_corrected[status_tail_q] <= frame_corrected_end;
       // The ingress raises MALFORMED in the cycle of its abort, a cycle before
       // detect_q holds it, so the reports of this cycle are taken as well.
       status_faults[status_tail_q] <= frame_faults_q | detect_q | detect_d;
@@ -277,22 +279,28 @@ module klt_safety
   assign desc.status_faults = status_faults[status_head_q];
   assign desc.status_aborted = status_aborted[status_head_q];
 
-  // Count corrections and faults of the frame
+  // Count corrections and faults of the frame. The summed reports are
+  // registered first, because they come straight from the decoders of
+  // every unit; the record still takes the reports of its last cycle.
+  assign frame_corrected_end = (frame_corrected_q > ~32'(corrected_q)) ? '1 :
+      frame_corrected_q + 32'(corrected_q);
+
   always_ff @(posedge clk) begin
     if (rst) begin
+      corrected_q <= '0;
       frame_corrected_q <= '0;
       frame_faults_q <= '0;
       corr_count_q <= '0;
     end else begin
+      corrected_q <= corrected_sum;
       if (grant) begin
         frame_corrected_q <= '0;
         frame_faults_q <= '0;
       end else if (frame_active_q) begin
-        frame_corrected_q <= (frame_corrected_q > ~32'(corrected_sum)) ? '1 :
-            frame_corrected_q + 32'(corrected_sum);
+        frame_corrected_q <= frame_corrected_end;
         frame_faults_q <= frame_faults_q | detect_q;
       end
-      corr_count_q <= (corr_count_q > ~32'(corrected_sum)) ? '1 : corr_count_q + 32'(corrected_sum);
+      corr_count_q <= (corr_count_q > ~32'(corrected_q)) ? '1 : corr_count_q + 32'(corrected_q);
     end
   end
 
