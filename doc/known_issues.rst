@@ -21,7 +21,28 @@ Tests marked known
 Targets
 -------
 
-LAYOUT_TARGETS
+* Place and route passes for seven of the ten units (``make pnr``). The
+  ingress and the DMA, the only units that place ``fakeregfile_128x64``, do
+  not route: in the platform's abstract of that macro half of its signal
+  pins end 24 nm from a supply stripe on the same M4 track, and the router
+  leaves 1,552 (ingress) and 1,006 (DMA) violations, at 45% and at 30%
+  utilization alike. With a copy of the abstract whose stripes stop 0.24 um
+  from the pins both route cleanly (ingress +583.8 ps setup, +15.5 ps hold;
+  DMA +600.7 ps, +10.3 ps), but ``make pnr`` keeps the platform's abstract.
+  The register block misses hold by 167.1 ps at the fast corner on paths
+  from an input port to an output port with no register between them (a
+  ``klt_ctl_if`` status count through the APB read multiplexer to
+  ``prdata``), because the virtual port clock takes one latency window for
+  both corners. An earlier run on an earlier state of its RTL met both
+  corners. These three stand after two attempts each.
+* The layout is made unit by unit, so a path that crosses two units (for
+  example a decoder's corrected count into the safety manager's counters)
+  is timed whole only in ``make synth``, and in each unit's layout only
+  against the port budget of the constraint file. ``make synth`` meets
+  3.0 ns with +78.5 ps, +5 ps by its layout estimate.
+* The gate-level run (``make gatesim``) reads the elastic-buffer occupancy
+  through a probe of its own, because the flat netlist has no
+  ``u_ingress.held``, and prints its peak as 0.
 
 * A commit takes up to 800 cycles (792 measured by ``regs_directed``), not
   the 600 that the second review suggested, because the gamma LUT reaches

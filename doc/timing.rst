@@ -101,46 +101,42 @@ target. The first column is the first run on the complete design; its
 failing paths were then fixed in the RTL (register block address decode and
 scrub, CRC-32 matrices, demosaic weight rounding, shading and colour
 multiplies, front-end compare tree, a register slice on AW and registered
-colour fault outputs). The second column is the run on this tree, which
-also holds the statistics unit and the test frame.
+colour fault outputs). The second column is the first run on the design
+with the statistics unit and the test frame. The third is the run on this
+tree, after two more fixes described below.
 
-===================================  ====================  ====================
-figure                               first run             this tree
-===================================  ====================  ====================
-cells                                401,582               519,306
-registers                            85,801                115,101
-area                                 323,342 um2           368,532 um2
-worst setup slack (ideal clock)      -361.5 ps             -141.7 ps
-total negative slack (ideal clock)   -280,464 ps           -660.8 ps
-worst setup slack (layout estimate)  -231 ps               +3 ps
-failing endpoints                    4,061 in 13 groups    12 in 6 groups
-run time                             92 to 114 s           94 s (2 threads)
-===================================  ====================  ====================
+===================================  ==================  ==================  ==================
+figure                               first run           statistics added    this tree
+===================================  ==================  ==================  ==================
+cells                                401,582             519,306             519,086
+registers                            85,801              115,101             115,195
+area                                 323,342 um2         368,532 um2         368,534 um2
+worst setup slack (ideal clock)      -361.5 ps           -141.7 ps           +78.5 ps
+total negative slack (ideal clock)   -280,464 ps         -660.8 ps           0 ps
+worst setup slack (layout estimate)  -231 ps             +3 ps               +5 ps
+failing endpoints                    4,061 in 13 groups  12 in 6 groups      none
+run time                             92 to 114 s         94 s (2 threads)    74 s (4 threads)
+===================================  ==================  ==================  ==================
 
-Twelve endpoints miss the 3.0 ns clock in synthesis, all in the
-colour-difference unit. Each runs from a committed configuration register
-of the register block (``u_regs.u_file.shadow``) into the first multiply of
-the ratio test, ``cfg.ratio`` times a strength (``s1_product_a`` and
-``s1_product_b`` of the estimate in the first pass, ``s1_product_a`` and
-``s1_product_b`` of the red and blue rebuilds in the second). The worst,
--141.7 ps, spends about 1.1 ns in the selection and fan-out of the
-configuration bit (up to 68 loads) before the multiplier starts, and the
-rest in the multiplier and its carry chain. The layout estimate of
-synthesis, with buffered fan-out, meets the clock by 3 ps.
+With the statistics unit added, twelve endpoints missed the clock, all in
+the colour-difference unit. Each ran from a committed configuration
+register of the register block (``u_regs.u_file.shadow``) through its
+decoder and a fan-out of up to 68 loads into the first multiply of the
+ratio test, ``cfg.ratio`` times a strength. The estimate now registers its
+thresholds once (``cfg_q``), which costs nothing in function because the
+configuration changes only at a grant, long before the first pair. The next
+run then missed by 8.7 ps from the shading grid's decoder through the sum of
+every unit's corrected count into the frame's corrected-error counter of
+the safety manager. That sum is now registered before the counters, and the
+record still takes the reports of its last cycle.
 
-The path crosses from one unit into another, so the layout of each unit
-times only its own half against the port budget (see Running the layout),
-and the colour-difference unit meets the clock there. The fix belongs in the
-RTL: a register for ``cfg.ratio`` inside the colour-difference unit takes
-the fan-out off the path, at no cost in function, because the configuration
-changes only at a frame boundary.
-An earlier run of ``make synth`` on this tree, before the statistics unit
-was complete, missed by 11.7 ps at one endpoint inside the compression
-curve of the shading unit (``klt_pwl``, from the knee comparisons
-``s1_above`` to the segment offset ``s2_delta``), where one stage picks the
-segment from 16 comparisons, selects its knee and subtracts it in a carry
-chain of 20 bits. Synthesis draws its cells anew when the text changes, so
-paths with little margin move between runs.
+An earlier run on this tree also missed by 11.7 ps at one endpoint inside
+the compression curve of the shading unit (``klt_pwl``, from the knee
+comparisons ``s1_above`` to the segment offset ``s2_delta``), where one
+stage picks the segment from 16 comparisons, selects its knee and subtracts
+it in a carry chain of 20 bits. It meets the clock in the last two runs.
+Synthesis draws its cells anew when the text changes, so paths with little
+margin move between runs, and the layout estimate of this tree leaves 5 ps.
 
 Running the layout
 ------------------
@@ -217,7 +213,8 @@ Routed results
 --------------
 
 These figures come from one run of ``make pnr`` with four threads, one unit
-at a time. Slacks are in picoseconds against the 3.0 ns clock, setup at WC
+at a time, and for the colour-difference unit and the safety manager from a
+second run after their last RTL change. Slacks are in picoseconds against the 3.0 ns clock, setup at WC
 and hold at BC. Each row names the command that reproduces it.
 
 =========  =======  ========  =======  =====  ========  ===========  ========  ===============================
@@ -227,12 +224,12 @@ ingress    ..       ..        ..       1,552  ..        not run      44 s      `
 frontend   14,225   +690.5    +19.1    0      0         proved       73 s      ``PNR_UNITS=frontend make pnr``
 shading    43,710   +356.5    +20.6    0      0         proved       86 s      ``PNR_UNITS=shading make pnr``
 green      15,574   +494.2    +29.0    0      0         proved       60 s      ``PNR_UNITS=green make pnr``
-cdiff      48,191   +343.5    +21.2    0      0         proved       132 s     ``PNR_UNITS=cdiff make pnr``
+cdiff      49,502   +261.2    +26.7    0      0         proved       114 s     ``PNR_UNITS=cdiff make pnr``
 color      26,683   +512.2    +15.7    0      0         proved       78 s      ``PNR_UNITS=color make pnr``
 stats      106,414  +228.3    +9.2     0      0         proved       154 s     ``PNR_UNITS=stats make pnr``
 dma        ..       ..        ..       1,006  ..        not run      119 s     ``PNR_UNITS=dma make pnr``
 regs       327,262  +55.2     -167.1   0      0         proved       712 s     ``PNR_UNITS=regs make pnr``
-safety     3,850    +436.7    +6.5     0      0         proved       43 s      ``PNR_UNITS=safety make pnr``
+safety     3,884    +674.7    +4.0     0      0         proved       44 s      ``PNR_UNITS=safety make pnr``
 =========  =======  ========  =======  =====  ========  ===========  ========  ===============================
 
 Seven of the ten units pass (``..`` marks a figure that a failed run does
