@@ -520,6 +520,7 @@ module klt_campaign_tb;
     logic [31:0] corrected_after;
     longint unsigned armed;
     int unsigned record_sum;
+    int unsigned arm_line;
     bit moved;
     h.set_bus_load();
     h.sensor.line_blank = param("line_blank");
@@ -546,10 +547,13 @@ module klt_campaign_tb;
       check_applied();
       h.send(1);
     end else begin
+      // Read the line ahead of the wait. Verilator waits on a function call
+      // inside && as on a temporary, which never changes.
+      arm_line = param("arm_line");
       fork
         h.send(1);
         begin
-          wait (sof_count == 2 && beat_line == param("arm_line"));
+          wait (sof_count == 2 && beat_line == arm_line);
           wait_cycles(param("arm_delay"));
           arm();
           armed = h.cycle;

@@ -211,7 +211,10 @@ module klt_review_tb;
   task automatic expect_aborted_record(input int unsigned frame);
     fork
       begin
-        wait (h.scoreboard.records >= frame + 1);
+        // Wake on each new record instead of a wait on the frame number,
+        // because Verilator evaluates a wait condition from time 0, when the
+        // copy of frame that this branch holds is still a null object.
+        while (h.scoreboard.records < frame + 1) @(h.scoreboard.records);
         $display("record: frame %0d status %h", frame + 1, h.scoreboard.last_status);
         if (!h.scoreboard.last_status[REC_ABORTED])
           tb_error($sformatf("record of frame %0d is not aborted", frame + 1));
@@ -495,15 +498,20 @@ module klt_review_tb;
     logic [31:0] count_after;
     logic [31:0] inj;
     int unsigned polls;
+    int unsigned arm_line;
     h.set_bus_load();
     h.bring_up(0);
     h.send(0);
     h.wait_records(1, RECORD_LIMIT);
     h.apb.read(REG_CORR_COUNT, count_before);
+
+    // Read the line ahead of the wait. Verilator waits on a function call
+    // inside && as on a temporary, which never changes.
+    arm_line = param("arm_line");
     fork
       h.send(1);
       begin
-        wait (sof_count == 2 && beat_line == param("arm_line"));
+        wait (sof_count == 2 && beat_line == arm_line);
         write_inject(KIND_SINGLE, TARGET_ELASTIC, 0);
         $display("inject: first flip armed at cycle %0d", h.cycle);
         do h.apb.read(REG_INJ_CTRL, inj); while (inj[0]);
