@@ -101,3 +101,11 @@ Weaknesses
 * The DMA proof is bounded (beat counts at depth 30, data at depth 20). No
   statistics beat reaches the W channel within the counting depth, so that
   part is checked by simulation and the concurrent checks only.
+* In the single-flip tests of the injection campaign the safety monitor of
+  the testbench opens a detection at the reference mark although the pair
+  must stay low. The tests pass because they end well before the monitor's
+  limit of 100,000 cycles, so a longer single-flip test would fail falsely.
+* Some testbench code is still repeated: the model of the register block's
+  injection handshake in the five pixel-unit testbenches, the set-up of the
+  campaign and review testbenches, and the input lists of the two safety
+  proof harnesses around their shared hookup.
