@@ -68,14 +68,14 @@ block recovers at frame level without a reset.
 
 ## Running the checks
 
-The project needs the simulator, synthesis, Verilator 5.052, slang,
-SymbiYosys with Yosys and eqy, Python 3.11 with NumPy, and GNU make. The
-commands that name the commercial tools are in `tools/` (see
-`tools/README.rst`).
+The project needs the simulator, synthesis, the router, the equivalence
+checker, Verilator 5.052, slang, SymbiYosys with Yosys and eqy, Python 3.11
+with NumPy, and GNU make. The commands that name the commercial tools are
+in `tools/` (see `tools/README.rst`).
 
 | command | what it does |
 |---|---|
-| `make check` | the continuous-integration set: `lint`, `test`, `elab`, `formal` and `mutants`; `.ci/run` runs this |
+| `make check` | the continuous-integration set: `lint`, `test`, `elab`, `formal`, `cpsnr`, `mutants` and `coverage`; `.ci/run` runs this |
 | `make lint` | Verilator `-Wall` and slang on the shipped design, waivers with reasons in `rtl/lint_waivers.vlt` |
 | `make test` | every unit and top-level test of `dv/lists/*.tests` in the simulator, assertions on; `make test T=regex` runs a subset |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
@@ -83,7 +83,16 @@ commands that name the commercial tools are in `tools/` (see
 | `make mutants` | the drawn one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each applied to a copy and run against its test |
 | `make cpsnr` | the CPSNR table of the demosaic on the synthetic image set |
 | `make coverage` | line and branch coverage with Verilator |
+| `make perf` | two full-rate 3840x2160 frames in 4400x2250 timing, in P010 and in NV12 (outside CI, about 5 minutes) |
 | `make synth` | full-size synthesis and timing at the slow corner (outside CI) |
+| `make pnr` | place and route of each unit on ASAP7 at the slow and fast corners, and an equivalence check of each routed netlist against its RTL (outside CI) |
+| `make gatesim` | the netlist of `make synth` in the simulator: reset from an unknown state and one top-level test (outside CI) |
+
+Place and route runs unit by unit: each of the ten units is synthesized,
+placed and routed on its own from one configuration and one constraint file
+(`syn/pnr/`), and paths between units are timed only against the port
+budget of each side. The whole block is timed in `make synth` (see
+`doc/timing.rst`).
 
 ## Measured results
 
@@ -92,33 +101,34 @@ requirements' figures.
 
 | figure | measured | target | make target |
 |---|---|---|---|
-| unit, model, top-level and fault tests | 90 of 90 pass | all pass | `make test` |
+| unit, model, top-level, fault, campaign and review tests | 174 of 175 pass; `top_sustained_minimum_blanking` fails as listed, below the specification's minimum blanking | all pass | `make test` |
+| full rate, 3840x2160 in 4400x2250 timing, AWREADY and WREADY low on 25% of cycles, BRESP 300 cycles after the last beat, statistics on, a commit between the frames | no input overflow and record CRCs equal to the model's, in P010 and in NV12; elastic buffer peak 45 of 1,024 pairs, Y FIFO 27 and UV FIFO 25 of 256 words (P010), 16 of 16 bursts outstanding | no input overflow | `make perf` |
+| line one pixel short followed at once by SOF, 3840 wide, commit pending | only the malformed frame lost, elastic buffer peak 797 of 1,024 pairs | no overflow | `make test` (`top_wide_short_line_commit`) |
 | pixel pairs per clock | 1, with at most 2 bubble cycles a line in each unit and 41 cycles at the start of a frame in shading | 1 | `make test` (unit tests) |
 | fixed-point against floating-point demosaic, CPSNR | -0.001 dB on average, -0.009 dB worst image | within 0.1 dB | `make cpsnr` |
 | demosaic CPSNR on the synthetic set (average) | BI 18.99 dB, ECI 24.94 dB, this design 33.97 dB | none | `make cpsnr` |
-| uncorrectable line-buffer error to fault pair | 2 cycles | 16 | `make test` (`fault_linebuf_double`) |
+| uncorrectable error to fault pair | 2 cycles from a line-buffer decoder report; at most 5 cycles after the latest documented read of the flipped word over every injection target | 16 | `make test` (`fault_linebuf_double`, `campaign_inject_*_double`) |
 | SLVERR to fault pair | 3 cycles | 16 | `make test` (`top_fault_latency`) |
+| second SOF after a single fault bit-exact, no reset | a single and a double flip in each of the 15 injection targets, recovery without reset | bit-exact | `make test` (`campaign_inject_*`) |
 | commit, both table passes | 792 cycles | none (elastic buffer budget) | `make test` (`regs_directed`) |
-| DMA FIFO use at 3840-pixel P010 lines, 25% drops, 300-cycle responses | 25 of 256 words, no backpressure (64 lines) | no input overflow | `make test` (`dma_measure`) |
 | proofs | 8 of 8 pass | all pass | `make formal` |
-| mutants | 28 drawn: 25 killed, 1 proved equivalent by eqy, 2 waived with reasons | all killed or proved equivalent, at most two waived | `make mutants` |
-| line and branch coverage of the RTL | 99.8% of lines, 99.1% of branches | 90% | `make coverage` |
-| worst setup slack, slow corner, 3.0 ns | +26.1 ps (+20 ps by the layout estimate), 395,809 cells | no negative slack | `make synth` |
-
-Place and route, the equivalence check of a routed netlist and gate-level
-simulation have not been run.
+| mutants | 30 drawn: 27 killed, 1 proved equivalent by eqy, 2 waived with reasons | all killed or proved equivalent, at most two waived | `make mutants` |
+| line and branch coverage of the RTL | 99.6% of lines, 98.9% of branches, every cover point hit | 90% | `make coverage` |
+| worst setup slack, slow corner, 3.0 ns | +78.5 ps (+5 ps by the layout estimate), 519,086 cells | no negative slack | `make synth` |
+| routed units, setup at WC and hold at BC, 3.0 ns | 7 of 10 units pass with every net routed, no DRC violation and positive slack at both corners; the ingress and the DMA do not route at the pins of `fakeregfile_128x64`, and the register block misses hold by 167.1 ps (see `doc/known_issues.rst`) | all pass | `make pnr` |
+| gate-level top-level test and reset from X | pass, every control output known in reset and after it | pass | `make gatesim` |
 
 ## Layout
 
 | folder | contents |
 |---|---|
 | `rtl/` | the design, one folder a unit, `klt_isp.sv` the top; `klt_isp.f` is the shipped file list, `klt_isp_sim.f` adds the RAM macro models, `klt_isp_chk.f` the bound checkers |
-| `dv/` | reference model (`model/`), image generator (`gen/`), top-level testbench (`tb/`, `top/`, `fault/`), unit testbenches (`unit/`), test lists (`lists/`), mutant table (`mutants/`) |
+| `dv/` | reference model (`model/`), image generator (`gen/`), top-level harness and testbenches (`tb/`, `top/`, `fault/`), unit testbenches (`unit/`), gate-level runs (`gate/`), test lists (`lists/`), mutant table (`mutants/`) |
 | `formal/` | proof harnesses and SymbiYosys jobs |
-| `doc/` | the specification: `interface.rst` (ports and registers), `internal.rst`, one document a unit, `design_review.rst`, `verification.rst`, `timing.rst`, `known_issues.rst` |
-| `syn/` | timing constraints |
+| `doc/` | the specification: `interface.rst` (ports and registers), `internal.rst`, one document a unit, `design_review.rst`, `verification.rst`, `coverage.rst`, `timing.rst`, `known_issues.rst` |
+| `syn/` | timing constraints, and the layout configuration and unit wrappers (`pnr/`) |
 | `sw/` | the C register header |
-| `tools/` | the bindings of the simulator, synthesis and the other commercial tools |
+| `tools/` | the bindings of the simulator, synthesis, the router and the equivalence checker |
 
 ## Known issues
 
