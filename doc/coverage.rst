@@ -123,26 +123,26 @@ lines are left out rather than counted as missed.
 Results
 -------
 
-These figures were measured by ``make coverage`` on the 79 listed tests
+These figures were measured by ``make coverage`` on the 160 listed tests
 that are expected to pass, all of which also passed in Verilator (the
-twelve top-level tests and the eight fault tests among them). A run from a
-clean build folder takes about 8 minutes on 8 cores, most of it in the
-builds; a run that reuses the builds takes under 2 minutes.
+top-level, fault, campaign and review tests among them). The run, inside a
+clean ``.ci/run``, took 444 seconds on 8 cores, most of it in the 22 builds.
 
 =========  ===============  ========  ===============  ==========
 unit       lines            line %    branches         branch %
 =========  ===============  ========  ===============  ==========
-cdiff      219 of 219       100.0     175 of 176       99.4
-color      127 of 127       100.0     69 of 70         98.6
-common     612 of 612       100.0     133 of 134       99.3
-dma        125 of 125       100.0     121 of 122       99.2
+cdiff      221 of 221       100.0     175 of 176       99.4
+color      127 of 127       100.0     71 of 72         98.6
+common     618 of 618       100.0     141 of 142       99.3
+dma        207 of 208       99.5      191 of 194       98.5
 frontend   97 of 97         100.0     72 of 72         100.0
 green      132 of 132       100.0     78 of 78         100.0
-ingress    50 of 50         100.0     48 of 48         100.0
-regs       340 of 340       100.0     196 of 198       99.0
-safety     53 of 57         93.0      56 of 60         93.3
-shading    136 of 136       100.0     110 of 110       100.0
-total      1891 of 1895     99.8      1058 of 1068     99.1
+ingress    115 of 118       97.5      70 of 70         100.0
+regs       345 of 345       100.0     196 of 198       99.0
+safety     61 of 65         93.8      67 of 72         93.1
+shading    136 of 136       100.0     112 of 112       100.0
+stats      139 of 139       100.0     91 of 92         98.9
+total      2198 of 2206     99.6      1264 of 1278     98.9
 =========  ===============  ========  ===============  ==========
 
 ``rtl/klt_isp.sv`` holds only instances and has no points of its own.
