@@ -15,4 +15,5 @@ rtl/common/klt_recip.sv
 -f rtl/cdiff/cdiff.f
 rtl/cdiff/klt_cdiff_chk.sv
 rtl/cdiff/klt_cdiff_bind.sv
+dv/tb/klt_tb_injection.sv
 dv/unit/cdiff/tb_cdiff.sv

@@ -33,6 +33,13 @@ module tb_cdiff;
       .inj_done(inj_done)
   );
 
+  klt_tb_injection u_injection (
+      .clk    (clk),
+      .rst    (rst),
+      .done   (inj_done),
+      .request(inj)
+  );
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -229,23 +236,6 @@ module tb_cdiff;
     end
   end
 
-  // Drop an armed injection in the cycle after its report, as the register block does
-  int   inj_pulses;
-  logic inj_drop;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      inj_drop <= 1'b0;
-    end else begin
-      inj_drop <= inj_done;
-      if (inj_drop) inj.arm <= 1'b0;
-      if (inj_done) begin
-        inj_pulses++;
-        if (!inj.arm) fail($sformatf("injection reported while not armed"));
-      end
-    end
-  end
-
   // Drive one frame, stopping early after stop_after pairs
   task automatic drive_frame(int frame, int stop_after);
     int width;
@@ -355,7 +345,7 @@ module tb_cdiff;
     after = $urandom_range(pairs / 2);
     corrected_count = 0;
     fault_count = 0;
-    inj_pulses = 0;
+    u_injection.restart();
     wait_idle();
     configure(frame);
     @(posedge clk);
@@ -369,10 +359,7 @@ module tb_cdiff;
       if (store != 0) begin
         repeat (after) @(posedge clk iff (in_if.valid && in_if.ready));
         @(negedge clk);
-        inj.target = (store == 1) ? INJ_CDIFF1_ROW : INJ_CDIFF2_ROW;
-        inj.bit_index = INJ_BIT_W'(bit_index);
-        inj.double_flip = (flips == 2);
-        inj.arm = 1'b1;
+        u_injection.arm((store == 1) ? INJ_CDIFF1_ROW : INJ_CDIFF2_ROW, bit_index, flips == 2);
       end else begin
         while (!(u_dut.slot_word && u_dut.en && !u_dut.slot_gen1 && u_dut.row == 2)) @(negedge clk);
         inject_mask = (flips == 1) ? 64'h1 << 5 : 64'h3 << 9;
@@ -397,10 +384,8 @@ module tb_cdiff;
     end
     if (store != 0) begin
       $display("store %0d: requested flip of bit %0d after %0d pairs, %0d reports", store,
-               bit_index, after, inj_pulses);
-      if (inj_pulses != 1 || inj.arm) begin
-        fail($sformatf("injection reported %0d times, arm %b", inj_pulses, inj.arm));
-      end
+               bit_index, after, u_injection.reports);
+      u_injection.check($sformatf("store %0d", store), 1);
     end
     checking = 1'b0;
     discarding = 1'b0;
@@ -463,10 +448,9 @@ module tb_cdiff;
     checking = 1'b0;
     discarding = 1'b0;
     fault_expected = 1'b0;
-    inj = '0;
-    inj_pulses = 0;
+    u_injection.clear();
     geom = '0;
-    cfg = '0;
+    cfg  = '0;
     load_vectors();
     repeat (5) @(posedge clk);
 
@@ -502,6 +486,7 @@ module tb_cdiff;
     $display("%0d pairs checked, %0d mismatches, %0d cycles", total_pairs, mismatches, cycle);
     if (mismatches != 0) fail($sformatf("%0d mismatching pairs", mismatches));
     if (need_cover != 0 && missing != 0) fail($sformatf("%0d cover points never hit", missing));
+    errors += u_injection.errors;
     if (mismatches == 0 && !(need_cover != 0 && missing != 0) && errors == 0) $display("PASS");
     $finish;
   end

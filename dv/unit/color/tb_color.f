@@ -16,6 +16,7 @@ rtl/common/klt_linebuf_chk.sv
 rtl/common/klt_common_bind.sv
 rtl/color/klt_color_gamma.sv
 rtl/color/klt_color.sv
+dv/tb/klt_tb_injection.sv
 dv/unit/color/tb_color.sv
 rtl/color/klt_color_chk.sv
 rtl/color/klt_color_bind.sv

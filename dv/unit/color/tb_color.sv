@@ -54,6 +54,13 @@ module tb_color;
       .inj_done(inj_done)
   );
 
+  klt_tb_injection u_injection (
+      .clk    (clk),
+      .rst    (rst),
+      .done   (inj_done),
+      .request(inj)
+  );
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > 3_000_000) $fatal(1, "watchdog: no finish after %0d cycles", cycle);
@@ -152,7 +159,7 @@ module tb_color;
     @(negedge clk);
     tbl.table_ready = 1'b0;
     for (int word = 0; word < GAMMA_WORDS; word++) begin
-      if (word == inject_word) arm_injection(INJ_GAM_ACTIVE, bit_index, double_flip);
+      if (word == inject_word) u_injection.arm(INJ_GAM_ACTIVE, bit_index, double_flip);
       tbl.valid = 1'b1;
       tbl.we = 1'b1;
       tbl.addr = 9'(word);
@@ -260,40 +267,6 @@ module tb_color;
     end
   end
 
-  // Drop an armed injection in the cycle after its report, as the register block does
-  int unsigned inj_pulses;
-  logic inj_drop;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      inj_drop <= 1'b0;
-    end else begin
-      inj_drop <= inj_done;
-      if (inj_drop) inj.arm <= 1'b0;
-      if (inj_done) begin
-        inj_pulses++;
-        if (!inj.arm) begin
-          $error("injection reported while not armed");
-          errors_seen++;
-        end
-      end
-    end
-  end
-
-  function automatic void arm_injection(inj_target_e target, int bit_index, bit double_flip);
-    inj.target = target;
-    inj.bit_index = INJ_BIT_W'(bit_index);
-    inj.double_flip = double_flip;
-    inj.arm = 1'b1;
-  endfunction
-
-  function automatic void check_reports(string what, int unsigned expected);
-    if (inj_pulses != expected || (expected != 0 && inj.arm)) begin
-      $error("%s: injection reported %0d times, arm %b", what, inj_pulses, inj.arm);
-      errors_seen++;
-    end
-  endfunction
-
   // Pick an even gamma word, other than 0, that the R value of pixel 0 reads
   // in a frame with the unit matrix
   function automatic int even_word_read(input frame_t info);
@@ -335,7 +308,7 @@ module tb_color;
       begin
         repeat (after) @(posedge clk iff (pix_in.valid && pix_in.ready));
         @(negedge clk);
-        arm_injection(target, bit_index, double_flip);
+        u_injection.arm(target, bit_index, double_flip);
       end
     join
   endtask
@@ -351,23 +324,23 @@ module tb_color;
     if (!info.gamma_enable) $fatal(1, "frame %0d does not use the gamma table", frame_number);
 
     // A request for another store is ignored
-    inj_pulses = 0;
+    u_injection.restart();
     corrected_total = 0;
-    arm_injection(INJ_FRONTEND_ROW, 3, 1'b1);
+    u_injection.arm(INJ_FRONTEND_ROW, 3, 1'b1);
     run_frame(frame_number);
-    check_reports("request for another store", 0);
-    if (corrected_total != 0 || !inj.arm) begin
-      $error("request for another store: %0d corrected, arm %b", corrected_total, inj.arm);
+    u_injection.check("request for another store", 0);
+    if (corrected_total != 0) begin
+      $error("request for another store: %0d corrected", corrected_total);
       errors_seen++;
     end
-    inj.arm = 1'b0;
+    u_injection.disarm();
 
     // A single flip in the gamma table is corrected at every read
     word = even_word_read(info);
     bit_index = $urandom_range(MAX_INJ_BIT);
-    inj_pulses = 0;
+    u_injection.restart();
     copy_table(info, word, bit_index, 1'b0);
-    check_reports("gamma single flip", 1);
+    u_injection.check("gamma single flip", 1);
     read_word(info, word, 1'b0);
     corrected_total = 0;
     config_faults = 0;
@@ -384,9 +357,9 @@ module tb_color;
     // A double flip in the gamma table raises the configuration fault
     word = even_word_read(info);
     bit_index = $urandom_range(MAX_INJ_BIT);
-    inj_pulses = 0;
+    u_injection.restart();
     copy_table(info, word, bit_index, 1'b1);
-    check_reports("gamma double flip", 1);
+    u_injection.check("gamma double flip", 1);
     read_word(info, word, 1'b1);
     config_faults = 0;
     keep_table = 1'b1;
@@ -408,8 +381,8 @@ module tb_color;
     run_frame(frame_number);
 
     // A single flip in the chroma row is corrected
-    bit_index  = $urandom_range(MAX_INJ_BIT);
-    inj_pulses = 0;
+    bit_index = $urandom_range(MAX_INJ_BIT);
+    u_injection.restart();
     copy_table(info);
     apply_cfg(info);
     corrected_total = 0;
@@ -423,7 +396,7 @@ module tb_color;
     while (luma_expected.size() != 0 || chroma_expected.size() != 0) @(posedge clk);
     repeat (2) @(posedge clk);
     checking = 1'b0;
-    check_reports("chroma single flip", 1);
+    u_injection.check("chroma single flip", 1);
     $display("[%0d] single flip of bit %0d in the chroma row: %0d corrected, %0d faults", cycle,
              bit_index, corrected_total, data_faults);
     if (corrected_total == 0 || data_faults != 0) begin
@@ -433,14 +406,14 @@ module tb_color;
 
     // A double flip in the chroma row raises the data fault
     bit_index = $urandom_range(MAX_INJ_BIT);
-    inj_pulses = 0;
+    u_injection.restart();
     ignoring = 1'b1;
     luma_expected = {};
     chroma_expected = {};
     stream_armed(info, INJ_CHROMA_ROW, bit_index, 1'b1);
     repeat (40) @(posedge clk);
     ignoring = 1'b0;
-    check_reports("chroma double flip", 1);
+    u_injection.check("chroma double flip", 1);
     $display("[%0d] double flip of bit %0d in the chroma row: %0d ECC_DATA pulses", cycle,
              bit_index, data_faults);
     if (data_faults == 0) begin
@@ -637,8 +610,7 @@ module tb_color;
     data_faults = 0;
     cfg = '0;
     geom = '0;
-    inj = '0;
-    inj_pulses = 0;
+    u_injection.clear();
     frame.flush = 1'b0;
     tbl.valid = 1'b0;
     tbl.we = 1'b0;
@@ -663,6 +635,7 @@ module tb_color;
     if ($test$plusargs("inject")) run_injection();
     if ($test$plusargs("request")) run_requests();
 
+    errors_seen += u_injection.errors;
     if (errors_seen != 0) $fatal(1, "%0d checks failed", errors_seen);
     if (data_faults != 0) $fatal(1, "%0d row buffer faults without injection", data_faults);
     $display("%0d frames, %0d cycles", frames.size(), cycle);

@@ -13,6 +13,7 @@ rtl/common/klt_linebuf.sv
 rtl/common/klt_inj_mask.sv
 rtl/frontend/klt_frontend.sv
 dv/tb/klt_tb_stream.sv
+dv/tb/klt_tb_injection.sv
 dv/unit/frontend/tb_frontend.sv
 rtl/frontend/klt_frontend_chk.sv
 rtl/frontend/klt_frontend_bind.sv

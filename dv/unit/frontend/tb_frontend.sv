@@ -34,6 +34,13 @@ module tb_frontend;
       .inj_done(inj_done)
   );
 
+  klt_tb_injection u_injection (
+      .clk    (clk),
+      .rst    (rst),
+      .done   (inj_done),
+      .request(inj)
+  );
+
   klt_tb_stream #(
       .IN_LANE_W (RAW_W),
       .OUT_LANE_W(LIN_W),
@@ -56,8 +63,6 @@ module tb_frontend;
   int seen_corrected;
   int seen_errors;
   int clean_faults;
-  int inj_pulses;
-  logic inj_drop;
   logic [2*LIN_W+7:0] inject_mask;
 
   initial begin
@@ -83,29 +88,9 @@ module tb_frontend;
     end
   end
 
-  // Drop an armed injection in the cycle after its report, as the register block does
-  always @(posedge clk) begin
-    if (rst) begin
-      inj_drop <= 1'b0;
-    end else begin
-      inj_drop <= inj_done;
-      if (inj_drop) inj.arm <= 1'b0;
-      if (inj_done) begin
-        inj_pulses++;
-        if (!inj.arm) begin
-          $error("injection reported while not armed");
-          errors++;
-        end
-      end
-    end
-  end
-
   task automatic arm_injection(inj_target_e target, int bit_index, bit double_flip);
     @(negedge clk);
-    inj.target = target;
-    inj.bit_index = INJ_BIT_W'(bit_index);
-    inj.double_flip = double_flip;
-    inj.arm = 1'b1;
+    u_injection.arm(target, bit_index, double_flip);
   endtask
 
   task automatic load_case(int index);
@@ -167,7 +152,7 @@ module tb_frontend;
     clean_faults = seen_faults;
     seen_corrected = 0;
     seen_errors = 0;
-    inj_pulses = 0;
+    u_injection.restart();
     u_stream.compare_enable = !double_flip;
     if (!double_flip) u_stream.expect_frame();
     fork
@@ -180,12 +165,9 @@ module tb_frontend;
     if (double_flip) repeat (200) @(posedge clk);
     else wait_idle();
     $display("%s flip of bit %0d after %0d pairs: %0d reports, %0d corrected, %0d data faults",
-             double_flip ? "double" : "single", bit_index, after, inj_pulses, seen_corrected,
-             seen_errors);
-    if (inj_pulses != 1 || inj.arm) begin
-      $error("injection reported %0d times, arm %b", inj_pulses, inj.arm);
-      errors++;
-    end
+             double_flip ? "double" : "single", bit_index, after, u_injection.reports,
+             seen_corrected, seen_errors);
+    u_injection.check($sformatf("%s flip", double_flip ? "double" : "single"), 1);
     if (double_flip) begin
       if (seen_errors == 0) begin
         $error("injected double flip raised no data fault");
@@ -204,16 +186,16 @@ module tb_frontend;
 
   // A request for another store leaves the line buffer alone
   task automatic foreign_frame(int index);
-    inj_pulses = 0;
+    u_injection.restart();
     seen_corrected = 0;
     arm_injection(INJ_GREEN_ROW, 3, 1'b1);
     run_case(index);
-    if (inj_pulses != 0 || seen_corrected != 0 || !inj.arm) begin
-      $error("request for another store: %0d reports, %0d corrected, arm %b", inj_pulses,
-             seen_corrected, inj.arm);
+    u_injection.check("request for another store", 0);
+    if (seen_corrected != 0) begin
+      $error("request for another store: %0d corrected", seen_corrected);
       errors++;
     end
-    inj.arm = 1'b0;
+    u_injection.disarm();
   endtask
 
   initial begin
@@ -227,10 +209,9 @@ module tb_frontend;
     seen_faults = 0;
     seen_corrected = 0;
     seen_errors = 0;
-    inj_pulses = 0;
-    inj = '0;
+    u_injection.clear();
     u_stream.ready_percent = 75;
-    u_stream.gap_percent = 15;
+    u_stream.gap_percent   = 15;
     $readmemh({vectors, "/cases.hex"}, case_count);
     cases = int'(case_count[0]);
     if (cases < 1 || cases > MAX_CASES) $fatal(1, "bad case count %0d in %s", cases, vectors);
@@ -372,7 +353,7 @@ module tb_frontend;
       $error("%0d cycles with faults on clean frames", seen_faults);
       errors++;
     end
-    errors += u_stream.errors;
+    errors += u_stream.errors + u_injection.errors;
     $display("%0d pairs compared, %0d cycles", u_stream.seen_pairs, cycles);
     if (errors == 0) begin
       $display("PASS");

@@ -18,4 +18,5 @@ rtl/common/klt_skid_chk.sv
 rtl/common/klt_linebuf_chk.sv
 rtl/green/klt_green_chk.sv
 rtl/green/klt_green_bind.sv
+dv/tb/klt_tb_injection.sv
 dv/unit/green/tb_klt_green.sv

@@ -34,6 +34,13 @@ module tb_klt_green;
       .inj_done(inj_done)
   );
 
+  klt_tb_injection u_injection (
+      .clk    (clk),
+      .rst    (rst),
+      .done   (inj_done),
+      .request(inj)
+  );
+
   // Frames from the vector file
   int frame_count;
   int frame_width[$];
@@ -69,8 +76,6 @@ module tb_klt_green;
   int case_hits[CASES+1];
   int corrected_total;
   int fault_total;
-  int inj_pulses;
-  logic inj_drop;
 
   initial begin
     clk = 1'b0;
@@ -183,23 +188,6 @@ module tb_klt_green;
     if (!rst) begin
       corrected_total += int'(fault.corrected);
       if (fault.fault[FLT_ECC_DATA]) fault_total++;
-    end
-  end
-
-  // Drop an armed injection in the cycle after its report, as the register block does
-  always @(posedge clk) begin
-    if (rst) begin
-      inj_drop <= 1'b0;
-    end else begin
-      inj_drop <= inj_done;
-      if (inj_drop) inj.arm <= 1'b0;
-      if (inj_done) begin
-        inj_pulses++;
-        if (!inj.arm) begin
-          $error("injection reported while not armed");
-          errors++;
-        end
-      end
     end
   end
 
@@ -375,7 +363,7 @@ module tb_klt_green;
     total = frame_width[f] * frame_height[f] / 2;
     bit_index = $urandom_range(MAX_INJ_BIT);
     after = $urandom_range(total / 2);
-    inj_pulses = 0;
+    u_injection.restart();
     wait_idle();
     set_frame(f);
     current = f;
@@ -389,10 +377,7 @@ module tb_klt_green;
       if (by_request) begin
         repeat (after) @(posedge clk iff (pix_in.valid && pix_in.ready));
         @(negedge clk);
-        inj.target = INJ_GREEN_ROW;
-        inj.bit_index = INJ_BIT_W'(bit_index);
-        inj.double_flip = two_bits;
-        inj.arm = 1'b1;
+        u_injection.arm(INJ_GREEN_ROW, bit_index, two_bits);
       end else begin
         // Corrupt one written codeword through the line buffer's own mask
         wait (u_dut.live_row == 8);
@@ -410,11 +395,8 @@ module tb_klt_green;
              two_bits ? 2 : 1, corrected_total - corrected_before, fault_total - faults_before);
     if (by_request) begin
       $display("frame %0d: requested flip of bit %0d after %0d pairs, %0d reports", f, bit_index,
-               after, inj_pulses);
-      if (inj_pulses != 1 || inj.arm) begin
-        $error("frame %0d: injection reported %0d times, arm %b", f, inj_pulses, inj.arm);
-        errors++;
-      end
+               after, u_injection.reports);
+      u_injection.check($sformatf("frame %0d", f), 1);
     end
     if (two_bits) begin
       if (fault_total == faults_before) begin
@@ -464,8 +446,7 @@ module tb_klt_green;
     pix_in.sof = 1'b0;
     pix_in.eol = 1'b0;
     pix_in.data = '0;
-    inj = '0;
-    inj_pulses = 0;
+    u_injection.clear();
     frame.flush = 1'b0;
     geom = '0;
     cfg = '0;
@@ -505,6 +486,7 @@ module tb_klt_green;
       $error("unexpected double-bit faults");
       errors++;
     end
+    errors += u_injection.errors;
     $display("%0d pairs checked, %0d errors", pairs_checked, errors);
     if (errors != 0) $fatal(1, "FAIL");
     $display("PASS");

@@ -15,6 +15,7 @@ rtl/shading/klt_shading_grid.sv
 rtl/shading/klt_shading_rows.sv
 rtl/shading/klt_shading.sv
 dv/tb/klt_tb_stream.sv
+dv/tb/klt_tb_injection.sv
 dv/unit/shading/tb_shading.sv
 rtl/shading/klt_shading_chk.sv
 rtl/shading/klt_shading_bind.sv

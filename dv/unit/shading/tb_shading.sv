@@ -41,6 +41,13 @@ module tb_shading;
       .inj_done(inj_done)
   );
 
+  klt_tb_injection u_injection (
+      .clk    (clk),
+      .rst    (rst),
+      .done   (inj_done),
+      .request(inj)
+  );
+
   klt_tb_stream #(
       .IN_LANE_W (LIN_W),
       .OUT_LANE_W(PIX_W),
@@ -64,8 +71,6 @@ module tb_shading;
   int seen_corrected;
   int seen_errors;
   int clean_faults;
-  int inj_pulses;
-  logic inj_drop;
 
   initial begin
     clk = 1'b0;
@@ -90,23 +95,6 @@ module tb_shading;
     end
   end
 
-  // Drop an armed injection in the cycle after its report, as the register block does
-  always @(posedge clk) begin
-    if (rst) begin
-      inj_drop <= 1'b0;
-    end else begin
-      inj_drop <= inj_done;
-      if (inj_drop) inj.arm <= 1'b0;
-      if (inj_done) begin
-        inj_pulses++;
-        if (!inj.arm) begin
-          $error("injection reported while not armed");
-          errors++;
-        end
-      end
-    end
-  end
-
   task automatic load_case(int index);
     string base;
     base = $sformatf("%s/case%0d", vectors, index);
@@ -125,12 +113,7 @@ module tb_shading;
     tbl.table_ready = 1'b0;
     for (int addr = 0; addr < SHD_BANK_WORDS; addr++) begin
       bit taken;
-      if (addr == inject_addr) begin
-        inj.target = INJ_SHD_ACTIVE;
-        inj.bit_index = INJ_BIT_W'(bit_index);
-        inj.double_flip = double_flip;
-        inj.arm = 1'b1;
-      end
+      if (addr == inject_addr) u_injection.arm(INJ_SHD_ACTIVE, bit_index, double_flip);
       tbl.valid = 1'b1;
       tbl.we = 1'b1;
       tbl.addr = 9'(addr);
@@ -206,13 +189,10 @@ module tb_shading;
     addr = $urandom_range(READ_WORDS - 1);
     load_case(index);
     clean_faults = seen_faults;
-    inj_pulses   = 0;
+    u_injection.restart();
     write_table(addr, bit_index, double_flip);
     repeat (3) @(posedge clk);
-    if (inj_pulses != 1 || inj.arm) begin
-      $error("injection reported %0d times, arm %b", inj_pulses, inj.arm);
-      errors++;
-    end
+    u_injection.check($sformatf("%s flip", double_flip ? "double" : "single"), 1);
     read_table(1, addr, double_flip ? SHD_BANKS'(1) : '0);
     tbl.table_ready = 1'b1;
     seen_corrected = 0;
@@ -242,19 +222,16 @@ module tb_shading;
 
   // A request for another store leaves the grid alone
   task automatic foreign_case(int index);
-    inj_pulses = 0;
+    u_injection.restart();
     seen_corrected = 0;
-    inj.target = INJ_GAM_ACTIVE;
-    inj.bit_index = INJ_BIT_W'(3);
-    inj.double_flip = 1'b1;
-    inj.arm = 1'b1;
+    u_injection.arm(INJ_GAM_ACTIVE, 3, 1'b1);
     run_case(index);
-    if (inj_pulses != 0 || seen_corrected != 0 || !inj.arm) begin
-      $error("request for another store: %0d reports, %0d corrected, arm %b", inj_pulses,
-             seen_corrected, inj.arm);
+    u_injection.check("request for another store", 0);
+    if (seen_corrected != 0) begin
+      $error("request for another store: %0d corrected", seen_corrected);
       errors++;
     end
-    inj.arm = 1'b0;
+    u_injection.disarm();
   endtask
 
   initial begin
@@ -269,10 +246,9 @@ module tb_shading;
     seen_faults = 0;
     seen_corrected = 0;
     seen_errors = 0;
-    inj_pulses = 0;
-    inj = '0;
+    u_injection.clear();
     u_stream.ready_percent = 75;
-    u_stream.gap_percent = 15;
+    u_stream.gap_percent   = 15;
     $readmemh({vectors, "/cases.hex"}, case_count);
     cases = int'(case_count[0]);
     if (cases < 1 || cases > MAX_CASES) $fatal(1, "bad case count %0d in %s", cases, vectors);
@@ -428,7 +404,7 @@ module tb_shading;
       $error("%0d cycles with faults on clean frames", seen_faults);
       errors++;
     end
-    errors += u_stream.errors;
+    errors += u_stream.errors + u_injection.errors;
     $display("%0d pairs compared, %0d cycles", u_stream.seen_pairs, cycles);
     if (errors == 0) begin
       $display("PASS");
