@@ -5,18 +5,9 @@
 module klt_campaign_tb;
   import klt_tb_pkg::*;
 
-  localparam logic [15:0] REG_TEST_DROPPED = 16'h024;
-  localparam int unsigned CTRL_TEST = 3;
-  localparam int unsigned STATUS_RECOVERING = 5;
   localparam int unsigned STATUS_COMMIT_FAILED = 7;
-  localparam int unsigned STATUS_TEST_PENDING = 8;
-  localparam int unsigned STATUS_TEST_RUNNING = 9;
   localparam int unsigned IRQ_COMMIT_FAILED = 4;
-  localparam int unsigned REC_TEST_FRAME = 5;
-  localparam int unsigned REC_TEST_FAILED = 6;
-  localparam int unsigned FLT_TEST_FRAME_BIT = 11;
   localparam int unsigned PAIR_LIMIT = 16;
-  localparam int unsigned RECORD_LIMIT = 400000;
   localparam int unsigned SHADING_ACTIVE = 9;
   localparam int unsigned GAMMA_ACTIVE = 10;
   localparam int unsigned CORRECTED_OFFSET = 16;
@@ -27,34 +18,6 @@ module klt_campaign_tb;
   klt_tb_harness h (.extra_detect(reference_mark));
 
   // ------------------------------------------------------------------
-  // Test parameters from the generator
-
-  int params[string];
-
-  task automatic load_params();
-    string file_name;
-    string key;
-    int value;
-    int file;
-    file_name = {h.vector_directory, "/campaign.txt"};
-    file = $fopen(file_name, "r");
-    if (file == 0) $fatal(1, "cannot open %s", file_name);
-    while ($fscanf(file, "%s %d\n", key, value) == 2) params[key] = value;
-    $fclose(file);
-  endtask
-
-  function automatic int param(input string key);
-    if (!params.exists(key)) $fatal(1, "campaign.txt has no %s", key);
-    return params[key];
-  endfunction
-
-  // ------------------------------------------------------------------
-  // Sensor position at the port
-
-  int unsigned sof_count = 0;
-  int unsigned beat_line = 0;
-  int unsigned beat_pair = 0;
-
   // Reference beat: SOF number (1 for the first frame), line and pair
   int reference_sof = -1;
   int reference_line = 0;
@@ -63,27 +26,14 @@ module klt_campaign_tb;
   longint unsigned reference_cycle = 0;
 
   assign reference_mark = h.s_axis_tvalid === 1'b1 && !reference_seen &&
-      int'(h.s_axis_tuser ? sof_count + 1 : sof_count) == reference_sof &&
-      int'(h.s_axis_tuser ? 0 : beat_line) == reference_line &&
-      int'(h.s_axis_tuser ? 0 : beat_pair) == reference_pair;
+      int'(h.s_axis_tuser ? h.sof_count + 1 : h.sof_count) == reference_sof &&
+      int'(h.s_axis_tuser ? 0 : h.beat_line) == reference_line &&
+      int'(h.s_axis_tuser ? 0 : h.beat_pair) == reference_pair;
 
   always @(posedge h.clk) begin
-    if (h.rst_n === 1'b1 && h.s_axis_tvalid === 1'b1) begin
-      if (reference_mark) begin
-        reference_seen  = 1;
-        reference_cycle = h.cycle;
-      end
-      if (h.s_axis_tuser) begin
-        sof_count++;
-        beat_line = 0;
-        beat_pair = 0;
-      end
-      if (h.s_axis_tlast) begin
-        beat_line++;
-        beat_pair = 0;
-      end else begin
-        beat_pair++;
-      end
+    if (h.rst_n === 1'b1 && reference_mark) begin
+      reference_seen  = 1;
+      reference_cycle = h.cycle;
     end
   end
 
@@ -219,23 +169,10 @@ module klt_campaign_tb;
   // ------------------------------------------------------------------
   // Common steps
 
-  task automatic read_status(output logic [31:0] status);
-    h.apb.read(REG_STATUS, status);
-  endtask
-
   task automatic request_test();
     h.apb.write(REG_CTRL, 32'd1 << CTRL_TEST);
-    $display("control: TEST written at cycle %0d, sensor frame %0d line %0d", h.cycle, sof_count,
-             beat_line);
-  endtask
-
-  // Reset, program and commit, without START
-  task automatic program_block();
-    h.reset_block(16);
-    h.wait_status(STATUS_INIT_BUSY, 1'b0, 20000);
-    h.load_registers(0);
-    h.commit();
-    h.apb.write(REG_IRQ_ENABLE, 32'h1F);
+    $display("control: TEST written at cycle %0d, sensor frame %0d line %0d", h.cycle, h.sof_count,
+             h.beat_line);
   endtask
 
   // The request must have been served; TEST_RUNNING may stay set until the
@@ -246,7 +183,7 @@ module klt_campaign_tb;
     int unsigned polls;
     polls = 0;
     do begin
-      read_status(status);
+      h.read_status(status);
       polls++;
       if (polls > limit) begin
         tb_error($sformatf("STATUS %h: test request still pending", status));
@@ -258,35 +195,9 @@ module klt_campaign_tb;
 
   task automatic check_test_idle(input string when);
     logic [31:0] status;
-    read_status(status);
+    h.read_status(status);
     if (status[STATUS_TEST_PENDING] || status[STATUS_TEST_RUNNING])
       tb_error($sformatf("STATUS %h: test request pending or running %s", status, when));
-  endtask
-
-  task automatic check_test_record(input logic failed);
-    h.check_status_bit(REC_TEST_FRAME, 1'b1);
-    h.check_status_bit(REC_TEST_FAILED, failed);
-    $display("record: test frame status %h", h.scoreboard.last_status);
-  endtask
-
-  task automatic check_dropped(input logic [31:0] expected);
-    logic [31:0] dropped;
-    h.apb.read(REG_TEST_DROPPED, dropped);
-    $display("control: TEST_DROPPED %0d, expected %0d", dropped, expected);
-    if (dropped != expected)
-      tb_error($sformatf("TEST_DROPPED is %0d, expected %0d", dropped, expected));
-  endtask
-
-  task automatic check_faults_exactly(input logic [31:0] expected, input string when);
-    logic [31:0] faults;
-    h.apb.read(REG_FAULT_STATUS, faults);
-    $display("faults: FAULT_STATUS %h %s", faults, when);
-    if (faults != expected)
-      tb_error($sformatf("FAULT_STATUS %h %s, expected %h", faults, when, expected));
-  endtask
-
-  task automatic wait_cycles(input int unsigned cycles);
-    repeat (cycles) @(posedge h.clk);
   endtask
 
   // ------------------------------------------------------------------
@@ -297,19 +208,19 @@ module klt_campaign_tb;
   task automatic test_kat_startup();
     logic [31:0] status;
     h.set_bus_load();
-    program_block();
+    h.program_block(0);
     h.apb.write(REG_CTRL, (32'd1 << CTRL_START) | (32'd1 << CTRL_TEST));
     $display("control: START and TEST written at cycle %0d", h.cycle);
-    read_status(status);
+    h.read_status(status);
     $display("control: STATUS %h after START and TEST", status);
     if (!status[STATUS_RUNNING]) tb_error($sformatf("STATUS %h: not running after START", status));
     if (!status[STATUS_TEST_PENDING] && !status[STATUS_TEST_RUNNING])
       tb_error($sformatf("STATUS %h: no test request pending or running", status));
     h.wait_records(1, RECORD_LIMIT);
-    check_test_record(1'b0);
+    h.check_test_record(1'b0);
     wait_test_served(1000);
     h.check_no_faults("after the test frame");
-    check_dropped(0);
+    h.check_dropped(0);
     h.send(0);
     h.send(1);
     h.wait_records(3, RECORD_LIMIT);
@@ -324,11 +235,11 @@ module klt_campaign_tb;
     longint unsigned record_cycle;
     h.set_bus_load();
     test_fault_count = 2;
-    program_block();
+    h.program_block(0);
     h.start();
     request_test();
     h.wait_records(1, RECORD_LIMIT);
-    check_test_record(1'b1);
+    h.check_test_record(1'b1);
     h.wait_pair(1'b1, 2000);
     h.check_fault(FLT_TEST_FRAME_BIT);
     record_cycle = records_seen[1].aw_cycle;
@@ -342,7 +253,7 @@ module klt_campaign_tb;
     h.wait_pair_clear(2000);
     h.send(1);
     h.wait_records(3, RECORD_LIMIT);
-    check_faults_exactly(32'd1 << FLT_TEST_FRAME_BIT, "after the clean frames");
+    h.check_faults_exactly(32'd1 << FLT_TEST_FRAME_BIT, "after the clean frames");
     h.clear_faults();
     h.check_no_faults("after the clear");
     if (h.safety.rises != 1) tb_error($sformatf("the fault pair rose %0d times", h.safety.rises));
@@ -364,19 +275,19 @@ module klt_campaign_tb;
         for (int unsigned frame = 0; frame < 4; frame++) h.send(frame);
       end
       begin
-        wait (sof_count == 1 && beat_line == 4);
+        wait (h.sof_count == 1 && h.beat_line == 4);
         request_test();
-        read_status(status);
+        h.read_status(status);
         if (!status[STATUS_TEST_PENDING])
           tb_error($sformatf("STATUS %h: TEST not pending while a frame is in flight", status));
 
         // Follow the test frame from the host
-        do read_status(status); while (!status[STATUS_TEST_RUNNING]);
+        do h.read_status(status); while (!status[STATUS_TEST_RUNNING]);
         running_cycle = h.cycle;
-        running_sof   = sof_count;
-        do read_status(status); while (status[STATUS_TEST_RUNNING]);
+        running_sof   = h.sof_count;
+        do h.read_status(status); while (status[STATUS_TEST_RUNNING]);
         finished_cycle = h.cycle;
-        finished_sof   = sof_count;
+        finished_sof   = h.sof_count;
         $display(
             "control: TEST_RUNNING from cycle %0d (after sensor SOF %0d) to %0d (after SOF %0d)",
             running_cycle, running_sof, finished_cycle, finished_sof);
@@ -389,7 +300,7 @@ module klt_campaign_tb;
     join
     h.wait_records(4, RECORD_LIMIT);
     check_test_idle("after the sensor frames resumed");
-    check_dropped(param("dropped"));
+    h.check_dropped(h.param("dropped"));
     h.check_no_faults("after the streamed frames");
     if (h.safety.rises != 0) tb_error("the fault pair rose");
   endtask
@@ -403,10 +314,10 @@ module klt_campaign_tb;
     h.wait_records(1, RECORD_LIMIT);
     request_test();
     h.wait_records(2, RECORD_LIMIT);
-    check_test_record(1'b0);
+    h.check_test_record(1'b0);
     wait_test_served(1000);
     h.check_no_faults("after the test frame");
-    check_dropped(0);
+    h.check_dropped(0);
   endtask
 
   // TEST before any commit ends in PSLVERR, and STOP cancels a pending request
@@ -417,7 +328,7 @@ module klt_campaign_tb;
     h.wait_status(STATUS_INIT_BUSY, 1'b0, 20000);
     h.apb.expect_error(1'b1, REG_CTRL, 32'd1 << CTRL_TEST, 4'hF);
     h.apb.expect_error(1'b1, REG_CTRL, (32'd1 << CTRL_START) | (32'd1 << CTRL_TEST), 4'hF);
-    read_status(status);
+    h.read_status(status);
     $display("control: STATUS %h after the refused requests", status);
     if (status[STATUS_TEST_PENDING] || status[STATUS_TEST_RUNNING] || status[STATUS_RUNNING])
       tb_error($sformatf("STATUS %h: a refused request took effect", status));
@@ -429,14 +340,14 @@ module klt_campaign_tb;
     fork
       h.send(0);
       begin
-        wait (sof_count == 1 && beat_line == 4);
+        wait (h.sof_count == 1 && h.beat_line == 4);
         request_test();
-        read_status(status);
+        h.read_status(status);
         if (!status[STATUS_TEST_PENDING])
           tb_error($sformatf("STATUS %h: TEST not pending while a frame is in flight", status));
-        wait (beat_line == 8);
+        wait (h.beat_line == 8);
         h.apb.write(REG_CTRL, 32'd1 << CTRL_STOP);
-        read_status(status);
+        h.read_status(status);
         $display("control: STOP written at cycle %0d, STATUS %h", h.cycle, status);
         if (status[STATUS_TEST_PENDING] || status[STATUS_TEST_RUNNING])
           tb_error($sformatf("STATUS %h: STOP did not cancel the test request", status));
@@ -447,15 +358,15 @@ module klt_campaign_tb;
 
     // No test frame may follow the next START
     h.start();
-    wait_cycles(3000);
+    h.wait_cycles(3000);
     if (h.scoreboard.records != 1)
       tb_error($sformatf("%0d records after the second START", h.scoreboard.records));
-    read_status(status);
+    h.read_status(status);
     if (status[STATUS_TEST_PENDING] || status[STATUS_TEST_RUNNING])
       tb_error($sformatf("STATUS %h: test request after the second START", status));
     h.send(1);
     h.wait_records(2, RECORD_LIMIT);
-    check_dropped(0);
+    h.check_dropped(0);
     h.check_no_faults("after the frames");
   endtask
 
@@ -466,14 +377,10 @@ module klt_campaign_tb;
   bit double_flip;
   string target_kind;
 
-  function automatic logic [31:0] inject_word();
-    return 32'd1 | (32'(double_flip) << 1) | (32'(target) << 8) | (32'(param("flip_bit")) << 16);
-  endfunction
-
   task automatic arm();
-    h.apb.write(REG_INJ_CTRL, inject_word());
+    h.arm_injection(double_flip ? KIND_DOUBLE : KIND_SINGLE, target, h.param("flip_bit"));
     $display("inject: target %0d %s flip of bit %0d armed at cycle %0d, sensor frame %0d line %0d",
-             target, target_kind, param("flip_bit"), h.cycle, sof_count, beat_line);
+             target, target_kind, h.param("flip_bit"), h.cycle, h.sof_count, h.beat_line);
   endtask
 
   task automatic check_applied();
@@ -490,8 +397,8 @@ module klt_campaign_tb;
     longint measured;
     int transit_min;
     int transit_max;
-    transit_min = param("transit_min");
-    transit_max = param("transit_max");
+    transit_min = h.param("transit_min");
+    transit_max = h.param("transit_max");
     rise = first_rise_after(armed);
     if (rise < 0) begin
       tb_error($sformatf("latency: target %0d, the fault pair never rose", target));
@@ -523,8 +430,8 @@ module klt_campaign_tb;
     int unsigned arm_line;
     bit moved;
     h.set_bus_load();
-    h.sensor.line_blank = param("line_blank");
-    moved = params.exists("moved_stats");
+    h.sensor.line_blank = h.param("line_blank");
+    moved = h.params.exists("moved_stats");
     h.bring_up(0);
     h.send(0);
     h.wait_records(1, RECORD_LIMIT);
@@ -535,8 +442,8 @@ module klt_campaign_tb;
     h.apb.read(REG_CORR_COUNT, corrected_before);
     rise_cycles.delete();
     reference_sof  = 2;
-    reference_line = param("ref_line");
-    reference_pair = param("ref_pair");
+    reference_line = h.param("ref_line");
+    reference_pair = h.param("ref_pair");
     if (!double_flip) free_corrected_from = 2;
 
     // Table targets take the flip at the next commit
@@ -549,12 +456,12 @@ module klt_campaign_tb;
     end else begin
       // Read the line ahead of the wait. Verilator waits on a function call
       // inside && as on a temporary, which never changes.
-      arm_line = param("arm_line");
+      arm_line = h.param("arm_line");
       fork
         h.send(1);
         begin
-          wait (sof_count == 2 && beat_line == arm_line);
-          wait_cycles(param("arm_delay"));
+          wait (h.sof_count == 2 && h.beat_line == arm_line);
+          h.wait_cycles(h.param("arm_delay"));
           arm();
           armed = h.cycle;
         end
@@ -571,14 +478,14 @@ module klt_campaign_tb;
     if (double_flip) begin
       report_latency(reference_cycle, armed, $sformatf(
                      "frame 1 line %0d pair %0d", reference_line, reference_pair));
-      h.check_fault(param("fault_bit"));
+      h.check_fault(h.param("fault_bit"));
       h.send(2);
       h.wait_records(3, RECORD_LIMIT);
       h.wait_pair_clear(2000);
       h.send(3);
       h.wait_records(4, RECORD_LIMIT);
       h.wait_status(STATUS_RECOVERING, 1'b0, 100);
-      check_faults_exactly(32'd1 << param("fault_bit"), "after the recovery");
+      h.check_faults_exactly(32'd1 << h.param("fault_bit"), "after the recovery");
       h.clear_faults();
       h.check_no_faults("after the clear");
       if (rises_after(armed) != 1)
@@ -616,10 +523,10 @@ module klt_campaign_tb;
     logic [31:0] corrected_after;
     longint unsigned written;
     int unsigned walk;
-    word = 16'(param("word"));
-    walk = param("transit_max");
+    word = 16'(h.param("word"));
+    walk = h.param("transit_max");
     h.set_bus_load();
-    h.sensor.line_blank = param("line_blank");
+    h.sensor.line_blank = h.param("line_blank");
     h.bring_up(0);
     h.send(0);
     h.wait_records(1, RECORD_LIMIT);
@@ -636,7 +543,7 @@ module klt_campaign_tb;
     check_applied();
 
     if (!double_flip) begin
-      wait_cycles(2 * walk + 200);
+      h.wait_cycles(2 * walk + 200);
       h.apb.read(REG_CORR_COUNT, corrected_after);
       $display("corrected: CORR_COUNT %0d before, %0d after the scrubber passes", corrected_before,
                corrected_after);
@@ -656,12 +563,12 @@ module klt_campaign_tb;
 
     // The scrubber finds the word; the commit is then cancelled
     h.wait_pair(1'b1, walk + 2 * PAIR_LIMIT);
-    wait_cycles(1);
+    h.wait_cycles(1);
     report_latency(written, written, $sformatf("APB write of word %h", word));
-    h.check_fault(param("fault_bit"));
+    h.check_fault(h.param("fault_bit"));
     h.apb.write(REG_CTRL, 32'd1 << CTRL_COMMIT);
     h.wait_status(STATUS_BUSY, 1'b0, 200000);
-    read_status(status);
+    h.read_status(status);
     h.apb.read(REG_IRQ_STATUS, irqs);
     $display("registers: commit ended at cycle %0d, STATUS %h IRQ_STATUS %h", h.cycle, status,
              irqs);
@@ -670,13 +577,13 @@ module klt_campaign_tb;
 
     // Rewrite the word, run a frame of the old set, then commit the new one
     h.apb.write(word, value);
-    wait_cycles(walk + 200);
+    h.wait_cycles(walk + 200);
     h.clear_faults();
     h.send(1);
     h.wait_records(2, RECORD_LIMIT);
     h.wait_pair_clear(2000);
     h.commit();
-    read_status(status);
+    h.read_status(status);
     if (status[STATUS_COMMIT_FAILED]) tb_error("commit: COMMIT_FAILED kept by a clean commit");
     h.send(2);
     h.wait_records(3, RECORD_LIMIT);
@@ -687,10 +594,10 @@ module klt_campaign_tb;
 
   initial begin
     h.begin_test();
-    load_params();
+    h.load_params("campaign.txt");
     if (h.test_name.substr(0, 5) == "inject") begin
-      target = param("target");
-      double_flip = param("double") != 0;
+      target = h.param("target");
+      double_flip = h.param("double") != 0;
       target_kind = double_flip ? "double" : "single";
       $display("campaign: target %0d, %s flip", target, target_kind);
       if (target <= 2) test_inject_staging();

@@ -5,25 +5,13 @@
 module klt_review_tb;
   import klt_tb_pkg::*;
 
-  localparam logic [15:0] REG_TEST_DROPPED = 16'h024;
-  localparam int unsigned CTRL_TEST = 3;
-  localparam int unsigned STATUS_RECOVERING = 5;
-  localparam int unsigned STATUS_TEST_PENDING = 8;
-  localparam int unsigned STATUS_TEST_RUNNING = 9;
-  localparam int unsigned REC_TEST_FRAME = 5;
-  localparam int unsigned REC_TEST_FAILED = 6;
   localparam int unsigned FLT_EB_OVERFLOW_BIT = 0;
   localparam int unsigned FLT_ECC_DATA_BIT = 2;
   localparam int unsigned FLT_BUS_ERROR_BIT = 5;
   localparam int unsigned FLT_COUNTER_BIT = 9;
-  localparam int unsigned FLT_TEST_FRAME_BIT = 11;
-  localparam int unsigned KIND_SINGLE = 0;
-  localparam int unsigned KIND_DOUBLE = 1;
-  localparam int unsigned KIND_COUNTER = 2;
   localparam int unsigned TARGET_ELASTIC = 3;
   localparam int unsigned TARGET_GREEN = 5;
   localparam int unsigned TARGET_FRAME_A = 0;
-  localparam int unsigned RECORD_LIMIT = 400000;
   localparam int unsigned TEST_LINE_IDLE = 16;
   localparam int unsigned STATS_BURSTS = 16;
   localparam int unsigned STATS_FIFO_BURSTS = 2;
@@ -32,60 +20,11 @@ module klt_review_tb;
 
   klt_tb_harness h (.extra_detect(1'b0));
 
-  // ------------------------------------------------------------------
-  // Test parameters from the generator
-
-  int params[string];
-
-  task automatic load_params();
-    string file_name;
-    string key;
-    int value;
-    int file;
-    file_name = {h.vector_directory, "/review.txt"};
-    file = $fopen(file_name, "r");
-    if (file == 0) $fatal(1, "cannot open %s", file_name);
-    while ($fscanf(file, "%s %d\n", key, value) == 2) params[key] = value;
-    $fclose(file);
-  endtask
-
-  function automatic int param(input string key);
-    if (!params.exists(key)) $fatal(1, "review.txt has no %s", key);
-    return params[key];
-  endfunction
-
   int unsigned width = 0;
   int unsigned height = 0;
   logic [39:0] y_base = '0;
   int unsigned y_stride = 1;
   logic [39:0] stats_base = '0;
-
-  // ------------------------------------------------------------------
-  // Sensor position at the port
-
-  bit verbose = 0;
-  int unsigned sof_count = 0;
-  int unsigned beat_line = 0;
-  longint unsigned sof_cycle[int unsigned];
-  longint unsigned last_beat[int unsigned];
-
-  always @(posedge h.clk) begin
-    if (h.rst_n === 1'b1 && h.s_axis_tvalid === 1'b1) begin
-      if (h.s_axis_tuser) begin
-        sof_count++;
-        beat_line = 0;
-        sof_cycle[sof_count-1] = h.cycle;
-        if (verbose) $display("trace: sensor SOF %0d at cycle %0d", sof_count, h.cycle);
-      end
-      if (h.s_axis_tlast) begin
-        beat_line++;
-        if (beat_line == height && sof_count != 0) begin
-          last_beat[sof_count-1] = h.cycle;
-          if (verbose) $display("trace: sensor last beat %0d at cycle %0d", sof_count, h.cycle);
-        end
-      end
-    end
-  end
 
   // ------------------------------------------------------------------
   // Addresses issued on AW
@@ -102,7 +41,7 @@ module klt_review_tb;
         offset = h.m_axi_awaddr - y_base;
         if (offset == 0) y_frames++;
         if (y_frames != 0) y_aw[(y_frames-1)*ROW_KEY+offset/y_stride] = h.cycle;
-        if (verbose && (offset == 0 || offset / y_stride == height - 1))
+        if (h.trace && (offset == 0 || offset / y_stride == height - 1))
           $display(
               "trace: Y row %0d of frame %0d issued at cycle %0d",
               offset / y_stride,
@@ -134,24 +73,6 @@ module klt_review_tb;
   // ------------------------------------------------------------------
   // Common steps
 
-  task automatic wait_cycles(input int unsigned cycles);
-    repeat (cycles) @(posedge h.clk);
-  endtask
-
-  task automatic wait_until(input longint unsigned target);
-    while (h.cycle < target) @(posedge h.clk);
-  endtask
-
-  task automatic read_status(output logic [31:0] status);
-    h.apb.read(REG_STATUS, status);
-  endtask
-
-  task automatic write_inject(input int unsigned kind, input int unsigned target,
-                              input int unsigned flip_bit);
-    h.apb.write(REG_INJ_CTRL,
-                32'd1 | (32'(kind) << 1) | (32'(target) << 8) | (32'(flip_bit) << 16));
-  endtask
-
   // Poll STATUS until a bit is set; returns the cycle of the read that saw it
   task automatic poll_status(input int unsigned bit_index, input int unsigned limit,
                              output longint unsigned seen);
@@ -160,7 +81,7 @@ module klt_review_tb;
     polls = 0;
     seen  = 0;
     do begin
-      read_status(status);
+      h.read_status(status);
       polls++;
       if (polls > limit) begin
         tb_error($sformatf("STATUS %h: bit %0d not set in %0d reads", status, bit_index, limit));
@@ -175,36 +96,13 @@ module klt_review_tb;
     int unsigned polls;
     polls = 0;
     do begin
-      read_status(status);
+      h.read_status(status);
       polls++;
       if (polls > limit) begin
         tb_error($sformatf("STATUS %h: test request still pending or running", status));
         return;
       end
     end while (status[STATUS_TEST_PENDING] || status[STATUS_TEST_RUNNING]);
-  endtask
-
-  task automatic check_test_record(input logic failed);
-    h.check_status_bit(REC_TEST_FRAME, 1'b1);
-    h.check_status_bit(REC_TEST_FAILED, failed);
-    $display("record: test frame status %h flags %h", h.scoreboard.last_status,
-             h.scoreboard.last_flags);
-  endtask
-
-  task automatic check_faults_exactly(input logic [31:0] expected, input string when);
-    logic [31:0] faults;
-    h.apb.read(REG_FAULT_STATUS, faults);
-    $display("faults: FAULT_STATUS %h %s", faults, when);
-    if (faults != expected)
-      tb_error($sformatf("FAULT_STATUS %h %s, expected %h", faults, when, expected));
-  endtask
-
-  task automatic check_dropped(input logic [31:0] expected);
-    logic [31:0] dropped;
-    h.apb.read(REG_TEST_DROPPED, dropped);
-    $display("control: TEST_DROPPED %0d, expected %0d", dropped, expected);
-    if (dropped != expected)
-      tb_error($sformatf("TEST_DROPPED is %0d, expected %0d", dropped, expected));
   endtask
 
   // Check the status word of the record of one frame once it has arrived
@@ -246,7 +144,7 @@ module klt_review_tb;
     end
     h.mem.hold_b  = 1;
     errors_before = h.mem.error_count;
-    wait_until(release_cycle);
+    h.wait_until(release_cycle);
     h.mem.hold_b = 0;
     wait (h.mem.error_count != errors_before);
     error_cycle  = h.mem.last_error_cycle;
@@ -269,8 +167,8 @@ module klt_review_tb;
     h.mem.aw_drop_percent = 0;
     h.mem.w_drop_percent = 0;
     h.mem.resp_latency = 20;
-    offsets = param("offsets");
-    row = param("error_row");
+    offsets = h.param("offsets");
+    row = h.param("error_row");
     in_window = 0;
     h.bring_up(0);
     h.send(0);
@@ -278,14 +176,14 @@ module klt_review_tb;
     // Take the pipeline lag from frame 0. The frames right after a recovery
     // start late, so they do not serve.
     wait_row(0, height - 1);
-    lag = longint'(y_aw[height-1]) - longint'(last_beat[0]);
+    lag = longint'(y_aw[height-1]) - longint'(h.last_beat[0]);
     $display("calibration: last Y burst of frame 1 issued %0d cycles after its last beat", lag);
     for (int index = 0; index < int'(offsets); index++) begin
       frame  = 1 + 4 * index;
-      offset = param($sformatf("offset_%0d", index));
+      offset = h.param($sformatf("offset_%0d", index));
       wait_row(frame - 1, height - 1);
       $display("calibration: last Y burst of frame %0d issued %0d cycles after its last beat",
-               frame, longint'(y_aw[(frame-1)*ROW_KEY+height-1]) - longint'(last_beat[frame-1]));
+               frame, longint'(y_aw[(frame-1)*ROW_KEY+height-1]) - longint'(h.last_beat[frame-1]));
       expect_aborted_record(frame);
       fork
         h.send(frame);
@@ -295,11 +193,11 @@ module klt_review_tb;
             wait (h.scoreboard.records >= frame);
             h.mem.inject_error(y_base + 40'(row * y_stride), RESP_SLVERR);
           end
-          wait (last_beat.exists(frame));
-          anchor = last_beat[frame] + longint'(lag);
+          wait (h.last_beat.exists(frame));
+          anchor = h.last_beat[frame] + longint'(lag);
           if (upset) begin
-            wait_until(longint'(anchor) + offset - 2);
-            write_inject(KIND_COUNTER, TARGET_FRAME_A, 1);
+            h.wait_until(longint'(anchor) + offset - 2);
+            h.arm_injection(KIND_COUNTER, TARGET_FRAME_A, 1);
             landed = h.cycle;
             $display(
                 "strike: frame %0d, counter upset written %0d cycles from the expected last Y burst",
@@ -316,14 +214,14 @@ module klt_review_tb;
       join
       for (int unsigned next = 1; next <= 3; next++) h.send(frame + next);
     end
-    h.wait_records(param("frames"), RECORD_LIMIT);
+    h.wait_records(h.param("frames"), RECORD_LIMIT);
     if (!upset) begin
       $display("strike: %0d of %0d errors came before the frame's last Y burst", in_window,
                offsets);
       if (in_window == 0) tb_error("no SLVERR came before the DMA had taken the whole frame");
     end
-    check_faults_exactly(32'd1 << (upset ? FLT_COUNTER_BIT : FLT_BUS_ERROR_BIT),
-                         "after the aborted frames");
+    h.check_faults_exactly(32'd1 << (upset ? FLT_COUNTER_BIT : FLT_BUS_ERROR_BIT),
+                           "after the aborted frames");
     h.wait_pair_clear(2000);
   endtask
 
@@ -344,15 +242,15 @@ module klt_review_tb;
         h.send(1);
       end
       begin
-        wait (sof_count >= 2);
-        h.mem.inject_error(y_base + 40'(param("error_row") * y_stride), RESP_SLVERR);
-        wait (last_beat.exists(1));
+        wait (h.sof_count >= 2);
+        h.mem.inject_error(y_base + 40'(h.param("error_row") * y_stride), RESP_SLVERR);
+        wait (h.last_beat.exists(1));
 
         // Frame 1 has left every pixel unit well before this release
-        strike_slverr(1, param("error_row"), last_beat[1] + 600, error_cycle, stats_issued);
+        strike_slverr(1, h.param("error_row"), h.last_beat[1] + 600, error_cycle, stats_issued);
         $display(
             "strike: SLVERR on frame 2 Y row %0d answered %0d cycles after its last beat, %0d of %0d statistics bursts of frame 1 issued",
-            param("error_row"), error_cycle - last_beat[1], stats_issued, STATS_BURSTS);
+            h.param("error_row"), error_cycle - h.last_beat[1], stats_issued, STATS_BURSTS);
         if (stats_issued > STATS_BURSTS - STATS_FIFO_BURSTS - 1)
           tb_error(
               $sformatf(
@@ -364,7 +262,7 @@ module klt_review_tb;
     h.wait_records(3, RECORD_LIMIT);
     h.send(3);
     h.wait_records(4, RECORD_LIMIT);
-    check_faults_exactly(32'd1 << FLT_BUS_ERROR_BIT, "after the aborted frame");
+    h.check_faults_exactly(32'd1 << FLT_BUS_ERROR_BIT, "after the aborted frame");
     h.wait_pair_clear(2000);
   endtask
 
@@ -375,15 +273,11 @@ module klt_review_tb;
   // a new pattern committed while running
   task automatic test_first_commit();
     h.set_bus_load();
-    h.reset_block(16);
-    h.wait_status(STATUS_INIT_BUSY, 1'b0, 20000);
-    h.load_registers(0);
-    h.commit();
-    h.apb.write(REG_IRQ_ENABLE, 32'h1F);
+    h.program_block(0);
     h.apb.write(REG_CTRL, (32'd1 << CTRL_START) | (32'd1 << CTRL_TEST));
     $display("control: START and TEST written at cycle %0d", h.cycle);
     h.wait_records(1, RECORD_LIMIT);
-    check_test_record(1'b0);
+    h.check_test_record(1'b0);
     h.check_no_faults("after the first test frame");
 
     h.load_registers(1);
@@ -391,7 +285,7 @@ module klt_review_tb;
     h.apb.write(REG_CTRL, 32'd1 << CTRL_TEST);
     $display("control: TEST written at cycle %0d after the new pattern", h.cycle);
     h.wait_records(2, RECORD_LIMIT);
-    check_test_record(1'b0);
+    h.check_test_record(1'b0);
     h.check_no_faults("after the second test frame");
     h.send(0);
     h.wait_records(3, RECORD_LIMIT);
@@ -408,11 +302,11 @@ module klt_review_tb;
     h.apb.write(REG_CTRL, 32'd1 << CTRL_TEST);
     poll_status(STATUS_TEST_RUNNING, 1000, seen);
     h.apb.write(REG_CTRL, 32'd1 << CTRL_COMMIT);
-    read_status(status);
+    h.read_status(status);
     $display("control: TEST_RUNNING seen at cycle %0d, COMMIT written by cycle %0d, STATUS %h",
              seen, h.cycle, status);
     h.wait_records(1, COMMIT_HOLD_LIMIT);
-    check_test_record(1'b0);
+    h.check_test_record(1'b0);
     h.wait_status(STATUS_BUSY, 1'b0, 200000);
     h.check_no_faults("after the test frame");
     h.send(0);
@@ -430,7 +324,7 @@ module klt_review_tb;
     fork
       h.send(0);
       begin
-        wait (sof_count == 1 && beat_line == 4);
+        wait (h.sof_count == 1 && h.beat_line == 4);
         h.apb.write(REG_CTRL, 32'd1 << CTRL_TEST);
         $display("control: TEST written at cycle %0d", h.cycle);
         poll_status(STATUS_TEST_RUNNING, 100000, started);
@@ -441,17 +335,17 @@ module klt_review_tb;
     last_test_beat = started + height * (width / 2 + TEST_LINE_IDLE) - TEST_LINE_IDLE - 1;
     $display("control: test frame running at cycle %0d, last beat expected at %0d", started,
              last_test_beat);
-    if (h.cycle >= last_test_beat + param("sof_gap"))
+    if (h.cycle >= last_test_beat + h.param("sof_gap"))
       tb_error($sformatf("cycle %0d is already past the planned sensor SOF", h.cycle));
-    wait_until(last_test_beat + param("sof_gap"));
+    h.wait_until(last_test_beat + h.param("sof_gap"));
     h.send(1);
     $display("sensor: SOF of frame 1 at cycle %0d, %0d cycles after the expected last test beat",
-             sof_cycle[1], longint'(sof_cycle[1]) - longint'(last_test_beat));
+             h.sof_cycle[1], longint'(h.sof_cycle[1]) - longint'(last_test_beat));
     h.send(2);
     h.send(3);
     h.wait_records(4, RECORD_LIMIT);
     h.apb.read_check(REG_FAULT_STATUS, 32'd0, 32'd1 << FLT_EB_OVERFLOW_BIT);
-    check_dropped(param("dropped"));
+    h.check_dropped(h.param("dropped"));
     h.check_no_faults("after the frames");
     $display("ingress: elastic buffer peak %0d pairs", h.eb_peak);
   endtask
@@ -467,14 +361,14 @@ module klt_review_tb;
     h.bring_up(0);
     h.apb.write(REG_CTRL, 32'd1 << CTRL_TEST);
     poll_status(STATUS_TEST_RUNNING, 1000, seen);
-    wait_until(seen + 200);
-    write_inject(KIND_DOUBLE, TARGET_GREEN, 0);
+    h.wait_until(seen + 200);
+    h.arm_injection(KIND_DOUBLE, TARGET_GREEN, 0);
     $display("inject: green line buffer double flip armed at cycle %0d", h.cycle);
     h.wait_pair(1'b1, 2000);
     $display("faults: pair raised at cycle %0d", h.cycle);
 
     // The flush comes with the detection, ahead of the pair
-    wait_cycles(8);
+    h.wait_cycles(8);
     h.send(0);
     h.apb.read(REG_INJ_CTRL, inj);
     if (inj[0]) tb_error($sformatf("INJ_CTRL %h: the flip was never applied", inj));
@@ -482,7 +376,7 @@ module klt_review_tb;
     if (h.scoreboard.last_flags[FLT_TEST_FRAME_BIT])
       tb_error($sformatf("record of the sensor frame has fault flags %h", h.scoreboard.last_flags));
     h.wait_pair_clear(2000);
-    check_faults_exactly(32'd1 << FLT_ECC_DATA_BIT, "after the clean frame");
+    h.check_faults_exactly(32'd1 << FLT_ECC_DATA_BIT, "after the clean frame");
     h.clear_faults();
     h.send(1);
     h.wait_records(3, RECORD_LIMIT);
@@ -507,15 +401,15 @@ module klt_review_tb;
 
     // Read the line ahead of the wait. Verilator waits on a function call
     // inside && as on a temporary, which never changes.
-    arm_line = param("arm_line");
+    arm_line = h.param("arm_line");
     fork
       h.send(1);
       begin
-        wait (sof_count == 2 && beat_line == arm_line);
-        write_inject(KIND_SINGLE, TARGET_ELASTIC, 0);
+        wait (h.sof_count == 2 && h.beat_line == arm_line);
+        h.arm_injection(KIND_SINGLE, TARGET_ELASTIC, 0);
         $display("inject: first flip armed at cycle %0d", h.cycle);
         do h.apb.read(REG_INJ_CTRL, inj); while (inj[0]);
-        write_inject(KIND_SINGLE, TARGET_ELASTIC, 4);
+        h.arm_injection(KIND_SINGLE, TARGET_ELASTIC, 4);
         $display("inject: ARM read 0, second flip armed at cycle %0d", h.cycle);
         polls = 0;
         do begin
@@ -530,11 +424,12 @@ module klt_review_tb;
     h.wait_records(3, RECORD_LIMIT);
     h.apb.read(REG_CORR_COUNT, count_after);
     $display("corrected: CORR_COUNT %0d before, %0d after, %0d expected", count_before,
-             count_after, param("corrected"));
-    if (count_after - count_before != 32'(param("corrected")))
+             count_after, h.param("corrected"));
+    if (count_after - count_before != 32'(h.param("corrected")))
       tb_error(
           $sformatf(
-          "CORR_COUNT rose by %0d, expected %0d", count_after - count_before, param("corrected")));
+          "CORR_COUNT rose by %0d, expected %0d", count_after - count_before, h.param("corrected")
+          ));
     h.check_no_faults("after the corrected flips");
   endtask
 
@@ -552,13 +447,13 @@ module klt_review_tb;
 
   initial begin
     h.begin_test();
-    verbose = $test$plusargs("VERBOSE");
-    load_params();
-    width = param("width");
-    height = param("height");
-    y_base = 40'(param("y_base"));
-    y_stride = param("y_stride");
-    stats_base = 40'(param("stats_base"));
+    h.load_params("review.txt");
+    width = h.param("width");
+    height = h.param("height");
+    h.frame_lines = height;
+    y_base = 40'(h.param("y_base"));
+    y_stride = h.param("y_stride");
+    stats_base = 40'(h.param("stats_base"));
     case (h.test_name)
       "stats_abort_slverr": test_stats_abort(1'b0);
       "stats_abort_upset": test_stats_abort(1'b1);

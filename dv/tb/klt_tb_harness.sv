@@ -190,6 +190,44 @@ module klt_tb_harness
       eb_peak <= dut.u_ingress.held;
   end
 
+  // Sensor beats at the port, counted on the clock edge so that a process
+  // woken at the same edge sees the counts before the beat
+  int unsigned sof_count = 0;
+  int unsigned beat_line = 0;
+  int unsigned beat_pair = 0;
+  int unsigned frame_lines = 0;
+  bit trace = 0;
+  longint unsigned sof_cycle[int unsigned];
+  longint unsigned last_beat[int unsigned];
+
+  always @(posedge clk) begin
+    int unsigned frames;
+    int unsigned line;
+    int unsigned pair;
+    if (rst_n === 1'b1 && s_axis_tvalid === 1'b1) begin
+      frames = s_axis_tuser ? sof_count + 1 : sof_count;
+      line   = s_axis_tuser ? 0 : beat_line;
+      pair   = s_axis_tuser ? 0 : beat_pair;
+      if (s_axis_tuser) begin
+        sof_cycle[frames-1] = cycle;
+        if (trace) $display("trace: sensor SOF %0d at cycle %0d", frames, cycle);
+      end
+      if (s_axis_tlast) begin
+        line++;
+        pair = 0;
+        if (line == frame_lines && frames != 0) begin
+          last_beat[frames-1] = cycle;
+          if (trace) $display("trace: sensor last beat %0d at cycle %0d", frames, cycle);
+        end
+      end else begin
+        pair++;
+      end
+      sof_count <= frames;
+      beat_line <= line;
+      beat_pair <= pair;
+    end
+  end
+
   // Hand answered bursts to the scoreboard
   always @(posedge clk) begin
     while (mem.done_q.size() != 0) scoreboard.take(mem.done_q.pop_front());
@@ -256,6 +294,7 @@ module klt_tb_harness
     if (!$value$plusargs("VEC=%s", vector_directory)) $fatal(1, "no +VEC given");
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
+    trace = $test$plusargs("VERBOSE");
     $display("test %s, seed %0d, vectors %s, watchdog %0d cycles", test_name, seed,
              vector_directory, watchdog_cycles);
     sensor.set_seed(seed);
@@ -295,6 +334,34 @@ module klt_tb_harness
     @(negedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
+  endtask
+
+  // Test parameters of the vector generator, one name and value a line
+  int params[string];
+
+  task automatic load_params(input string file_name);
+    string path;
+    string key;
+    int value;
+    int file;
+    path = {vector_directory, "/", file_name};
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "cannot open %s", path);
+    while ($fscanf(file, "%s %d\n", key, value) == 2) params[key] = value;
+    $fclose(file);
+  endtask
+
+  function automatic int param(input string key);
+    if (!params.exists(key)) $fatal(1, "%s has no parameter %s", vector_directory, key);
+    return params[key];
+  endfunction
+
+  task automatic wait_cycles(input int unsigned cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic wait_until(input longint unsigned target);
+    while (cycle < target) @(posedge clk);
   endtask
 
   task automatic load_registers(input int unsigned set);
@@ -346,13 +413,27 @@ module klt_tb_harness
     $display("control: started at cycle %0d", cycle);
   endtask
 
-  task automatic bring_up(input int unsigned set);
+  // Reset, program and commit, without START
+  task automatic program_block(input int unsigned set);
     reset_block(16);
     wait_status(STATUS_INIT_BUSY, 1'b0, 20000);
     load_registers(set);
     commit();
     apb.write(REG_IRQ_ENABLE, 32'h1F);
+  endtask
+
+  task automatic bring_up(input int unsigned set);
+    program_block(set);
     start();
+  endtask
+
+  task automatic read_status(output logic [31:0] status);
+    apb.read(REG_STATUS, status);
+  endtask
+
+  task automatic arm_injection(input int unsigned kind, input int unsigned target,
+                               input int unsigned flip_bit);
+    apb.write(REG_INJ_CTRL, 32'd1 | (32'(kind) << 1) | (32'(target) << 8) | (32'(flip_bit) << 16));
   endtask
 
   task automatic load_input(input int unsigned frame);
@@ -499,6 +580,29 @@ module klt_tb_harness
     if (scoreboard.last_status[bit_index] !== value)
       tb_error($sformatf(
                "record status %h: bit %0d is not %b", scoreboard.last_status, bit_index, value));
+  endtask
+
+  task automatic check_faults_exactly(input logic [31:0] expected, input string when);
+    logic [31:0] faults;
+    apb.read(REG_FAULT_STATUS, faults);
+    $display("faults: FAULT_STATUS %h %s", faults, when);
+    if (faults != expected)
+      tb_error($sformatf("FAULT_STATUS %h %s, expected %h", faults, when, expected));
+  endtask
+
+  task automatic check_test_record(input logic failed);
+    check_status_bit(REC_TEST_FRAME, 1'b1);
+    check_status_bit(REC_TEST_FAILED, failed);
+    $display("record: test frame status %h flags %h", scoreboard.last_status,
+             scoreboard.last_flags);
+  endtask
+
+  task automatic check_dropped(input logic [31:0] expected);
+    logic [31:0] dropped;
+    apb.read(REG_TEST_DROPPED, dropped);
+    $display("control: TEST_DROPPED %0d, expected %0d", dropped, expected);
+    if (dropped != expected)
+      tb_error($sformatf("TEST_DROPPED is %0d, expected %0d", dropped, expected));
   endtask
 
   function automatic logic [39:0] last_plane_byte(input int unsigned slot, input bit uv);

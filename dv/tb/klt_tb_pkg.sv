@@ -13,6 +13,7 @@ package klt_tb_pkg;
   localparam logic [15:0] REG_IRQ_STATUS = 16'h014;
   localparam logic [15:0] REG_IRQ_ENABLE = 16'h018;
   localparam logic [15:0] REG_FAULT_STATUS = 16'h020;
+  localparam logic [15:0] REG_TEST_DROPPED = 16'h024;
   localparam logic [15:0] REG_WDG_SERVICE = 16'h028;
   localparam logic [15:0] REG_INJ_CTRL = 16'h030;
 
@@ -32,11 +33,15 @@ package klt_tb_pkg;
   localparam int unsigned CTRL_START = 0;
   localparam int unsigned CTRL_STOP = 1;
   localparam int unsigned CTRL_COMMIT = 2;
+  localparam int unsigned CTRL_TEST = 3;
   localparam int unsigned STATUS_RUNNING = 0;
   localparam int unsigned STATUS_BUSY = 1;
   localparam int unsigned STATUS_COMMITTED = 2;
   localparam int unsigned STATUS_INIT_BUSY = 3;
+  localparam int unsigned STATUS_RECOVERING = 5;
   localparam int unsigned STATUS_FRAME_ACTIVE = 6;
+  localparam int unsigned STATUS_TEST_PENDING = 8;
+  localparam int unsigned STATUS_TEST_RUNNING = 9;
   localparam int unsigned IRQ_FRAME_DONE = 0;
   localparam int unsigned IRQ_FRAME_ABORTED = 1;
   localparam int unsigned IRQ_FAULT = 2;
@@ -47,8 +52,19 @@ package klt_tb_pkg;
   localparam int unsigned REC_MALFORMED = 2;
   localparam int unsigned REC_RECOVERY = 3;
   localparam int unsigned REC_STATS = 4;
+  localparam int unsigned REC_TEST_FRAME = 5;
+  localparam int unsigned REC_TEST_FAILED = 6;
+
+  // Fault bit of a failed test frame
+  localparam int unsigned FLT_TEST_FRAME_BIT = 11;
+
+  // INJ_CTRL kinds
+  localparam int unsigned KIND_SINGLE = 0;
+  localparam int unsigned KIND_DOUBLE = 1;
+  localparam int unsigned KIND_COUNTER = 2;
 
   localparam int unsigned RECORD_BYTES = 32;
+  localparam int unsigned RECORD_LIMIT = 400000;
   localparam int unsigned BEAT_BYTES = 16;
   localparam int unsigned MAX_BURST = 16;
 
