@@ -46,6 +46,7 @@ LINE_BLANK = 160
 ARM_DELAY = 120
 DARK = 16
 MOVED_STATS = 0x10_0000
+LONG_HOLD = 120_000
 
 # Documented pipeline timing with no stalls, in cycles from the sensor beat
 # at s_axis (ingress, front end, shading, green, colour difference, colour)
@@ -373,10 +374,12 @@ def fault_bit(target):
     return FLT_ECC_DATA
 
 
-def campaign_test(directory, target, double):
+def campaign_test(directory, target, double, hold=0):
     first, second = campaign_sets()
     params = {"target": target, "double": int(double), "flip_bit": 0, "fault_bit": fault_bit(target),
               "line_blank": LINE_BLANK, "arm_delay": ARM_DELAY}
+    if hold:
+        params["hold"] = hold
     images = [dark_corner(top_vectors.raw_frame(first, index)[0]) for index in range(4)]
 
     if target <= 2:
@@ -399,7 +402,7 @@ def campaign_test(directory, target, double):
         write_params(directory, params)
         return
 
-    frames = 4 if double else 3
+    frames = 4 if double or hold else 3
     params.update(timing(target))
     if target in (13, 14):
         # Frame 1 writes its block elsewhere, so that any part of it written
@@ -435,6 +438,9 @@ def campaign_scenarios():
         for double in (False, True):
             name = f"inject_{target:02d}_{'double' if double else 'single'}"
             tests[name] = lambda d, t=target, x=double: campaign_test(d, t, x)
+    # A corrected flip watched well past the 100,000 cycles that the safety
+    # monitor allows a detection
+    tests["inject_05_single_long"] = lambda d: campaign_test(d, 5, False, hold=LONG_HOLD)
     return tests
 
 

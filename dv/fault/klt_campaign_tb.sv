@@ -379,6 +379,7 @@ module klt_campaign_tb;
 
   task automatic arm();
     h.arm_injection(double_flip ? KIND_DOUBLE : KIND_SINGLE, target, h.param("flip_bit"));
+    if (!double_flip) h.safety.expect_low();
     $display("inject: target %0d %s flip of bit %0d armed at cycle %0d, sensor frame %0d line %0d",
              target, target_kind, h.param("flip_bit"), h.cycle, h.sof_count, h.beat_line);
   endtask
@@ -510,6 +511,18 @@ module klt_campaign_tb;
                  ));
       h.check_no_faults("after a corrected flip");
       if (rise_cycles.size() != 0) tb_error("the fault pair rose for a corrected flip");
+
+      // Idle past the monitor's detection limit, then run one more frame
+      if (h.params.exists("hold")) begin
+        $display("campaign: idle for %0d cycles", h.param("hold"));
+        h.wait_cycles(h.param("hold"));
+        h.send(3);
+        h.wait_records(4, RECORD_LIMIT);
+        h.check_no_faults("after the idle time");
+        $display("safety: pair checked low for %0d cycles after the flip", h.safety.held_cycles);
+        if (h.cycle - armed <= h.safety.GIVE_UP)
+          tb_error($sformatf("the test ended %0d cycles after the flip", h.cycle - armed));
+      end
     end
   endtask
 

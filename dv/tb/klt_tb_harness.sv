@@ -318,6 +318,8 @@ module klt_tb_harness
     $display("summary: elastic buffer peak %0d of %0d pairs", eb_peak, EB_PAIRS);
     $display("summary: pair raised %0d times, longest measured latency %0d cycles", safety.rises,
              safety.max_latency);
+    if (safety.hold_low)
+      $display("summary: pair checked low for %0d cycles after the flip", safety.held_cycles);
     $display("summary: %0d checks failed", error_count);
     if (error_count == 0) $display("PASS");
     $finish;

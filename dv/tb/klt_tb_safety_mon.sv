@@ -31,6 +31,12 @@ module klt_tb_safety_mon
   bit at_fault = 0;
   bit low_before = 0;
 
+  // Pair held low after a flip that must be corrected
+  bit hold_low = 0;
+  longint unsigned hold_cycle = 0;
+  longint unsigned held_cycles = 0;
+  int unsigned hold_failures = 0;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     low_before <= !rst_n;
@@ -60,8 +66,25 @@ module klt_tb_safety_mon
         at_fault <= (fault_p === 1'b1);
       end
 
+      // Check the pair low while it is held
+      if (hold_low && reset_edges >= 2) begin
+        held_cycles <= cycle - hold_cycle + 1;
+        if ({fault_p, fault_n} !== 2'b01) begin
+          hold_failures <= hold_failures + 1;
+          if (hold_failures < 10)
+            tb_error($sformatf(
+                     "safety: pair is %b%b %0d cycles after the flip, expected 01",
+                     fault_p,
+                     fault_n,
+                     cycle - hold_cycle
+                     ));
+        end
+      end
+
       // Measure detection to pair
-      if (pending && fault_p === 1'b1 && reset_edges >= 2) begin
+      if (hold_low) begin
+        pending <= 1'b0;
+      end else if (pending && fault_p === 1'b1 && reset_edges >= 2) begin
         last_latency <= int'(cycle - detect_cycle);
         if (int'(cycle - detect_cycle) > max_latency) max_latency <= int'(cycle - detect_cycle);
         measurements <= measurements + 1;
@@ -72,7 +95,7 @@ module klt_tb_safety_mon
         tb_error($sformatf("safety: fault pair not raised %0d cycles after detection", GIVE_UP));
         pending <= 1'b0;
       end
-      if (detect && reset_edges >= 2) begin
+      if (detect && reset_edges >= 2 && !hold_low) begin
         if (fault_p === 1'b1) begin
           unmeasured <= unmeasured + 1;
         end else if (!pending) begin
@@ -82,5 +105,12 @@ module klt_tb_safety_mon
       end
     end
   end
+
+  // Expect the pair low from now to the end of the test. No detection is
+  // timed meanwhile, because none may reach the pair.
+  function automatic void expect_low();
+    hold_low   = 1'b1;
+    hold_cycle = cycle;
+  endfunction
 
 endmodule
