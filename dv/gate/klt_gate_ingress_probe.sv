@@ -2,8 +2,8 @@
 
 module klt_gate_ingress_probe;
 
-  // The flat netlist keeps no ingress scope for the harness to sample, so the
-  // occupancy stays unknown here and the harness reports a peak of 0
+  // Leave the occupancy unknown, because the flat netlist keeps no ingress
+  // scope to sample. The harness then reports the peak as not measured.
   logic [10:0] held;
 
 endmodule

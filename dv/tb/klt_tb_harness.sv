@@ -183,11 +183,15 @@ module klt_tb_harness
   klt_tb_scoreboard scoreboard ();
 
   // Track the elastic buffer occupancy at the path that the ingress
-  // specification gives
+  // specification gives. The probe bound into the netlist leaves it unknown,
+  // and the peak is then reported as not measured.
   int unsigned eb_peak = 0;
+  bit eb_measured = 0;
   always @(posedge clk) begin
-    if (rst_n && !$isunknown(dut.u_ingress.held) && dut.u_ingress.held > eb_peak)
-      eb_peak <= dut.u_ingress.held;
+    if (rst_n && !$isunknown(dut.u_ingress.held)) begin
+      eb_measured <= 1'b1;
+      if (dut.u_ingress.held > eb_peak) eb_peak <= dut.u_ingress.held;
+    end
   end
 
   // Sensor beats at the port, counted on the clock edge so that a process
@@ -315,7 +319,8 @@ module klt_tb_harness
              scoreboard.plane_bursts, scoreboard.failures);
     $display("summary: %0d bursts, at most %0d outstanding, %0d cycles", mem.aw_count,
              mem.max_outstanding, cycle);
-    $display("summary: elastic buffer peak %0d of %0d pairs", eb_peak, EB_PAIRS);
+    if (eb_measured) $display("summary: elastic buffer peak %0d of %0d pairs", eb_peak, EB_PAIRS);
+    else $display("summary: elastic buffer peak not measured, occupancy unknown");
     $display("summary: pair raised %0d times, longest measured latency %0d cycles", safety.rises,
              safety.max_latency);
     if (safety.hold_low)
