@@ -40,10 +40,6 @@ Targets
   is timed whole only in ``make synth``, and in each unit's layout only
   against the port budget of the constraint file. ``make synth`` meets
   3.0 ns with +78.5 ps, +5 ps by its layout estimate.
-* The gate-level run (``make gatesim``) reads the elastic-buffer occupancy
-  through a probe of its own, because the flat netlist has no
-  ``u_ingress.held``, and prints its peak as 0.
-
 * A commit takes up to 800 cycles (792 measured by ``regs_directed``), not
   the 600 that the second review suggested, because the gamma LUT reaches
   its unit through one lane of 512 words after the staging check. At full
@@ -101,11 +97,10 @@ Weaknesses
 * The DMA proof is bounded (beat counts at depth 30, data at depth 20). No
   statistics beat reaches the W channel within the counting depth, so that
   part is checked by simulation and the concurrent checks only.
-* In the single-flip tests of the injection campaign the safety monitor of
-  the testbench opens a detection at the reference mark although the pair
-  must stay low. The tests pass because they end well before the monitor's
-  limit of 100,000 cycles, so a longer single-flip test would fail falsely.
-* Some testbench code is still repeated: the model of the register block's
-  injection handshake in the five pixel-unit testbenches, the set-up of the
-  campaign and review testbenches, and the input lists of the two safety
-  proof harnesses around their shared hookup.
+* The input lists of the two safety proof harnesses still repeat each other
+  around their shared hookup.
+* The gate-level run cannot measure the elastic-buffer peak, because the
+  flat netlist has no ``u_ingress.held`` and the occupancy is not visible at
+  the ports, so it prints the peak as not measured. That report has been
+  checked in an RTL run with the occupancy held unknown, not yet on a
+  netlist.

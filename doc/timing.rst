@@ -284,9 +284,15 @@ testbenches run:
   vectors from the reference model.
 
 The harness of the top-level testbench reads the occupancy of the elastic
-buffer inside the ingress, which the flat netlist does not keep, so a probe
-is bound into the netlist (``dv/gate/``) and the peak that the test prints is
-0 there. On the netlist of the synthesis run above, both pass: the control
-outputs are known in the reset cycles already, and ``top_frames_nv12``
-passes all its checks in 17,045 cycles (26 s).
+buffer inside the ingress, which the flat netlist does not keep. A probe is
+bound into the netlist (``dv/gate/``) that leaves the occupancy unknown, so
+the test prints the elastic-buffer peak as not measured there. The peak
+cannot be taken from the ports instead, because the pairs that leave the
+buffer for the front end are not visible at them. This report was checked
+in an RTL run with the occupancy held unknown, and has not yet been seen in
+a gate-level run.
+
+On the netlist of the synthesis run above, both pass: the control outputs
+are known in the reset cycles already, and ``top_frames_nv12`` passes all
+its checks in 17,045 cycles (26 s).
 

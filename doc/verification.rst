@@ -68,6 +68,14 @@ its testbench applies:
    cfg = regs.decode(regs.image({0x100: 16 << 16 | 64, 0x104: 1}))
    expected = green.run(raw, cfg["green"], cfg["geom"])
 
+The testbenches of the front end, shading, green, colour difference and
+colour drive their unit's injection request from one model of the register
+block's handshake, ``dv/tb/klt_tb_injection.sv``. It holds the request armed
+until the cycle after ``inj_done``, counts the reports and flags a report
+that comes while nothing is armed. A test checks with ``check`` that a flip
+was reported exactly once and dropped ``ARM``, or that a request for another
+store was never reported and is still armed.
+
 Whole block
 ~~~~~~~~~~~
 
@@ -258,12 +266,18 @@ set, start the block, send a frame, wait for records, the fault pair or a
 grant, and read and clear the fault status. A testbench reaches these as
 ``h.send(0)`` or ``h.apb.write(...)``, and the design as ``h.dut``. Its own
 detections for the fault pair timing go in on the harness port
-``extra_detect``. One build serves every test of a testbench. You choose the
-test with ``+TEST``, its vector folder with ``+VEC`` and its seed with
-``+SEED``. The
-testbench runs in the simulator and also builds in Verilator 5.052
-(``--binary --timing``), which measures line and branch coverage. It uses no
-UVM, no sequence operators and no ``randomize()``.
+``extra_detect``. The campaign and review testbenches
+(``dv/fault/klt_campaign_tb.sv`` and ``klt_review_tb.sv``) use the same
+harness. For them it also counts the sensor beats at the port (SOF number,
+line and pair, with the cycle of each SOF and of each frame's last beat),
+reads the parameter file that their vector generator writes next to the
+vectors, and holds their shared register steps: programming without START,
+arming ``INJ_CTRL``, and checking ``FAULT_STATUS``, ``TEST_DROPPED`` and a
+test frame's record. One build serves every test of a testbench. You choose
+the test with ``+TEST``, its vector folder with ``+VEC`` and its seed with
+``+SEED``. The testbench runs in the simulator and also builds in Verilator
+5.052 (``--binary --timing``), which measures line and branch coverage. It
+uses no UVM, no sequence operators and no ``randomize()``.
 
 Every random choice (valid gaps, ready drops, response jitter) is drawn from
 a xorshift generator of its own model, seeded from ``+SEED``, so a run gives
@@ -305,7 +319,11 @@ klt_tb_safety_mon  Watches the fault pair as the safety controller does. It
                    flags equal or unknown rails out of reset, checks (1, 0)
                    in reset and (0, 1) in the first cycle after it, and
                    counts the cycles from a detection to the first edge at
-                   which the pair shows fault.
+                   which the pair shows fault. A detection that has not
+                   reached the pair after 100,000 cycles is an error. After
+                   ``expect_low``, which a single-flip campaign test calls
+                   when it arms the flip, the pair must show (0, 1) in every
+                   cycle to the end of the test, and no detection is timed.
 klt_tb_scoreboard  Takes every answered burst from the memory model and
                    checks the planes, statistics blocks, records and CRCs of
                    each frame against the expected files.
@@ -319,6 +337,15 @@ a 4 KB boundary, ``wlast`` on exactly the last beat, ``wstrb`` all ones,
 ``wvalid`` gap inside a burst and at most 16 bursts outstanding. The top
 also checks ``pready``, ``awvalid``, ``wvalid``, ``bready`` and ``irq``
 against the reset table, and ``bready`` high in every cycle out of reset.
+
+The single-flip tests of the injection campaign hold the pair low from the
+arming of the flip. ``campaign_inject_05_single_long`` (seed 540) flips one
+bit of a green line-buffer word in the second frame, runs the third frame,
+idles for 120,000 cycles and then runs a fourth, so the pair is checked low
+well past the monitor's detection limit (135,126 cycles after the flip in
+its run).
+Every frame must match the model, and ``CORR_COUNT`` must count the
+corrections.
 
 Expected data
 ~~~~~~~~~~~~~
@@ -651,10 +678,12 @@ Running
 ``make test T=top_`` runs the list. Each test writes its log to
 ``build/test``. The harness reads the elastic buffer occupancy at
 ``u_ingress.held`` (given in :doc:`ingress`), and every test prints its peak
-in the summary. To build the testbench in Verilator, give it
-``dv/top/klt_top_tb.f`` with ``--binary --timing -Wno-TIMESCALEMOD``, because
-the testbench sets a time unit and the design files do not, and run it with
-``+verilator+error+limit+1000`` so that a failed check does not end the run.
+in the summary, or prints it as not measured when that signal stays unknown,
+as it does in the netlist (see :doc:`timing`). To build the testbench in
+Verilator, give it ``dv/top/klt_top_tb.f`` with ``--binary --timing
+-Wno-TIMESCALEMOD``, because the testbench sets a time unit and the design
+files do not, and run it with ``+verilator+error+limit+1000`` so that a
+failed check does not end the run.
 The memory model's knobs (drop rates, latency, jitter, errors, withheld
 responses) and the sensor's (blanking, gaps, malformations) are variables
 and tasks of the models, set by the test procedures in ``klt_top_tb.sv``.
