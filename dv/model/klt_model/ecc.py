@@ -1,0 +1,92 @@
+# Record attribution of ECC events
+
+from . import dma
+
+FLT_ECC_DATA = 1 << 2
+
+# Stores read by the DMA; their corrections belong to the frame whose data
+# the word carries
+DMA_STORES = frozenset({"y_fifo", "uv_fifo", "stats_fifo", "w_order", "b_order", "zone_readout"})
+
+# Stores on the pixel and register side; their corrections belong to the
+# frame in the pixel units, or to the next frame granted
+PIXEL_STORES = frozenset({
+    "elastic", "frontend_row", "green_row", "cdiff1_row", "cdiff2_row", "chroma_row",
+    "zone_bank", "shading_active", "gamma_active", "shadow", "working", "backup", "reserve",
+    "table_staging", "table_backup",
+})
+
+# Injection targets of INJ_CTRL kinds 0 and 1: store and codeword width
+TARGETS = {
+    0: ("working", 39),
+    1: ("table_staging", 38),
+    2: ("table_staging", 32),
+    3: ("elastic", 35),
+    4: ("frontend_row", 48),
+    5: ("green_row", 36),
+    6: ("cdiff1_row", 64),
+    7: ("cdiff2_row", 96),
+    8: ("chroma_row", 30),
+    9: ("shading_active", 38),
+    10: ("gamma_active", 32),
+    11: ("y_fifo", 72),
+    12: ("uv_fifo", 72),
+    13: ("zone_bank", 72),
+    14: ("stats_fifo", 72),
+}
+
+
+def highest_bit(target, double):
+    """Highest BIT that INJ_CTRL accepts for a target (BIT + 1 is flipped too when double)."""
+    width = TARGETS[target][1]
+    return width - 2 if double else width - 1
+
+
+def owner(store, data_frame=None, pixel_frame=None, next_grant=None):
+    """Frame count of the record that counts one corrected error.
+
+    data_frame is the frame whose data or burst the word carries, pixel_frame
+    the frame in flight in the pixel units when the correction is made (None
+    between frames) and next_grant the frame granted next.
+    """
+    if store in DMA_STORES:
+        if data_frame is None:
+            raise ValueError(f"a correction in {store} needs the frame of its word")
+        return data_frame
+    if store not in PIXEL_STORES:
+        raise ValueError(f"unknown store {store}")
+    if pixel_frame is not None:
+        return pixel_frame
+    if next_grant is None:
+        raise ValueError(f"a correction in {store} between frames needs the next grant")
+    return next_grant
+
+
+def record_counts(events, frames):
+    """Bounds of the corrected-error count of each record.
+
+    events lists dicts with the keys of owner() and "reads", the number of
+    reads that correct the word, or None where only at least one is known.
+    Returns {frame count: (minimum, maximum)}, maximum None when unbounded.
+    """
+    bounds = {frame: [0, 0] for frame in frames}
+    for event in events:
+        frame = owner(event["store"], event.get("data_frame"), event.get("pixel_frame"),
+                      event.get("next_grant"))
+        if frame not in bounds:
+            raise ValueError(f"a correction is owed to frame {frame}, which is not run")
+        reads = event.get("reads")
+        bounds[frame][0] += 1 if reads is None else reads
+        if reads is None or bounds[frame][1] is None:
+            bounds[frame][1] = None
+        else:
+            bounds[frame][1] += reads
+    return {frame: tuple(pair) for frame, pair in bounds.items()}
+
+
+def dma_double(store):
+    """Record fields of the frame whose DMA word took a double-bit error."""
+    if store not in ("y_fifo", "uv_fifo", "stats_fifo"):
+        raise ValueError(f"{store} is not a DMA data FIFO")
+    return {"aborted": True, "status": dma.ST_ABORTED | dma.ST_RECOVERY, "faults": FLT_ECC_DATA,
+            "corrected": 0}

@@ -1,0 +1,53 @@
+#!/usr/bin/env python3
+# Record attribution of corrected and uncorrectable errors in the model
+
+import model_test
+from klt_model import dma, ecc
+
+checker = model_test.Checker("ecc")
+
+# DMA corrections follow the data, others the frame in the pixel units
+checker.check(ecc.owner("y_fifo", data_frame=3, pixel_frame=4) == 3, "Y FIFO word of frame 3")
+checker.check(ecc.owner("stats_fifo", data_frame=5, pixel_frame=6) == 5, "readout of frame 5")
+checker.check(ecc.owner("zone_readout", data_frame=5, pixel_frame=6) == 5, "zone bank readout")
+checker.check(ecc.owner("elastic", data_frame=3, pixel_frame=4) == 4, "elastic buffer in frame 4")
+checker.check(ecc.owner("working", next_grant=2) == 2, "scrubber between frames")
+for store, kwargs in (("y_fifo", {"pixel_frame": 4}), ("green_row", {}), ("nowhere", {"pixel_frame": 1})):
+    try:
+        ecc.owner(store, **kwargs)
+        checker.check(False, f"{store} without its frame refused")
+    except ValueError:
+        checker.check(True, f"{store} without its frame refused")
+
+# Bounds add up per record
+events = [
+    {"store": "working", "next_grant": 2, "reads": 1},
+    {"store": "y_fifo", "data_frame": 3, "pixel_frame": 4, "reads": 1},
+    {"store": "green_row", "pixel_frame": 4, "reads": None},
+    {"store": "elastic", "pixel_frame": 4, "reads": 1},
+]
+bounds = ecc.record_counts(events, range(1, 5))
+checker.check(bounds == {1: (0, 0), 2: (1, 1), 3: (1, 1), 4: (2, None)}, f"bounds {bounds}")
+try:
+    ecc.record_counts(events, range(1, 4))
+    checker.check(False, "a correction owed to a frame that is not run refused")
+except ValueError:
+    checker.check(True, "a correction owed to a frame that is not run refused")
+
+# Codeword edges of INJ_CTRL
+checker.check(ecc.highest_bit(0, False) == 38 and ecc.highest_bit(0, True) == 37, "working register")
+checker.check(ecc.highest_bit(7, False) == 95 and ecc.highest_bit(8, True) == 28, "pass-2 and chroma")
+checker.check(all(ecc.highest_bit(target, False) == 71 for target in (11, 12, 13, 14)), "DMA stores")
+checker.check(sorted(ecc.TARGETS) == list(range(15)), "every target listed")
+
+# A double-bit error in a DMA FIFO word marks its frame
+fields = ecc.dma_double("uv_fifo")
+checker.check(fields["status"] == dma.ST_ABORTED | dma.ST_RECOVERY and fields["faults"] == 1 << 2,
+              "aborted, recovery and ECC_DATA")
+try:
+    ecc.dma_double("w_order")
+    checker.check(False, "an order FIFO carries no data")
+except ValueError:
+    checker.check(True, "an order FIFO carries no data")
+
+checker.finish()
