@@ -659,7 +659,7 @@ module klt_record_tb;
     wait_cycles(param("drain"));
 
     // Frame 4 runs through the pixel units with an elastic buffer, a green
-    // row and a zone flip, and frame 3 leaves the DMA meanwhile
+    // row, a zone and a chroma row flip, and frame 3 leaves the DMA meanwhile
     arm(ELASTIC, 1'b0, single_bit);
     fork
       h.send(3);
@@ -670,7 +670,8 @@ module klt_record_tb;
         wait_applied(APPLY_LIMIT);
         arm(ZONE_BANK, 1'b0, single_bit);
         wait_applied(APPLY_LIMIT * 4);
-        wait (beat_line >= 12);
+        arm(CHROMA_ROW, 1'b0, single_bit);
+        wait_applied(APPLY_LIMIT * 4);
         release_bus(25);
       end
     join
@@ -696,15 +697,12 @@ module klt_record_tb;
     h.wait_records(6, RECORD_LIMIT);
     check_applied("in the readout of frame 5");
 
-    // An active gamma word, written by a commit, and a chroma row word, both
-    // read in frame 7
+    // An active gamma word, written by a commit, read in frame 7
     arm(GAMMA_ACTIVE, 1'b0, single_bit);
     h.commit();
     check_applied("at the commit");
-    arm(CHROMA_ROW, 1'b0, single_bit);
     h.send(6);
     h.wait_records(7, RECORD_LIMIT);
-    check_applied("in frame 7");
 
     // A clean commit rewrites the active copies, so frame 8 counts nothing
     h.commit();

@@ -43,10 +43,10 @@ CORRECTION_EVENTS = [
     {"store": "elastic", "pixel_frame": 4, "reads": 1},
     {"store": "green_row", "pixel_frame": 4, "reads": None},
     {"store": "zone_bank", "pixel_frame": 4, "reads": None},
+    {"store": "chroma_row", "pixel_frame": 4, "reads": None},
     {"store": "stats_fifo", "data_frame": 5, "pixel_frame": 6, "reads": 1},
     {"store": "elastic", "pixel_frame": 6, "reads": 1},
     {"store": "gamma_active", "pixel_frame": 7, "reads": None},
-    {"store": "chroma_row", "pixel_frame": 7, "reads": None},
 ]
 CORRECTION_FRAMES = 8
 
