@@ -18,6 +18,38 @@ Tests marked known
   ``top_sustained_spec_blanking`` runs 48 frames at that minimum with at
   most 6 pairs held at a grant.
 
+* ``record_fifo_double_y`` holds the bus while frame 2 drains into the DMA
+  and arms a double flip of bits 20 and 21 for the Y FIFO 100 cycles after
+  the frame's last beat. It lands in row 6 (word at 0x100270), and the bus
+  is released after the frame has left the pixel units. Frame 2's record
+  must be aborted with the recovery bit and ``ECC_DATA``. The pair rises 2
+  cycles after the word ahead of the flipped word leaves on W and
+  ``FAULT_STATUS`` holds ``ECC_DATA``, but the record has status 0x10 and no
+  fault flags, and frame 2 shows 24 more bursts on AW after the pair has
+  risen (its last eight Y rows and its whole statistics block). Frames 3 and
+  4 match the model.
+* ``record_fifo_double_uv`` does the same for the UV FIFO (word at 0x200120,
+  row 3). It fails in the same way: the pair rises 2 cycles after the word
+  ahead has left, the record of frame 2 is not aborted and frame 2 goes on
+  writing.
+* ``record_corrections`` expects record 2 to count the working register
+  that the scrubber corrected between frames 1 and 2 (``CORR_COUNT`` rose by
+  1 before the grant of frame 2). The record counts 0. It also expects record
+  6 to count exactly the one elastic buffer flip of frame 6. The record
+  counts 2, because the statistics FIFO correction in the readout of frame 5
+  is counted in record 5 and again in record 6. Records 3, 5 and 8 count 2, 1
+  and 0 as expected. The records add up to ``CORR_COUNT`` (140) only because
+  the two errors cancel.
+* ``record_inject_range`` expects PSLVERR for every armed write with ``BIT``
+  one past the highest accepted value. All 30 such writes complete without
+  an error, and ``INJ_CTRL`` then reads back the refused value (for example
+  0x00270001 for target 0, ``BIT`` 39, where 0x00260000 was expected). Single
+  flips at the highest ``BIT`` of targets 0, 1 and 2 are counted in
+  ``CORR_COUNT`` but in no record, because the scrubber corrects them
+  between frames (records 12 to 14 count 0, and the records add up to 148
+  against a ``CORR_COUNT`` of 151). The single flips of the other 12 targets
+  and the double flips of targets 3 and 11 behave as specified.
+
 Targets
 -------
 
@@ -105,6 +137,33 @@ Weaknesses
   the testbench opens a detection at the reference mark although the pair
   must stay low. The tests pass because they end well before the monitor's
   limit of 100,000 cycles, so a longer single-flip test would fail falsely.
+* The record tests bound the fault pair latency of a plane FIFO word from
+  the acceptance on W of the word ahead of it, which assumes that the DMA
+  reads a FIFO word no earlier than when the word ahead of it has left. A
+  DMA that reads further ahead would be timed short. The statistics FIFO
+  bound starts one cycle before the last plane burst is shown on AW and so
+  includes the bank read and the FIFO transit.
+* The record tests check that no burst of a faulted frame is shown on AW
+  after the pair has risen. A burst granted in the up to 16 cycles between
+  the detection and the rise of the pair is not caught.
+* The plane FIFO flips of ``record_fifo_double_y`` and ``_uv`` are armed at a
+  fixed 100 cycles after the frame's last beat, which puts them a few rows
+  into the frame with today's pipeline timing. If the colour unit's output
+  moves, the flip may land elsewhere. The test prints the FIFO fill at the
+  arming and the address of the flipped beat, so you can see where it
+  landed. The UV flip lands in the first beat of a burst.
+* A line-buffer, chroma row, zone or active table word may be read several
+  times and the number of reads is not specified, so the records that count
+  such flips (records 4 and 7 of ``record_corrections``, and most single
+  flips of ``record_inject_range``) are checked only for at least one
+  correction. Their attribution is exact only in the records whose flips are
+  read once.
+* ``record_inject_range`` applies double flips at the highest ``BIT`` for
+  targets 3 and 11 only. For the others it checks that the write is taken
+  and read back, and then clears ``ARM``. Refused writes are tried only at
+  ``BIT`` one past the highest accepted value.
+* The record testbench repeats the reading of the generator's parameters,
+  the record watch and the log of pair rises of the campaign testbench.
 * Some testbench code is still repeated: the model of the register block's
   injection handshake in the five pixel-unit testbenches, the set-up of the
   campaign and review testbenches, and the input lists of the two safety

@@ -44,6 +44,12 @@ check         ``check_record(memory, cfg, a)``    mismatches between a record an
 top           ``run(segments)``                   one result per granted frame
 top           ``run_block(writes, frames)``       the same for one configuration and a list of
                                                   frames
+ecc           ``owner(store, ...)``               frame count of the record that counts one
+                                                  corrected error
+ecc           ``record_counts(events, frames)``   least and most corrections of each record
+ecc           ``dma_double(store)``               record fields of a frame whose DMA FIFO word took a
+                                                  double-bit error
+ecc           ``highest_bit(target, double)``     highest ``INJ_CTRL.BIT`` accepted for a target
 ============  ==================================  ==================================================
 
 ``green`` and ``cdiff`` also have ``run_float``, the floating-point form of
@@ -93,7 +99,10 @@ a mismatch, because its CRCs cannot be checked.
 
 The model leaves out everything that depends on timing. It has no elastic
 buffer overflow, stopped state, commit, ECC error, recovery or progress
-timeout, and the corrected-error count of every record is 0. An aborted
+timeout, and the corrected-error count of every record is 0. The ``ecc``
+module adds the rules for the records that a generator needs around an
+upset: which record counts a correction, and how a frame whose DMA FIFO word
+took a double-bit error is recorded. An aborted
 frame gets its record fields (count, status, fault flags and geometry) but
 no CRCs and no plane writes, because how much of it reached memory depends
 on when the abort came. A segment ``{"test": True}`` of ``top.run`` is a
@@ -804,6 +813,120 @@ Verilator and no coverage was measured for it.
 You run the list with ``make test T=fault_``. The fault tests depend on the
 hierarchical paths in the table above, so a change of those names in the
 RTL must be followed in the testbench.
+
+Record attribution tests
+------------------------
+
+A third top-level testbench, ``dv/fault/klt_record_tb.sv``, checks which
+record counts each corrected error and which frame a double-bit error in a
+DMA FIFO belongs to, and that ``INJ_CTRL`` refuses a ``BIT`` past the
+codeword of its target. It uses the shared harness and sees the block only
+at its ports. Flips are armed through ``INJ_CTRL``. To keep a frame's words
+in the DMA while later frames run, the testbench sets the ready drop rate of
+the memory model to 100%, which holds ``awready`` and ``wready`` low, and
+releases the bus later at 0% or 25%. It watches the write channel itself:
+it pairs W beats with their addresses, checks each record's corrected count
+as it is written, compares the beats of a faulted frame with the model's
+bytes to find the flipped word, and notes when each address is first shown
+on AW.
+
+Expected data
+~~~~~~~~~~~~~
+
+``dv/fault/record_vectors.py`` writes the vectors into
+``build/record/vectors`` with the model and the helpers of the campaign
+generator (64x16 frames of the campaign set, statistics on, a dark top-left
+corner so that gamma entry 0 is read). The records of a test come from the
+model with the ``ecc`` rules applied. ``corrections.txt`` lists the least and
+most corrections of each record. A word that is read once (a FIFO word, an
+elastic buffer word, a working or staging word written back by the
+scrubber) gives exactly one. A line-buffer, chroma row, zone or active
+table word may be read several times, and how often is not specified, so it
+gives at least one. The testbench checks each record against its bounds and
+copies a count that is only bounded into the expected record, so that the
+scoreboard compares every other byte exactly. Every test also checks that
+the counts of all records add up to the rise of ``CORR_COUNT``.
+
+Tests
+~~~~~
+
+==========================  =================================================
+test                        stimulus and checks
+==========================  =================================================
+record_fifo_double_y,       Frame 1 runs clean. The bus is held from the
+record_fifo_double_uv       grant of frame 2 on, so that all of frame 2
+                            waits in the DMA. 100 cycles after its last
+                            beat a double flip (bits 20 and 21) is armed for
+                            the Y or UV FIFO and lands a few rows into the
+                            frame, behind other words. 1,500 cycles after
+                            the last beat, when the last pixel has left the
+                            pixel units, the bus is released at 0% drops.
+                            Frame 2 must be recorded aborted with the
+                            recovery bit and ``ECC_DATA`` alone, no burst of
+                            frame 2 may be shown on AW after the pair rises,
+                            and frames 3 and 4, sent after the recovery,
+                            must match the model. ``FAULT_STATUS`` must hold
+                            ``ECC_DATA`` alone and the pair must rise once.
+record_fifo_double_stats    The same, with the flip armed for the statistics
+                            FIFO after frame 2 has drained, so that it lands
+                            in block word 0 of frame 2's readout. The block
+                            may be cut short.
+record_corrections          Eight frames. A working register corrected by
+                            the scrubber between frames 1 and 2 must be in
+                            record 2 and in ``CORR_COUNT`` before frame 2 is
+                            granted. Frame 3 waits in the DMA with a Y and a
+                            UV FIFO flip while frame 4 runs with an elastic
+                            buffer, a green line buffer, a zone and a chroma
+                            row flip, and the bus is released during frame
+                            4. Frame 5 waits in the DMA and its readout takes
+                            a statistics FIFO flip while frame 6 runs with an
+                            elastic buffer flip. An active gamma word is
+                            flipped by a commit before frame 7, and a clean
+                            commit rewrites it before frame 8. Records 2, 3,
+                            5, 6 and 8 must count exactly 1, 2, 1, 1 and 0,
+                            records 4 and 7 at least 4 and 1.
+record_inject_range         For every target and kinds 0 and 1, with the
+                            block idle: an armed write with ``BIT`` one past
+                            the highest accepted value must end in PSLVERR
+                            and leave ``INJ_CTRL`` as it was, and one at the
+                            highest value must be taken and read back. A
+                            frame then must count no correction and raise no
+                            fault. Next, a single flip at the highest ``BIT``
+                            of each of the 15 targets, one frame each, must
+                            be applied and counted in ``CORR_COUNT`` and in
+                            the record the rules name. Double flips at the
+                            two highest bits are applied for targets 3 and 11
+                            only, each aborting its frame with ``ECC_DATA``
+                            and followed by a clean frame.
+==========================  =================================================
+
+The pair latency of a DMA FIFO word is bounded from the ports. A plane FIFO
+word can be read at the earliest when the word ahead of it in the same FIFO
+has left on W, so the latency is at most the cycles from that beat's
+acceptance to the rise of the pair. A statistics word is read only after the
+frame's last plane burst has been granted, which is at the latest one cycle
+before that burst is shown on AW. Each bound must be at most 16 cycles.
+
+Results
+~~~~~~~
+
+The list was run with ``JOBS=2 make test T=record`` on the design as it
+stood when this section was written, in under a minute. ``record_fifo_double_stats``
+passes. The other four fail and are marked ``known`` (see
+:doc:`known_issues`).
+
+========================================  =========  ======
+fault pair latency, bound from the ports  measured   target
+========================================  =========  ======
+Y FIFO word (``record_fifo_double_y``)    2 cycles   16
+UV FIFO word (``record_fifo_double_uv``)  2 cycles   16
+statistics FIFO word                      10 cycles  16
+========================================  =========  ======
+
+You run the list with ``JOBS=2 make test T=record``. The testbench prints the
+fill of the three DMA FIFOs at ``u_dma.data_count`` (the paths given in
+:doc:`dma`) when it arms a plane FIFO flip, so that you can see that the
+flip lands behind other words. The checks do not use these paths.
 
 Formal proofs
 -------------
