@@ -48,7 +48,7 @@ Tests marked known
   ``CORR_COUNT`` but in no record, because the scrubber corrects them
   between frames (records 12 to 14 count 0, and the records add up to 148
   against a ``CORR_COUNT`` of 151). The single flips of the other 12 targets
-  and the double flips of targets 3 and 11 behave as specified.
+  and the double flips of targets 3 to 8 and 11 to 14 behave as specified.
 
 Targets
 -------
@@ -159,8 +159,10 @@ Weaknesses
   correction. Their attribution is exact only in the records whose flips are
   read once.
 * ``record_inject_range`` applies double flips at the highest ``BIT`` for
-  targets 3 and 11 only. For the others it checks that the write is taken
-  and read back, and then clears ``ARM``. Refused writes are tried only at
+  targets 3 to 8 and 11 to 14 only. For the staging and active table
+  targets (0 to 2, 9 and 10), whose double flips need a rewrite or a
+  cancelled commit to recover, it checks only that the write is taken and
+  read back, and then clears ``ARM``. Refused writes are tried only at
   ``BIT`` one past the highest accepted value.
 * The record testbench repeats the reading of the generator's parameters,
   the record watch and the log of pair rises of the campaign testbench.

@@ -895,9 +895,10 @@ record_inject_range         For every target and kinds 0 and 1, with the
                             of each of the 15 targets, one frame each, must
                             be applied and counted in ``CORR_COUNT`` and in
                             the record the rules name. Double flips at the
-                            two highest bits are applied for targets 3 and 11
-                            only, each aborting its frame with ``ECC_DATA``
-                            and followed by a clean frame.
+                            two highest bits are applied for targets 3 to 8
+                            and 11 to 14, each of which must abort its frame
+                            with the recovery bit and ``ECC_DATA`` and be
+                            followed by a clean frame.
 ==========================  =================================================
 
 The pair latency of a DMA FIFO word is bounded from the ports. A plane FIFO
@@ -911,9 +912,9 @@ Results
 ~~~~~~~
 
 The list was run with ``JOBS=2 make test T=record`` on the design as it
-stood when this section was written, in under a minute. ``record_fifo_double_stats``
-passes. The other four fail and are marked ``known`` (see
-:doc:`known_issues`).
+stood when this section was written, in under a minute.
+``record_fifo_double_stats`` passes. The other four fail and are marked
+``known`` (see :doc:`known_issues`).
 
 ========================================  =========  ======
 fault pair latency, bound from the ports  measured   target

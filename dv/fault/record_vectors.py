@@ -33,7 +33,7 @@ FIFO_TARGETS = {"y": 11, "uv": 12, "stats": 14}
 # Order of the accepted single flips of the range test: pixel and DMA stores
 # armed ahead of a frame, then the staging stores and the active tables
 RANGE_SINGLE_ORDER = (3, 4, 5, 6, 7, 8, 11, 12, 13, 14, 0, 1, 2, 9, 10)
-RANGE_DOUBLE_APPLIED = (3, 11)
+RANGE_DOUBLE_APPLIED = (3, 4, 5, 6, 7, 8, 11, 12, 13, 14)
 
 # Corrections of the corrections test, frame counts from 1
 CORRECTION_EVENTS = [
@@ -80,10 +80,10 @@ def apply_counts(overrides, bounds):
             overrides.setdefault(frame - 1, {})["corrected"] = low
 
 
-def write_model_data(directory, result, block=None):
+def write_model_data(directory, result, cfg):
     """Plane bytes and block of an aborted frame, so the testbench can spot a flipped beat."""
     planes = result["planes"]
-    y_rows, uv_rows = campaign.dma.plane_rows(planes["luma"], planes["chroma"], 0)
+    y_rows, uv_rows = campaign.dma.plane_rows(planes["luma"], planes["chroma"], cfg["dma"]["format"])
     top_vectors.write_bytes(os.path.join(directory, "model_y.hex"), b"".join(y_rows))
     top_vectors.write_bytes(os.path.join(directory, "model_uv.hex"), b"".join(uv_rows))
     top_vectors.write_bytes(os.path.join(directory, "model_stats.hex"), bytes(planes["stats"]))
@@ -110,7 +110,7 @@ def fifo_double(directory, plane):
     overrides = {1: ecc.dma_double(store)}
     if plane == "stats":
         overrides[1]["partial_stats"] = True
-    write_model_data(directory, results[1])
+    write_model_data(directory, results[1], campaign.decode(entries[1]))
     campaign.write_results(directory, results, [campaign.decode(entry) for entry in entries], overrides)
     write_params(directory, params)
 
@@ -160,6 +160,9 @@ def inject_range(directory):
         slot = first_double + 2 * index - 1
         overrides[slot] = {"aborted": True, "status": campaign.dma.ST_ABORTED | campaign.dma.ST_RECOVERY,
                            "faults": 1 << campaign.fault_bit(target), "corrected": 0}
+        # A bank or readout error may end the block early
+        if target in (13, 14):
+            overrides[slot]["partial_stats"] = True
     campaign.write_results(directory, results, [campaign.decode(first)] * len(results), overrides)
 
     # Targets with their codeword widths and highest accepted bits
