@@ -28,8 +28,8 @@ Tests marked known
   fault flags, and frame 2 shows 24 more bursts on AW after the pair has
   risen (its last eight Y rows and its whole statistics block). Frames 3 and
   4 match the model.
-* ``record_fifo_double_uv`` does the same for the UV FIFO (word at 0x200120,
-  row 3). It fails in the same way: the pair rises 2 cycles after the word
+* ``record_fifo_double_uv`` does the same for the UV FIFO, armed 125 cycles
+  after the last beat (word at 0x200130, row 3). It fails in the same way: the pair rises 2 cycles after the word
   ahead has left, the record of frame 2 is not aborted and frame 2 goes on
   writing.
 * ``record_corrections`` expects record 2 to count the working register
@@ -146,12 +146,12 @@ Weaknesses
 * The record tests check that no burst of a faulted frame is shown on AW
   after the pair has risen. A burst granted in the up to 16 cycles between
   the detection and the rise of the pair is not caught.
-* The plane FIFO flips of ``record_fifo_double_y`` and ``_uv`` are armed at a
-  fixed 100 cycles after the frame's last beat, which puts them a few rows
-  into the frame with today's pipeline timing. If the colour unit's output
-  moves, the flip may land elsewhere. The test prints the FIFO fill at the
-  arming and the address of the flipped beat, so you can see where it
-  landed. The UV flip lands in the first beat of a burst.
+* The plane FIFO flips of ``record_fifo_double_y`` and ``_uv`` are armed a
+  fixed number of cycles after the frame's last beat, chosen so that with
+  today's pipeline timing they land a few rows into the frame and inside a
+  burst. If the colour unit's output moves, the flip may land elsewhere. The
+  test prints the FIFO fill at the arming and the address of the flipped
+  beat, so you can see where it landed.
 * A line-buffer, chroma row, zone or active table word may be read several
   times and the number of reads is not specified, so the records that count
   such flips (records 4 and 7 of ``record_corrections``, and most single

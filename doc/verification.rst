@@ -855,10 +855,11 @@ test                        stimulus and checks
 ==========================  =================================================
 record_fifo_double_y,       Frame 1 runs clean. The bus is held from the
 record_fifo_double_uv       grant of frame 2 on, so that all of frame 2
-                            waits in the DMA. 100 cycles after its last
-                            beat a double flip (bits 20 and 21) is armed for
-                            the Y or UV FIFO and lands a few rows into the
-                            frame, behind other words. 1,500 cycles after
+                            waits in the DMA. 100 (Y) or 125 (UV) cycles
+                            after its last beat a double flip (bits 20 and
+                            21) is armed for the Y or UV FIFO and lands a
+                            few rows into the frame, inside a burst and
+                            behind other words. 1,500 cycles after
                             the last beat, when the last pixel has left the
                             pixel units, the bus is released at 0% drops.
                             Frame 2 must be recorded aborted with the

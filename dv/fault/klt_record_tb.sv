@@ -471,16 +471,12 @@ module klt_record_tb;
   endtask
 
   task automatic load_model_data();
-    string directory;
-    directory = h.vector_directory;
-    if (read_hex(
-            {directory, "/model_y.hex"}, model_y
-        ) <= 0 || read_hex(
-            {directory, "/model_uv.hex"}, model_uv
-        ) <= 0 || read_hex(
-            {directory, "/model_stats.hex"}, model_stats
-        ) != int'(STATS_BYTES))
-      $fatal(1, "cannot read the model data of the faulted frame in %s", directory);
+    int y_bytes, uv_bytes, stats_bytes;
+    y_bytes = read_hex({h.vector_directory, "/model_y.hex"}, model_y);
+    uv_bytes = read_hex({h.vector_directory, "/model_uv.hex"}, model_uv);
+    stats_bytes = read_hex({h.vector_directory, "/model_stats.hex"}, model_stats);
+    if (y_bytes <= 0 || uv_bytes <= 0 || stats_bytes != int'(STATS_BYTES))
+      $fatal(1, "cannot read the model data of the faulted frame in %s", h.vector_directory);
   endtask
 
   // ------------------------------------------------------------------

@@ -22,7 +22,7 @@ SINGLE_BIT = 5
 # Cycles after the last beat of the faulted frame at which a plane FIFO flip
 # is armed, so that it lands a few rows into the frame, inside a burst and
 # behind other words of its FIFO
-ARM_DELAY = {11: 100, 12: 100}
+ARM_DELAY = {11: 100, 12: 125}
 
 # Cycles after the last beat of a frame by which its last pixel has left
 # the pixel units (about 420 at 64x16, see the campaign's tail)
