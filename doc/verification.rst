@@ -846,6 +846,8 @@ gives at least one. The testbench checks each record against its bounds and
 copies a count that is only bounded into the expected record, so that the
 scoreboard compares every other byte exactly. Every test also checks that
 the counts of all records add up to the rise of ``CORR_COUNT``.
+``record_model_ecc`` runs ``dv/model/tests/test_ecc.py``, the self-test of
+the ``ecc`` rules.
 
 Tests
 ~~~~~
@@ -914,8 +916,8 @@ Results
 
 The list was run with ``JOBS=2 make test T=record`` on the design as it
 stood when this section was written, in under a minute.
-``record_fifo_double_stats`` passes. The other four fail and are marked
-``known`` (see :doc:`known_issues`).
+``record_fifo_double_stats`` and ``record_model_ecc`` pass. The other four
+fail and are marked ``known`` (see :doc:`known_issues`).
 
 ========================================  =========  ======
 fault pair latency, bound from the ports  measured   target
