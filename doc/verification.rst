@@ -915,7 +915,7 @@ Results
 ~~~~~~~
 
 The list was run with ``JOBS=2 make test T=record`` on the design as it
-stood when this section was written, in under a minute.
+stood when this section was written, in 34 to 69 s.
 ``record_fifo_double_stats`` and ``record_model_ecc`` pass. The other four
 fail and are marked ``known`` (see :doc:`known_issues`).
 
