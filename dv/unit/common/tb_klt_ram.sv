@@ -2,7 +2,7 @@
 
 module tb_klt_ram;
 
-  localparam int unsigned CASES = 6;
+  localparam int unsigned CASES = 18;
   localparam int unsigned WATCHDOG = 100000;
 
   logic clk;
@@ -14,6 +14,8 @@ module tb_klt_ram;
     forever #5 clk = ~clk;
   end
 
+  // Expected tilings come from a separate area calculation over the LEF sizes
+
   tb_ram_case #(
       .DEPTH(32),
       .WIDTH(16)
@@ -24,21 +26,194 @@ module tb_klt_ram;
   );
 
   tb_ram_case #(
-      .DEPTH(1920),
-      .WIDTH(48)
-  ) u_sp_row (
+      .DEPTH(128),
+      .WIDTH(32)
+  ) u_sp_limit (
       .clk   (clk),
       .done  (done[1]),
       .errors(errors[1])
   );
 
   tb_ram_case #(
-      .DEPTH(4200),
-      .WIDTH(20)
-  ) u_sp_stack (
+      .DEPTH(241),
+      .WIDTH(17),
+      .ROWS(1),
+      .COLUMNS(1),
+      .MACRO_DEPTH(256),
+      .MACRO_WIDTH(32)
+  ) u_sp_above_limit (
       .clk   (clk),
       .done  (done[2]),
       .errors(errors[2])
+  );
+
+  tb_ram_case #(
+      .DEPTH(512),
+      .WIDTH(70),
+      .ROWS(2),
+      .COLUMNS(3),
+      .MACRO_DEPTH(256),
+      .MACRO_WIDTH(32)
+  ) u_elastic_pairs (
+      .clk   (clk),
+      .done  (done[3]),
+      .errors(errors[3])
+  );
+
+  tb_ram_case #(
+      .DEPTH(128),
+      .WIDTH(144),
+      .ROWS(1),
+      .COLUMNS(3),
+      .MACRO_DEPTH(128),
+      .MACRO_WIDTH(64)
+  ) u_dma_pairs (
+      .clk   (clk),
+      .done  (done[4]),
+      .errors(errors[4])
+  );
+
+  tb_ram_case #(
+      .DEPTH(124),
+      .WIDTH(39),
+      .ROWS(1),
+      .COLUMNS(1),
+      .MACRO_DEPTH(128),
+      .MACRO_WIDTH(64)
+  ) u_register_set (
+      .clk   (clk),
+      .done  (done[5]),
+      .errors(errors[5])
+  );
+
+  tb_ram_case #(
+      .DEPTH(256),
+      .WIDTH(32),
+      .ROWS(1),
+      .COLUMNS(1),
+      .MACRO_DEPTH(256),
+      .MACRO_WIDTH(32)
+  ) u_gamma_bank (
+      .clk   (clk),
+      .done  (done[6]),
+      .errors(errors[6])
+  );
+
+  tb_ram_case #(
+      .DEPTH(512),
+      .WIDTH(32),
+      .ROWS(2),
+      .COLUMNS(1),
+      .MACRO_DEPTH(256),
+      .MACRO_WIDTH(32)
+  ) u_gamma_copy (
+      .clk   (clk),
+      .done  (done[7]),
+      .errors(errors[7])
+  );
+
+  tb_ram_case #(
+      .DEPTH(273),
+      .WIDTH(38),
+      .ROWS(5),
+      .COLUMNS(2),
+      .MACRO_DEPTH(64),
+      .MACRO_WIDTH(21)
+  ) u_shading_bank (
+      .clk   (clk),
+      .done  (done[8]),
+      .errors(errors[8])
+  );
+
+  tb_ram_case #(
+      .DEPTH(1920),
+      .WIDTH(48),
+      .ROWS(15),
+      .COLUMNS(1),
+      .MACRO_DEPTH(128),
+      .MACRO_WIDTH(64)
+  ) u_linebuf_48 (
+      .clk   (clk),
+      .done  (done[9]),
+      .errors(errors[9])
+  );
+
+  tb_ram_case #(
+      .DEPTH(1920),
+      .WIDTH(36),
+      .ROWS(1),
+      .COLUMNS(1),
+      .MACRO_DEPTH(2048),
+      .MACRO_WIDTH(39)
+  ) u_linebuf_36 (
+      .clk   (clk),
+      .done  (done[10]),
+      .errors(errors[10])
+  );
+
+  tb_ram_case #(
+      .DEPTH(1920),
+      .WIDTH(96),
+      .ROWS(1),
+      .COLUMNS(3),
+      .MACRO_DEPTH(2048),
+      .MACRO_WIDTH(39)
+  ) u_linebuf_96 (
+      .clk   (clk),
+      .done  (done[11]),
+      .errors(errors[11])
+  );
+
+  tb_ram_case #(
+      .DEPTH(1920),
+      .WIDTH(30),
+      .ROWS(1),
+      .COLUMNS(1),
+      .MACRO_DEPTH(2048),
+      .MACRO_WIDTH(39)
+  ) u_chroma_row (
+      .clk   (clk),
+      .done  (done[12]),
+      .errors(errors[12])
+  );
+
+  tb_ram_case #(
+      .DEPTH(192),
+      .WIDTH(144),
+      .ROWS(1),
+      .COLUMNS(5),
+      .MACRO_DEPTH(256),
+      .MACRO_WIDTH(32)
+  ) u_stats_zone (
+      .clk   (clk),
+      .done  (done[13]),
+      .errors(errors[13])
+  );
+
+  tb_ram_case #(
+      .DEPTH(128),
+      .WIDTH(260),
+      .ROWS(1),
+      .COLUMNS(5),
+      .MACRO_DEPTH(128),
+      .MACRO_WIDTH(64)
+  ) u_fifo_wide_pairs (
+      .clk   (clk),
+      .done  (done[14]),
+      .errors(errors[14])
+  );
+
+  tb_ram_case #(
+      .DEPTH(4200),
+      .WIDTH(20),
+      .ROWS(66),
+      .COLUMNS(1),
+      .MACRO_DEPTH(64),
+      .MACRO_WIDTH(21)
+  ) u_sp_stack (
+      .clk   (clk),
+      .done  (done[15]),
+      .errors(errors[15])
   );
 
   tb_ram_case #(
@@ -47,28 +222,18 @@ module tb_klt_ram;
       .DUAL (1'b1)
   ) u_dual_flops (
       .clk   (clk),
-      .done  (done[3]),
-      .errors(errors[3])
+      .done  (done[16]),
+      .errors(errors[16])
   );
 
   tb_ram_case #(
-      .DEPTH(1024),
-      .WIDTH(32),
+      .DEPTH(64),
+      .WIDTH(64),
       .DUAL (1'b1)
-  ) u_dual_elastic (
+  ) u_dual_limit (
       .clk   (clk),
-      .done  (done[4]),
-      .errors(errors[4])
-  );
-
-  tb_ram_case #(
-      .DEPTH(300),
-      .WIDTH(70),
-      .DUAL (1'b1)
-  ) u_dual_wide (
-      .clk   (clk),
-      .done  (done[5]),
-      .errors(errors[5])
+      .done  (done[17]),
+      .errors(errors[17])
   );
 
   initial begin

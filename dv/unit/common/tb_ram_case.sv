@@ -1,10 +1,15 @@
 // RAM wrapper test case for one size
 
 module tb_ram_case #(
-    parameter int unsigned DEPTH = 32,
-    parameter int unsigned WIDTH = 16,
-    parameter bit          DUAL  = 1'b0,
-    parameter int unsigned OPS   = 6000
+    parameter int unsigned DEPTH       = 32,
+    parameter int unsigned WIDTH       = 16,
+    parameter bit          DUAL        = 1'b0,
+    parameter int unsigned OPS         = 6000,
+    // Expected tiling, zero rows for flops
+    parameter int unsigned ROWS        = 0,
+    parameter int unsigned COLUMNS     = 0,
+    parameter int unsigned MACRO_DEPTH = 0,
+    parameter int unsigned MACRO_WIDTH = 0
 ) (
     input  logic clk,
     output logic done,
@@ -51,6 +56,25 @@ module tb_ram_case #(
         .wdata(wdata),
         .rdata(rdata)
     );
+
+    // Compare the chosen macro and tiling with the expected ones
+    initial begin
+      #1;
+      if (ROWS == 0 && DEPTH * WIDTH > 4096) begin
+        $error("RAM %0dx%0d: no tiling expected above the flop limit", DEPTH, WIDTH);
+        errors++;
+      end else if (ROWS != 0 && (u_dut.ROWS != ROWS || u_dut.COLUMNS != COLUMNS ||
+                                 u_dut.MACRO_DEPTH != MACRO_DEPTH ||
+                                 u_dut.MACRO_WIDTH != MACRO_WIDTH)) begin
+        $error("RAM %0dx%0d: %0d x %0d macros of %0dx%0d, expected %0d x %0d of %0dx%0d", DEPTH,
+               WIDTH, u_dut.ROWS, u_dut.COLUMNS, u_dut.MACRO_DEPTH, u_dut.MACRO_WIDTH, ROWS,
+               COLUMNS, MACRO_DEPTH, MACRO_WIDTH);
+        errors++;
+      end else if (ROWS != 0) begin
+        $display("RAM %0dx%0d: %0d x %0d macros of %0dx%0d", DEPTH, WIDTH, ROWS, COLUMNS,
+                 MACRO_DEPTH, MACRO_WIDTH);
+      end
+    end
   end
 
   // Read data must match the last write; it holds through idle cycles
