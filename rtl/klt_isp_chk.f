@@ -1,4 +1,5 @@
 rtl/common/klt_fifo_chk.sv
+rtl/common/klt_fifo_pair_chk.sv
 rtl/common/klt_linebuf_chk.sv
 rtl/common/klt_skid_chk.sv
 rtl/common/klt_common_bind.sv

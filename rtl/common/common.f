@@ -4,6 +4,7 @@ rtl/common/klt_secded_dec.sv
 rtl/common/klt_ram_sp.sv
 rtl/common/klt_ram_1r1w.sv
 rtl/common/klt_linebuf.sv
+rtl/common/klt_fifo_pair.sv
 rtl/common/klt_fifo.sv
 rtl/common/klt_skid.sv
 rtl/common/klt_pwl.sv

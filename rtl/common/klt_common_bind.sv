@@ -37,3 +37,21 @@ bind klt_linebuf klt_linebuf_chk #(
     .word_write   (word_write),
     .word_flags   (word_flags)
 );
+
+bind klt_fifo_pair klt_fifo_pair_chk #(
+    .DEPTH     (DEPTH),
+    .HEAD_DEPTH(HEAD_DEPTH)
+) u_fifo_pair_chk (
+    .clk           (clk),
+    .rst           (rst),
+    .pair_done     (pair_done),
+    .pending_valid (pending_valid),
+    .write_issue   (write_issue),
+    .bypass        (bypass),
+    .read_issue    (read_issue),
+    .read_flight   (read_flight),
+    .assembly_valid(assembly_valid),
+    .ram_pairs     (ram_pairs),
+    .head_count    (head_count),
+    .count         (count)
+);

@@ -2,7 +2,7 @@
 
 module tb_klt_fifo;
 
-  localparam int unsigned CASES = 5;
+  localparam int unsigned CASES = 6;
   localparam int unsigned WATCHDOG = 400000;
 
   logic clk;
@@ -46,7 +46,19 @@ module tb_klt_fifo;
       .errors(errors[1])
   );
 
-  // Elastic buffer size, on register-file macros
+  // DMA plane half and elastic buffer sizes, on single-port RAM
+  tb_fifo_case #(
+      .DEPTH(256),
+      .WIDTH(64),
+      .ECC  (1'b1),
+      .WORDS(8000)
+  ) u_dma_half (
+      .clk   (clk),
+      .rst   (rst),
+      .done  (done[5]),
+      .errors(errors[5])
+  );
+
   tb_fifo_case #(
       .DEPTH(1024),
       .WIDTH(28),
