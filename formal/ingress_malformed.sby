@@ -17,7 +17,7 @@ depth 20
 smtbmc yices
 
 [script]
-read_slang --top klt_ingress_formal klt_pkg.sv klt_secded_pkg.sv klt_pix_if.sv klt_fault_if.sv klt_frame_if.sv klt_seq_if.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_1r1w.sv fakeregfile_128x64.sv klt_inj_mask.sv klt_ingress_gen.sv klt_ingress.sv klt_ingress_formal.sv
+read_slang --top klt_ingress_formal klt_pkg.sv klt_secded_pkg.sv klt_pix_if.sv klt_fault_if.sv klt_frame_if.sv klt_seq_if.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_1r1w.sv klt_ram_sp.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x28.sv fakeram7_128x64.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x256.sv fakeram7_256x256.sv fakeram7_2048x39.sv klt_fifo_pair.sv klt_fifo.sv klt_inj_mask.sv klt_ingress_gen.sv klt_ingress.sv klt_ingress_formal.sv
 prep -top klt_ingress_formal
 
 [files]
@@ -30,7 +30,18 @@ rtl/common/klt_seq_if.sv
 rtl/common/klt_secded_enc.sv
 rtl/common/klt_secded_dec.sv
 rtl/common/klt_ram_1r1w.sv
-rtl/common/models/fakeregfile_128x64.sv
+rtl/common/klt_ram_sp.sv
+rtl/common/models/fakeram7_64x21.sv
+rtl/common/models/fakeram7_64x25.sv
+rtl/common/models/fakeram7_64x28.sv
+rtl/common/models/fakeram7_128x64.sv
+rtl/common/models/fakeram7_256x32.sv
+rtl/common/models/fakeram7_256x34.sv
+rtl/common/models/fakeram7_64x256.sv
+rtl/common/models/fakeram7_256x256.sv
+rtl/common/models/fakeram7_2048x39.sv
+rtl/common/klt_fifo_pair.sv
+rtl/common/klt_fifo.sv
 rtl/common/klt_inj_mask.sv
 rtl/ingress/klt_ingress_gen.sv
 rtl/ingress/klt_ingress.sv

@@ -21,8 +21,7 @@ module klt_ingress
     output logic                     inj_done
 );
 
-  localparam int unsigned PTR_W = $clog2(EB_DEPTH);
-  localparam int unsigned COUNT_W = PTR_W + 1;
+  localparam int unsigned COUNT_W = $clog2(EB_DEPTH + 1);
   localparam int unsigned WORD_W = 2 * RAW_W + 3;
   localparam int unsigned CODE_W = WORD_W + RAM_CHECK_W;
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(EB_DEPTH);
@@ -71,22 +70,16 @@ module klt_ingress
   logic leave;
   logic [COUNT_W-1:0] held;
   logic [COUNT_W-1:0] stored;
-  logic [PTR_W-1:0] write_ptr;
-  logic [PTR_W-1:0] read_ptr;
-  logic [CODE_W-1:0] encoded;
   logic [CODE_W-1:0] inject_mask;
-  logic [CODE_W-1:0] write_code;
 
-  // Read pipeline
+  // Read side
   logic en;
   logic read;
-  logic ram_valid;
-  logic [CODE_W-1:0] ram_code;
-  logic code_valid;
-  logic [CODE_W-1:0] code;
-  beat_t decoded;
-  logic decode_corrected;
-  logic decode_error;
+  logic buffer_full;
+  logic buffer_empty;
+  beat_t buffer_beat;
+  logic buffer_corrected;
+  logic buffer_error;
   logic head_valid;
   beat_t head;
 
@@ -109,7 +102,7 @@ module klt_ingress
   logic out_free;
   logic unused_inputs;
 
-  assign unused_inputs = ^{s_axis_tdata[31:28], s_axis_tdata[15:12]};
+  assign unused_inputs = ^{s_axis_tdata[31:28], s_axis_tdata[15:12], buffer_full, stored};
 
   assign s_axis_tready = !rst;
   assign restart = seq.restart || frame.flush;
@@ -224,14 +217,6 @@ module klt_ingress
   // Store the beat
   assign push_beat = gen_valid ? gen_beat : in_beat;
 
-  klt_secded_enc #(
-      .DATA_W (WORD_W),
-      .CHECK_W(RAM_CHECK_W)
-  ) u_enc (
-      .data(push_beat),
-      .code(encoded)
-  );
-
   klt_inj_mask #(
       .CODE_W(CODE_W),
       .TARGET(INJ_ELASTIC)
@@ -244,71 +229,57 @@ module klt_ingress
       .done (inj_done)
   );
 
-  assign write_code = encoded ^ inject_mask;
-
-  klt_ram_1r1w #(
+  // The buffer never fills because held counts every stored pair and the
+  // head beat, and pushes stop at EB_DEPTH held pairs.
+  klt_fifo #(
       .DEPTH(EB_DEPTH),
-      .WIDTH(CODE_W)
+      .WIDTH(WORD_W),
+      .ECC  (1'b1)
   ) u_buffer (
-      .clk  (clk),
-      .we   (push),
-      .waddr(write_ptr),
-      .wdata(write_code),
-      .re   (read),
-      .raddr(read_ptr),
-      .rdata(ram_code)
+      .clk          (clk),
+      .rst          (rst),
+      .clear        (empty),
+      .push         (push),
+      .wdata        (push_beat),
+      .inject       (inject_mask),
+      .full         (buffer_full),
+      .pop          (read),
+      .rdata        (buffer_beat),
+      .empty        (buffer_empty),
+      .count        (stored),
+      .corrected    (buffer_corrected),
+      .uncorrectable(buffer_error)
   );
 
   // Track occupancy
-  assign read = en && (stored != '0);
+  assign read = en && !buffer_empty;
 
   always_ff @(posedge clk) begin
     if (rst || empty) begin
-      write_ptr <= '0;
-      read_ptr  <= '0;
-      stored    <= '0;
-      held      <= '0;
+      held <= '0;
     end else begin
-      if (push) write_ptr <= write_ptr + 1'b1;
-      if (read) read_ptr <= read_ptr + 1'b1;
-      stored <= stored + COUNT_W'(push) - COUNT_W'(read);
-      held   <= held + COUNT_W'(push) - COUNT_W'(leave);
+      held <= held + COUNT_W'(push) - COUNT_W'(leave);
     end
   end
 
-  // Advance the read pipeline unless the output or a waiting SOF holds it
+  // Advance the head unless the output or a waiting SOF holds it
   assign head_blocked = head_valid && head.sof && !(state == WAIT_SOF && granted);
   assign out_free = !out_valid || out.ready;
   assign en = out_free && !head_blocked;
 
   always_ff @(posedge clk) begin
     if (rst || empty) begin
-      ram_valid  <= 1'b0;
-      code_valid <= 1'b0;
       head_valid <= 1'b0;
     end else if (en) begin
-      ram_valid  <= read;
-      code_valid <= ram_valid;
-      head_valid <= code_valid;
+      head_valid <= read;
     end
   end
 
   always_ff @(posedge clk) begin
     if (en) begin
-      code <= ram_code;
-      head <= decoded;
+      head <= buffer_beat;
     end
   end
-
-  klt_secded_dec #(
-      .DATA_W (WORD_W),
-      .CHECK_W(RAM_CHECK_W)
-  ) u_dec (
-      .code         (code),
-      .data         (decoded),
-      .corrected    (decode_corrected),
-      .uncorrectable(decode_error)
-  );
 
   // Check the head beat against the geometry
   assign pixels_before = head.sof ? '0 : pixels;
@@ -420,8 +391,8 @@ module klt_ingress
       fault.fault <= '0;
       fault.fault[FLT_EB_OVERFLOW] <= overflow;
       fault.fault[FLT_MALFORMED] <= malformed || early_sof;
-      fault.fault[FLT_ECC_DATA] <= en && code_valid && decode_error;
-      fault.corrected <= CORR_W'(en && code_valid && decode_corrected);
+      fault.fault[FLT_ECC_DATA] <= buffer_error;
+      fault.corrected <= CORR_W'(buffer_corrected);
     end
   end
 

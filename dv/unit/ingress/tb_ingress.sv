@@ -527,8 +527,8 @@ module tb_ingress;
     // Time the test SOF to the head
     if (check_timing && window && waiting_cycle == 0 && seq.sof_waiting) begin
       waiting_cycle = cycles - test_start_cycle;
-      if (waiting_cycle != 7) begin
-        $error("test SOF waiting %0d cycles after the start, expected 7", waiting_cycle);
+      if (waiting_cycle != 5) begin
+        $error("test SOF waiting %0d cycles after the start, expected 5", waiting_cycle);
         errors++;
       end
     end
@@ -808,14 +808,15 @@ module tb_ingress;
     repeat (5) @(posedge clk);
     compare_enable = 1'b1;
 
-    // Flip stored bits while the frame waits for its grant: after the flush
-    // the frame sits at buffer words 0 to 511
+    // Flip stored bits while the frame waits for its grant. After the flush
+    // the frame fills the head queue and then RAM words from 0, each word
+    // holding two pairs, so words 5 and 6 hold pairs of this frame.
     grant_enable   = 1'b0;
     send_frame(GOOD);
     repeat (10) @(posedge clk);
-    u_dut.u_buffer.g_macros.g_row[0].g_column[0].u_macro.mem[5][3] ^= 1'b1;
-    u_dut.u_buffer.g_macros.g_row[0].g_column[0].u_macro.mem[6][28] ^= 1'b1;
-    u_dut.u_buffer.g_macros.g_row[0].g_column[0].u_macro.mem[6][29] ^= 1'b1;
+    u_dut.u_buffer.g_pair.u_pair.u_ram.g_macros.g_row[0].g_column[0].u_macro.mem[5][3] ^= 1'b1;
+    u_dut.u_buffer.g_pair.u_pair.u_ram.g_macros.g_row[0].g_column[0].u_macro.mem[6][28] ^= 1'b1;
+    u_dut.u_buffer.g_pair.u_pair.u_ram.g_macros.g_row[0].g_column[0].u_macro.mem[6][29] ^= 1'b1;
     grant_enable = 1'b1;
     drain();
     if (seen_corrected != 1 || seen_ecc != 1) begin
