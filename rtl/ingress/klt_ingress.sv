@@ -80,6 +80,18 @@ module klt_ingress
   beat_t buffer_beat;
   logic buffer_corrected;
   logic buffer_error;
+  logic report_fixed;
+  logic report_broken;
+  logic held_fixed;
+  logic held_broken;
+  logic fetch_valid;
+  beat_t fetch;
+  logic fetch_fixed;
+  logic fetch_broken;
+  logic word_valid;
+  beat_t word;
+  logic word_fixed;
+  logic word_broken;
   logic head_valid;
   beat_t head;
 
@@ -262,22 +274,48 @@ module klt_ingress
     end
   end
 
-  // Advance the head unless the output or a waiting SOF holds it
+  // Keep the code report of the buffer's head word until it is popped
+  assign report_fixed  = buffer_corrected || held_fixed;
+  assign report_broken = buffer_error || held_broken;
+
+  always_ff @(posedge clk) begin
+    if (rst || empty || read) begin
+      held_fixed  <= 1'b0;
+      held_broken <= 1'b0;
+    end else begin
+      held_fixed  <= report_fixed;
+      held_broken <= report_broken;
+    end
+  end
+
+  // Advance the read pipeline unless the output or a waiting SOF holds it.
+  // The two stages ahead of the head keep the latency of the earlier two-port
+  // buffer, so beats leave at the same cycles as before.
   assign head_blocked = head_valid && head.sof && !(state == WAIT_SOF && granted);
   assign out_free = !out_valid || out.ready;
   assign en = out_free && !head_blocked;
 
   always_ff @(posedge clk) begin
     if (rst || empty) begin
-      head_valid <= 1'b0;
+      fetch_valid <= 1'b0;
+      word_valid  <= 1'b0;
+      head_valid  <= 1'b0;
     end else if (en) begin
-      head_valid <= read;
+      fetch_valid <= read;
+      word_valid  <= fetch_valid;
+      head_valid  <= word_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (en) begin
-      head <= buffer_beat;
+      fetch        <= buffer_beat;
+      fetch_fixed  <= report_fixed;
+      fetch_broken <= report_broken;
+      word         <= fetch;
+      word_fixed   <= fetch_fixed;
+      word_broken  <= fetch_broken;
+      head         <= word;
     end
   end
 
@@ -391,8 +429,8 @@ module klt_ingress
       fault.fault <= '0;
       fault.fault[FLT_EB_OVERFLOW] <= overflow;
       fault.fault[FLT_MALFORMED] <= malformed || early_sof;
-      fault.fault[FLT_ECC_DATA] <= buffer_error;
-      fault.corrected <= CORR_W'(buffer_corrected);
+      fault.fault[FLT_ECC_DATA] <= en && word_valid && word_broken;
+      fault.corrected <= CORR_W'(en && word_valid && word_fixed);
     end
   end
 

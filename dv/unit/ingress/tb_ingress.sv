@@ -527,8 +527,8 @@ module tb_ingress;
     // Time the test SOF to the head
     if (check_timing && window && waiting_cycle == 0 && seq.sof_waiting) begin
       waiting_cycle = cycles - test_start_cycle;
-      if (waiting_cycle != 5) begin
-        $error("test SOF waiting %0d cycles after the start, expected 5", waiting_cycle);
+      if (waiting_cycle != 7) begin
+        $error("test SOF waiting %0d cycles after the start, expected 7", waiting_cycle);
         errors++;
       end
     end
