@@ -16,7 +16,7 @@ module tb_fifo_case #(
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam bit PAIRED = DEPTH * CODE_W > 4096;
   // Longest run of empty cycles with an entry held
-  localparam int unsigned EMPTY_LIMIT = PAIRED ? 2 : 3;
+  localparam int unsigned EMPTY_LIMIT = PAIRED ? 0 : 3;
 
   logic clear;
   logic push;
