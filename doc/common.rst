@@ -90,28 +90,69 @@ rdata       out    WIDTH                  read data of the last read
 A read (``en`` high, ``we`` low) in cycle *t* gives its word on ``rdata`` in
 cycle *t+1*. ``rdata`` then holds through idle cycles until the next access.
 After a write ``rdata`` is undefined until the next read, because the macro
-reads the old word while it writes (the flop version keeps ``rdata``). There is no reset and no initial value. Arrays of
-4,096 bits or less are flops. Larger arrays are built from
-``fakeram7_2048x39`` macros: words wider than 39 bits are split across macros
-side by side, and depths over 2,048 stack rows of macros selected by the upper
-address bits (the output select is registered with the read). Unused macro
-bits are tied low and ignored.
+reads the old word while it writes (the flop version keeps ``rdata``). There
+is no reset and no initial value.
 
-The behavioural model of ``fakeram7_2048x39`` is in ``rtl/common/models`` and
-is listed only in simulation file lists. Its array and output register start
-unknown, or random under a random two-state start, and it is never
-initialised.
+Arrays of 4,096 bits or less are flops. For a larger array the wrapper picks,
+at elaboration, one of the platform's single-port macros and a tiling of
+ceil(DEPTH/d) rows by ceil(WIDTH/w) columns of that macro (d words of w bits).
+It takes the macro whose tiling has the least area, counting every macro with
+the 2 um placement halo on each side that the layout keeps around it (the
+layout's ``MACRO_PLACE_HALO``). Between two tilings of equal area the one with
+fewer macros wins, and after that the earlier row of the table below. The
+sizes are copied by hand from the platform's LEF files into a table in the
+wrapper, so you must update that table if the platform changes.
+
+================== ======= ====== ============= ===================
+Macro              Words   Bits   Size (um)     With halo (um\ :sup:`2`)
+================== ======= ====== ============= ===================
+fakeram7_64x21     64      21     5.51 x 11.2   144.6
+fakeram7_64x25     64      25     13.11 x 6.0   171.1
+fakeram7_64x28     64      28     14.63 x 6.0   186.3
+fakeram7_128x64    128     64     16.72 x 21.6  530.4
+fakeram7_256x32    256     32     8.36 x 42.0   568.6
+fakeram7_256x34    256     34     8.93 x 42.0   594.8
+fakeram7_64x256    64      256    33.25 x 46.8  1,892.3
+fakeram7_256x256   256     256    33.25 x 84.0  3,278.0
+fakeram7_2048x39   2,048   39     20.33 x 166.6 4,150.7
+================== ======= ====== ============= ===================
+
+Columns take successive slices of ``wdata`` from bit 0, and the unused top
+bits of the last column are tied low and ignored. Rows are selected by the
+upper address bits. Only the macros of the addressed row are enabled, and
+the row of a read is registered so that the output multiplexer picks the
+right row in the next cycle. The multiplexer therefore sits between the
+macro output (0.218 ns from the clock edge in the platform's Liberty files)
+and ``rdata``, and whatever the user does with ``rdata`` in that cycle,
+usually a SECDED decode, must fit in the same 3.0 ns cycle. The deepest
+stacks in the design are 15 rows (1,920-word line buffers on
+``fakeram7_128x64``), a 4-level multiplexer. The memory table in the internal
+interface specification lists the outcome for every array.
+
+Every macro cell has the path ``g_macros.g_row[r].g_column[c].u_macro``
+inside the wrapper, whichever macro was chosen, and its array is
+``u_macro.mem``. A testbench can flip a stored bit there: word ``a`` of the
+wrapper is word ``a mod d`` of row ``a / d``, and bit ``b`` is bit ``b mod w``
+of column ``b / w``.
+
+Each macro has a behavioural model in ``rtl/common/models`` with the LEF's
+port names (``clk``, ``ce_in``, ``we_in``, ``addr_in``, ``wd_in``,
+``rd_out``). The models are listed only in simulation file lists, and every
+list that reads the wrapper must read all nine because the wrapper names
+them all. A model registers the read word on every enabled cycle, so a write
+also returns the old word. Its array and output register start unknown, or
+random under a random two-state start, and it is never initialised.
 
 Two-port RAM wrapper
 --------------------
 
 ``klt_ram_1r1w`` gives one write and one registered read per cycle at any two
-addresses.
+addresses. It is built from flops only.
 
 =========== ========= ================================================
 Parameter   Default   Meaning
 =========== ========= ================================================
-DEPTH       1024      words, 2 or more
+DEPTH       16        words, 2 or more
 WIDTH       36        bits per word
 =========== ========= ================================================
 
@@ -128,14 +169,12 @@ rdata       out    WIDTH                  read data, the cycle after ``re``, hel
 =========== ====== ====================== ==========================================
 
 A read of the address written in the same cycle gives undefined data and is
-not allowed. Arrays of 4,096 bits or less are flops. Larger arrays use the
-platform's two-port register file ``fakeregfile_128x64`` (one read port and
-one write port, 128 words of 64 bits): words wider than 64 bits are split
-across macros and depths over 128 stack macros, with the read select
-registered. Both clock pins take ``clk`` and the write mask is tied high. A
-1,024-entry FIFO of up to 56 data bits with its check bits therefore takes
-eight macros. The project's own behavioural model is in
-``rtl/common/models``.
+not allowed. An array of more than 4,096 bits stops elaboration with an
+error. The platform's two-port register file ``fakeregfile_128x64`` is not
+used: in its abstract half of the signal pins end 24 nm from a supply stripe
+on the same M4 track, and the router cannot reach them. Larger two-port
+storage is therefore built as a paired FIFO on the single-port wrapper (see
+below).
 
 Line-buffer controller
 ----------------------
@@ -225,15 +264,18 @@ which is then corrected or flagged each time a later window reads that word.
 FIFO
 ----
 
-``klt_fifo`` is a first-word-fall-through FIFO on a ``klt_ram_1r1w``, with an
-optional SECDED code on every stored word.
+``klt_fifo`` is a first-word-fall-through FIFO with an optional SECDED code
+on every entry. It keeps an array of up to 4,096 bits (DEPTH times the
+codeword width) in flops on a ``klt_ram_1r1w``, and puts a larger one into a
+single-port RAM in the paired organization described below
+(``klt_fifo_pair``). The ports and their meaning are the same in both.
 
 =========== ========= ================================================
 Parameter   Default   Meaning
 =========== ========= ================================================
-DEPTH       16        words, 2 or more
+DEPTH       16        entries, 2 or more (even and 4 or more when paired)
 WIDTH       32        data bits
-ECC         1         add 8 check bits to every stored word
+ECC         1         add 8 check bits to every entry
 =========== ========= ================================================
 
 =============== ====== ========================= ==========================================
@@ -244,26 +286,94 @@ rst             in     1                         synchronous reset, empties the 
 clear           in     1                         synchronous flush, same effect as ``rst``
 push            in     1                         write ``wdata``, ignored while ``full``
 wdata           in     WIDTH                     write data
-inject          in     WIDTH + 8                 XOR mask on the stored codeword (WIDTH bits if ECC is 0)
+inject          in     WIDTH + 8                 XOR mask on the pushed codeword (WIDTH bits if ECC is 0)
 full            out    1                         ``count`` equals DEPTH
-pop             in     1                         take the head word, only while not ``empty``
-rdata           out    WIDTH                     head word, valid while ``empty`` is low
-empty           out    1                         no head word
-count           out    $clog2(DEPTH+1)           words pushed and not yet popped
-corrected       out    1                         one-cycle pulse, the word just loaded into the head was corrected
-uncorrectable   out    1                         one-cycle pulse, the word just loaded into the head has a double-bit error
+pop             in     1                         take the head entry, only while not ``empty``
+rdata           out    WIDTH                     head entry, valid while ``empty`` is low
+empty           out    1                         no head entry
+count           out    $clog2(DEPTH+1)           entries pushed and not yet popped
+corrected       out    1                         one-cycle pulse, the entry now at the head was corrected
+uncorrectable   out    1                         one-cycle pulse, the entry now at the head has a double-bit error
 =============== ====== ========================= ==========================================
 
-``count`` and ``full`` change in the cycle after a push or pop. A pushed word
-reaches the head three cycles after the push: it is written, read from the
-RAM into its output register, then decoded and loaded into the head register.
-One push and one pop can happen in every cycle at full rate. A push while
-``full`` and a pop while ``empty`` are ignored, and the bound checker flags
-both as errors. A unit that must not stall (the elastic buffer) checks
-``full`` itself and treats a word it cannot push as an overflow. The FIFO
-never reads a RAM word that it has not written since ``rst`` or ``clear``,
-so power-up contents raise no error. A word with an uncorrectable error is
-still delivered, with its received data bits.
+``count`` and ``full`` change in the cycle after a push or pop, and ``count``
+includes every entry that waits in a register. The FIFO holds exactly DEPTH
+entries. One push and one pop can happen in every cycle, full or empty. A
+push while ``full`` and a pop while ``empty`` are ignored, and the bound
+checker flags both as errors. A unit that must not stall (the elastic
+buffer) checks ``full`` itself and treats an entry it cannot push as an
+overflow.
+
+The ``inject`` mask is XORed into the codeword of the entry pushed in that
+cycle and travels with it. An entry is decoded before it reaches the head,
+and ``corrected`` or ``uncorrectable`` is high for one cycle in the first
+cycle in which that entry shows on ``rdata``, once however long it waits, so
+a unit can charge the report to the frame that the entry belongs to. An
+entry with an uncorrectable error is still delivered, with its received data
+bits.
+
+``rst`` or ``clear`` in cycle *t* empties the FIFO at the end of *t*. A push
+in that cycle is dropped, a RAM read in flight and a pair that waits for its
+write are discarded, a read due in that cycle is not issued, and no
+``corrected`` or ``uncorrectable`` pulse follows. The FIFO never reads a RAM word or a register that it has not
+written since the last ``rst`` or ``clear``, so power-up contents raise no
+error.
+
+Flop organization
+~~~~~~~~~~~~~~~~~
+
+The entry is written into the flop array, read into an output register in the
+next cycle, decoded and loaded into the head register. A pushed entry
+reaches the head three cycles after the push.
+
+Paired organization
+~~~~~~~~~~~~~~~~~~~
+
+A single-port RAM cannot write and read in one cycle, so one RAM word of
+``klt_ram_sp`` holds two entries (DEPTH/2 words of twice the codeword width)
+and the port alternates between a write slot and a read slot, starting with
+a write slot after ``rst`` or ``clear``. Pushes fill pairs at up to one pair
+every second cycle and pops drain them at the same rate, so the port can
+keep up with one push and one pop in every cycle. This shape is also smaller
+than two banks of one entry a word: the elastic buffer's 512 words of 70 bits
+take 6 ``fakeram7_256x32`` (3,411 um\ :sup:`2` with halo) against
+4,244 um\ :sup:`2` for two banks of 512 x 35, and a DMA plane half's 128 x 144
+takes 3 ``fakeram7_128x64`` (1,591 um\ :sup:`2`) against 2,053 um\ :sup:`2`.
+
+Every entry is in exactly one of these places, in order from the newest:
+
+================ ========= ====================================================
+Place            Entries   Use
+================ ========= ====================================================
+assembly         1         first entry of a pair, waits for the second push
+pending pair     2         complete pair, waits for a write slot
+RAM              DEPTH     pairs in push order
+read in flight   2         pair read in the last cycle, captured at the end of this one
+head queue       6         decoded entries, the oldest on ``rdata``
+================ ========= ====================================================
+
+The rules for one cycle are:
+
+* In a write slot the pending pair is written to the RAM. A pair is
+  completed at most every second cycle, so the pending register is always
+  free for the next pair.
+* In a read slot the oldest pair is read if the RAM holds one and the head
+  queue holds 4 entries or fewer, so the pair always finds room whatever the
+  pops. A read refused at 5 or 6 entries is issued two cycles later at 3 or
+  more, which arrive before the queue runs dry.
+* An entry skips the RAM only while nothing older waits in it. The pending
+  pair moves straight to the head queue when the RAM is empty, no read is in
+  flight and the queue has room for two. A pushed entry, behind the assembly
+  entry if there is one, goes straight to the head queue when in addition no
+  pair is pending.
+
+A pushed entry therefore shows on ``rdata`` in the cycle after the push when
+the FIFO was empty, and ``empty`` is high only when ``count`` is zero. The
+unit test checks this in every cycle. The bound checker
+(``klt_fifo_pair_chk``) asserts that ``count`` equals the entries held in the
+places above, that a completed pair never lands on a waiting one, that the
+head queue never holds more than 6 entries and that the port never gets a
+write and a read in one cycle.
 
 Skid buffer
 -----------

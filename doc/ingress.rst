@@ -34,16 +34,23 @@ pushed into the buffer when the input gate is open, and dropped otherwise.
 A buffer word holds both pixels, the SOF and end-of-line flags and a flag
 for a beat with only lane 0 kept (``tkeep`` of ``4'b0011``). Lane 1 of such a
 beat is stored as 0. Words are 27 bits with 8 SECDED check bits and are held
-in a ``klt_ram_1r1w`` of 1,024 words, so one push and one pop can happen in
-every cycle. While a test frame runs, the generator takes the place of the
-input register (see `Known-answer test frame`_).
+in a ``klt_fifo`` of 1,024 entries. At that size the FIFO uses its paired
+organization (see the FIFO section of the common modules specification): two
+words share one word of a single-port RAM of 512 x 70 bits, built from six
+``fakeram7_256x32``, and the port alternates between writing and reading
+pairs, so one push and one pop can happen in every cycle. While a test frame
+runs, the generator takes the place of the input register (see
+`Known-answer test frame`_).
 
-Reads are prefetched into a short pipeline (RAM output, registered word,
-decoded word). The decoded word is the buffer head. The checker takes its
-decision on the head and writes the result into the output register, which
-drives ``out``. The whole read pipeline advances on one enable that is high
+The FIFO delivers decoded words. A popped word passes two registers and then
+reaches the buffer head, so a word takes as many cycles from push to head as
+it did in the earlier two-port buffer. The checker takes its decision on the
+head and writes the result into the output register, which drives ``out``.
+The pop, the two registers and the head advance on one enable that is high
 when the output register is empty or ``out.ready`` is high, and that is held
-low while an ungranted SOF is at the head.
+low while an ungranted SOF is at the head. The 1,024 pairs held count the
+FIFO's entries, the two registers and the head, so the FIFO itself never
+fills.
 
 The input gate follows the sequencer:
 
@@ -224,11 +231,12 @@ beat is lost. The hold only delays the frame and leaves its data unchanged.
 Errors
 ------
 
-The buffer word is decoded at the head. A single-bit error is corrected and
-counted on ``fault.corrected``. A double-bit error raises ``FLT_ECC_DATA``
-for one cycle and the word is used as received. The recovery that follows
-restarts the unit. Each word is decoded and counted once, however long it
-waits at the head.
+The buffer word is decoded inside the FIFO. The unit keeps the FIFO's report
+with the word and raises it when the word moves into the head, one cycle
+later on ``fault``. A single-bit error is corrected and counted on
+``fault.corrected``. A double-bit error raises ``FLT_ECC_DATA`` for one cycle
+and the word is used as received. The recovery that follows restarts the
+unit. Each word is decoded and counted once, however long it waits.
 
 Fault injection
 ~~~~~~~~~~~~~~~

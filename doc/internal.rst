@@ -222,3 +222,50 @@ A record word is a 128-bit value with R in [31:0], G in [63:32], B in
 the record's corrected-error count. ``rd_error`` on a word makes the DMA
 stop the block, write no further statistics burst, and mark the record
 aborted with the recovery bit and ``ECC_DATA`` in its fault flags.
+
+Memory map
+----------
+
+Every array of the design is listed below with what the RAM wrapper makes of
+it (see the single-port RAM wrapper in the common modules specification for
+the rule). Depth and width are those of one array as the wrapper sees it,
+check bits included. Fill is the share of the macro bits that hold array
+bits. Arrays of 4,096 bits or less are flops.
+
+========= ======================================== ====== ===== ===== ================= ============ ======== ======
+Unit      Instance                                 Arrays Depth Width Maps to           Tiling       Macros   Fill
+========= ======================================== ====== ===== ===== ================= ============ ======== ======
+ingress   ``u_buffer`` (1,024 x 35, paired)        1      512   70    fakeram7_256x32   2 x 3        6        72.9%
+frontend  ``u_linebuf.g_slot[0..4].u_ram``         5      1920  48    fakeram7_128x64   15 x 1       75       75.0%
+green     ``u_linebuf.g_slot[0..6].u_ram``         7      1920  36    fakeram7_2048x39  1 x 1        7        86.5%
+cdiff     ``u_linebuf1.g_slot[0..6].u_ram``        7      1920  64    fakeram7_128x64   15 x 1       105      100.0%
+cdiff     ``u_linebuf2.g_slot[0..2].u_ram``        3      1920  96    fakeram7_2048x39  1 x 3        9        76.9%
+color     ``u_row`` (chroma row)                   1      1920  30    fakeram7_2048x39  1 x 1        1        72.1%
+color     ``u_gamma.g_copy[0..5].u_even, u_odd``   12     512   32    fakeram7_256x32   2 x 1        24       100.0%
+shading   ``u_grid.g_lane[0..7].u_ram``            8      273   38    fakeram7_64x21    5 x 2        80       77.2%
+stats     ``u_zone.g_bank[0..1].u_ram``            2      192   144   fakeram7_256x32   1 x 5        10       67.5%
+dma       ``u_y, u_uv .g_half[0..1].u_data``       4      128   144   fakeram7_128x64   1 x 3        12       75.0%
+          (256 x 72 each, paired)
+regs      working and backup sets                  2      124   39    fakeram7_128x64   1 x 1        2        59.0%
+regs      gamma staging and backup banks           4      256   32    fakeram7_256x32   1 x 1        4        100.0%
+regs      shading staging and backup banks         16     273   38    fakeram7_64x21    5 x 2        160      77.2%
+dma       statistics FIFO halves                   2      32    72    flops             \-           \-       \-
+dma       burst queues ``u_burst``                 2      32    49    flops             \-           \-       \-
+dma       W order queue                            1      32    16    flops             \-           \-       \-
+dma       B order queue                            1      16    11    flops             \-           \-       \-
+regs      reserve and shadow sets                  2      124   39    flops             \-           \-       \-
+stats     histogram banks                          2      256   32    flops             \-           \-       \-
+========= ======================================== ====== ===== ===== ================= ============ ======== ======
+
+The design places 495 macros: 240 ``fakeram7_64x21``, 194
+``fakeram7_128x64``, 44 ``fakeram7_256x32`` and 17 ``fakeram7_2048x39``.
+The register block's rows follow its own specification (working and backup
+sets in single-port RAM, gamma tables re-banked as 2 banks of 256 words).
+
+Three kinds of flop storage are kept on purpose although they exceed
+4,096 bits. The histogram banks (8,192 bits each) are incremented at several
+bins in one cycle, which no single-port macro can serve. The
+reserve and shadow register sets (4,836 bits each) are copied whole in one
+cycle at a grant, and every shadow word is decoded in every cycle. Each
+paired FIFO also keeps its assembly, pending and head-queue registers in
+flops (11 entries).

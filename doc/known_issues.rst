@@ -22,19 +22,18 @@ Targets
 -------
 
 * Place and route passes for seven of the ten units (``make pnr``). The
-  ingress and the DMA, the only units that place ``fakeregfile_128x64``, do
-  not route: in the platform's abstract of that macro half of its signal
-  pins end 24 nm from a supply stripe on the same M4 track, and the router
-  leaves 1,552 (ingress) and 1,006 (DMA) violations, at 45% and at 30%
-  utilization alike. With a copy of the abstract whose stripes stop 0.24 um
-  from the pins both route cleanly (ingress +583.8 ps setup, +15.5 ps hold;
-  DMA +600.7 ps, +10.3 ps), but ``make pnr`` keeps the platform's abstract.
+  ingress and the DMA did not route while they placed ``fakeregfile_128x64``:
+  in the platform's abstract of that macro half of its signal pins end 24 nm
+  from a supply stripe on the same M4 track, and the router left 1,552
+  (ingress) and 1,006 (DMA) violations. Both now hold their large FIFOs in
+  single-port ``fakeram7_256x32`` and ``fakeram7_128x64`` macros, and their
+  layout has not been run again since that change, so they remain unproven.
   The register block misses hold by 167.1 ps at the fast corner on paths
   from an input port to an output port with no register between them (a
   ``klt_ctl_if`` status count through the APB read multiplexer to
   ``prdata``), because the virtual port clock takes one latency window for
   both corners. An earlier run on an earlier state of its RTL met both
-  corners. These three stand after two attempts each.
+  corners. This miss stands after two attempts.
 * The layout is made unit by unit, so a path that crosses two units (for
   example a decoder's corrected count into the safety manager's counters)
   is timed whole only in ``make synth``, and in each unit's layout only
