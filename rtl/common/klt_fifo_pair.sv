@@ -247,19 +247,31 @@ module klt_fifo_pair #(
     end
   end
 
-  assign rdata = head_data[head_read];
+  // Select by compare so no pointer value reads past the six places
+  always_comb begin
+    rdata = head_data[0];
+    for (int place = 1; place < HEAD_DEPTH; place++) begin
+      if (head_read == HEAD_PTR_W'(place)) rdata = head_data[place];
+    end
+  end
 
   // Report an entry's code check when it becomes the head
   assign head_kept = head_count - HEAD_COUNT_W'(pop_ok);
-  assign new_head = (pop_ok || head_count == '0) && (head_kept != '0 || head_in_count != '0);
+  assign new_head  = (pop_ok || head_count == '0) && (head_kept != '0 || head_in_count != '0);
 
   always_comb begin
     if (head_kept == '0) begin
       new_fixed  = head_in_fixed[0];
       new_broken = head_in_broken[0];
     end else begin
-      new_fixed  = head_fixed[head_read_next];
-      new_broken = head_broken[head_read_next];
+      new_fixed  = head_fixed[0];
+      new_broken = head_broken[0];
+      for (int place = 1; place < HEAD_DEPTH; place++) begin
+        if (head_read_next == HEAD_PTR_W'(place)) begin
+          new_fixed  = head_fixed[place];
+          new_broken = head_broken[place];
+        end
+      end
     end
   end
 

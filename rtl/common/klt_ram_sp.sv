@@ -108,7 +108,13 @@ module klt_ram_sp #(
         end
       end
 
-      assign rdata = row_rdata[read_row][WIDTH-1:0];
+      // Select by compare so an unused row number reads row 0
+      always_comb begin
+        rdata = row_rdata[0][WIDTH-1:0];
+        for (int index = 1; index < ROWS; index++) begin
+          if (read_row == ROW_W'(index)) rdata = row_rdata[index][WIDTH-1:0];
+        end
+      end
     end else begin : g_single
       assign macro_addr = MACRO_ADDR_W'(addr);
       assign row = '0;
