@@ -810,17 +810,23 @@ module tb_ingress;
 
     // Flip stored bits while the frame waits for its grant. After the flush
     // the frame fills the head queue and then RAM words from 0, each word
-    // holding two pairs, so words 5 and 6 hold pairs of this frame.
+    // holding two pairs (bits 0 to 34 and 35 to 69, over macro columns of 32
+    // bits). Word 5 and 7 get a single flip in a data bit of the first and
+    // the second pair, word 6 and 8 a double flip in check bits, the one in
+    // word 8 across two macros.
     grant_enable   = 1'b0;
     send_frame(GOOD);
     repeat (10) @(posedge clk);
     u_dut.u_buffer.g_pair.u_pair.u_ram.g_macros.g_row[0].g_column[0].u_macro.mem[5][3] ^= 1'b1;
     u_dut.u_buffer.g_pair.u_pair.u_ram.g_macros.g_row[0].g_column[0].u_macro.mem[6][28] ^= 1'b1;
     u_dut.u_buffer.g_pair.u_pair.u_ram.g_macros.g_row[0].g_column[0].u_macro.mem[6][29] ^= 1'b1;
+    u_dut.u_buffer.g_pair.u_pair.u_ram.g_macros.g_row[0].g_column[1].u_macro.mem[7][6] ^= 1'b1;
+    u_dut.u_buffer.g_pair.u_pair.u_ram.g_macros.g_row[0].g_column[1].u_macro.mem[8][31] ^= 1'b1;
+    u_dut.u_buffer.g_pair.u_pair.u_ram.g_macros.g_row[0].g_column[2].u_macro.mem[8][0] ^= 1'b1;
     grant_enable = 1'b1;
     drain();
-    if (seen_corrected != 1 || seen_ecc != 1) begin
-      $error("buffer errors: %0d corrected, %0d data faults, expected 1 and 1", seen_corrected,
+    if (seen_corrected != 2 || seen_ecc != 2) begin
+      $error("buffer errors: %0d corrected, %0d data faults, expected 2 and 2", seen_corrected,
              seen_ecc);
       errors++;
     end
