@@ -43,8 +43,8 @@ runs, the generator takes the place of the input register (see
 `Known-answer test frame`_).
 
 The FIFO delivers decoded words. A popped word passes two registers and then
-reaches the buffer head, so a word takes as many cycles from push to head as
-it did in the earlier two-port buffer. The checker takes its decision on the
+reaches the buffer head, four cycles after its push when the buffer is
+empty. The checker takes its decision on the
 head and writes the result into the output register, which drives ``out``.
 The pop, the two registers and the head advance on one enable that is high
 when the output register is empty or ``out.ready`` is high, and that is held

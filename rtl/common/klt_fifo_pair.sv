@@ -28,9 +28,8 @@ module klt_fifo_pair #(
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam logic [PAIR_ADDR_W-1:0] LAST_PAIR = PAIR_ADDR_W'(PAIRS - 1);
 
-  // Head queue of decoded entries. Six places let a pair read at every
-  // second cycle keep one pop per cycle going (see the FIFO section of the
-  // common library specification).
+  // Head queue of decoded entries. Six places let a pair read in every
+  // second cycle keep up with one pop per cycle.
   localparam int unsigned HEAD_DEPTH = 6;
   localparam int unsigned HEAD_PTR_W = 3;
   localparam int unsigned HEAD_COUNT_W = 3;

@@ -289,8 +289,8 @@ module klt_ingress
   end
 
   // Advance the read pipeline unless the output or a waiting SOF holds it.
-  // The two stages ahead of the head keep the latency of the earlier two-port
-  // buffer, so beats leave at the same cycles as before.
+  // The two stages ahead of the head set the four cycles from push to head
+  // that the test-frame and grant timing are built on.
   assign head_blocked = head_valid && head.sof && !(state == WAIT_SOF && granted);
   assign out_free = !out_valid || out.ready;
   assign en = out_free && !head_blocked;
