@@ -8,6 +8,7 @@ module klt_regs_formal
 ) (
     input logic              clk,
     input logic              host_we,
+    input logic              host_re,
     input logic [SLOT_W-1:0] host_slot,
     input logic [ REG_W-1:0] host_wdata,
     input logic              stage_start,
@@ -21,7 +22,7 @@ module klt_regs_formal
 
   logic rst;
   logic started = 1'b0;
-  logic pass_busy, pass_done, stage_failed, reserve_lock;
+  logic pass_busy, pass_done, stage_failed, quiet, host_ready, reserve_lock;
   logic ecc_config, ecc_staging, ecc_backup;
   logic [2:0] corrected;
   logic [REG_W-1:0] host_rdata;
@@ -40,10 +41,12 @@ module klt_regs_formal
       .clk         (clk),
       .rst         (rst),
       .host_we     (host_we),
+      .host_re     (host_re),
       .host_slot   (host_slot),
       .host_wdata  (host_wdata),
       .host_flip   ('0),
       .host_rdata  (host_rdata),
+      .host_ready  (host_ready),
       .stage_start (stage_start),
       .apply_start (apply_start),
       .cancel      (cancel),
@@ -51,6 +54,7 @@ module klt_regs_formal
       .pass_busy   (pass_busy),
       .pass_done   (pass_done),
       .stage_failed(stage_failed),
+      .quiet       (quiet),
       .grant_load  (grant_load),
       .repair      (repair),
       .scrub_enable(scrub_enable),
@@ -78,14 +82,18 @@ module klt_regs_formal
   // Keep the register block's own rules on the requests
   always_comb begin
     assume (host_slot < SLOT_W'(WORDS));
+    assume (!(host_we && host_re));
+    if (!host_ready) assume (!host_we && !host_re);
     if (pass_busy) begin
       assume (!host_we);
       assume (!stage_start && !apply_start && !cancel && !grant_load);
     end
-    assume (!(stage_start && apply_start));
+    if (!quiet) assume (!stage_start && !apply_start && !cancel && !repair);
+    assume (2'(stage_start) + 2'(apply_start) + 2'(cancel) + 2'(repair) <= 2'd1);
 
     // No upsets: every stored word is a codeword, which the SECDED proofs cover
     assume (!u_file.work_corr && !u_file.work_dbl && !u_file.back_corr && !u_file.back_dbl);
+    assume (!u_file.work_corr_q && !u_file.work_dbl_q && !u_file.back_corr_q && !u_file.back_dbl_q);
     assume (!u_file.resv_corr && !u_file.resv_dbl && !u_file.shad_corr && !u_file.shad_dbl);
     assume (u_file.shadow_dbl_d == '0);
   end
@@ -95,7 +103,7 @@ module klt_regs_formal
     reserve_before <= reserve_data;
     changed_by_grant <= grant_load;
     changed_by_repair <= repair;
-    applying <= u_file.pass_q == 2'd2;
+    applying <= u_file.mode_q == 3'd3;
   end
 
   // The shadow changes only at a grant or a repair, a grant loads the whole reserve, and

@@ -11,7 +11,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang --top klt_regs_formal klt_pkg.sv klt_secded_pkg.sv klt_secded_enc.sv klt_secded_dec.sv klt_regs_pkg.sv klt_regs_file.sv klt_regs_formal.sv
+read_slang --top klt_regs_formal klt_pkg.sv klt_secded_pkg.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_sp.sv klt_regs_pkg.sv klt_regs_file.sv klt_regs_formal.sv
 prep -top klt_regs_formal
 
 [files]
@@ -19,6 +19,7 @@ rtl/common/klt_pkg.sv
 rtl/common/klt_secded_pkg.sv
 rtl/common/klt_secded_enc.sv
 rtl/common/klt_secded_dec.sv
+rtl/common/klt_ram_sp.sv
 rtl/regs/klt_regs_pkg.sv
 rtl/regs/klt_regs_file.sv
 formal/klt_regs_formal.sv

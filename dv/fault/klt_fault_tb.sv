@@ -32,6 +32,8 @@ module klt_fault_tb;
   // Upsets in the block's storage
 
   `define LB_RAM(slot) h.dut.u_green.u_linebuf.g_slot[slot].u_ram
+  `define WORK_MEM h.dut.u_regs.u_file.u_working.g_macros.g_row[0].g_column[0].u_macro.mem
+  `define BACK_MEM h.dut.u_regs.u_file.u_backup.g_macros.g_row[0].g_column[0].u_macro.mem
   `define LB_MEM(slot) `LB_RAM(slot).g_macros.g_row[0].g_column[0].u_macro.mem
 
   // Find a green line-buffer slot that reads at the coming edge; call
@@ -122,8 +124,8 @@ module klt_fault_tb;
   task automatic flip_register(input reg_set_e set, input int unsigned slot,
                                input logic [REG_CODE_W-1:0] mask);
     case (set)
-      SET_WORKING: h.dut.u_regs.u_file.working[slot] = h.dut.u_regs.u_file.working[slot] ^ mask;
-      SET_BACKUP: h.dut.u_regs.u_file.backup[slot] = h.dut.u_regs.u_file.backup[slot] ^ mask;
+      SET_WORKING: `WORK_MEM[slot] = `WORK_MEM[slot] ^ mask;
+      SET_BACKUP: `BACK_MEM[slot] = `BACK_MEM[slot] ^ mask;
       SET_SHADOW:
       h.dut.u_regs.u_file.shadow_code[slot] = h.dut.u_regs.u_file.shadow_code[slot] ^ mask;
       default: h.dut.u_regs.u_file.reserve[slot] = h.dut.u_regs.u_file.reserve[slot] ^ mask;
@@ -276,16 +278,22 @@ module klt_fault_tb;
         wait (h.fault_p === 1'b1);
         $display("upset: fault pair at cycle %0d", h.cycle);
 
-        // The repair must restore the word in its first cycle; the slot was
-        // chosen so that the scrubber cannot reach it first
+        // A shadow upset is repaired from the reserve in the first repair
+        // cycle. A reserve upset is repaired from the backup by the repair
+        // walk, which rewrites the shadow word too before the repair ends. The
+        // slot was chosen so that the scrubber cannot reach it first.
         do @(negedge h.clk); while (h.dut.u_regs.u_file.repair !== 1'b1);
+        if (!shadow_upset) begin
+          do @(negedge h.clk); while (h.dut.u_regs.ctl.repair_done !== 1'b1);
+        end
         @(negedge h.clk);
-        if (h.dut.u_regs.u_file.shadow_code[slot] !== h.dut.u_regs.u_file.backup[slot])
+        if (h.dut.u_regs.u_file.shadow_code[slot] !== `BACK_MEM[slot])
           tb_error($sformatf(
-                   "shadow slot %0d is %h after the first repair cycle, backup %h",
+                   "shadow slot %0d is %h after the %s, backup %h",
                    slot,
                    h.dut.u_regs.u_file.shadow_code[slot],
-                   h.dut.u_regs.u_file.backup[slot]
+                   shadow_upset ? "first repair cycle" : "repair",
+                   `BACK_MEM[slot]
                    ));
         else $display("upset: shadow slot %0d repaired at cycle %0d", slot, h.cycle);
       end
@@ -294,14 +302,14 @@ module klt_fault_tb;
     h.send(3);
     h.wait_records(4, 400000);
     h.check_fault(FLT_ECC_CONFIG_BIT);
-    if (h.dut.u_regs.u_file.shadow_code[slot] !== h.dut.u_regs.u_file.backup[slot] ||
-        h.dut.u_regs.u_file.reserve[slot] !== h.dut.u_regs.u_file.backup[slot])
+    if (h.dut.u_regs.u_file.shadow_code[slot] !== `BACK_MEM[slot] ||
+        h.dut.u_regs.u_file.reserve[slot] !== `BACK_MEM[slot])
       tb_error($sformatf(
                "slot %0d not repaired: shadow %h reserve %h backup %h",
                slot,
                h.dut.u_regs.u_file.shadow_code[slot],
                h.dut.u_regs.u_file.reserve[slot],
-               h.dut.u_regs.u_file.backup[slot]
+               `BACK_MEM[slot]
                ));
     h.wait_pair(1'b0, 2000);
   endtask
@@ -387,10 +395,10 @@ module klt_fault_tb;
       end
     join
     h.wait_records(2, 400000);
-    if (h.dut.u_regs.u_file.working[slot] !== h.dut.u_regs.u_file.reserve[slot])
+    if (`WORK_MEM[slot] !== h.dut.u_regs.u_file.reserve[slot])
       tb_error($sformatf(
                "locked working word %h not repaired from the reserve %h",
-               h.dut.u_regs.u_file.working[slot],
+               `WORK_MEM[slot],
                h.dut.u_regs.u_file.reserve[slot]
                ));
     h.apb.read_check(REG_PAIR_MASK, 32'd0, 32'hFFFF_FFFF);
@@ -421,10 +429,10 @@ module klt_fault_tb;
     flip_register(SET_BACKUP, slot, REG_CODE_W'(3));
     repeat (400) @(posedge h.clk);
     h.check_fault(FLT_ECC_BACKUP_BIT);
-    if (h.dut.u_regs.u_file.backup[slot] !== h.dut.u_regs.u_file.reserve[slot])
+    if (`BACK_MEM[slot] !== h.dut.u_regs.u_file.reserve[slot])
       tb_error($sformatf(
                "backup word %h not rewritten from the reserve %h",
-               h.dut.u_regs.u_file.backup[slot],
+               `BACK_MEM[slot],
                h.dut.u_regs.u_file.reserve[slot]
                ));
     if (h.fault_p !== 1'b1) tb_error("fault pair not at fault after ECC_BACKUP");

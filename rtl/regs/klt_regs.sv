@@ -54,7 +54,7 @@ module klt_regs
   logic all_done;
 
   // Register sets
-  logic file_we;
+  logic file_we, file_re, file_ready, file_quiet;
   logic [SLOT_W-1:0] file_slot;
   logic [REG_W-1:0] file_wdata;
   logic [REG_CODE_W-1:0] file_flip;
@@ -69,7 +69,7 @@ module klt_regs
   // Tables
   logic cmd_fill, cmd_stage, cmd_apply, cmd_restore, apply_fallback, table_scrub;
   logic shd_busy, shd_done, shd_failed, gam_busy, gam_done, gam_failed;
-  logic shd_req, gam_req;
+  logic table_we, shd_req, gam_req;
   logic [SHD_BANK_W-1:0] shd_bank;
   logic [SHD_WORD_W-1:0] shd_addr;
   logic [GAM_BANK_W-1:0] gam_bank;
@@ -103,11 +103,14 @@ module klt_regs
       .init_busy        (ctl.init_busy),
       .table_busy       (table_busy),
       .commit_request   (commit_request),
+      .file_ready       (file_ready),
       .file_we          (file_we),
+      .file_re          (file_re),
       .file_slot        (file_slot),
       .file_wdata       (file_wdata),
       .file_flip        (file_flip),
       .file_rdata       (file_rdata),
+      .table_we         (table_we),
       .shd_req          (shd_req),
       .shd_bank         (shd_bank),
       .shd_addr         (shd_addr),
@@ -160,16 +163,19 @@ module klt_regs
     file_repair = 1'b0;
     case (state_q)
       CMT_BOOT: cmd_fill = 1'b1;
-      CMT_INIT_FILL: cmd_apply = shd_done_q && gam_done_q;
+      CMT_INIT_FILL: cmd_apply = shd_done_q && gam_done_q && file_ready;
       CMT_IDLE: begin
-        if (repair_pending_q) begin
-          file_repair = 1'b1;
-          cmd_apply   = 1'b1;
-        end else if (busy_q && ctl.commit_allow) begin
-          file_stage = 1'b1;
-          cmd_stage  = 1'b1;
-        end else if (restore_pending_q && ctl.commit_allow) begin
-          cmd_restore = 1'b1;
+        // Start passes only between scrub steps of the register sets
+        if (file_quiet) begin
+          if (repair_pending_q) begin
+            file_repair = 1'b1;
+            cmd_apply   = 1'b1;
+          end else if (busy_q && ctl.commit_allow) begin
+            file_stage = 1'b1;
+            cmd_stage  = 1'b1;
+          end else if (restore_pending_q && ctl.commit_allow) begin
+            cmd_restore = 1'b1;
+          end
         end
       end
       CMT_STAGE: begin
@@ -249,14 +255,14 @@ module klt_regs
           end
         end
         CMT_CANCEL: begin
-          if (shd_done_q && gam_done_q) begin
+          if (all_done) begin
             state_q <= CMT_IDLE;
             busy_q <= 1'b0;
             commit_failed_q <= 1'b1;
           end
         end
         CMT_REPAIR, CMT_RESTORE: begin
-          if (shd_done_q && gam_done_q) state_q <= CMT_IDLE;
+          if (all_done) state_q <= CMT_IDLE;
         end
         default: state_q <= CMT_IDLE;
       endcase
@@ -272,8 +278,8 @@ module klt_regs
   assign ctl.hold = busy_q || restore_pending_q || (state_q != CMT_IDLE && state_q != CMT_REPAIR);
   assign ctl.init_busy = state_q == CMT_BOOT || state_q == CMT_INIT_FILL || state_q == CMT_INIT_APPLY;
   assign ctl.commit_done = state_q == CMT_APPLY && all_done;
-  assign ctl.commit_failed = state_q == CMT_CANCEL && shd_done_q && gam_done_q;
-  assign ctl.repair_done = state_q == CMT_REPAIR && shd_done_q && gam_done_q;
+  assign ctl.commit_failed = state_q == CMT_CANCEL && all_done;
+  assign ctl.repair_done = state_q == CMT_REPAIR && all_done;
   assign ctl.safety_cfg = cfg_out.safety;
 
   // Register sets
@@ -281,10 +287,12 @@ module klt_regs
       .clk         (clk),
       .rst         (rst),
       .host_we     (file_we),
+      .host_re     (file_re),
       .host_slot   (file_slot),
       .host_wdata  (file_wdata),
       .host_flip   (file_flip),
       .host_rdata  (file_rdata),
+      .host_ready  (file_ready),
       .stage_start (file_stage),
       .apply_start (file_apply),
       .cancel      (file_cancel),
@@ -292,6 +300,7 @@ module klt_regs
       .pass_busy   (file_busy),
       .pass_done   (file_done),
       .stage_failed(file_failed),
+      .quiet       (file_quiet),
       .grant_load  (file_grant),
       .repair      (file_repair),
       .scrub_enable(file_scrub),
@@ -324,7 +333,7 @@ module klt_regs
       .done(shd_done),
       .stage_failed(shd_failed),
       .host_req(shd_req),
-      .host_we(pwrite),
+      .host_we(table_we),
       .host_bank(shd_bank),
       .host_addr(shd_addr),
       .host_wdata(pwdata[SHD_DATA_W-1:0]),
@@ -360,7 +369,7 @@ module klt_regs
       .done          (gam_done),
       .stage_failed  (gam_failed),
       .host_req      (gam_req),
-      .host_we       (pwrite),
+      .host_we       (table_we),
       .host_bank     (gam_bank),
       .host_addr     (gam_addr),
       .host_wdata    (pwdata[GAM_DATA_W-1:0]),

@@ -26,12 +26,15 @@ module klt_regs_apb
     input  logic                      table_busy,
     output logic                      commit_request,
     // Configuration words
+    input  logic                      file_ready,
     output logic                      file_we,
+    output logic                      file_re,
     output logic     [    SLOT_W-1:0] file_slot,
     output logic     [     REG_W-1:0] file_wdata,
     output logic     [REG_CODE_W-1:0] file_flip,
     input  logic     [     REG_W-1:0] file_rdata,
     // Table words
+    output logic                      table_we,
     output logic                      shd_req,
     output logic     [SHD_BANK_W-1:0] shd_bank,
     output logic     [SHD_WORD_W-1:0] shd_addr,
@@ -91,7 +94,6 @@ module klt_regs_apb
   logic [7:0] inj_bit_q;
 
   // Address decode
-  logic access;
   logic [APB_ADDR_W-1:0] offset;
   access_e kind;
   logic [CFG_WORDS-1:0] slot_hit;
@@ -117,29 +119,40 @@ module klt_regs_apb
   logic [GAM_WORD_W-1:0] gam_addr_q;
 
   // Access phase
+  logic access;
   logic table_access;
-  logic [1:0] table_phase_q;
-  logic [31:0] table_rdata_q;
   logic error;
-  logic strobe_error, direct_error, config_error, table_error;
+  logic strobe_error, direct_error, config_error, table_error, inj_error;
   logic ctrl_early;
-  logic table_start;
   logic wait_state;
-  logic accept;
+  logic go;
+  logic write_ok;
+  logic read_q;
+  logic read_error_q;
+  logic pready_q;
+  logic pslverr_q;
+  logic [31:0] prdata_q;
   logic [31:0] direct_rdata;
-  logic read_done;
+  logic [31:0] read_data;
   logic direct_write;
+  logic direct_write_q;
   logic ctrl_write;
   logic unused_inputs;
+
+  // Requests to the safety manager
+  logic start_q, stop_q, test_request_q, commit_request_q, wdg_service_q;
+  logic [4:0] irq_clear_q;
+  logic [FAULT_W-1:0] fault_clear_q;
 
   // Injection
   logic regs_inj;
   logic regs_inj_done;
   logic unit_inj;
   logic [REG_CODE_W-1:0] inj_mask;
+  logic [8:0] inj_last_bit;
+  logic [8:0] inj_width;
 
   // Decode the address
-  assign access = psel && penable;
   assign offset = {paddr[APB_ADDR_W-1:2], 2'b00};
 
   // Encode the slot, its mask and its lock flag from the hits, which are
@@ -217,13 +230,22 @@ module klt_regs_apb
   end
 
   // Check the access
+  assign access = psel && penable;
   assign table_access = kind_q == KIND_SHADING || kind_q == KIND_GAMMA;
 
-  // Check writes by kind, so the checks on pwdata stay off the write enables
-  // of the register sets and the tables
+  // Refuse an armed flip whose last bit lies outside the codeword of a listed target
+  always_comb begin
+    inj_width = 9'(inj_code_width(pwdata[15:8]));
+    inj_last_bit = {1'b0, pwdata[23:16]} + 9'(pwdata[1]);
+  end
+
+  assign inj_error = offset_q == ADDR_INJ_CTRL && pwdata[0] && !pwdata[2] &&
+      pwdata[15:8] < 8'(INJ_TARGETS) && inj_last_bit >= inj_width;
+
+  // Check writes by kind
   assign strobe_error = pwrite && pstrb != 4'hF;
   assign ctrl_early = !committed && !pwdata[CTRL_STOP] && (pwdata[CTRL_START] || pwdata[CTRL_TEST]);
-  assign direct_error = pwrite && (ro_write_q || (offset_q == ADDR_CTRL && ctrl_early));
+  assign direct_error = pwrite && (ro_write_q || (offset_q == ADDR_CTRL && ctrl_early) || inj_error);
   assign config_error = pwrite && (busy || (locked && lockable_q));
   assign table_error = pwrite && busy;
 
@@ -236,57 +258,40 @@ module klt_regs_apb
     endcase
   end
 
-  // Hold table accesses and early control writes
+  // Hold accesses while the register RAMs or the table RAMs are owned by a pass
   always_comb begin
     wait_state = 1'b0;
-    if (table_access && !error) begin
-      if (table_phase_q == 2'd0) begin
-        wait_state = 1'b1;
-      end else if (table_phase_q == 2'd1 && !pwrite) begin
+    if (!error) begin
+      if (kind_q == KIND_CONFIG && !file_ready) wait_state = 1'b1;
+      if (table_access && table_busy) wait_state = 1'b1;
+      if (kind_q == KIND_DIRECT && offset_q == ADDR_CTRL && pwrite &&
+          (pwdata[CTRL_START] || pwdata[CTRL_COMMIT]) && init_busy) begin
         wait_state = 1'b1;
       end
-    end
-    if (kind_q == KIND_DIRECT && offset_q == ADDR_CTRL && pwrite && !error &&
-        (pwdata[CTRL_START] || pwdata[CTRL_COMMIT]) && init_busy) begin
-      wait_state = 1'b1;
     end
   end
 
   // Ignore pprot and the byte offset
   assign unused_inputs = ^{paddr[1:0], pprot};
 
-  // Accept nothing in reset
-  assign accept = access && !wait_state && !rst;
-  assign pready = accept;
-  assign pslverr = accept && error;
+  // Start the access in its first cycle without a wait; nothing starts in reset
+  assign go = access && !rst && !pready_q && !read_q && !wait_state;
+  assign write_ok = go && pwrite && !error;
 
-  // Step a table access
-  assign table_start = access && !strobe_error && !table_error && table_phase_q == 2'd0 &&
-      !table_busy;
-  assign shd_req = table_start && kind_q == KIND_SHADING;
-  assign gam_req = table_start && kind_q == KIND_GAMMA;
+  // Reach the RAMs in the starting cycle
+  assign file_we = write_ok && kind_q == KIND_CONFIG;
+  assign file_re = go && !pwrite && !error && kind_q == KIND_CONFIG;
+  assign file_slot = slot_q;
+  assign file_wdata = pwdata & slot_mask_q;
+  assign table_we = pwrite;
+  assign shd_req = go && !error && kind_q == KIND_SHADING;
+  assign gam_req = go && !error && kind_q == KIND_GAMMA;
   assign shd_bank = shd_bank_q;
   assign shd_addr = shd_addr_q;
   assign gam_bank = gam_bank_q;
   assign gam_addr = gam_addr_q;
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      table_phase_q <= 2'd0;
-      table_rdata_q <= '0;
-    end else begin
-      if (accept) begin
-        table_phase_q <= 2'd0;
-      end else if (shd_req || gam_req) begin
-        table_phase_q <= 2'd1;
-      end else if (table_phase_q == 2'd1) begin
-        table_phase_q <= 2'd2;
-        table_rdata_q <= (kind_q == KIND_SHADING) ? 32'(shd_rdata) : 32'(gam_rdata);
-      end
-    end
-  end
-
-  // Read data
+  // Read data of the direct registers
   always_comb begin
     direct_rdata = '0;
     case (offset_q)
@@ -316,26 +321,74 @@ module klt_regs_apb
     endcase
   end
 
-  // Gate the read data without the write checks, which never fail a read and
-  // would put pwdata and pstrb on the path to prdata
-  assign read_done = access && !rst && !pwrite && kind_q != KIND_NONE &&
-      !(table_access && (table_phase_q == 2'd0 || table_phase_q == 2'd1));
-
   always_comb begin
-    prdata = '0;
-    if (read_done) begin
-      case (kind_q)
-        KIND_DIRECT: prdata = direct_rdata;
-        KIND_CONFIG: prdata = file_rdata;
-        KIND_SHADING, KIND_GAMMA: prdata = table_rdata_q;
-        default: prdata = '0;
-      endcase
+    case (kind_q)
+      KIND_DIRECT: read_data = direct_rdata;
+      KIND_CONFIG: read_data = file_rdata;
+      KIND_SHADING: read_data = 32'(shd_rdata);
+      KIND_GAMMA: read_data = 32'(gam_rdata);
+      default: read_data = '0;
+    endcase
+  end
+
+  // Complete a write in the cycle after its start and a read one cycle later,
+  // all from flops
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      read_q <= 1'b0;
+      read_error_q <= 1'b0;
+      pready_q <= 1'b0;
+      pslverr_q <= 1'b0;
+      prdata_q <= '0;
+    end else begin
+      read_q <= go && !pwrite;
+      read_error_q <= error;
+      pready_q <= (go && pwrite) || read_q;
+      pslverr_q <= (go && pwrite && error) || (read_q && read_error_q);
+      prdata_q <= (read_q && !read_error_q) ? read_data : '0;
     end
   end
 
-  // Apply direct writes
-  assign direct_write = accept && !error && pwrite && kind_q == KIND_DIRECT;
+  assign pready = pready_q;
+  assign pslverr = pslverr_q;
+  assign prdata = prdata_q;
 
+  // Register the requests of a direct write; they act in its completing cycle
+  assign direct_write = write_ok && kind_q == KIND_DIRECT;
+  assign ctrl_write = direct_write && offset_q == ADDR_CTRL;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      start_q <= 1'b0;
+      stop_q <= 1'b0;
+      test_request_q <= 1'b0;
+      commit_request_q <= 1'b0;
+      wdg_service_q <= 1'b0;
+      irq_clear_q <= '0;
+      fault_clear_q <= '0;
+      direct_write_q <= 1'b0;
+    end else begin
+      stop_q <= ctrl_write && pwdata[CTRL_STOP];
+      start_q <= ctrl_write && pwdata[CTRL_START] && !pwdata[CTRL_STOP];
+      test_request_q <= ctrl_write && pwdata[CTRL_TEST] && !pwdata[CTRL_STOP];
+      commit_request_q <= ctrl_write && pwdata[CTRL_COMMIT];
+      wdg_service_q <= direct_write && offset_q == ADDR_WDG_SERVICE && pwdata == WDG_MAGIC;
+      irq_clear_q <= (direct_write && offset_q == ADDR_IRQ_STATUS) ? pwdata[4:0] : '0;
+      fault_clear_q <= (direct_write && offset_q == ADDR_FAULT_STATUS) ? pwdata[FAULT_W-1:0] : '0;
+      direct_write_q <= direct_write;
+    end
+  end
+
+  assign start = start_q;
+  assign stop = stop_q;
+  assign test_request = test_request_q;
+  assign commit_request = commit_request_q;
+  assign wdg_service = wdg_service_q;
+  assign irq_clear = irq_clear_q;
+  assign fault_clear = fault_clear_q;
+  assign irq_enable = irq_enable_q;
+
+  // Store IRQ_ENABLE and INJ_CTRL in the completing cycle, from the held pwdata
   always_ff @(posedge clk) begin
     if (rst) begin
       irq_enable_q <= '0;
@@ -345,13 +398,13 @@ module klt_regs_apb
       inj_target_q <= '0;
       inj_bit_q <= '0;
     end else begin
-      if (direct_write && offset_q == ADDR_IRQ_ENABLE) begin
+      if (direct_write_q && offset_q == ADDR_IRQ_ENABLE) begin
         irq_enable_q <= pwdata[4:0];
       end
 
       // A write wins over the clear by an applied flip in the same cycle
-      inj_written_q <= direct_write && offset_q == ADDR_INJ_CTRL;
-      if (direct_write && offset_q == ADDR_INJ_CTRL) begin
+      inj_written_q <= direct_write_q && offset_q == ADDR_INJ_CTRL;
+      if (direct_write_q && offset_q == ADDR_INJ_CTRL) begin
         inj_arm_q <= pwdata[0];
         inj_kind_q <= pwdata[2:1];
         inj_target_q <= pwdata[15:8];
@@ -363,10 +416,17 @@ module klt_regs_apb
     end
   end
 
-  // Flip codeword bits of the next staging write
+  // Flip codeword bits of the next staging write. The mask is decoded bit by
+  // bit, because the accepted BIT range keeps both flipped bits in the word.
   assign regs_inj = inj_arm_q && (inj_kind_q == INJ_SINGLE || inj_kind_q == INJ_DOUBLE);
-  assign inj_mask = (REG_CODE_W'(1) << inj_bit_q[5:0]) |
-      ((inj_kind_q == INJ_DOUBLE) ? (REG_CODE_W'(2) << inj_bit_q[5:0]) : '0);
+
+  always_comb begin
+    for (int unsigned index = 0; index < REG_CODE_W; index++) begin
+      inj_mask[index] = inj_bit_q == 8'(index) ||
+          (inj_kind_q == INJ_DOUBLE && index > 0 && inj_bit_q == 8'(index - 1));
+    end
+  end
+
   assign file_flip = (regs_inj && inj_target_q == INJ_WORKING) ? inj_mask : '0;
   assign shd_flip = (regs_inj && inj_target_q == INJ_SHD_STAGING) ? SHD_CODE_W'(inj_mask) : '0;
   assign gam_flip = (regs_inj && inj_target_q == INJ_GAM_STAGING) ? GAM_CODE_W'(inj_mask) : '0;
@@ -388,24 +448,5 @@ module klt_regs_apb
   assign safety_inj_kind = inj_kind_q;
   assign safety_inj_target = inj_target_q;
   assign safety_inj_bit = inj_bit_q;
-
-  // Host requests
-  assign irq_enable = irq_enable_q;
-  assign irq_clear = (direct_write && offset_q == ADDR_IRQ_STATUS) ? pwdata[4:0] : '0;
-  assign fault_clear = (direct_write && offset_q == ADDR_FAULT_STATUS) ? pwdata[FAULT_W-1:0] : '0;
-  assign wdg_service = direct_write && offset_q == ADDR_WDG_SERVICE && pwdata == WDG_MAGIC;
-
-  // Control writes; STOP wins over START and TEST
-  assign ctrl_write = direct_write && offset_q == ADDR_CTRL;
-  assign stop = ctrl_write && pwdata[CTRL_STOP];
-  assign start = ctrl_write && pwdata[CTRL_START] && !pwdata[CTRL_STOP];
-  assign test_request = ctrl_write && pwdata[CTRL_TEST] && !pwdata[CTRL_STOP];
-  assign commit_request = ctrl_write && pwdata[CTRL_COMMIT];
-
-  // A configuration access never waits, so its write needs no accept
-  assign file_we = access && !rst && pwrite && kind_q == KIND_CONFIG && !strobe_error &&
-      !config_error;
-  assign file_slot = slot_q;
-  assign file_wdata = pwdata & slot_mask_q;
 
 endmodule

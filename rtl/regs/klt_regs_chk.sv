@@ -26,9 +26,10 @@ module klt_regs_chk
     input logic table_idle
 );
 
-  // Transfers only inside an access and never in reset
-  assert property (@(posedge clk) pready |-> psel && penable && !rst);
-  assert property (@(posedge clk) pslverr |-> pready);
+  // Transfers only inside an access, and none after a reset edge
+  assert property (@(posedge clk) disable iff (rst) pready |-> psel && penable);
+  assert property (@(posedge clk) rst |=> !pready);
+  assert property (@(posedge clk) disable iff (rst) pslverr |-> pready);
 
   // Staging is never written while a commit is pending or running
   assert property (@(posedge clk) disable iff (rst) config_write |-> !busy);

@@ -4,17 +4,20 @@ module klt_regs_file
   import klt_pkg::*;
   import klt_regs_pkg::*;
 #(
-    parameter int unsigned WORDS     = CFG_WORDS,
-    parameter int unsigned LOCK_SLOT = slot_of(16'h718)
+    parameter  int unsigned WORDS     = CFG_WORDS,
+    parameter  int unsigned LOCK_SLOT = slot_of(16'h718),
+    localparam int unsigned ADDR_W    = $clog2(WORDS)
 ) (
     input  logic                             clk,
     input  logic                             rst,
     // Host port
     input  logic                             host_we,
+    input  logic                             host_re,
     input  logic [    SLOT_W-1:0]            host_slot,
     input  logic [     REG_W-1:0]            host_wdata,
     input  logic [REG_CODE_W-1:0]            host_flip,
     output logic [     REG_W-1:0]            host_rdata,
+    output logic                             host_ready,
     // Commit passes
     input  logic                             stage_start,
     input  logic                             apply_start,
@@ -23,6 +26,7 @@ module klt_regs_file
     output logic                             pass_busy,
     output logic                             pass_done,
     output logic                             stage_failed,
+    output logic                             quiet,
     // Grant, repair and scrub
     input  logic                             grant_load,
     input  logic                             repair,
@@ -38,48 +42,83 @@ module klt_regs_file
 );
 
   typedef logic [REG_CODE_W-1:0] code_t;
+  typedef enum logic [2:0] {
+    MODE_INIT,
+    MODE_IDLE,
+    MODE_STAGE,
+    MODE_APPLY,
+    MODE_RESTORE,
+    MODE_REPAIR
+  } mode_e;
   typedef enum logic [1:0] {
-    PASS_IDLE,
-    PASS_STAGE,
-    PASS_APPLY
-  } pass_e;
+    STEP_READ,
+    STEP_DECODE,
+    STEP_WRITE
+  } step_e;
 
   localparam int unsigned SLOTS = 1 << SLOT_W;
   localparam logic [SLOTS-1:0] LOCKABLE = SLOTS'(lockable_slots());
   localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(WORDS - 1);
   localparam logic [WORDS-1:0] FIRST_HOT = WORDS'(1);
 
-  code_t working[WORDS];
-  code_t backup[WORDS];
   code_t reserve[WORDS];
   code_t shadow_code[WORDS];
   code_t shadow_next[WORDS];
   code_t shadow_load[WORDS];
   code_t reset_code[WORDS];
 
-  pass_e pass_q;
+  // Walk state
+  mode_e mode_q;
+  step_e step_q;
   logic [SLOT_W-1:0] walk_q;
+  logic [SLOT_W-1:0] walk_next;
   logic [WORDS-1:0] walk_hot_q;
   logic stage_failed_q;
-  logic scrubbing;
+  logic host_hit_q;
+  logic sweeping;
+  logic last_slot;
+  logic host_port;
+  logic start_any;
+  logic issue;
+  logic chain;
+  logic stall;
+  logic complete;
 
-  logic [REG_W-1:0] work_data, back_data, resv_data, shad_data;
-  logic work_corr, back_corr, resv_corr, shad_corr;
-  logic work_dbl, back_dbl, resv_dbl, shad_dbl;
-  code_t work_fix, back_fix, resv_fix, shad_fix;
-  code_t host_code, pass_code;
-  code_t work_code, back_code, resv_code, shad_code, host_read_code;
+  // RAM ports
+  logic work_en, work_we, back_en, back_we;
+  logic [ADDR_W-1:0] work_addr, back_addr;
+  code_t work_wcode, back_wcode, work_rcode, back_rcode;
+
+  // Read words, decoded and registered
+  logic [REG_W-1:0] work_data, back_data;
+  logic work_corr, back_corr, work_dbl, back_dbl;
+  code_t work_fix, back_fix;
+  code_t work_fix_q, back_fix_q;
+  logic work_corr_q, back_corr_q, work_dbl_q, back_dbl_q;
+  logic [REG_W-1:0] back_data_q;
+
+  // Flop words of the walked slot
+  code_t resv_code, shad_code, reset_walk;
+  logic [REG_W-1:0] resv_data, shad_data;
+  logic resv_corr, shad_corr, resv_dbl, shad_dbl;
+  code_t resv_fix, shad_fix;
+
+  // Writes of a completed step
+  logic lock_fix;
+  logic work_write, back_write, resv_write, shad_write;
+  code_t work_code, back_code, resv_next, shad_next;
+  logic [REG_W-1:0] shad_next_data;
+  code_t host_code;
+
+  // Shadow decoders
   logic [WORDS-1:0] shadow_dbl_q;
   logic [WORDS-1:0] shadow_dbl_d;
   logic [WORDS-1:0][REG_W-1:0] shadow_dec;
   logic [WORDS-1:0][REG_W-1:0] shadow_load_dec;
   logic [WORDS-1:0] shadow_load_dbl;
   logic [WORDS-1:0] scrub_hit;
-  logic shadow_scrub;
-  code_t scrub_code;
-  logic [REG_W-1:0] scrub_data;
   logic [WORDS-1:0] unused_shadow_corr;
-  logic unused_host_corr, unused_host_dbl, unused_lock_corr, unused_lock_dbl;
+  logic unused_lock_corr, unused_lock_dbl;
   logic unused_lock_bits;
   logic [REG_W-1:0] lock_word;
 
@@ -94,34 +133,37 @@ module klt_regs_file
     );
   end
 
-  // Select the walked slot of every set and the host slot. An AND-OR over the
-  // real slots keeps the reads inside the arrays, which have no power-of-two
-  // length. The walk is also kept one-hot, so the select needs no compare.
-  always_comb begin
-    host_read_code = '0;
-    work_code = '0;
-    back_code = '0;
-    resv_code = '0;
-    shad_code = '0;
-    for (int unsigned slot = 0; slot < WORDS; slot++) begin
-      if (walk_hot_q[slot]) begin
-        work_code |= working[slot];
-        back_code |= backup[slot];
-        resv_code |= reserve[slot];
-        shad_code |= shadow_code[slot];
-      end
-      if (host_slot == SLOT_W'(slot)) begin
-        host_read_code |= working[slot];
-      end
-    end
-  end
+  // Working and backup sets
+  klt_ram_sp #(
+      .DEPTH(WORDS),
+      .WIDTH(REG_CODE_W)
+  ) u_working (
+      .clk  (clk),
+      .en   (work_en),
+      .we   (work_we),
+      .addr (work_addr),
+      .wdata(work_wcode),
+      .rdata(work_rcode)
+  );
 
-  // Decode the walked slot of every set
+  klt_ram_sp #(
+      .DEPTH(WORDS),
+      .WIDTH(REG_CODE_W)
+  ) u_backup (
+      .clk  (clk),
+      .en   (back_en),
+      .we   (back_we),
+      .addr (back_addr),
+      .wdata(back_wcode),
+      .rdata(back_rcode)
+  );
+
+  // Decode the RAM words
   klt_secded_dec #(
       .DATA_W (REG_W),
       .CHECK_W(REG_CHECK_W)
   ) u_work_dec (
-      .code         (work_code),
+      .code         (work_rcode),
       .data         (work_data),
       .corrected    (work_corr),
       .uncorrectable(work_dbl)
@@ -131,11 +173,44 @@ module klt_regs_file
       .DATA_W (REG_W),
       .CHECK_W(REG_CHECK_W)
   ) u_back_dec (
-      .code         (back_code),
+      .code         (back_rcode),
       .data         (back_data),
       .corrected    (back_corr),
       .uncorrectable(back_dbl)
   );
+
+  klt_secded_enc #(
+      .DATA_W (REG_W),
+      .CHECK_W(REG_CHECK_W)
+  ) u_work_enc (
+      .data(work_data),
+      .code(work_fix)
+  );
+
+  klt_secded_enc #(
+      .DATA_W (REG_W),
+      .CHECK_W(REG_CHECK_W)
+  ) u_back_enc (
+      .data(back_data),
+      .code(back_fix)
+  );
+
+  assign host_rdata = work_data;
+
+  // Select the walked slot of the flop sets. An AND-OR over the real slots
+  // keeps the reads inside the arrays, which have no power-of-two length.
+  always_comb begin
+    resv_code  = '0;
+    shad_code  = '0;
+    reset_walk = '0;
+    for (int unsigned slot = 0; slot < WORDS; slot++) begin
+      if (walk_hot_q[slot]) begin
+        resv_code |= reserve[slot];
+        shad_code |= shadow_code[slot];
+        reset_walk |= reset_code[slot];
+      end
+    end
+  end
 
   klt_secded_dec #(
       .DATA_W (REG_W),
@@ -155,23 +230,6 @@ module klt_regs_file
       .data         (shad_data),
       .corrected    (shad_corr),
       .uncorrectable(shad_dbl)
-  );
-
-  // Re-encode corrected words
-  klt_secded_enc #(
-      .DATA_W (REG_W),
-      .CHECK_W(REG_CHECK_W)
-  ) u_work_enc (
-      .data(work_data),
-      .code(work_fix)
-  );
-
-  klt_secded_enc #(
-      .DATA_W (REG_W),
-      .CHECK_W(REG_CHECK_W)
-  ) u_back_enc (
-      .data(back_data),
-      .code(back_fix)
   );
 
   klt_secded_enc #(
@@ -198,19 +256,7 @@ module klt_regs_file
       .code(host_code)
   );
 
-  // Read the working word for the host
-  klt_secded_dec #(
-      .DATA_W (REG_W),
-      .CHECK_W(REG_CHECK_W)
-  ) u_host_dec (
-      .code         (host_read_code),
-      .data         (host_rdata),
-      .corrected    (unused_host_corr),
-      .uncorrectable(unused_host_dbl)
-  );
-
   // Read the committed lock bit
-
   klt_secded_dec #(
       .DATA_W (REG_W),
       .CHECK_W(REG_CHECK_W)
@@ -224,119 +270,211 @@ module klt_regs_file
   assign reserve_lock = lock_word[0];
   assign unused_lock_bits = ^lock_word[REG_W-1:1];
 
-  // Choose the word a pass writes from the re-encoded words, so the choice
-  // comes after the encoders rather than before one
+  // Step the walk. The host owns the working RAM port in every cycle in which
+  // it asks for it; a pass or the scrubber waits for the next free cycle.
+  assign sweeping = mode_q == MODE_IDLE || mode_q == MODE_REPAIR;
+  assign last_slot = walk_q == LAST_SLOT;
+  assign walk_next = last_slot ? '0 : walk_q + 1'b1;
+  assign host_port = host_we || host_re;
+  assign start_any = stage_start || apply_start || cancel || repair;
+  assign issue = step_q == STEP_READ && !host_port && !start_any &&
+      (mode_q == MODE_STAGE || mode_q == MODE_APPLY || mode_q == MODE_REPAIR ||
+       (mode_q == MODE_IDLE && scrub_enable));
+  assign lock_fix = locked && LOCKABLE[walk_q];
+
+  // Choose the writes of the walked slot
   always_comb begin
-    pass_code = work_fix;
-    if (pass_q == PASS_STAGE && work_dbl && locked && LOCKABLE[walk_q]) begin
-      pass_code = resv_fix;
-    end else if (pass_q == PASS_APPLY) begin
-      pass_code = back_dbl ? work_fix : back_fix;
+    work_write = 1'b0;
+    back_write = 1'b0;
+    resv_write = 1'b0;
+    shad_write = 1'b0;
+    work_code = work_fix_q;
+    back_code = back_fix_q;
+    resv_next = back_fix_q;
+    shad_next = shad_fix;
+    shad_next_data = shad_data;
+    case (mode_q)
+      MODE_STAGE: begin
+        back_write = 1'b1;
+        back_code  = (work_dbl_q && lock_fix) ? resv_fix : work_fix_q;
+        work_write = work_corr_q || (work_dbl_q && lock_fix);
+        work_code  = work_corr_q ? work_fix_q : resv_fix;
+      end
+      MODE_APPLY: begin
+        resv_write = 1'b1;
+        resv_next  = back_dbl_q ? work_fix_q : back_fix_q;
+        back_write = back_dbl_q || back_corr_q;
+        back_code  = resv_next;
+      end
+      MODE_IDLE, MODE_REPAIR: begin
+        work_write = !host_hit_q && (work_corr_q || (work_dbl_q && lock_fix && !resv_dbl));
+        work_code  = work_corr_q ? work_fix_q : resv_fix;
+        back_write = back_corr_q || (back_dbl_q && !resv_dbl);
+        back_code  = back_corr_q ? back_fix_q : resv_fix;
+        resv_write = resv_corr || (resv_dbl && !back_dbl_q);
+        resv_next  = resv_corr ? resv_fix : back_fix_q;
+        shad_write = shad_corr || (shad_dbl && !(resv_dbl && back_dbl_q));
+        if (!shad_corr) begin
+          shad_next = resv_dbl ? back_fix_q : resv_fix;
+          shad_next_data = resv_dbl ? back_data_q : resv_data;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // Finish a step unless the host holds the working port it needs
+  assign stall = step_q == STEP_WRITE && work_write && host_port;
+  assign complete = step_q == STEP_WRITE && !stall;
+
+  // Read the next slot in the finishing cycle of a step, where the ports allow
+  always_comb begin
+    chain = complete && !host_port && !start_any && !work_write;
+    case (mode_q)
+      MODE_STAGE: chain = chain && !last_slot;
+      MODE_APPLY, MODE_REPAIR: chain = chain && !back_write && !last_slot;
+      MODE_IDLE: chain = chain && !back_write && scrub_enable;
+      default: chain = 1'b0;
+    endcase
+  end
+
+  // Drive the working RAM
+  always_comb begin
+    work_en = 1'b0;
+    work_we = 1'b0;
+    work_addr = ADDR_W'(walk_q);
+    work_wcode = work_code;
+    if (host_port) begin
+      work_en = 1'b1;
+      work_we = host_we;
+      work_addr = ADDR_W'(host_slot);
+      work_wcode = host_code ^ host_flip;
+    end else if (mode_q == MODE_INIT) begin
+      work_en = 1'b1;
+      work_we = 1'b1;
+      work_wcode = reset_walk;
+    end else if (complete && work_write) begin
+      work_en = 1'b1;
+      work_we = 1'b1;
+    end else if (issue) begin
+      work_en = 1'b1;
+    end else if (chain) begin
+      work_en   = 1'b1;
+      work_addr = ADDR_W'(walk_next);
     end
   end
 
-  assign scrubbing = (pass_q == PASS_IDLE) && scrub_enable;
+  // Drive the backup RAM
+  always_comb begin
+    back_en = 1'b0;
+    back_we = 1'b0;
+    back_addr = ADDR_W'(walk_q);
+    back_wcode = back_code;
+    if (mode_q == MODE_INIT) begin
+      back_en = 1'b1;
+      back_we = 1'b1;
+      back_wcode = reset_walk;
+    end else if (mode_q == MODE_RESTORE) begin
+      back_en = 1'b1;
+      back_we = 1'b1;
+      back_wcode = resv_code;
+    end else if (complete && back_write) begin
+      back_en = 1'b1;
+      back_we = 1'b1;
+    end else if (issue && mode_q != MODE_STAGE) begin
+      back_en = 1'b1;
+    end else if (chain && mode_q != MODE_STAGE) begin
+      back_en   = 1'b1;
+      back_addr = ADDR_W'(walk_next);
+    end
+  end
 
-  // Step the walk and the passes
+  // Step the passes and the scrubber
   always_ff @(posedge clk) begin
     if (rst) begin
-      pass_q <= PASS_IDLE;
+      mode_q <= MODE_INIT;
+      step_q <= STEP_READ;
       walk_q <= '0;
       walk_hot_q <= FIRST_HOT;
       stage_failed_q <= 1'b0;
+      host_hit_q <= 1'b0;
     end else begin
-      if (stage_start) begin
-        pass_q <= PASS_STAGE;
+      if (host_we && host_slot == walk_q) begin
+        host_hit_q <= 1'b1;
+      end
+
+      if (stage_start || apply_start || cancel || repair) begin
         walk_q <= '0;
         walk_hot_q <= FIRST_HOT;
+        step_q <= STEP_READ;
+      end
+      if (stage_start) begin
+        mode_q <= MODE_STAGE;
         stage_failed_q <= 1'b0;
       end else if (apply_start) begin
-        pass_q <= PASS_APPLY;
-        walk_q <= '0;
-        walk_hot_q <= FIRST_HOT;
-      end else if (pass_q != PASS_IDLE || scrubbing) begin
-        walk_q <= (walk_q == LAST_SLOT) ? '0 : walk_q + 1'b1;
+        mode_q <= MODE_APPLY;
+      end else if (cancel) begin
+        mode_q <= MODE_RESTORE;
+      end else if (repair) begin
+        mode_q <= MODE_REPAIR;
+      end else if (mode_q == MODE_INIT || mode_q == MODE_RESTORE) begin
+        walk_q <= walk_next;
         walk_hot_q <= {walk_hot_q[WORDS-2:0], walk_hot_q[WORDS-1]};
-        if (pass_q != PASS_IDLE && walk_q == LAST_SLOT) begin
-          pass_q <= PASS_IDLE;
+        if (last_slot) mode_q <= MODE_IDLE;
+      end else begin
+        if (issue) begin
+          step_q <= STEP_DECODE;
+          host_hit_q <= 1'b0;
         end
-      end
-      if (pass_q == PASS_STAGE && work_dbl && !(locked && LOCKABLE[walk_q])) begin
-        stage_failed_q <= 1'b1;
+        if (step_q == STEP_DECODE) begin
+          step_q <= STEP_WRITE;
+        end
+        if (complete) begin
+          walk_q <= walk_next;
+          walk_hot_q <= {walk_hot_q[WORDS-2:0], walk_hot_q[WORDS-1]};
+          step_q <= chain ? STEP_DECODE : STEP_READ;
+          host_hit_q <= 1'b0;
+          if (last_slot && mode_q != MODE_IDLE) mode_q <= MODE_IDLE;
+          if (mode_q == MODE_STAGE && work_dbl_q && !lock_fix) stage_failed_q <= 1'b1;
+        end
       end
     end
   end
 
-  assign pass_busy = pass_q != PASS_IDLE;
-  assign pass_done = pass_q != PASS_IDLE && walk_q == LAST_SLOT;
-  assign stage_failed = stage_failed_q;
+  // Register the decoded RAM words
+  always_ff @(posedge clk) begin
+    if (step_q == STEP_DECODE) begin
+      work_fix_q  <= work_fix;
+      work_corr_q <= work_corr;
+      work_dbl_q  <= work_dbl;
+      back_fix_q  <= back_fix;
+      back_data_q <= back_data;
+      back_corr_q <= back_corr && mode_q != MODE_STAGE;
+      back_dbl_q  <= back_dbl && mode_q != MODE_STAGE;
+    end
+  end
 
-  // Update the working, backup and reserve sets
+  assign pass_busy = mode_q != MODE_IDLE;
+  assign pass_done = ((mode_q == MODE_STAGE || mode_q == MODE_APPLY || mode_q == MODE_REPAIR) &&
+                      complete && last_slot) || (mode_q == MODE_RESTORE && last_slot);
+  assign stage_failed = stage_failed_q;
+  assign quiet = mode_q == MODE_IDLE && (step_q == STEP_READ || (step_q == STEP_WRITE && !stall));
+  assign host_ready = mode_q != MODE_INIT;
+
+  // Update the reserve
   always_ff @(posedge clk) begin
     if (rst) begin
       for (int unsigned slot = 0; slot < WORDS; slot++) begin
-        working[slot] <= reset_code[slot];
-        backup[slot]  <= reset_code[slot];
         reserve[slot] <= reset_code[slot];
       end
-    end else begin
+    end else if (complete && resv_write) begin
       for (int unsigned slot = 0; slot < WORDS; slot++) begin
-        if (walk_hot_q[slot]) begin
-          // Scrub the walked slot
-          if (scrubbing) begin
-            if (work_corr) begin
-              working[slot] <= work_fix;
-            end else if (work_dbl && locked && LOCKABLE[slot] && !resv_dbl) begin
-              working[slot] <= resv_fix;
-            end
-            if (back_corr) begin
-              backup[slot] <= back_fix;
-            end else if (back_dbl && !resv_dbl) begin
-              backup[slot] <= resv_fix;
-            end
-            if (resv_corr) begin
-              reserve[slot] <= resv_fix;
-            end else if (resv_dbl && !back_dbl) begin
-              reserve[slot] <= back_fix;
-            end
-          end
-
-          // Copy through the passes
-          if (pass_q == PASS_STAGE) begin
-            backup[slot] <= pass_code;
-            if (work_dbl && locked && LOCKABLE[slot]) begin
-              working[slot] <= resv_fix;
-            end
-          end
-          if (pass_q == PASS_APPLY) begin
-            reserve[slot] <= pass_code;
-            if (back_dbl || back_corr) begin
-              backup[slot] <= pass_code;
-            end
-          end
-        end
-      end
-
-      // Restore the backup after a cancelled commit
-      if (cancel) begin
-        for (int unsigned slot = 0; slot < WORDS; slot++) begin
-          backup[slot] <= reserve[slot];
-        end
-      end
-
-      // Host write wins over the scrubber
-      if (host_we) begin
-        working[host_slot] <= host_code ^ host_flip;
+        if (walk_hot_q[slot]) reserve[slot] <= resv_next;
       end
     end
   end
 
-  // Choose the scrub repair of the walked shadow word
-  assign shadow_scrub = scrubbing && (shad_corr || (shad_dbl && !back_dbl));
-  assign scrub_code   = shad_corr ? shad_fix : back_fix;
-  assign scrub_data   = shad_corr ? shad_data : back_data;
-
-  // Next shadow value
+  // Next shadow value; a grant load and a repair win over a scrub write
   always_comb begin
     for (int unsigned slot = 0; slot < WORDS; slot++) begin
       shadow_load[slot] = shadow_code[slot];
@@ -344,11 +482,11 @@ module klt_regs_file
       if (grant_load) begin
         shadow_load[slot] = reserve[slot];
       end else if (repair && shadow_dbl_q[slot]) begin
-        shadow_load[slot] = backup[slot];
+        shadow_load[slot] = reserve[slot];
       end else begin
-        scrub_hit[slot] = shadow_scrub && walk_hot_q[slot];
+        scrub_hit[slot] = complete && sweeping && shad_write && walk_hot_q[slot];
       end
-      shadow_next[slot] = scrub_hit[slot] ? scrub_code : shadow_load[slot];
+      shadow_next[slot] = scrub_hit[slot] ? shad_next : shadow_load[slot];
     end
   end
 
@@ -366,7 +504,7 @@ module klt_regs_file
         .uncorrectable(shadow_load_dbl[slot])
     );
 
-    assign shadow_dec[slot]   = scrub_hit[slot] ? scrub_data : shadow_load_dec[slot];
+    assign shadow_dec[slot]   = scrub_hit[slot] ? shad_next_data : shadow_load_dec[slot];
     assign shadow_dbl_d[slot] = !scrub_hit[slot] && shadow_load_dbl[slot];
   end
 
@@ -386,18 +524,30 @@ module klt_regs_file
     end
   end
 
-  // Report errors
+  // Report errors once per completed step
   always_comb begin
     ecc_config  = |shadow_dbl_q;
-    ecc_staging = (pass_q == PASS_STAGE || scrubbing) && work_dbl;
-    ecc_backup  = (scrubbing && (back_dbl || resv_dbl)) || (pass_q == PASS_APPLY && back_dbl);
+    ecc_staging = 1'b0;
+    ecc_backup  = 1'b0;
     corrected   = '0;
-    if (scrubbing) begin
-      corrected = 3'(work_corr) + 3'(back_corr) + 3'(resv_corr) + 3'(shad_corr);
-    end else if (pass_q == PASS_STAGE) begin
-      corrected = 3'(work_corr);
-    end else if (pass_q == PASS_APPLY) begin
-      corrected = 3'(back_corr);
+    if (complete) begin
+      case (mode_q)
+        MODE_STAGE: begin
+          ecc_staging = work_dbl_q;
+          corrected   = 3'(work_corr_q);
+        end
+        MODE_APPLY: begin
+          ecc_backup = back_dbl_q;
+          corrected  = 3'(back_corr_q);
+        end
+        MODE_IDLE, MODE_REPAIR: begin
+          ecc_staging = work_dbl_q && !host_hit_q;
+          ecc_backup = back_dbl_q || resv_dbl;
+          corrected = 3'(work_corr_q && work_write) + 3'(back_corr_q) + 3'(resv_corr) +
+              3'(shad_corr);
+        end
+        default: ;
+      endcase
     end
   end
 

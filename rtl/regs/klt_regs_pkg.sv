@@ -33,8 +33,8 @@ package klt_regs_pkg;
   localparam int unsigned SHD_CHANNEL_WORDS = 576;
   localparam int unsigned SHD_USED_WORDS = 545;
   localparam int unsigned GAM_WORDS = 512;
-  localparam int unsigned GAM_BANKS = 8;
-  localparam int unsigned GAM_BANK_WORDS = 64;
+  localparam int unsigned GAM_BANKS = 2;
+  localparam int unsigned GAM_BANK_WORDS = 256;
 
   // Table bank geometry
   localparam int unsigned SHD_WORD_W = $clog2(SHD_BANK_WORDS);
@@ -45,6 +45,35 @@ package klt_regs_pkg;
   localparam int unsigned GAM_DATA_W = 2 * GAMMA_W;
   localparam int unsigned SHD_CODE_W = SHD_DATA_W + RAM_CHECK_W;
   localparam int unsigned GAM_CODE_W = GAM_DATA_W + RAM_CHECK_W;
+
+  // Codeword widths of the injection targets
+  localparam int unsigned INJ_TARGETS = 15;
+  localparam int unsigned ELASTIC_CODE_W = 2 * RAW_W + 3 + RAM_CHECK_W;
+  localparam int unsigned FRONTEND_CODE_W = 2 * LIN_W + RAM_CHECK_W;
+  localparam int unsigned GREEN_CODE_W = 2 * PIX_W + RAM_CHECK_W;
+  localparam int unsigned CDIFF1_CODE_W = 2 * CD_P1_PIX_W + RAM_CHECK_W;
+  localparam int unsigned CDIFF2_CODE_W = 2 * CD_P2_PIX_W + RAM_CHECK_W;
+  localparam int unsigned CHROMA_CODE_W = 2 * CHROMA_SUM_W + RAM_CHECK_W;
+  localparam int unsigned DMA_CODE_W = AXI_DATA_W / 2 + RAM_CHECK_W;
+  localparam int unsigned ZONE_CODE_W = 2 * STATS_SUM_W + RAM_CHECK_W;
+
+  // Unlisted targets take any bit
+  function automatic int unsigned inj_code_width(logic [INJ_TARGET_W-1:0] target);
+    case (target)
+      INJ_WORKING: return REG_CODE_W;
+      INJ_SHD_STAGING, INJ_SHD_ACTIVE: return SHD_CODE_W;
+      INJ_GAM_STAGING, INJ_GAM_ACTIVE: return GAM_CODE_W;
+      INJ_ELASTIC: return ELASTIC_CODE_W;
+      INJ_FRONTEND_ROW: return FRONTEND_CODE_W;
+      INJ_GREEN_ROW: return GREEN_CODE_W;
+      INJ_CDIFF1_ROW: return CDIFF1_CODE_W;
+      INJ_CDIFF2_ROW: return CDIFF2_CODE_W;
+      INJ_CHROMA_ROW: return CHROMA_CODE_W;
+      INJ_DMA_Y_FIFO, INJ_DMA_UV_FIFO, INJ_DMA_STATS: return DMA_CODE_W;
+      INJ_STATS_BANK: return ZONE_CODE_W;
+      default: return 256;
+    endcase
+  endfunction
 
   // Byte offset of a configuration slot
   function automatic logic [APB_ADDR_W-1:0] slot_offset(int unsigned slot);

@@ -86,6 +86,8 @@ module klt_regs_table
   logic [WORD_W-1:0] scrub_addr_q;
   logic scrub_read;
   logic scrub_fix;
+  logic scrub_chain;
+  logic [WORD_W-1:0] scrub_addr_next;
 
   // Host read bank
   logic [BANK_W-1:0] host_bank_q;
@@ -206,6 +208,10 @@ module klt_regs_table
   assign cmd_any = cmd_fill || cmd_stage || cmd_apply || cmd_restore;
   assign scrub_read = scrub_enable && mode_q == MODE_IDLE && !host_req && !scrub_read_q && !cmd_any;
   assign scrub_fix = scrub_read_q && mode_q == MODE_IDLE && !host_req;
+  assign scrub_addr_next = (scrub_addr_q == LAST_WORD) ? '0 : scrub_addr_q + 1'b1;
+
+  // Read the next address in a step that has nothing to write back
+  assign scrub_chain = scrub_fix && scrub_enable && !cmd_any && !(|stg_corr) && !(|bak_corr);
 
   // Drive the bank ports
   always_comb begin
@@ -262,6 +268,11 @@ module klt_regs_table
           end else if (scrub_read) begin
             stg_en[bank] = 1'b1;
             bak_en[bank] = 1'b1;
+          end else if (scrub_chain) begin
+            stg_en[bank]   = 1'b1;
+            stg_addr[bank] = scrub_addr_next;
+            bak_en[bank]   = 1'b1;
+            bak_addr[bank] = scrub_addr_next;
           end else if (scrub_fix) begin
             stg_en[bank] = stg_corr[bank];
             stg_we[bank] = 1'b1;
@@ -396,9 +407,9 @@ module klt_regs_table
           if (scrub_read) begin
             scrub_read_q <= 1'b1;
           end else if (scrub_read_q) begin
-            scrub_read_q <= 1'b0;
+            scrub_read_q <= scrub_chain;
             if (scrub_fix) begin
-              scrub_addr_q <= (scrub_addr_q == LAST_WORD) ? '0 : scrub_addr_q + 1'b1;
+              scrub_addr_q <= scrub_addr_next;
             end
           end
         end

@@ -1,5 +1,10 @@
 // Register block unit testbench
 
+// RAM contents, by the path of the RAM wrapper's macro
+`define WORK_MEM dut.u_file.u_working.g_macros.g_row[0].g_column[0].u_macro.mem
+`define BACK_MEM dut.u_file.u_backup.g_macros.g_row[0].g_column[0].u_macro.mem
+`define GAM_MEM(bank, copy) dut.u_gamma.g_bank[bank].copy.g_macros.g_row[0].g_column[0].u_macro.mem
+
 module tb_regs;
   import klt_pkg::*;
   import klt_regs_pkg::*;
@@ -8,6 +13,8 @@ module tb_regs;
   localparam int unsigned COMMIT_LIMIT = 800;
   localparam int unsigned REPAIR_LIMIT = 520;
   localparam int unsigned SHD_WORDS = SHD_BANK_WORDS;
+  localparam int unsigned SCRUB_LAP = 3 * CFG_WORDS + 8;
+  localparam int unsigned INIT_LIMIT = CFG_WORDS + 4;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -246,7 +253,7 @@ module tb_regs;
     int unsigned waits;
     apb(1'b1, address, data, strobe, unused_data, error, waits);
     check(error, $sformatf("write %h expected PSLVERR", address));
-    check(waits == 0, $sformatf("error on %h came after %0d wait states", address, waits));
+    check(waits == 1, $sformatf("error on %h came after %0d wait states", address, waits));
   endtask
 
   task automatic read(input logic [15:0] address, output logic [31:0] data);
@@ -292,23 +299,27 @@ module tb_regs;
 
   // Hierarchical views of the stored sets
   function automatic logic [REG_CODE_W-1:0] work_code(int unsigned slot);
-    return dut.u_file.working[slot];
+    return `WORK_MEM[slot];
+  endfunction
+
+  function automatic logic [REG_CODE_W-1:0] back_code(int unsigned slot);
+    return `BACK_MEM[slot];
   endfunction
 
   function automatic bit sets_agree();
     for (int unsigned slot = 0; slot < CFG_WORDS; slot++) begin
-      if (dut.u_file.backup[slot] != dut.u_file.reserve[slot]) return 1'b0;
+      if (back_code(slot) != dut.u_file.reserve[slot]) return 1'b0;
       if (dut.u_file.shadow_code[slot] != dut.u_file.reserve[slot]) return 1'b0;
     end
     return 1'b1;
   endfunction
 
   task automatic flip_working(int unsigned slot, logic [REG_CODE_W-1:0] mask);
-    dut.u_file.working[slot] = dut.u_file.working[slot] ^ mask;
+    `WORK_MEM[slot] = `WORK_MEM[slot] ^ mask;
   endtask
 
   task automatic flip_backup(int unsigned slot, logic [REG_CODE_W-1:0] mask);
-    dut.u_file.backup[slot] = dut.u_file.backup[slot] ^ mask;
+    `BACK_MEM[slot] = `BACK_MEM[slot] ^ mask;
   endtask
 
   // Upset a reserve word; the checker sees the upset itself as a write, so it pauses
@@ -331,51 +342,25 @@ module tb_regs;
     end
   endtask
 
-  // Flip bits of a gamma staging or backup word (flop banks)
+  // Flip bits of a gamma staging or backup word
   task automatic flip_gamma(bit backup, int unsigned word, logic [31:0] mask);
     int unsigned address;
-    address = word / 8;
-    case (word % 8)
-      0:
-      if (backup) dut.u_gamma.g_bank[0].u_backup.g_flops.mem[address] ^= mask;
-      else dut.u_gamma.g_bank[0].u_staging.g_flops.mem[address] ^= mask;
-      1:
-      if (backup) dut.u_gamma.g_bank[1].u_backup.g_flops.mem[address] ^= mask;
-      else dut.u_gamma.g_bank[1].u_staging.g_flops.mem[address] ^= mask;
-      2:
-      if (backup) dut.u_gamma.g_bank[2].u_backup.g_flops.mem[address] ^= mask;
-      else dut.u_gamma.g_bank[2].u_staging.g_flops.mem[address] ^= mask;
-      3:
-      if (backup) dut.u_gamma.g_bank[3].u_backup.g_flops.mem[address] ^= mask;
-      else dut.u_gamma.g_bank[3].u_staging.g_flops.mem[address] ^= mask;
-      4:
-      if (backup) dut.u_gamma.g_bank[4].u_backup.g_flops.mem[address] ^= mask;
-      else dut.u_gamma.g_bank[4].u_staging.g_flops.mem[address] ^= mask;
-      5:
-      if (backup) dut.u_gamma.g_bank[5].u_backup.g_flops.mem[address] ^= mask;
-      else dut.u_gamma.g_bank[5].u_staging.g_flops.mem[address] ^= mask;
-      6:
-      if (backup) dut.u_gamma.g_bank[6].u_backup.g_flops.mem[address] ^= mask;
-      else dut.u_gamma.g_bank[6].u_staging.g_flops.mem[address] ^= mask;
-      default:
-      if (backup) dut.u_gamma.g_bank[7].u_backup.g_flops.mem[address] ^= mask;
-      else dut.u_gamma.g_bank[7].u_staging.g_flops.mem[address] ^= mask;
+    address = word / GAM_BANKS;
+    case ({
+      backup, word[0]
+    })
+      2'b00:   `GAM_MEM(0, u_staging) [address] ^= 39'(mask);
+      2'b01:   `GAM_MEM(1, u_staging) [address] ^= 39'(mask);
+      2'b10:   `GAM_MEM(0, u_backup) [address] ^= 39'(mask);
+      default: `GAM_MEM(1, u_backup) [address] ^= 39'(mask);
     endcase
   endtask
 
   function automatic logic [31:0] gamma_backup(int unsigned word);
     int unsigned address;
-    address = word / 8;
-    case (word % 8)
-      0: return dut.u_gamma.g_bank[0].u_backup.g_flops.mem[address];
-      1: return dut.u_gamma.g_bank[1].u_backup.g_flops.mem[address];
-      2: return dut.u_gamma.g_bank[2].u_backup.g_flops.mem[address];
-      3: return dut.u_gamma.g_bank[3].u_backup.g_flops.mem[address];
-      4: return dut.u_gamma.g_bank[4].u_backup.g_flops.mem[address];
-      5: return dut.u_gamma.g_bank[5].u_backup.g_flops.mem[address];
-      6: return dut.u_gamma.g_bank[6].u_backup.g_flops.mem[address];
-      default: return dut.u_gamma.g_bank[7].u_backup.g_flops.mem[address];
-    endcase
+    address = word / GAM_BANKS;
+    if (word[0]) return 32'(`GAM_MEM(1, u_backup) [address]);
+    return 32'(`GAM_MEM(0, u_backup) [address]);
   endfunction
 
   // Flip bits of a shading staging word of bank 0 or 1 (macro banks)
@@ -413,6 +398,109 @@ module tb_regs;
     return shd_active[word][2*channel];
   endfunction
 
+  // Walk states of the register file
+  localparam logic [2:0] FILE_IDLE = 3'd1;
+  localparam logic [2:0] FILE_STAGE = 3'd2;
+  localparam logic [2:0] FILE_APPLY = 3'd3;
+  localparam logic [2:0] FILE_RESTORE = 3'd4;
+  localparam logic [1:0] STEP_READ = 2'd0;
+  localparam logic [1:0] STEP_DECODE = 2'd1;
+  localparam logic [1:0] STEP_WRITE = 2'd2;
+
+  // Codeword widths of the injection targets, from the interface specification
+  localparam int unsigned INJ_WIDTHS[15] = '{
+      39,
+      38,
+      32,
+      35,
+      48,
+      36,
+      64,
+      96,
+      30,
+      38,
+      32,
+      72,
+      72,
+      72,
+      72
+  };
+
+  // Wait between edges until the register file shows a mode, a step and a slot
+  task automatic wait_file(input logic [2:0] mode, input logic [1:0] step, input int unsigned slot);
+    int unsigned start_cycle;
+    start_cycle = cycle;
+    do begin
+      @(negedge clk);
+      if (cycle - start_cycle > 5000) $fatal(1, "register file never reached slot %0d", slot);
+    end while (!(dut.u_file.mode_q == mode && dut.u_file.step_q == step &&
+                 dut.u_file.walk_q == SLOT_W'(slot)));
+  endtask
+
+  // Record the file state in the starting cycle of the next APB access
+  logic [1:0] access_step;
+  int unsigned access_slot;
+  task automatic watch_access();
+    do begin
+      @(negedge clk);
+      #1;
+    end while (!dut.u_apb.go);
+    access_step = dut.u_file.step_q;
+    access_slot = dut.u_file.walk_q;
+  endtask
+
+  // Outputs change only at the clock edge. The testbench changes inputs
+  // between edges, so any change there is a path from an input to an output.
+  logic [4095:0] output_bits;
+  logic [4095:0] outputs_after_edge;
+  assign output_bits = 4096'({
+    prdata,
+    pready,
+    pslverr,
+    cfg,
+    inj,
+    fault.fault,
+    fault.corrected,
+    ctl.start,
+    ctl.stop,
+    ctl.test_request,
+    ctl.wdg_service,
+    ctl.irq_clear,
+    ctl.fault_clear,
+    ctl.irq_enable,
+    ctl.hold,
+    ctl.init_busy,
+    ctl.commit_done,
+    ctl.commit_failed,
+    ctl.repair_done,
+    ctl.inj_arm,
+    ctl.inj_kind,
+    ctl.inj_target,
+    ctl.inj_bit,
+    shd_tbl.valid,
+    shd_tbl.we,
+    shd_tbl.addr,
+    shd_tbl.wdata,
+    shd_tbl.table_ready,
+    gam_tbl.valid,
+    gam_tbl.we,
+    gam_tbl.addr,
+    gam_tbl.wdata,
+    gam_tbl.table_ready
+  });
+  int unsigned path_errors = 0;
+
+  always begin
+    @(posedge clk);
+    #1 outputs_after_edge = output_bits;
+    @(negedge clk);
+    #1
+    if (output_bits !== outputs_after_edge) begin
+      path_errors++;
+      if (path_errors < 5) $error("outputs changed between edges at cycle %0d", cycle);
+    end
+  end
+
   // Tests
   initial begin
     logic [31:0] data;
@@ -441,9 +529,10 @@ module tb_regs;
     psel = 1'b1;
     penable = 1'b1;
     paddr = ADDR_ID;
+    // The outputs are registered, so pready is low from the first reset edge on
     repeat (4) begin
-      @(posedge clk);
-      #0.1 check(!pready, "pready high in reset");
+      @(negedge clk);
+      check(!pready, "pready high in reset");
     end
     psel = 1'b0;
     penable = 1'b0;
@@ -457,6 +546,10 @@ module tb_regs;
     penable = 1'b1;
     pwrite = 1'b0;
     paddr = ADDR_ID;
+    #0.1 check(!pready, "ID read completed in its first cycle");
+    @(negedge clk);
+    #0.1 check(!pready, "ID read completed in its second cycle");
+    @(negedge clk);
     #0.1 check(pready && !pslverr && prdata == ID_VALUE, "ID read in the first cycle after reset");
     @(negedge clk);
     psel = 1'b0;
@@ -490,7 +583,13 @@ module tb_regs;
     // Wait states
     $display("test: wait states");
     apb(1'b0, ADDR_STATUS, 0, 4'h0, data, error, waits);
-    check(waits == 0, "register read waited");
+    check(waits == 2, $sformatf("direct register read: %0d waits", waits));
+    apb(1'b0, 16'h0104, 0, 4'h0, data, error, waits);
+    check(waits == 2, $sformatf("configuration register read: %0d waits", waits));
+    apb(1'b1, 16'h0104, 32'h0, 4'hF, data, error, waits);
+    check(waits == 1, $sformatf("configuration register write: %0d waits", waits));
+    apb(1'b1, ADDR_IRQ_ENABLE, 32'h0, 4'hF, data, error, waits);
+    check(waits == 1, $sformatf("direct register write: %0d waits", waits));
     apb(1'b0, 16'(GAM_BASE + 4 * 6), 0, 4'h0, data, error, waits);
     check(waits == 2 && data == {8'd0, gamma_reset(6)}, $sformatf(
           "gamma read: %0d waits, %h", waits, data));
@@ -693,9 +792,9 @@ module tb_regs;
     commit(cycles);
     flip_backup(slot_size, 39'h5);
     mark_faults();
-    wait_cycles(2 * CFG_WORDS);
+    wait_cycles(SCRUB_LAP);
     check(new_faults() [FLT_ECC_BACKUP], "backup upset not reported");
-    check(dut.u_file.backup[slot_size] == dut.u_file.reserve[slot_size], "backup not repaired");
+    check(back_code(slot_size) == dut.u_file.reserve[slot_size], "backup not repaired");
     write_ok(16'h0100, 32'h0050_00C0);
     flip_working(slot_bayer, 39'h18);
     commit(cycles, 1'b0);
@@ -717,14 +816,14 @@ module tb_regs;
     flip_gamma(1'b0, 300, 32'h10);
     flip_gamma(1'b1, 301, 32'h800);
     flip_shading(1'b1, 0, 100, 39'h2);
-    wait_cycles(2 * SHD_WORDS + 2 * CFG_WORDS + 20);
+    wait_cycles(2 * SHD_WORDS + SCRUB_LAP + 20);
     check(corrected_count - corrected_mark >= 7, $sformatf(
           "only %0d corrections seen", corrected_count - corrected_mark));
     check(new_faults() == '0, $sformatf("faults %h from single-bit errors", new_faults()));
     check(sets_agree(), "sets differ after single-bit scrub");
     flip_shadow(14, 39'h3);
     flip_reserve(15, 39'h3);
-    wait_cycles(CFG_WORDS + 4);
+    wait_cycles(SCRUB_LAP);
     check(new_faults() [FLT_ECC_CONFIG] && new_faults() [FLT_ECC_BACKUP],
           "double errors not reported");
     check(sets_agree(), "double errors in shadow and reserve not repaired");
@@ -781,11 +880,11 @@ module tb_regs;
     write_ok(16'h0104, 32'h2);
     mark_faults();
     flip_working(slot_size, 39'h30);
-    wait_cycles(CFG_WORDS + 4);
+    wait_cycles(SCRUB_LAP);
     check(new_faults() [FLT_ECC_STAGING], "locked working upset not reported");
     read_expect(16'h0100, 32'h0040_00A0);
     mark_faults();
-    wait_cycles(3 * CFG_WORDS);
+    wait_cycles(2 * SCRUB_LAP);
     check(new_faults() == '0, "locked working upset reported again after its repair");
     flip_working(slot_lock, 39'h9);
     commit(cycles);
@@ -864,13 +963,14 @@ module tb_regs;
       fork
         write_ok(ADDR_INJ_CTRL, {8'd0, 8'd9, 8'(INJ_GREEN_ROW), 5'd0, 2'd1, 1'b1});
         begin
-          // Write into the unit in the access cycle of the APB write
+          // Write into the unit in the completing cycle of the APB write
           @(negedge clk);
           @(negedge clk);
-          check(inj.arm && penable, "no armed request in the access cycle");
+          @(negedge clk);
+          check(inj.arm && penable, "no armed request in the completing cycle");
           unit_write = 1'b1;
           #0.1;
-          check(unit_done && unit_mask == 40'h10, "first flip not applied in the access cycle");
+          check(unit_done && unit_mask == 40'h10, "first flip not applied in the completing cycle");
           @(negedge clk);
           unit_write = 1'b0;
         end
@@ -907,6 +1007,197 @@ module tb_regs;
       @(negedge clk);
       check(inj.arm && inj.bit_index == 8'd3, "rewritten request not armed");
       write_ok(ADDR_INJ_CTRL, 32'h0);
+    end
+
+    // Host writes that meet the scrubber on one working word: in the cycle of
+    // its read, while the read word is decoded, and in its write-back cycle
+    $display("test: host write against a scrub step on the same word");
+    for (int unsigned offset = 0; offset < 3; offset++) begin
+      logic [31:0] value;
+      logic [1:0] expect_step;
+      int unsigned expect_slot;
+      value = 32'h1357_0000 + 32'(offset << 4);
+      mark_faults();
+      corrected_mark = corrected_count;
+      flip_working(slot_ybase, 39'h1 << (offset + 2));
+      // The scrubber reads a slot in the write-back step of the slot before
+      case (offset)
+        0: begin
+          wait_file(FILE_IDLE, STEP_WRITE, slot_ybase - 2);
+          expect_step = STEP_WRITE;
+          expect_slot = slot_ybase - 1;
+        end
+        1: begin
+          wait_file(FILE_IDLE, STEP_DECODE, slot_ybase - 1);
+          expect_step = STEP_DECODE;
+          expect_slot = slot_ybase;
+        end
+        default: begin
+          wait_file(FILE_IDLE, STEP_WRITE, slot_ybase - 1);
+          expect_step = STEP_WRITE;
+          expect_slot = slot_ybase;
+        end
+      endcase
+      fork
+        write_ok(16'h0600, value);
+        watch_access();
+      join
+      check(access_slot == expect_slot && access_step == expect_step, $sformatf(
+            "write met the scrubber at slot %0d, step %0d", access_slot, access_step));
+      read_expect(16'h0600, value);
+      wait_cycles(SCRUB_LAP);
+      read_expect(16'h0600, value);
+      check(corrected_count == corrected_mark, $sformatf(
+            "%0d corrections counted for an overwritten word", corrected_count - corrected_mark));
+      check(new_faults() == '0, $sformatf(
+            "faults %h after a write against the scrubber", new_faults()));
+    end
+    write_ok(16'h0600, 32'h1234_5670);
+
+    // Host accesses in the cycle in which the stage pass reads a word
+    $display("test: host accesses against the stage pass");
+    write_ok(16'h0104, 32'h3);
+    write_ok(16'h0600, 32'h2468_ACE0);
+    write_ok(16'h0608, 32'h1111_2220);
+    mark_faults();
+    fork
+      commit(cycles);
+      begin
+        wait_file(FILE_STAGE, STEP_WRITE, slot_ybase - 2);
+        fork
+          write_err(16'h0600, 32'hFFFF_FFF0);
+          watch_access();
+        join
+        check(access_slot == slot_ybase - 1 && access_step == STEP_WRITE, $sformatf(
+              "write met the stage pass at slot %0d, step %0d", access_slot, access_step));
+        wait_file(FILE_STAGE, STEP_WRITE, slot_ybase + 2);
+        fork
+          read_expect(16'h0608, 32'h1111_2220);
+          watch_access();
+        join
+        check(access_slot == slot_ybase + 3 && access_step == STEP_WRITE, $sformatf(
+              "read met the stage pass at slot %0d, step %0d", access_slot, access_step));
+        read_expect(16'h0600, 32'h2468_ACE0);
+      end
+    join
+    check(cycles <= COMMIT_LIMIT, $sformatf("commit with host reads took %0d cycles", cycles));
+    pulse_grant();
+    check(
+        cfg.dma.y_base[31:0] == 32'h2468_ACE0 && cfg.dma.uv_base[31:0] == 32'h1111_2220 &&
+          cfg.geom.bayer == BAYER_BGGR,
+        "set committed against host accesses");
+    check(new_faults() == '0, "faults from host accesses during the stage pass");
+    check(sets_agree(), "sets differ after host accesses during the stage pass");
+
+    // Double-bit errors in working and backup words during each pass
+    $display("test: double-bit errors during the stage pass");
+    write_ok(16'h0500, 32'h0000_0303);
+    mark_faults();
+    fork
+      commit(cycles);
+      begin
+        wait (dut.u_file.mode_q == FILE_STAGE);
+        @(negedge clk);
+        flip_backup(120, 39'h3);
+      end
+    join
+    check(new_faults() == '0, $sformatf(
+          "faults %h from a backup word the stage pass rewrites", new_faults()));
+    pulse_grant();
+    check(sets_agree(), "backup word not rewritten by the stage pass");
+
+    $display("test: double-bit errors during the apply pass");
+    write_ok(16'h0500, 32'h0000_0404);
+    mark_faults();
+    fork
+      commit(cycles);
+      begin
+        wait (dut.u_file.mode_q == FILE_APPLY);
+        @(negedge clk);
+        flip_working(slot_of(16'h504), 39'h3);
+      end
+    join
+    check(new_faults() == '0, "faults from a working word that the apply pass does not use");
+    pulse_grant();
+    check(cfg.stats.zone_w == 8'h04 && cfg.stats.clip_level == 14'h3FFF,
+          "set committed with a working upset during the apply pass");
+    wait_cycles(SCRUB_LAP);
+    check(new_faults() [FLT_ECC_STAGING], "working upset after the apply pass not reported");
+    write_ok(16'h0504, 32'h0000_3FFF);
+
+    $display("test: double-bit errors during the restore walk");
+    write_ok(16'h0500, 32'h0000_0505);
+    flip_working(slot_of(16'h500), 39'h6);
+    cfg_before = cfg;
+    mark_faults();
+    fork
+      commit(cycles, 1'b0);
+      begin
+        wait (dut.u_file.mode_q == FILE_RESTORE);
+        @(negedge clk);
+        flip_backup(120, 39'h3);
+        flip_working(slot_of(16'h620), 39'h3);
+      end
+    join
+    check(new_faults() [FLT_ECC_STAGING] && !new_faults() [FLT_ECC_BACKUP],
+          "faults of the cancelled commit");
+    check(sets_agree(), "backup word not rewritten by the restore walk");
+    pulse_grant();
+    check(cfg == cfg_before, "cfg_out changed by a commit cancelled with upsets");
+    mark_faults();
+    wait_cycles(SCRUB_LAP);
+    check(new_faults() [FLT_ECC_STAGING], "working upset during the restore walk not reported");
+    write_ok(16'h0500, 32'h0000_0404);
+    write_ok(16'h0620, 32'h0);
+
+    $display("test: double-bit error in a working word found by the scrubber");
+    mark_faults();
+    flip_working(20, 39'h41);
+    wait_cycles(SCRUB_LAP);
+    check(new_faults() [FLT_ECC_STAGING] && !new_faults() [FLT_ECC_BACKUP],
+          "working upset not reported by the scrubber");
+    mark_faults();
+    wait_cycles(SCRUB_LAP);
+    check(new_faults() [FLT_ECC_STAGING], "working upset not reported again");
+    write_ok(slot_offset(20), 32'h0000_0FFF);
+    wait_cycles(4);
+    mark_faults();
+    wait_cycles(SCRUB_LAP);
+    check(new_faults() == '0, "working upset reported after its rewrite");
+
+    // BIT of an armed flip at the last accepted value and one past it
+    $display("test: INJ_CTRL bit range");
+    for (int unsigned target = 0; target < 15; target++) begin
+      for (int unsigned kind = 0; kind < 2; kind++) begin
+        logic [31:0] request;
+        int unsigned last;
+        last = INJ_WIDTHS[target] - 1 - kind;
+        request = {8'(last), 8'(target), 5'd0, 2'(kind), 1'b1};
+        write_ok(ADDR_INJ_CTRL, request);
+        read_expect(ADDR_INJ_CTRL, request);
+        write_ok(ADDR_INJ_CTRL, 32'h0);
+        write_err(ADDR_INJ_CTRL, {8'(last + 1), 8'(target), 5'd0, 2'(kind), 1'b1});
+        read_expect(ADDR_INJ_CTRL, 32'h0);
+      end
+    end
+    write_ok(ADDR_INJ_CTRL, {8'd255, 8'd15, 5'd0, 2'd1, 1'b1});
+    write_ok(ADDR_INJ_CTRL, {8'd255, 8'd0, 5'd0, 2'd2, 1'b1});
+    write_ok(ADDR_INJ_CTRL, 32'h0);
+
+    // The flips at the last bit land on exactly those bits of the working word
+    for (int unsigned kind = 0; kind < 2; kind++) begin
+      logic [REG_CODE_W-1:0] mask;
+      mask = (kind == 0) ? (39'h1 << 38) : (39'h3 << 37);
+      mark_faults();
+      write_ok(ADDR_INJ_CTRL, {8'(38 - kind), 8'(INJ_WORKING), 5'd0, 2'(kind), 1'b1});
+      wait_file(FILE_IDLE, STEP_WRITE, slot_of(16'h108));
+      write_ok(16'h0108, 32'h1);
+      flip_working(slot_of(16'h108), mask);
+      read(ADDR_INJ_CTRL, data);
+      check(!data[0], "ARM of a last-bit flip not cleared");
+      read_expect(16'h0108, 32'h1);
+      wait_cycles(SCRUB_LAP);
+      check(new_faults() == '0, $sformatf("flip of kind %0d at the last bit went elsewhere", kind));
     end
 
     // Random traffic against a model of staging, committed and shadow sets
@@ -991,6 +1282,43 @@ module tb_regs;
     check(data[3] && !data[2] && !data[4], $sformatf("STATUS after reset %h", data));
     while (ctl.init_busy) @(posedge clk);
     check(gamma_is(200, gamma_reset(200)), "gamma not reset");
+
+    // A configuration write in the first cycle of the hardware pass waits for
+    // the register RAMs and persists; a direct read is served at once
+    $display("test: access in the first cycle of the hardware pass");
+    @(negedge clk);
+    rst = 1'b1;
+    psel = 1'b1;
+    pwrite = 1'b1;
+    paddr = 16'h0104;
+    pwdata = 32'h2;
+    pstrb = 4'hF;
+    wait_cycles(3);
+    @(negedge clk);
+    rst = 1'b0;
+    penable = 1'b1;
+    waits = 0;
+    #0.1;
+    while (!pready) begin
+      @(negedge clk);
+      #0.1;
+      waits++;
+    end
+    check(!pslverr, "write in the first cycle of the hardware pass failed");
+    check(waits >= CFG_WORDS && waits <= INIT_LIMIT, $sformatf(
+          "write in the first cycle of the hardware pass waited %0d cycles", waits));
+    $display("  the register RAMs held the write for %0d cycles", waits);
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    apb(1'b0, ADDR_ID, 0, 4'h0, data, error, waits);
+    check(waits == 2 && data == ID_VALUE && ctl.init_busy, "direct read during the hardware pass");
+    read_expect(16'h0104, 32'h2);
+    read_expect(16'h0108, 32'h0);
+    while (ctl.init_busy) @(posedge clk);
+    read_expect(16'h0104, 32'h2);
+    check(path_errors == 0, $sformatf("%0d cycles with outputs changing between edges", path_errors
+          ));
 
     if (errors != 0) $fatal(1, "tb_regs: %0d checks failed", errors);
     $display("PASS");
