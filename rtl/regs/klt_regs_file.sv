@@ -83,6 +83,17 @@ module klt_regs_file
   logic chain;
   logic stall;
   logic complete;
+  logic held;
+
+  // Commit pass pipeline
+  logic streaming;
+  logic full_q;
+  logic pending_q;
+  logic [SLOT_W-1:0] read_slot_q;
+  logic [SLOT_W-1:0] pending_slot_q;
+  logic load;
+  logic squash;
+  logic stream_read;
 
   // RAM ports
   logic work_en, work_we, back_en, back_we;
@@ -277,9 +288,9 @@ module klt_regs_file
   assign walk_next = last_slot ? '0 : walk_q + 1'b1;
   assign host_port = host_we || host_re;
   assign start_any = stage_start || apply_start || cancel || repair;
+  assign streaming = mode_q == MODE_STAGE || mode_q == MODE_APPLY;
   assign issue = step_q == STEP_READ && !host_port && !start_any &&
-      (mode_q == MODE_STAGE || mode_q == MODE_APPLY || mode_q == MODE_REPAIR ||
-       (mode_q == MODE_IDLE && scrub_enable));
+      (mode_q == MODE_REPAIR || (mode_q == MODE_IDLE && scrub_enable));
   assign lock_fix = locked && LOCKABLE[walk_q];
 
   // Choose the writes of the walked slot
@@ -324,19 +335,27 @@ module klt_regs_file
   end
 
   // Finish a step unless the host holds the working port it needs
-  assign stall = step_q == STEP_WRITE && work_write && host_port;
-  assign complete = step_q == STEP_WRITE && !stall;
+  assign held = streaming ? full_q : step_q == STEP_WRITE;
+  assign stall = held && work_write && host_port;
+  assign complete = held && !stall;
 
-  // Read the next slot in the finishing cycle of a step, where the ports allow
+  // Read the next slot of a sweep in the finishing cycle of a step, where the ports allow
   always_comb begin
-    chain = complete && !host_port && !start_any && !work_write;
+    chain = complete && !host_port && !start_any && !work_write && !back_write;
     case (mode_q)
-      MODE_STAGE: chain = chain && !last_slot;
-      MODE_APPLY, MODE_REPAIR: chain = chain && !back_write && !last_slot;
-      MODE_IDLE: chain = chain && !back_write && scrub_enable;
+      MODE_REPAIR: chain = chain && !last_slot;
+      MODE_IDLE: chain = chain && scrub_enable;
       default: chain = 1'b0;
     endcase
   end
+
+  // A commit pass reads one slot a cycle while the ports are free. A read word
+  // that cannot move on while the host holds the port is lost, because the
+  // host read replaces the RAM output, so its slot is read again.
+  assign load = streaming && pending_q && (!full_q || complete);
+  assign squash = streaming && pending_q && !load;
+  assign stream_read = streaming && read_slot_q != SLOT_W'(WORDS) && !host_port && !squash &&
+      !(complete && (work_write || (mode_q == MODE_APPLY && back_write)));
 
   // Drive the working RAM
   always_comb begin
@@ -361,6 +380,9 @@ module klt_regs_file
     end else if (chain) begin
       work_en   = 1'b1;
       work_addr = ADDR_W'(walk_next);
+    end else if (stream_read) begin
+      work_en   = 1'b1;
+      work_addr = ADDR_W'(read_slot_q);
     end
   end
 
@@ -381,11 +403,14 @@ module klt_regs_file
     end else if (complete && back_write) begin
       back_en = 1'b1;
       back_we = 1'b1;
-    end else if (issue && mode_q != MODE_STAGE) begin
+    end else if (issue) begin
       back_en = 1'b1;
-    end else if (chain && mode_q != MODE_STAGE) begin
+    end else if (chain) begin
       back_en   = 1'b1;
       back_addr = ADDR_W'(walk_next);
+    end else if (stream_read && mode_q == MODE_APPLY) begin
+      back_en   = 1'b1;
+      back_addr = ADDR_W'(read_slot_q);
     end
   end
 
@@ -398,12 +423,25 @@ module klt_regs_file
       walk_hot_q <= FIRST_HOT;
       stage_failed_q <= 1'b0;
       host_hit_q <= 1'b0;
+      full_q <= 1'b0;
+      pending_q <= 1'b0;
+      read_slot_q <= '0;
+      pending_slot_q <= '0;
     end else begin
       if (host_we && host_slot == walk_q) begin
         host_hit_q <= 1'b1;
       end
 
-      if (stage_start || apply_start || cancel || repair) begin
+      // A commit pass starts one slot before the first, because every load steps the walk
+      if (stage_start || apply_start) begin
+        walk_q <= LAST_SLOT;
+        walk_hot_q <= {FIRST_HOT[0], FIRST_HOT[WORDS-1:1]};
+        step_q <= STEP_READ;
+        full_q <= 1'b0;
+        pending_q <= 1'b0;
+        read_slot_q <= '0;
+      end
+      if (cancel || repair) begin
         walk_q <= '0;
         walk_hot_q <= FIRST_HOT;
         step_q <= STEP_READ;
@@ -421,6 +459,19 @@ module klt_regs_file
         walk_q <= walk_next;
         walk_hot_q <= {walk_hot_q[WORDS-2:0], walk_hot_q[WORDS-1]};
         if (last_slot) mode_q <= MODE_IDLE;
+      end else if (streaming) begin
+        pending_q <= stream_read;
+        pending_slot_q <= read_slot_q;
+        if (stream_read) read_slot_q <= read_slot_q + 1'b1;
+        if (squash) read_slot_q <= pending_slot_q;
+        if (complete) full_q <= 1'b0;
+        if (load) begin
+          full_q <= 1'b1;
+          walk_q <= walk_next;
+          walk_hot_q <= {walk_hot_q[WORDS-2:0], walk_hot_q[WORDS-1]};
+        end
+        if (complete && last_slot) mode_q <= MODE_IDLE;
+        if (complete && mode_q == MODE_STAGE && work_dbl_q && !lock_fix) stage_failed_q <= 1'b1;
       end else begin
         if (issue) begin
           step_q <= STEP_DECODE;
@@ -435,7 +486,6 @@ module klt_regs_file
           step_q <= chain ? STEP_DECODE : STEP_READ;
           host_hit_q <= 1'b0;
           if (last_slot && mode_q != MODE_IDLE) mode_q <= MODE_IDLE;
-          if (mode_q == MODE_STAGE && work_dbl_q && !lock_fix) stage_failed_q <= 1'b1;
         end
       end
     end
@@ -443,7 +493,7 @@ module klt_regs_file
 
   // Register the decoded RAM words
   always_ff @(posedge clk) begin
-    if (step_q == STEP_DECODE) begin
+    if (step_q == STEP_DECODE || load) begin
       work_fix_q  <= work_fix;
       work_corr_q <= work_corr;
       work_dbl_q  <= work_dbl;

@@ -432,14 +432,29 @@ module tb_regs;
     start_cycle = cycle;
     do begin
       @(negedge clk);
-      if (cycle - start_cycle > 5000) $fatal(1, "register file never reached slot %0d", slot);
+      if (cycle - start_cycle > 5000) begin
+        $fatal(1, "register file never reached slot %0d: mode %0d, step %0d, slot %0d", slot,
+               dut.u_file.mode_q, dut.u_file.step_q, dut.u_file.walk_q);
+      end
     end while (!(dut.u_file.mode_q == mode && dut.u_file.step_q == step &&
                  dut.u_file.walk_q == SLOT_W'(slot)));
+  endtask
+
+  // Wait between edges until a commit pass is about to read a slot
+  task automatic wait_pass_read(input int unsigned slot);
+    int unsigned start_cycle;
+    start_cycle = cycle;
+    do begin
+      @(negedge clk);
+      if (cycle - start_cycle > 5000) $fatal(1, "commit pass never read slot %0d", slot);
+    end while (!(dut.u_file.mode_q == FILE_STAGE && dut.u_file.read_slot_q == SLOT_W'(slot)));
   endtask
 
   // Record the file state in the starting cycle of the next APB access
   logic [1:0] access_step;
   int unsigned access_slot;
+  int unsigned access_read_slot;
+  logic access_squash;
   task automatic watch_access();
     do begin
       @(negedge clk);
@@ -447,6 +462,8 @@ module tb_regs;
     end while (!dut.u_apb.go);
     access_step = dut.u_file.step_q;
     access_slot = dut.u_file.walk_q;
+    access_read_slot = dut.u_file.read_slot_q;
+    access_squash = dut.u_file.squash;
   endtask
 
   // Outputs change only at the clock edge. The testbench changes inputs
@@ -512,6 +529,7 @@ module tb_regs;
     int unsigned corrected_mark;
     int unsigned mark;
     int unsigned random_steps;
+    int unsigned reads_in_pass;
     int unsigned slot_size, slot_bayer, slot_ccm, slot_lock, slot_ybase;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1056,6 +1074,7 @@ module tb_regs;
 
     // Host accesses in the cycle in which the stage pass reads a word
     $display("test: host accesses against the stage pass");
+    reads_in_pass = 0;
     write_ok(16'h0104, 32'h3);
     write_ok(16'h0600, 32'h2468_ACE0);
     write_ok(16'h0608, 32'h1111_2220);
@@ -1063,23 +1082,31 @@ module tb_regs;
     fork
       commit(cycles);
       begin
-        wait_file(FILE_STAGE, STEP_WRITE, slot_ybase - 2);
+        wait_pass_read(slot_ybase - 2);
         fork
           write_err(16'h0600, 32'hFFFF_FFF0);
           watch_access();
         join
-        check(access_slot == slot_ybase - 1 && access_step == STEP_WRITE, $sformatf(
-              "write met the stage pass at slot %0d, step %0d", access_slot, access_step));
-        wait_file(FILE_STAGE, STEP_WRITE, slot_ybase + 2);
+        check(access_read_slot == slot_ybase, $sformatf(
+              "write met the stage pass reading slot %0d", access_read_slot));
+        wait_pass_read(slot_ybase + 3);
         fork
           read_expect(16'h0608, 32'h1111_2220);
           watch_access();
         join
-        check(access_slot == slot_ybase + 3 && access_step == STEP_WRITE, $sformatf(
-              "read met the stage pass at slot %0d, step %0d", access_slot, access_step));
+        check(access_read_slot == slot_ybase + 5, $sformatf(
+              "read met the stage pass reading slot %0d", access_read_slot));
+
+        // Read in every fifth cycle, so that every read meets a read of the pass
+        while (dut.u_file.mode_q == FILE_STAGE) begin
+          read(16'h0608, data);
+          reads_in_pass++;
+        end
         read_expect(16'h0600, 32'h2468_ACE0);
       end
     join
+    $display("  commit with %0d host reads in its stage pass took %0d cycles", reads_in_pass + 3,
+             cycles);
     check(cycles <= COMMIT_LIMIT, $sformatf("commit with host reads took %0d cycles", cycles));
     pulse_grant();
     check(
@@ -1088,6 +1115,35 @@ module tb_regs;
         "set committed against host accesses");
     check(new_faults() == '0, "faults from host accesses during the stage pass");
     check(sets_agree(), "sets differ after host accesses during the stage pass");
+
+    // A corrected working word written back by the stage pass in the cycle of
+    // a host read: the pass waits for the port and reads the next slot again
+    $display("test: stage pass write-back against a host read");
+    write_ok(16'h0628, 32'h3);
+    wait_file(FILE_IDLE, STEP_WRITE, slot_of(16'h628));
+    flip_working(slot_of(16'h628), 39'h100);
+    mark_faults();
+    corrected_mark = corrected_count;
+    fork
+      commit(cycles);
+      begin
+        wait_pass_read(slot_of(16'h628));
+        fork
+          read_expect(16'h0608, 32'h1111_2220);
+          watch_access();
+        join
+        check(access_slot == slot_of(16'h628) && access_squash, $sformatf(
+              "read met the stage pass writing slot %0d", access_slot));
+      end
+    join
+    check(corrected_count - corrected_mark == 1, $sformatf(
+          "%0d corrections counted for one word", corrected_count - corrected_mark));
+    pulse_grant();
+    check(cfg.dma.format == FMT_P010 && cfg.dma.stats_enable, "DMA_CTRL after the write-back");
+    check(sets_agree(), "sets differ after the stage pass write-back");
+    wait_cycles(SCRUB_LAP);
+    check(corrected_count - corrected_mark == 1 && new_faults() == '0,
+          "working word not clean after the stage pass write-back");
 
     // Double-bit errors in working and backup words during each pass
     $display("test: double-bit errors during the stage pass");
