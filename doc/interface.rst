@@ -269,12 +269,48 @@ write itself gets an error response is not retried; the bus fault is raised.
 APB4 slave
 ----------
 
-The APB slave has no wait state for register accesses. Table accesses wait
-for the table RAM: a read completes in the third cycle of the access phase, a
-write in the second. While the hardware pass that writes the tables after
-reset is running (``STATUS.INIT_BUSY``), table accesses and writes to
-``CTRL`` that set ``COMMIT`` or ``START`` are held with ``pready`` low until
-the pass ends, so no accepted write is ever overwritten by the pass.
+The APB slave drives ``prdata``, ``pready`` and ``pslverr`` from flops. An
+access acts in its first cycle without a wait, counted from the first cycle
+of the access phase (``penable`` high). A write completes in the cycle after
+the one in which it acts, and a read one cycle later still, so without waits
+every write completes in the second cycle of the access phase and every read
+in the third. This holds for direct registers, configuration registers and
+tables alike, and for accesses that end in PSLVERR.
+
+An access waits, with ``pready`` low, in these cases:
+
+* a configuration register access while the hardware pass after reset writes
+  the register RAMs, which takes the first 124 cycles after reset;
+* a table access while the block owns the table RAMs: during the hardware
+  pass after reset (``STATUS.INIT_BUSY``), during a commit (reads only,
+  because writes end in PSLVERR at once), during the repair pass of a
+  recovery and during the restore pass of a table backup;
+* a write to ``CTRL`` that sets ``COMMIT`` or ``START`` while
+  ``STATUS.INIT_BUSY`` is set, so no accepted write is ever overwritten by the
+  hardware pass.
+
+Direct registers never wait. A read of a direct register returns the value in
+the cycle before the one that completes it. A read of a configuration register
+or a table word returns the word as stored when the read acts.
+
+A write takes effect as follows, where the completing cycle is the one with
+``pready`` high:
+
+=====================================  ========================================
+write                                  effect
+=====================================  ========================================
+``CTRL.START``, ``STOP``, ``TEST``     one-cycle request to the safety manager
+                                       in the completing cycle
+``WDG_SERVICE``                        watchdog service in the completing cycle
+W1C of ``IRQ_STATUS`` and              bits cleared in the completing cycle
+``FAULT_STATUS``
+``CTRL.COMMIT``                        ``STATUS.BUSY`` set from the cycle after
+                                       the completing cycle
+``IRQ_ENABLE``, ``INJ_CTRL``           new value from the cycle after the
+                                       completing cycle
+configuration register, table word     stored when the write acts, one cycle
+                                       before the completing cycle
+=====================================  ========================================
 
 ``pslverr`` is set with ``pready`` in each of these cases, and the access has
 no effect:
@@ -286,7 +322,10 @@ no effect:
   is set (a commit is pending or running);
 * a write to a locked register while the committed ``LOCK`` bit is set;
 * a write to ``CTRL`` with ``START`` or ``TEST`` set before any commit has
-  completed.
+  completed;
+* a write to ``INJ_CTRL`` with ``ARM`` set, ``KIND`` 0 or 1, a ``TARGET``
+  listed in `Fault injection`_ and a last flipped bit (``BIT``, or ``BIT + 1``
+  for ``KIND`` 1) at or above the codeword width of that target.
 
 Reads of write-only registers return 0 without error.
 
@@ -448,7 +487,9 @@ the next grant the shadow registers take the new values in one cycle. The
 commit (both table passes) takes at most 800 cycles, because the gamma table
 reaches its unit through one lane of 512 words and may be written only after
 every staging word has passed its check. ``STATUS.COMMITTED`` and
-``IRQ_STATUS.COMMIT_DONE`` are set at its end.
+``IRQ_STATUS.COMMIT_DONE`` are set at its end. Configuration register reads
+are served during a commit. Each one can hold up the register copy for a
+cycle or two, which stays inside this bound.
 
 A word in the working set that takes a double-bit error cannot be read back
 correctly and must be rewritten by the host. A locked working register is
@@ -461,22 +502,27 @@ Where requests meet
 requests on one word or resource        outcome
 ======================================  =======================================
 APB write and scrub write on one        the APB write is stored; the scrub
-working register or table word          write is dropped
+working register or table word          write is dropped, also when the
+                                        scrubber read the word before the APB
+                                        write
+APB read and a commit pass or the       the APB read takes the working RAM;
+scrubber on the working RAM             the pass or the scrubber waits
 APB write and commit copy               cannot meet: the write ends in PSLVERR
-Scrub and commit copy on one word       cannot meet: the scrubber pauses
-                                        during a commit
+Scrub and commit copy on one word       cannot meet: a commit starts only
+                                        between scrub steps, and the scrubber
+                                        pauses during a commit
 Shadow load at a grant and scrub write  the shadow load is stored
 on one shadow word
-Host clear (W1C) and a new fault on     the bit stays set
-one FAULT_STATUS or IRQ_STATUS bit
+Host clear (W1C) and a new fault on     the bit stays set (the clear acts in
+one FAULT_STATUS or IRQ_STATUS bit      the completing cycle of the write)
 Two faults in one cycle                 both bits are set; the fault pair and
                                         the record show both
 START and STOP in one write             STOP wins
 TEST and STOP in one write              STOP wins; the write never ends in
                                         PSLVERR
 INJ_CTRL write and the clear of ARM by  the write is stored, and the request
-an applied injection in one cycle       it arms is applied to the next write
-                                        of its target
+an applied injection in the completing  it arms is applied to the next write
+cycle of the write                      of its target
 COMMIT and START in one write           the commit is taken first; START is
                                         accepted if a commit has completed
                                         before, otherwise the write ends in
@@ -611,37 +657,45 @@ Fault injection
 ``ARM`` is set, at the SECDED encoder in front of the store, and ``ARM``
 clears when the flip has been applied. Where one write fills several RAMs at
 once (the lanes of the shading grid, the copies of the gamma LUT, the two
-halves of a DMA FIFO word), the flip goes into the first of them. Every
-codeword is at least 20 bits wide, so ``BIT`` from 0 to 18 reaches every
-target. A single flip is corrected and counted at every read of the word. A
+halves of a DMA FIFO word), the flip goes into the first of them. ``BIT``
+must lie inside the codeword of the target, and for a double flip so must
+``BIT + 1``. A write that arms a flip beyond the codeword width in the table
+below ends in PSLVERR and has no effect, so ``BIT`` runs from 0 to the width
+less one for a single flip and to the width less two for a double flip. A
+single flip is corrected and counted at every read of the word. A
 double flip raises the fault given below when the word is read, and a
 recovery follows. A table word is written only by a commit, the hardware
 pass after reset or a repair, so a flip armed for an active table lands in
 the next of these.
 
-======  ================================================  ==================
-target  store                                             double flip raises
-======  ================================================  ==================
-0       working register (next APB write)                 ECC_STAGING
-1       shading grid staging (next APB write)             ECC_STAGING
-2       gamma LUT staging (next APB write)                ECC_STAGING
-3       elastic buffer                                    ECC_DATA
-4       front-end line buffer                             ECC_DATA
-5       green line buffer                                 ECC_DATA
-6       colour-difference pass-1 line buffer              ECC_DATA
-7       colour-difference pass-2 line buffer              ECC_DATA
-8       colour unit chroma row                            ECC_DATA
-9       shading grid active copy                          ECC_CONFIG
-10      gamma LUT active copy                             ECC_CONFIG
-11      DMA Y plane FIFO                                  ECC_DATA
-12      DMA UV plane FIFO                                 ECC_DATA
-13      statistics zone bank                              ECC_DATA
-14      DMA statistics FIFO                               ECC_DATA
-======  ================================================  ==================
+======  ==========================================  =========  ==================
+target  store                                       codeword   double flip raises
+                                                    bits
+======  ==========================================  =========  ==================
+0       working register (next APB write)           39         ECC_STAGING
+1       shading grid staging (next APB write)       38         ECC_STAGING
+2       gamma LUT staging (next APB write)          32         ECC_STAGING
+3       elastic buffer                              35         ECC_DATA
+4       front-end line buffer                       48         ECC_DATA
+5       green line buffer                           36         ECC_DATA
+6       colour-difference pass-1 line buffer        64         ECC_DATA
+7       colour-difference pass-2 line buffer        96         ECC_DATA
+8       colour unit chroma row                      30         ECC_DATA
+9       shading grid active copy                    38         ECC_CONFIG
+10      gamma LUT active copy                       32         ECC_CONFIG
+11      DMA Y plane FIFO                            72         ECC_DATA
+12      DMA UV plane FIFO                           72         ECC_DATA
+13      statistics zone bank                        72         ECC_DATA
+14      DMA statistics FIFO                         72         ECC_DATA
+======  ==========================================  =========  ==================
 
 ``KIND`` 2 and 3 (counter upsets and forced timeouts) are described in the
-safety manager's specification. A target that is not listed for a kind is
-never reached, and ``ARM`` then stays set until you rewrite ``INJ_CTRL``.
+safety manager's specification. The register block checks no ``BIT`` range
+for them, nor for a ``TARGET`` that is not listed. A counter upset flips bit
+``BIT[4:0]`` of a frame counter copy or bit ``BIT[3:0]`` of a line counter
+copy, where a ``BIT[3:0]`` of 12 to 15 flips nothing. A target that is not
+listed for a kind is never reached, and ``ARM``
+then stays set until you rewrite ``INJ_CTRL``.
 
 Faults
 ------

@@ -29,12 +29,13 @@ Targets
   utilization alike. With a copy of the abstract whose stripes stop 0.24 um
   from the pins both route cleanly (ingress +583.8 ps setup, +15.5 ps hold;
   DMA +600.7 ps, +10.3 ps), but ``make pnr`` keeps the platform's abstract.
-  The register block misses hold by 167.1 ps at the fast corner on paths
+  The register block missed hold by 167.1 ps at the fast corner on paths
   from an input port to an output port with no register between them (a
   ``klt_ctl_if`` status count through the APB read multiplexer to
   ``prdata``), because the virtual port clock takes one latency window for
-  both corners. An earlier run on an earlier state of its RTL met both
-  corners. These three stand after two attempts each.
+  both corners. Its APB and control outputs now come from flops, so those
+  paths are gone, but its layout has not been run again on this RTL. These
+  three stand after two attempts each.
 * The layout is made unit by unit, so a path that crosses two units (for
   example a decoder's corrected count into the safety manager's counters)
   is timed whole only in ``make synth``, and in each unit's layout only
@@ -44,7 +45,7 @@ Targets
   through a probe of its own, because the flat netlist has no
   ``u_ingress.held``, and prints its peak as 0.
 
-* A commit takes up to 800 cycles (792 measured by ``regs_directed``), not
+* A commit takes up to 800 cycles (793 measured by ``regs_directed``), not
   the 600 that the second review suggested, because the gamma LUT reaches
   its unit through one lane of 512 words after the staging check. At full
   width a line one pixel short followed at once by SOF, with a commit
@@ -68,6 +69,30 @@ Weaknesses
 * The register block registers its address decode in the APB setup phase,
   so a master that skips the setup phase would get the decode of the
   previous address. APB4 always has a setup phase.
+* ``review_stats_abort_upset`` fails. It writes its counter upset two cycles
+  ahead of the strike it aims at, which matched an ``INJ_CTRL`` write that
+  took effect in the first access cycle. The write now completes in the
+  second access cycle, so the last strike lands one cycle late (7 cycles
+  before the last Y burst instead of 8) and its frame is not aborted. With
+  the lead increased to three cycles the test passes.
+* The injection campaign gives the register scrubber 124 cycles a lap
+  (``staging_walk``), but a lap now takes at least 248 cycles, so
+  ``campaign_inject_00_double`` passes only because of where the scrubber
+  happens to be. The table scrubbers take 273 cycles a lap for shading and
+  256 for gamma, inside the 273 that the campaign gives them.
+* ``tb_regs`` and the fault testbench reach the register RAM contents by
+  the generate path of the RAM wrapper's macro
+  (``g_macros.g_row[0].g_column[0].u_macro.mem``), kept in one macro at the
+  top of each file. A wrapper that tiles the arrays differently needs those
+  paths changed.
+* ``tb_regs`` finds a path from an input to an output of the register block
+  only for inputs that it changes between clock edges (the APB signals,
+  ``grant``, ``repair``, ``commit_allow`` and ``inj_done``). The table port
+  handshakes change at the edge and are not covered.
+* A stage pass write-back that meets a host read, where the pass must read
+  a slot again, is checked in one case only.
+* A counter upset (``KIND`` 2) of a line counter copy uses ``BIT[3:0]``, so a
+  value of 12 to 15 flips nothing, and the register block accepts it.
 * The frame in flight is lost with an abort. Only the frame behind the
   second SOF after a fault is checked bit-exact.
 * The pipeline takes a frame only after the previous one has drained, and

@@ -20,20 +20,27 @@ numbered in address order from ``FRAME_SIZE`` (slot 0) to ``LOCK`` (slot
 123). ``EXPECT_Y``, ``EXPECT_UV`` and ``EXPECT_STATS`` are slots 114 to 116,
 and ``WDG_CTRL`` is slot 117. Each slot exists four times:
 
-=========  ===================================================================
-set        content
-=========  ===================================================================
-working    written by the host, read back by the host, the source of a commit
-backup     the latest committed set, written by the stage pass of a commit
-reserve    a second copy of the latest committed set, written by the apply
-           pass of a commit after every staging word has passed its check
-shadow     the set in force, decoded continuously into ``cfg_out``
-=========  ===================================================================
+=========  =================================  ===============================
+set        content                            storage
+=========  =================================  ===============================
+working    written by the host, read back by  single-port RAM of 124 words of
+           the host, the source of a commit   39 bits behind ``klt_ram_sp``
+backup     the latest committed set, written  single-port RAM of 124 words of
+           by the stage pass of a commit      39 bits behind ``klt_ram_sp``
+reserve    a second copy of the latest        flops, so that a grant can copy
+           committed set, written by the      every word in one cycle
+           apply pass of a commit after
+           every staging word has passed
+           its check
+shadow     the set in force, decoded          flops, each word with its own
+           continuously into ``cfg_out``      decoder
+=========  =================================  ===============================
 
 Outside a commit the backup and the reserve hold the same content. The shadow
 equals them too, except between the end of a commit and the next grant, when
-it still holds the previous set. All four sets take their encoded reset
-values in reset.
+it still holds the previous set. The reserve and the shadow take their
+encoded reset values in reset. The RAM contents are not reset: the hardware
+pass after reset writes both RAMs (see `Hardware pass after reset`_).
 
 The tables have a staging copy and a backup copy in ``klt_ram_sp``, with 8
 check bits on each word. The active copies live in the shading and colour
@@ -45,16 +52,16 @@ table      banks  words  data      host word ``w`` maps to
 shading    8      273    30 bits   channel ``c``, word ``w`` of the channel:
                                    bank ``2c + (w >= 273)``, address ``w`` or
                                    ``w - 273``
-gamma      8      64     24 bits   bank ``w mod 8``, address ``w / 8``
+gamma      2      256    24 bits   bank ``w mod 2``, address ``w / 2``
 =========  =====  =====  ========  =============================================
 
-The shading bank numbers equal the lanes of ``shd_tbl``. The shading banks
-(10,374 bits each) use RAM macros and the gamma banks (2,048 bits each) use
-flops, as the RAM wrapper decides.
+The shading bank numbers equal the lanes of ``shd_tbl``. Every bank (10,374
+bits for shading, 8,192 bits for gamma) is above the flop limit of the RAM
+wrapper, so each is a RAM.
 
 A pass over the active copy counts transfers. Each transfer writes one word
 into every lane, and the banks form groups of as many banks as there are
-lanes (one group of eight for shading, eight groups of one for gamma). The
+lanes (one group of eight for shading, two groups of one for gamma). The
 group of a transfer is taken from the low bits of its count and the bank
 address from the remaining bits, so the number of banks and the number of
 lanes must both be powers of two. ``klt_regs_table`` stops elaboration with an
@@ -73,23 +80,43 @@ being encoded and decoded again. A single-bit error in a shadow word never
 reaches ``cfg_out``. A double-bit error raises ``ECC_CONFIG`` in every cycle
 in which the word holds it.
 
+Between the end of a commit and the next grant the reserve holds the new set
+and the shadow the previous one. A shadow word repaired in that time, by the
+scrubber or by a recovery repair, takes the new committed value, so
+``cfg_out`` and ``safety_cfg`` mix the two sets until the grant reloads every
+shadow word. No frame is in flight then. The watchdog window, the progress
+limit and the fault masks of the repaired word act at once.
+
 APB timing
 ----------
 
-Register accesses complete in the first cycle of the access phase (``pready``
-high with ``penable``). Table accesses complete in the third cycle of the
-access phase for a read and in the second for a write, as the interface
-specification states. Beyond that, a table access waits with ``pready`` low
-while the block owns the table RAMs:
+``prdata``, ``pready`` and ``pslverr`` come from flops, and so do the
+requests to the safety manager (``start``, ``stop``, ``test_request``,
+``wdg_service``, ``irq_clear``, ``fault_clear``, ``irq_enable`` and the
+injection requests). No output of ``klt_regs`` depends on an input without a
+flop between them.
 
-* during the hardware pass after reset (``STATUS.INIT_BUSY``);
-* during a commit, for reads (writes end in PSLVERR at once);
-* during the repair pass of a recovery and the restore pass of a table
-  backup.
+An access acts in its first access cycle without a wait. A write completes in
+the next cycle and a read one cycle later, so without waits a write completes
+in the second cycle of the access phase and a read in the third, whatever its
+kind and whether it ends in PSLVERR. In the cycle in which a read acts, a
+configuration register read takes the working RAM and a table read takes the
+staging bank. In the next cycle the block decodes the RAM word, or samples
+the direct register, into ``prdata``. The interface specification lists the
+cycle in which each kind of write takes effect.
 
-A write to ``CTRL`` with ``COMMIT`` or ``START`` set also waits while
-``INIT_BUSY`` is set. The longest wait is one hardware pass or one commit
-(see `Commit`_), about 800 cycles.
+An access waits with ``pready`` low while its store is owned by a pass:
+
+* a configuration register access while the hardware pass writes the register
+  RAMs (the first 124 cycles after reset);
+* a table access during the hardware pass after reset (``STATUS.INIT_BUSY``),
+  during a commit (for reads, because writes end in PSLVERR at once), and
+  during the repair pass of a recovery and the restore pass of a table backup;
+* a write to ``CTRL`` with ``COMMIT`` or ``START`` set while ``INIT_BUSY`` is
+  set.
+
+Direct registers never wait. The longest wait is one hardware pass or one
+commit (see `Commit`_), about 880 cycles.
 
 A write that sets ``START`` or ``TEST`` without ``STOP`` before any commit has
 completed ends in PSLVERR, even when it also sets ``COMMIT``, and has no
@@ -104,12 +131,12 @@ the decode of ``paddr`` (the access kind, the configuration slot and its bit
 mask, the lock and read-only flags, and the table bank and word), and the
 access phase works from these registers. APB4 holds ``paddr`` from the setup
 phase to the end of the access, so the registered decode is always that of
-the current access, including an access that waits through reset. The word
-itself is read in the access phase, so a read returns the working word as it
-is in the cycle that completes the access. Write data and ``pstrb`` are taken
-in the access phase. Note that a master that raises ``penable`` without a
-setup phase, or changes ``paddr`` between the phases, breaks the protocol and
-gets the decode of the previous address.
+the current access, including an access that waits through reset. Write data
+and ``pstrb`` are checked when the access acts. ``IRQ_ENABLE`` and
+``INJ_CTRL`` take ``pwdata`` in the completing cycle, which APB4 also holds.
+Note that a master that raises ``penable`` without a setup phase, or changes
+``paddr`` between the phases, breaks the protocol and gets the decode of the
+previous address.
 
 Write data is masked to the listed bits and encoded before it is stored. A
 read of a configuration register returns the corrected working word. A read
@@ -117,52 +144,93 @@ of a word whose working copy has a double-bit error returns the stored data
 bits and ``pslverr`` is not set. You find the error in
 ``FAULT_STATUS.ECC_STAGING`` once the scrubber has passed the word.
 
+Register RAM ports
+------------------
+
+Each register RAM has one port, and every user asks for it cycle by cycle.
+
+===========  ======================================  =========================
+RAM          users, highest priority first           when a lower user loses
+===========  ======================================  =========================
+working      host write or read; the hardware pass;  the pass or the scrubber
+             a write-back of a commit pass or of     waits for the next free
+             the scrubber; a read of a commit pass   cycle
+             or of the scrubber
+backup       the hardware pass; the restore walk; a  the read waits; a commit
+             write of a commit pass or of the        pass reads nothing in a
+             scrubber; a read of a commit pass or    cycle in which it writes
+             of the scrubber                         the backup
+===========  ======================================  =========================
+
+The host never writes the working RAM during a commit, because such writes
+end in PSLVERR, so a commit pass meets only host reads.
+
+A commit pass runs as a pipeline. It reads a slot in every cycle in which the
+port is free, decodes the word in the next cycle into registers, and writes
+the results in the cycle after that. A pass that must write the working RAM
+(a stage pass write-back) waits while the host reads. The word that it read
+in the cycle before is then lost, because the host read replaces the RAM
+output, and that slot is read again. The stage and apply passes each take
+124 cycles and one more for every host read that meets their read.
+
+The scrubber works on one slot at a time in three steps: read both RAMs,
+decode the words, and write back. It reads the next slot in its write-back
+step when that step writes nothing, so a clean slot takes two cycles. A pass
+starts only in a cycle without a pending scrub step, so a write-back of the
+scrubber never lands on a word that a pass has written. A working word that
+the host writes after the scrubber read it is not written back.
+
 Commit
 ------
 
 Writing ``CTRL.COMMIT`` sets ``STATUS.BUSY``. The commit waits until the
 sequencer allows it (no frame in flight and every pixel unit idle, see
-:doc:`safety`), and then runs two passes. Registers and both tables take
-part in each pass at once.
+:doc:`safety`) and the register scrubber has finished its current step, and
+then runs two passes. Registers and both tables take part in each pass at
+once.
 
 =======  ====================================================================
 pass     work
 =======  ====================================================================
 stage    Every working word is decoded and written, re-encoded, into the
-         backup, one word a cycle (124 cycles). Every table staging word is
-         decoded and written into the table backup, all eight banks of a
-         table in parallel (273 cycles for shading, 64 for gamma).
+         backup, one word a cycle (124 cycles). A corrected working word is
+         also written back into the working RAM. Every table staging word is
+         decoded and written into the table backup, all banks of a table in
+         parallel (273 cycles for shading, 256 for gamma).
 apply    Started only when the stage pass found no double-bit error in
          staging. Every backup word is decoded and written into the reserve,
          one a cycle. The table backups are decoded and written into the
          active copies through ``klt_tbl_if``: shading as 273 transfers of 8
-         lanes, gamma as 512 transfers of one lane in ascending word order.
+         lanes, gamma as 512 transfers of one lane in ascending word order,
+         reading the two banks in turn.
 =======  ====================================================================
 
 A commit therefore ends at most 800 cycles after it starts (about 276 cycles
 of stage pass and 516 of apply pass, set by the single gamma lane), as long
 as the units keep ``ready`` high on their table ports while idle. The
-register walk of 124 cycles ends well inside both table passes, so the number
-of configuration registers does not set the commit time. The unit testbench
-measures 792 cycles from the ``COMMIT`` write to ``commit_done``, for a clean
-commit and for a cancelled one. The gamma apply pass cannot start earlier,
-because a staging error found late in the stage pass must still leave the
-whole old gamma table in force. At the end
-of the commit ``STATUS.COMMITTED`` is set, ``STATUS.COMMIT_FAILED`` is
-cleared, the sequencer gets ``commit_done`` and the shadow set is marked for
-loading at the next grant. At that grant all 124 shadow words take the reserve
-in one cycle. The safety manager also pulses ``ctl.grant`` at a test start, so
-a test frame is generated with the committed set. No commit can complete
-before the test frame's own grant, and that second pulse finds no new set and
-loads nothing.
-Tables need no step at the grant, because their active copies were written
-while the pipeline was idle and no frame can start before the grant.
+register passes end well inside both table passes, even with a host read in
+every fourth cycle, so the number of configuration registers does not set
+the commit time. The unit testbench measures 793 cycles from the ``COMMIT``
+write to ``commit_done`` for a clean commit, a cancelled one, one that
+repairs a locked working word and one that falls back to staging in its apply
+pass, and 792 for a commit with host reads during its stage pass. This leaves
+a margin of 7 cycles. The gamma apply pass cannot start earlier, because a staging error
+found late in the stage pass must still leave the whole old gamma table in
+force. At the end of the commit ``STATUS.COMMITTED`` is set,
+``STATUS.COMMIT_FAILED`` is cleared, the sequencer gets ``commit_done`` and
+the shadow set is marked for loading at the next grant. At that grant all 124
+shadow words take the reserve in one cycle. The safety manager also pulses
+``ctl.grant`` at a test start, so a test frame is generated with the
+committed set. No commit can complete before the test frame's own grant, and
+that second pulse finds no new set and loads nothing. Tables need no step at
+the grant, because their active copies were written while the pipeline was
+idle and no frame can start before the grant.
 
 A double-bit error in a staging word during the stage pass cancels the
 commit. The pass runs to its end, and then:
 
-* the backup registers take the reserve in one cycle, so they hold the latest
-  committed set again;
+* a restore walk writes every reserve word into the backup RAM, one a cycle
+  (124 cycles), so the backup holds the latest committed set again;
 * the table backups are restored from the active copies, read through
   ``klt_tbl_if`` (273 and 512 transfers in parallel);
 * ``STATUS.COMMIT_FAILED`` is set and ``commit_failed`` is pulsed; the
@@ -170,18 +238,21 @@ commit. The pass runs to its end, and then:
 
 A cancelled commit ends at most 800 cycles after it starts. The shadow, the
 reserve and the active tables are never written by a cancelled commit, so the
-pipeline keeps the whole previous set.
+pipeline keeps the whole previous set. A backup word upset during the restore
+walk before the walk reaches it is rewritten without a report.
 
 A locked working word (see `Lock`_) with a double-bit error does not cancel
 the commit. The stage pass takes the reserve word instead, writes it back
 into the working word and raises ``ECC_STAGING``.
 
 If a backup word shows a double-bit error during the apply pass (an upset
-after the stage pass wrote it), the apply pass uses the staging word at the
-same slot instead. Staging cannot change while ``BUSY`` is set, so this is
-the same content. ``ECC_BACKUP`` is raised. The apply pass rewrites a register
-backup word at once. A table backup word is found later by the scrubber and
-restored from the active copy.
+after the stage pass wrote it), the apply pass uses the working word at the
+same slot instead, which it reads together with the backup word. Staging
+cannot change while ``BUSY`` is set, so this is the same content.
+``ECC_BACKUP`` is raised. The apply pass rewrites a register backup word at
+once. A table backup word is found later by the scrubber and restored from
+the active copy. A working word upset during the apply pass is not used and
+is reported by the scrubber afterwards.
 
 Lock
 ----
@@ -197,14 +268,22 @@ frame.
 Scrubbing
 ---------
 
-The register scrubber visits one slot a cycle, 0 to 123 in turn, and decodes
-the working, backup, reserve and shadow word of that slot. The slot is held
-both as a number and as a one-hot vector, which selects the four words without
-a compare. It pauses during a commit. The table scrubber reads one address of
-every staging and backup bank of both tables, and in the next cycle writes
-back each word that had a single-bit error. It runs only in cycles in which
-the table RAMs have no other user, and it drops a step in which the host
-touched a table RAM.
+The register scrubber visits the slots 0 to 123 in turn. For each slot it
+reads the working and backup words, decodes them in the next cycle, and in
+the write-back step decodes the reserve and shadow words and writes back what
+the table below asks for. A slot takes two cycles, one more when a RAM word is
+written back, and one more for every host access that takes the working RAM,
+so a lap takes at least 248 cycles. The walked slot is held both as a number
+and as a one-hot vector, which selects the reserve and shadow words without a
+compare. The scrubber pauses during a commit, and a commit starts only
+between two of its steps.
+
+The table scrubber reads one address of every staging and backup bank of a
+table, and in the next cycle writes back each word that had a single-bit
+error. When there is nothing to write back it reads the next address in that
+cycle, so a lap takes 273 cycles for shading and 256 for gamma. It runs only
+in cycles in which the table RAMs have no other user, and it drops a step in
+which the host touched a table RAM.
 
 ================  =============================  ===============================
 set               single-bit error               double-bit error
@@ -219,7 +298,9 @@ reserve           written back corrected         ``ECC_BACKUP``; rewritten from
                                                  the backup
 shadow            written back corrected         ``ECC_CONFIG`` (also from the
                                                  shadow decoder); rewritten
-                                                 from the backup
+                                                 from the reserve, or from the
+                                                 backup when the reserve word
+                                                 is bad too
 table staging     written back corrected         ``ECC_STAGING``; stays until
                                                  you rewrite it
 table backup      written back corrected         ``ECC_BACKUP``; the backup of
@@ -237,9 +318,11 @@ unit reads back with ``rerror`` set cannot be restored. It is written into the
 backup with two check bits inverted, so it stays detectable, and
 ``ECC_CONFIG`` is raised.
 
-Every corrected single-bit error is counted once, when it is written back or
-passed on corrected by a commit pass, on the ``corrected`` output of
-``fault``.
+Every corrected single-bit error is counted once, on the ``corrected`` output
+of ``fault``, when the corrected word is written back. The stage pass writes a
+corrected working word back and the apply pass a corrected backup word, so
+the scrubber does not find and count them again. A working word that the host
+rewrote before the scrubber could write it back is not counted.
 
 Where requests meet
 -------------------
@@ -249,11 +332,19 @@ This adds to the table in the interface specification.
 =====================================  ========================================
 requests on one word or resource       outcome
 =====================================  ========================================
-APB write and scrub write on one       the APB write is stored and the scrub
-working word                           write is dropped
+APB write on a working word that the   the APB write is stored and the
+scrubber has read and not yet written  write-back is dropped
+back
+APB access and a scrubber or pass      the APB access takes the working RAM;
+access to the working RAM              the scrubber or the pass waits a cycle
+APB read and a stage pass write-back   the write-back waits; the word the
+                                       pass read in the cycle before is read
+                                       again
+Commit or repair requested during a    the pass starts after the step
+scrub step of the register sets
 Grant shadow load and scrub write on   the grant load is stored
 one shadow word
-Recovery repair and scrub write on     the repair is stored (same content)
+Recovery repair and scrub write on     the repair is stored
 one shadow word
 APB table access and table scrubber    the APB access takes the RAM; the
                                        scrub step is dropped and repeated
@@ -267,27 +358,34 @@ Commit pending during a repair         the commit starts after the repair
 Hardware pass after reset
 -------------------------
 
-After reset every staging and backup word of both tables is written with the
-reset contents (shading gain 0x1000, gamma entry *i* equal to 4 *i*, with
-check bits), 273 cycles for shading and 64 for gamma. Then the active copies
-are written from the backups by an apply pass. ``STATUS.INIT_BUSY`` is set and
-``table_ready`` is low on both table ports until the pass ends, about 800
-cycles after reset. Table accesses and ``CTRL`` writes that set ``COMMIT`` or
-``START`` wait until then, so an accepted write is never overwritten. Register
-accesses are served at once.
+After reset the register block writes both register RAMs with the encoded
+reset values, one slot a cycle (124 cycles). At the same time every staging
+and backup word of both tables is written with the reset contents (shading
+gain 0x1000, gamma entry *i* equal to 4 *i*, with check bits), 273 cycles for
+shading and 256 for gamma. Then the active copies are written from the
+backups by an apply pass. ``STATUS.INIT_BUSY`` is set and ``table_ready`` is
+low on both table ports until the pass ends, 875 cycles after reset as the
+unit testbench measures it. Configuration register accesses wait until the
+register RAMs are written, so an access in the first cycle after reset
+completes about 126 cycles later. Table accesses and ``CTRL`` writes that set
+``COMMIT`` or ``START`` wait until the whole pass ends, so an accepted write
+is never overwritten. Direct registers are served at once.
 
 Recovery repair
 ---------------
 
-When the safety manager starts a recovery it requests a repair. In the first
-cycle of the repair every shadow word whose decoder shows a double-bit error
-takes its backup word. Then the active tables are rewritten from the table
-backups by an apply pass, shading and gamma in parallel, without the staging
-fallback. ``table_ready`` is low during the pass. The repair ends at most 520
-cycles after it starts, or after the end of a commit that was running when it
-was requested. If a backup word has a double-bit error during this pass (a
-second fault), ``ECC_BACKUP`` is raised and ``table_ready`` of that table stays
-low, so no frame uses the table until reset.
+When the safety manager starts a recovery it requests a repair, which starts
+between two scrub steps. In the first cycle of the repair every shadow word
+whose decoder shows a double-bit error takes its reserve word. Then a repair
+walk visits every slot as the scrubber does, so a reserve word with a
+double-bit error is rewritten from the backup and the shadow word from it.
+At the same time the active tables are rewritten from the table backups by an
+apply pass, shading and gamma in parallel, without the staging fallback.
+``table_ready`` is low during the pass. The repair ends when both are done, at
+most 520 cycles after it starts, or after the end of a commit that was running
+when it was requested. If a backup word has a double-bit error during this
+pass (a second fault), ``ECC_BACKUP`` is raised and ``table_ready`` of that
+table stays low, so no frame uses the table until reset.
 
 Fault injection
 ---------------
@@ -310,18 +408,28 @@ For a flip above target 2, ``inj.arm`` is high while ``ARM`` is set, with
 ``double_flip`` set for kind 1 and ``target`` and ``bit_index`` taken from
 ``TARGET`` and ``BIT``. ``ARM`` is cleared at the clock edge that ends the
 cycle in which ``inj_done`` is high, so ``inj.arm`` is low in the next cycle.
-``inj.arm`` is also held low in the cycle after every ``INJ_CTRL`` write. A
+``inj.arm`` is also held low in the cycle after the completing cycle of every
+``INJ_CTRL`` write. A
 unit keeps a spent flag from its flip until ``inj.arm`` falls, and the gap
 clears that flag, so a request written while the previous one is still armed
 or being applied is applied to the next write of its target. An ``INJ_CTRL``
-write in the cycle of an ``inj_done`` is stored, and ``ARM`` then takes the
-written value.
+write whose completing cycle is that of an ``inj_done`` is stored, and
+``ARM`` then takes the written value.
 An ``inj_done`` pulse clears ``ARM`` only while the register block drives
 ``inj.arm``, and a kind 2 or 3 request is cleared only by the safety
 manager's acknowledge. A target that no unit holds is never acknowledged, so
 ``ARM`` stays set until you rewrite ``INJ_CTRL``. ``BIT`` selects the first
 flipped codeword bit of the targets 0 to 2, and a double flip also flips the
 next bit.
+
+A write that arms a flip (``KIND`` 0 or 1) of a listed target whose last
+flipped bit lies at or above the codeword width of that target ends in
+PSLVERR and changes nothing. The widths come from the package constants of
+the stores (``REG_CODE_W``, ``SHD_CODE_W``, ``GAM_CODE_W`` and the widths
+built from ``RAW_W``, ``LIN_W``, ``PIX_W``, ``CD_P1_PIX_W``, ``CD_P2_PIX_W``,
+``CHROMA_SUM_W``, ``AXI_DATA_W`` and ``STATS_SUM_W``), through
+``inj_code_width`` in ``klt_regs_pkg``. The flip mask of the targets 0 to 2
+is decoded bit by bit, so no bit wraps around.
 
 Modules
 -------
@@ -334,11 +442,13 @@ klt_regs          commit control, the hardware pass, repair and restore
                   into ``cfg_out``
 klt_regs_apb      APB decode and access checks, read data, the direct
                   registers, ``CTRL`` requests and the injection routing
-klt_regs_file     the four sets of configuration words, their passes and the
-                  register scrubber
+klt_regs_file     the working and backup RAMs, the reserve and shadow flops,
+                  the hardware pass of the RAMs, the commit passes, the
+                  restore and repair walks and the register scrubber
 klt_regs_table    the staging and backup banks of one table, their passes over
                   the active copy and the table scrubber
-klt_regs_pkg      register map: slot offsets, masks, reset values and the lock
+klt_regs_pkg      register map: slot offsets, masks, reset values, the lock
+                  and the codeword widths of the injection targets
 ================  =============================================================
 
 Ports
@@ -348,7 +458,9 @@ Ports
 port       type                                  function
 =========  ====================================  ================================
 p*         APB4 slave (flat)                     host access, see the interface
-                                                 specification
+                                                 specification; ``prdata``,
+                                                 ``pready`` and ``pslverr``
+                                                 registered
 cfg_out    cfg_t                                 decoded shadow set, registered
 shd_tbl    klt_tbl_if.master, 8 lanes, 30 bits   shading active tables
 gam_tbl    klt_tbl_if.master, 1 lane, 24 bits    gamma active table
@@ -371,6 +483,13 @@ values of the status registers that the safety manager keeps (``STATUS`` run
 and test bits, ``FRAME_COUNT``, ``CORR_COUNT``, ``IRQ_STATUS``,
 ``FAULT_STATUS`` and ``TEST_DROPPED``).
 
+Every output of the register block is driven from a flop. The pulses on
+``start``, ``stop``, ``test_request`` and ``wdg_service`` and the W1C clears
+are high in the completing cycle of their write. ``irq_enable`` and the
+injection requests change in the cycle after it. ``hold`` rises in the cycle
+after the completing cycle of a ``COMMIT`` write, together with
+``STATUS.BUSY``.
+
 Verification
 ------------
 
@@ -382,8 +501,13 @@ model of the sequencer and of both table units. It checks:
   first cycle after reset;
 * the reset values of ``TEST_FRAME`` and the three ``EXPECT`` registers, the
   mask of ``TEST_FRAME``, the ``STATUS`` test bits and ``TEST_DROPPED``;
-* the wait states of register and table accesses, and the wait during the
-  hardware pass;
+* the wait states of direct, configuration and table accesses, reads and
+  writes, and the wait during the hardware pass;
+* a configuration write in the first cycle of the hardware pass, which waits
+  for the register RAMs and persists, and a direct read served during the
+  pass;
+* that no output changes between clock edges while the testbench changes the
+  inputs there;
 * that a table write issued in the first cycles after reset to a word that the
   hardware pass fills late (gamma word 511) waits and then persists;
 * the reset contents of both active tables;
@@ -412,6 +536,18 @@ model of the sequencer and of both table units. It checks:
   spent flag applies the new request exactly once at its next write;
 * ``inj.arm`` low in the cycle after every ``INJ_CTRL`` write, also a rewrite
   of an armed request;
+* ``INJ_CTRL`` with ``BIT`` at the last accepted value and one past it for
+  every listed target, single and double, and the flips at the last bit of a
+  working word landing on exactly those bits;
+* a host write in the cycle in which the scrubber reads the same working word,
+  in its decode step and in its write-back step: the write is stored and no
+  correction is counted;
+* host writes and reads in the cycle in which the stage pass reads a word, a
+  host read against a stage pass write-back (the pass reads its next slot
+  again, and the correction is counted once), and reads in every fifth cycle
+  through the stage pass;
+* double-bit errors in a working word and in a backup word during the stage
+  pass, the apply pass, the restore walk and the scrub;
 * injection requests to the units: the fields of ``inj`` for a single and a
   double flip, ``ARM`` cleared in the cycle after ``inj_done``, ``ARM`` kept
   for a target that no unit holds and for a counter upset that sees a unit's
@@ -427,11 +563,12 @@ Every test runs with the register block checker bound. One run starts from a
 random state of every flop and RAM model.
 
 The formal harness ``formal/regs_atomic.sby`` proves, for a register file of
-four words and by k-induction at depth 4, that the shadow set changes only at
-a grant or a recovery repair, that a grant loads the whole reserve, and that
-only an apply pass writes the reserve. With the register block's rule that a
-grant never meets a pass, the pipeline therefore sees either the whole old or
-the whole new set within a frame. The proof assumes that no word is upset,
+four words with its working and backup RAMs and by k-induction at depth 4,
+that the shadow set changes only at a grant or a recovery repair, that a
+grant loads the whole reserve, and that only an apply pass writes the
+reserve. With the register block's rules that a grant never meets a pass and
+that a pass starts only between scrub steps, the pipeline therefore sees
+either the whole old or the whole new set within a frame. The proof assumes that no word is upset,
 because the SECDED proofs cover the codes. ``klt_regs_chk`` checks the same
 properties as concurrent SVA in every simulation, with upsets allowed where
 they are reported.

@@ -793,6 +793,8 @@ module tb_regs;
         flip_gamma(1'b1, 50, 32'h41);
       end
     join
+    $display("  commit with backup upsets in its apply pass took %0d cycles", cycles);
+    check(cycles <= COMMIT_LIMIT, $sformatf("commit with apply fallbacks took %0d cycles", cycles));
     check(new_faults() [FLT_ECC_BACKUP] && !new_faults() [FLT_ECC_STAGING],
           "apply fallback faults");
     check(gamma_is(50, 24'h77_7888), "gamma word 50 not applied from staging");
@@ -906,6 +908,8 @@ module tb_regs;
     check(new_faults() == '0, "locked working upset reported again after its repair");
     flip_working(slot_lock, 39'h9);
     commit(cycles);
+    $display("  commit with a locked working upset took %0d cycles", cycles);
+    check(cycles <= COMMIT_LIMIT, $sformatf("commit with a locked upset took %0d cycles", cycles));
     pulse_grant();
     check(cfg.geom.bayer == BAYER_GBRG && cfg.safety.lock, "commit with a locked upset");
     read_expect(16'h0718, 32'h1);
