@@ -274,7 +274,7 @@ module klt_regs_apb
   // Ignore pprot and the byte offset
   assign unused_inputs = ^{paddr[1:0], pprot};
 
-  // Start the access in its first cycle without a wait; nothing starts in reset
+  // Start the access in its first cycle without a wait, and none in reset
   assign go = access && !rst && !pready_q && !read_q && !wait_state;
   assign write_ok = go && pwrite && !error;
 
@@ -353,7 +353,7 @@ module klt_regs_apb
   assign pslverr = pslverr_q;
   assign prdata = prdata_q;
 
-  // Register the requests of a direct write; they act in its completing cycle
+  // Register the requests of a direct write, which act in its completing cycle
   assign direct_write = write_ok && kind_q == KIND_DIRECT;
   assign ctrl_write = direct_write && offset_q == ADDR_CTRL;
 

@@ -282,7 +282,7 @@ module klt_regs_file
   assign unused_lock_bits = ^lock_word[REG_W-1:1];
 
   // Step the walk. The host owns the working RAM port in every cycle in which
-  // it asks for it; a pass or the scrubber waits for the next free cycle.
+  // it asks for it, and a pass or the scrubber waits for the next free cycle.
   assign sweeping = mode_q == MODE_IDLE || mode_q == MODE_REPAIR;
   assign last_slot = walk_q == LAST_SLOT;
   assign walk_next = last_slot ? '0 : walk_q + 1'b1;
@@ -524,7 +524,7 @@ module klt_regs_file
     end
   end
 
-  // Next shadow value; a grant load and a repair win over a scrub write
+  // Next shadow value, where a grant load and a repair win over a scrub write
   always_comb begin
     for (int unsigned slot = 0; slot < WORDS; slot++) begin
       shadow_load[slot] = shadow_code[slot];
