@@ -3,6 +3,7 @@
 // RAM contents, by the path of the RAM wrapper's macro
 `define WORK_MEM dut.u_file.u_working.g_macros.g_row[0].g_column[0].u_macro.mem
 `define BACK_MEM dut.u_file.u_backup.g_macros.g_row[0].g_column[0].u_macro.mem
+`define SHD_MEM(b, c, r) dut.u_shading.g_bank[b].c.g_macros.g_row[r].g_column[0].u_macro.mem
 `define GAM_MEM(bank, copy) dut.u_gamma.g_bank[bank].copy.g_macros.g_row[0].g_column[0].u_macro.mem
 
 module tb_regs;
@@ -363,20 +364,28 @@ module tb_regs;
     return 32'(`GAM_MEM(0, u_backup) [address]);
   endfunction
 
-  // Flip bits of a shading staging word of bank 0 or 1 (macro banks)
+  // Flip low bits of a shading word of bank 0 or 1. The banks are tiled as
+  // rows of 64 words by columns of 21 bits, so only the first two rows and the
+  // first column are reached here.
   task automatic flip_shading(bit backup, int unsigned bank, int unsigned address,
                               logic [38:0] mask);
+    logic [20:0] low;
+    int unsigned word;
+    if (mask[38:21] != '0 || address >= 128)
+      $fatal(1, "flip_shading reaches rows 0 and 1, bits 0 to 20");
+    low  = mask[20:0];
+    word = address % 64;
     case ({
-      backup, bank[0]
+      backup, bank[0], address >= 64
     })
-      2'b00:
-      dut.u_shading.g_bank[0].u_staging.g_macros.g_row[0].g_column[0].u_macro.mem[address] ^= mask;
-      2'b01:
-      dut.u_shading.g_bank[1].u_staging.g_macros.g_row[0].g_column[0].u_macro.mem[address] ^= mask;
-      2'b10:
-      dut.u_shading.g_bank[0].u_backup.g_macros.g_row[0].g_column[0].u_macro.mem[address] ^= mask;
-      default:
-      dut.u_shading.g_bank[1].u_backup.g_macros.g_row[0].g_column[0].u_macro.mem[address] ^= mask;
+      3'b000:  `SHD_MEM(0, u_staging, 0) [word] ^= low;
+      3'b001:  `SHD_MEM(0, u_staging, 1) [word] ^= low;
+      3'b010:  `SHD_MEM(1, u_staging, 0) [word] ^= low;
+      3'b011:  `SHD_MEM(1, u_staging, 1) [word] ^= low;
+      3'b100:  `SHD_MEM(0, u_backup, 0) [word] ^= low;
+      3'b101:  `SHD_MEM(0, u_backup, 1) [word] ^= low;
+      3'b110:  `SHD_MEM(1, u_backup, 0) [word] ^= low;
+      default: `SHD_MEM(1, u_backup, 1) [word] ^= low;
     endcase
   endtask
 
