@@ -196,7 +196,7 @@ module klt_review_tb;
           wait (h.last_beat.exists(frame));
           anchor = h.last_beat[frame] + longint'(lag);
           if (upset) begin
-            h.wait_until(longint'(anchor) + offset - 2);
+            h.wait_until(longint'(anchor) + offset - 3);
             h.arm_injection(KIND_COUNTER, TARGET_FRAME_A, 1);
             landed = h.cycle;
             $display(
