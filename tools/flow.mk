@@ -7,3 +7,4 @@ TOOL_VERSIONS := tools/versions.sh
 SYNTH := tools/synth.sh
 PNR := tools/pnr.sh
 GATESIM := tools/gatesim.sh
+SIZE := tools/size.sh

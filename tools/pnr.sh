@@ -30,9 +30,15 @@ libs=(
   "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
   "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
   "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/fakeram7_2048x39.lib"
-  "$lib_dir/fakeregfile_128x64.lib"
 )
+ram_macros=(fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 fakeram7_256x32
+  fakeram7_256x34 fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64)
+for macro in "${ram_macros[@]}"; do
+  libs+=("$lib_dir/$macro.lib")
+done
+for lib in "${libs[@]}"; do
+  [[ -f "$lib" ]] || fail "missing library $lib"
+done
 dont_use=('*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*')
 
 # Expand the nested design lists into plain file names

@@ -27,9 +27,12 @@ libs=(
   "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
   "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
   "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/fakeram7_2048x39.lib"
-  "$lib_dir/fakeregfile_128x64.lib"
 )
+ram_macros=(fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 fakeram7_256x32
+  fakeram7_256x34 fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64)
+for macro in "${ram_macros[@]}"; do
+  libs+=("$lib_dir/$macro.lib")
+done
 for lib in "${libs[@]}"; do
   [[ -f "$lib" ]] || fail "missing library $lib"
 done
@@ -81,6 +84,7 @@ script=$out/synth.tcl
   echo "report_checks -path_count 10 -format end > $out/worst_ends.rpt"
   echo "report_checks -path_count 10 > $out/worst_paths.rpt"
   echo "report_checks -slack_max 0 -path_count 1000000 -format end > $out/failing_ends.rpt"
+  echo "report_checks -from [all_inputs -no_clocks] -to [all_outputs] -path_count 1000000 -format end > $out/through_ends.rpt"
   echo "set out $out"
   cat <<'EOF'
 
@@ -156,7 +160,7 @@ for report in results.rpt cells.rpt memories.rpt estimate.rpt worst_ends.rpt wor
   "$top.v"; do
   [[ -s "$out/$report" ]] || fail "$out/$report is missing or empty"
 done
-for report in failing_ends.rpt failing_groups.txt failing_group_paths.rpt; do
+for report in failing_ends.rpt failing_groups.txt failing_group_paths.rpt through_ends.rpt; do
   [[ -f "$out/$report" ]] || fail "$out/$report is missing"
 done
 
@@ -260,6 +264,26 @@ if failing:
     print(f"  {'worst ps':>10}  {'ends':>5}  {'unit':8}  start -> end")
     for worst, count, start, end in groups:
         print(f"  {worst:10.1f}  {count:5d}  {unit_of(end):8}  {start} -> {end}")
+
+# List the outputs that an input port reaches with no register between them
+through = {}
+for line in open(f"{out}/through_ends.rpt"):
+    line = line.strip()
+    if not line or line.startswith("#") or line == "no path is found":
+        continue
+    found = pattern.match(line)
+    if not found:
+        stop(f"unparsed line in through_ends.rpt: {line}")
+    end, slack, start = found.groups()
+    key = (re.sub(r"\[\d+\]", "[*]", start), re.sub(r"\[\d+\]", "[*]", end))
+    count, worst = through.get(key, (0, None))
+    through[key] = (count + 1, float(slack) if worst is None else min(worst, float(slack)))
+ends = sum(count for count, _ in through.values())
+print(f"synth: {ends} output ports are reached from an input port with no register between them")
+if ends:
+    print(f"  {'worst ps':>10}  {'ends':>5}  start -> end")
+for (start, end), (count, worst) in sorted(through.items(), key=lambda item: item[0][1]):
+    print(f"  {worst:10.1f}  {count:5d}  {start} -> {end}")
 
 print(f"synth: synthesis took {elapsed} s")
 if figures["worst slack"] == "none":
