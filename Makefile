@@ -19,6 +19,7 @@ lint:
 	slang --top $(TOP) -f $(SIM_LIST)
 	@echo "lint: C register header"
 	gcc -fsyntax-only -Wall -Wextra -x c sw/klt_isp_regs.h
+	@scripts/check_format.sh
 
 test:
 	@$(TEST_RUNNER) '$(T)'
@@ -26,9 +27,13 @@ test:
 elab:
 	@$(ELAB_CHECK)
 
-.PHONY: synth
+.PHONY: synth size
 synth:
 	@$(SYNTH)
+
+# Cells and registers by module of one unit, without timing
+size:
+	@$(SIZE) $(U)
 
 .PHONY: pnr gatesim
 pnr:
