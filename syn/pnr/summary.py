@@ -9,23 +9,33 @@ HEADER = re.compile(
     r"^((max|min)_delay/(setup|hold) group \S+|Required Actual|Endpoint\s+Delay\s+Delay\s+Slack|-+)$"
 )
 ENDPOINT = re.compile(r"^(\S+) \(\S+\)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+) \((MET|VIOLATED)\)$")
+THROUGH = re.compile(r"^path (\S+) (\S+) (\S+) (\S+)$")
 
 
 class ReportError(Exception):
     pass
 
 
+def read_slack(text, path, number):
+    if text == "none":
+        return None
+    try:
+        return float(text)
+    except ValueError:
+        raise ReportError(f"{path}:{number}: unparsed slack {text}") from None
+
+
 def read_unit_report(path):
-    """Cells, worst slack per delay and corner, and unrouted nets"""
+    """Cells, worst slack per delay and corner, unrouted nets and port-to-port paths"""
     if not path.is_file():
         raise ReportError(f"missing {path}")
-    figures = {"slack": {}}
+    figures = {"slack": {}, "paths": []}
     section = None
     for number, raw in enumerate(path.read_text().splitlines(), 1):
         line = " ".join(raw.split())
         if not line:
             continue
-        found = re.match(r"^(cells|unrouted) (\d+)$", line)
+        found = re.match(r"^(cells|unrouted|through) (\d+)$", line)
         if found:
             figures[found.group(1)] = int(found.group(2))
             section = None
@@ -37,6 +47,14 @@ def read_unit_report(path):
             continue
         if section and HEADER.match(line):
             continue
+        found = THROUGH.match(line)
+        if found:
+            start, end = found.group(1), found.group(2)
+            setup = read_slack(found.group(3), path, number)
+            hold = read_slack(found.group(4), path, number)
+            figures["paths"].append((start, end, setup, hold))
+            section = None
+            continue
         found = ENDPOINT.match(line)
         if section and found:
             slack = float(found.group(4))
@@ -44,9 +62,11 @@ def read_unit_report(path):
             figures["slack"][section] = slack if worst is None else min(worst, slack)
             continue
         raise ReportError(f"{path}:{number}: unparsed line: {line}")
-    for key in ("cells", "unrouted"):
+    for key in ("cells", "unrouted", "through"):
         if key not in figures:
             raise ReportError(f"{path}: no {key} line")
+    if len(figures["paths"]) != figures["through"]:
+        raise ReportError(f"{path}: {figures['through']} port-to-port paths counted, {len(figures['paths'])} listed")
     for section in SECTIONS:
         if figures["slack"].get(section) is None:
             raise ReportError(f"{path}: no path in section {' '.join(section)}")
@@ -116,7 +136,29 @@ def summarize(out, unit):
         f"{figures['slack'][('min', 'BC')]:>10.1f} {drc:>5} {figures['unrouted']:>9} "
         f"{int(runtime):>8}  {equivalence.split(',')[0]}"
     )
-    return row, problems
+    return row, problems, figures["paths"]
+
+
+def worst(first, second):
+    if first is None:
+        return second
+    if second is None:
+        return first
+    return min(first, second)
+
+
+def group_paths(paths):
+    """Port-to-port paths grouped by start and end bus"""
+    groups = {}
+    for start, end, setup, hold in paths:
+        key = (re.sub(r"\[\d+\]", "[*]", start), re.sub(r"\[\d+\]", "[*]", end))
+        count, worst_setup, worst_hold = groups.get(key, (0, None, None))
+        groups[key] = (count + 1, worst(worst_setup, setup), worst(worst_hold, hold))
+    return sorted(groups.items(), key=lambda item: (item[0][1], item[0][0]))
+
+
+def slack_text(slack):
+    return "-" if slack is None else f"{slack:.1f}"
 
 
 def main():
@@ -126,9 +168,10 @@ def main():
     print(f"{'unit':9} {'cells':>8} {'setup WC':>10} {'hold BC':>10} {'DRC':>5} {'unrouted':>9} "
           f"{'time s':>8}  equivalence")
     failed = []
+    through = {}
     for unit in units:
         try:
-            row, problems = summarize(out, unit)
+            row, problems, paths = summarize(out, unit)
         except ReportError as error:
             print(f"{unit:9} FAIL: {error}{route_note(out, unit)}")
             failed.append(unit)
@@ -136,6 +179,19 @@ def main():
         print(row + ("" if not problems else "  FAIL: " + ", ".join(problems)))
         if problems:
             failed.append(unit)
+        through[unit] = paths
+
+    # List the paths from an input port to an output port
+    with_paths = [unit for unit, paths in through.items() if paths]
+    print(f"pnr: {len(with_paths)} of {len(through)} units have paths from an input port to an "
+          f"output port with no register between them")
+    for unit in with_paths:
+        groups = group_paths(through[unit])
+        print(f"  {unit}: {len(through[unit])} port pairs in {len(groups)} groups, "
+              f"worst setup slack at WC and hold slack at BC in ps")
+        for (start, end), (count, setup, hold) in groups:
+            pairs = "1 pair" if count == 1 else f"{count} pairs"
+            print(f"    {start} -> {end}  {pairs}, setup {slack_text(setup)}, hold {slack_text(hold)}")
     if failed:
         print(f"pnr: {len(failed)} of {len(units)} units fail: {' '.join(failed)}")
         return 1

@@ -40,3 +40,33 @@ foreach net [[ord::get_db_block] getNets] {
 set channel [open $report_file a]
 puts $channel "unrouted $unrouted"
 close $channel
+
+# List every pair of input and output port joined without a register, with
+# the worst setup slack at WC and hold slack at BC of its paths. Each input
+# is searched on its own, so that one output reached from many inputs cannot
+# hide the others behind its path count.
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+set output_count [llength $outputs]
+set pairs [dict create]
+foreach input $inputs {
+  foreach {delay corner} {max WC min BC} {
+    set ends [find_timing_paths -from $input -to $outputs -unconstrained \
+      -path_delay $delay -corner $corner -group_path_count $output_count \
+      -endpoint_path_count 1]
+    foreach end $ends {
+      set key [list [get_full_name [get_property $end startpoint]] \
+        [get_full_name [get_property $end endpoint]]]
+      dict set pairs $key $delay [get_property $end slack]
+    }
+  }
+}
+set channel [open $report_file a]
+puts $channel "through [dict size $pairs]"
+dict for {key slacks} $pairs {
+  lassign $key start end
+  set setup [expr {[dict exists $slacks max] ? [dict get $slacks max] : "none"}]
+  set hold [expr {[dict exists $slacks min] ? [dict get $slacks min] : "none"}]
+  puts $channel "path $start $end $setup $hold"
+}
+close $channel
