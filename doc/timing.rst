@@ -69,8 +69,10 @@ Running synthesis
 You synthesize the full-size design with ``make synth``, which reads
 ``rtl/klt_isp.f`` (top ``klt_isp``) and these constraints. It takes the
 slow-corner NLDM Liberty files of the platform's RVT cells (SS) and the
-Liberty models of the two RAM macros, ``fakeram7_2048x39`` and
-``fakeregfile_128x64``, which stay black boxes. The macro models have one
+Liberty models of the RAM macros that the RAM wrapper can choose, which stay
+black boxes. These are the single-port ``fakeram7`` macros of 64x21, 64x25,
+64x28, 128x64, 256x32, 256x34, 64x256, 256x256 and 2048x39 words and bits,
+and the register file ``fakeregfile_128x64``. The macro models have one
 corner only (0.7 V, 25 C), so paths into and out of the macros are timed
 with their typical figures beside slow-corner cells. Cells that the platform keeps out of synthesis are not used, and every
 register keeps the polarity of its RTL value. Synthesis builds arrays of
@@ -83,7 +85,9 @@ a summary: area, cells, registers, worst and total negative setup slack, the
 slack by the layout estimate of synthesis, the ten worst endpoints with their
 start points, and every failing endpoint grouped by start and end register.
 The worst path of each group is written in full to
-``failing_group_paths.rpt``. The run fails when synthesis does not complete,
+``failing_group_paths.rpt``. The summary also counts the output ports that
+an input port reaches with no register between them, and lists them by bus
+with the input of the worst path and its slack. The run fails when synthesis does not complete,
 a constraint does not apply, a report is missing or cannot be read, or
 either slack is negative.
 
@@ -138,6 +142,64 @@ it in a carry chain of 20 bits. It meets the clock in the last two runs.
 Synthesis draws its cells anew when the text changes, so paths with little
 margin move between runs, and the layout estimate of this tree leaves 5 ps.
 
+Unit size
+---------
+
+You count the cells and registers of one unit with ``make size U=<unit>``
+(``make size U=regs``, for example). It synthesizes the unit's layout
+wrapper from ``syn/pnr/`` with the settings of ``make synth`` but without
+constraints, so the netlist is built for area, and it keeps every module of
+the hierarchy. It prints one line a module, with the variants that
+synthesis makes of a module by parameters merged: the number of instances,
+and the cells, registers (flops and latches) and RAM macros of the module
+itself, summed over its instances and without its submodules. The run fails
+if synthesis does not complete, a report is missing, a line of it cannot be
+read, or the modules do not add up to the totals of synthesis. Its reports
+are in ``build/size/<unit>/``.
+
+The figures are smaller than those of a timed run, because nothing is
+buffered or sized for the clock (the register block has 249,183 cells here
+and 327,262 after routing). They serve to compare two states of the RTL.
+
+The register block measured on the design before its configuration sets and
+gamma banks move into RAM:
+
+===============  =========  ============  ================  =================
+module           instances  cells before  registers before  after
+===============  =========  ============  ================  =================
+klt_ram_sp       32         124,608       33,280            not yet measured
+klt_regs_file    1          89,690        22,189            not yet measured
+klt_secded_dec   162        23,663        0                 not yet measured
+klt_regs_table   2          8,261         1,269             not yet measured
+klt_secded_enc   37         1,498         0                 not yet measured
+klt_regs_apb     1          1,184         109               not yet measured
+klt_regs         1          143           21                not yet measured
+klt_regs_pnr     1          136           0                 not yet measured
+total                       249,183       56,868            not yet measured
+===============  =========  ============  ================  =================
+
+Sixteen of the 32 RAM wrappers hold a ``fakeram7_2048x39`` macro each. The
+others are arrays of at most 4,096 bits, which the wrapper builds from flops,
+and they hold the 33,280 registers of ``klt_ram_sp``.
+
+Every unit on the same tree:
+
+=========  =======  =========  ======
+unit       cells    registers  macros
+=========  =======  =========  ======
+ingress    2,506    411        8
+frontend   10,877   1,605      10
+shading    35,719   6,334      8
+green      14,103   2,813      7
+cdiff      47,160   10,328     23
+color      22,443   3,420      13
+stats      98,318   21,759     8
+dma        51,526   11,743     16
+regs       249,183  56,868     16
+safety     2,860    430        0
+total      534,695  115,711    109
+=========  =======  =========  ======
+
 Running the layout
 ------------------
 
@@ -174,9 +236,11 @@ setting                    value
 platform                   ASAP7, RVT cells
 corners                    WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V,
                            25 C), each timed for setup and hold
-RAM macros                 ``fakeram7_2048x39`` and ``fakeregfile_128x64``,
-                           placed as macros with a 2 um halo; their Liberty
-                           models have one corner and serve both
+RAM macros                 the nine ``fakeram7`` macros named in Running
+                           synthesis and ``fakeregfile_128x64``, LEF and
+                           Liberty as shipped with the platform, placed as
+                           macros with a 2 um halo; their Liberty models have
+                           one corner and serve both
 core utilization           45%, aspect ratio 1, 2 um margin
 placement density          0.60
 clock                      3.0 ns, as constrained above
@@ -198,6 +262,15 @@ is proved equal to the RTL. The summary prints one line a unit: cells
 slack at WC, worst hold slack at BC, DRC violations, unrouted nets, the run
 time of the layout, and the result of the equivalence check. A missing
 report, a missing section or a line that cannot be read fails the unit.
+
+After the table, the summary gives the number of units with a path from an
+input port to an output port that passes no register, and lists each such
+unit with its paths, grouped by input and output bus, with the number of
+port pairs and the worst setup slack at WC and hold slack at BC of each
+group. The routed design is searched from every input port on its own, so
+every pair of ports is found, and each pair is written to
+``6_unit.rpt`` of the unit. Such a path is timed against both port budgets
+at once, and a unit is not failed for having one.
 ``make pnr`` fails if any unit fails. The netlists, layouts and reports stay
 in ``build/pnr/<unit>/``.
 
