@@ -1,10 +1,2 @@
-rtl/common/models/fakeram7_64x21.sv
-rtl/common/models/fakeram7_64x25.sv
-rtl/common/models/fakeram7_64x28.sv
-rtl/common/models/fakeram7_128x64.sv
-rtl/common/models/fakeram7_256x32.sv
-rtl/common/models/fakeram7_256x34.sv
-rtl/common/models/fakeram7_64x256.sv
-rtl/common/models/fakeram7_256x256.sv
-rtl/common/models/fakeram7_2048x39.sv
+-f rtl/common/models/models.f
 -f rtl/klt_isp.f

@@ -5,15 +5,7 @@ rtl/common/klt_pkg.sv
 -v ${FLOW_HOME}/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v
 -v ${FLOW_HOME}/platforms/asap7/verilog/stdcell/asap7sc7p5t_SIMPLE_RVT_TT_201020.v
 -v ${FLOW_HOME}/platforms/asap7/verilog/stdcell/empty.v
-rtl/common/models/fakeram7_64x21.sv
-rtl/common/models/fakeram7_64x25.sv
-rtl/common/models/fakeram7_64x28.sv
-rtl/common/models/fakeram7_128x64.sv
-rtl/common/models/fakeram7_256x32.sv
-rtl/common/models/fakeram7_256x34.sv
-rtl/common/models/fakeram7_64x256.sv
-rtl/common/models/fakeram7_256x256.sv
-rtl/common/models/fakeram7_2048x39.sv
+-f rtl/common/models/models.f
 build/synth/klt_isp.v
 dv/gate/klt_gate_ingress_probe.sv
 dv/gate/klt_gate_bind.sv

@@ -1,13 +1,5 @@
 rtl/common/klt_ram_sp.sv
 rtl/common/klt_ram_1r1w.sv
-rtl/common/models/fakeram7_64x21.sv
-rtl/common/models/fakeram7_64x25.sv
-rtl/common/models/fakeram7_64x28.sv
-rtl/common/models/fakeram7_128x64.sv
-rtl/common/models/fakeram7_256x32.sv
-rtl/common/models/fakeram7_256x34.sv
-rtl/common/models/fakeram7_64x256.sv
-rtl/common/models/fakeram7_256x256.sv
-rtl/common/models/fakeram7_2048x39.sv
+-f rtl/common/models/models.f
 dv/unit/common/tb_ram_case.sv
 dv/unit/common/tb_klt_ram.sv

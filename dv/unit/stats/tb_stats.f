@@ -4,15 +4,7 @@ rtl/common/klt_frame_if.sv
 rtl/common/klt_fault_if.sv
 rtl/common/klt_stats_if.sv
 -f rtl/common/common.f
-rtl/common/models/fakeram7_64x21.sv
-rtl/common/models/fakeram7_64x25.sv
-rtl/common/models/fakeram7_64x28.sv
-rtl/common/models/fakeram7_128x64.sv
-rtl/common/models/fakeram7_256x32.sv
-rtl/common/models/fakeram7_256x34.sv
-rtl/common/models/fakeram7_64x256.sv
-rtl/common/models/fakeram7_256x256.sv
-rtl/common/models/fakeram7_2048x39.sv
+-f rtl/common/models/models.f
 -f rtl/stats/stats.f
 rtl/common/klt_fifo_chk.sv
 rtl/common/klt_fifo_pair_chk.sv
