@@ -230,10 +230,10 @@ module tb_dma;
   frame_t frames[int unsigned];
   logic stats_expected[int unsigned];
 
-  // Record additions from the readout, and the faults pushed with each status
+  // Record additions from the readout and the FIFOs, and the faults pushed with each status
   int unsigned readout_fixed[int unsigned];
   int unsigned fifo_fixed[int unsigned];
-  logic readout_broken[int unsigned];
+  logic record_broken[int unsigned];
   logic [FAULT_W-1:0] pushed_faults[int unsigned];
 
   // Statistics source: banks in frame order, each presented until released
@@ -560,9 +560,14 @@ module tb_dma;
 
   task automatic stream_frame(input frame_t info, input int unsigned stop_row,
                               input logic full_rate);
+    stream_rows(info, 0, stop_row, full_rate);
+  endtask
+
+  task automatic stream_rows(input frame_t info, input int unsigned first_row,
+                             input int unsigned stop_row, input logic full_rate);
     logic [TAG_W-1:0] tag;
     tag = TAG_W'(info.number);
-    for (int unsigned row = 0; row < info.height; row++) begin
+    for (int unsigned row = first_row; row < info.height; row++) begin
       if (row == stop_row) return;
       for (int unsigned pair = 0; pair < info.width / 2; pair++) begin
         logic y_pending;
@@ -684,7 +689,7 @@ module tb_dma;
     end
 
     // Work out the expected status bits and fault flags
-    broken = readout_broken.exists(number) && readout_broken[number];
+    broken = record_broken.exists(number) && record_broken[number];
     expect_stats = info.stats && !expect_aborted;
     stats_crc = expect_stats ? block_crc(number) : 32'b0;
     expect_fail = info.test &&
@@ -921,6 +926,8 @@ module tb_dma;
       "inject": run_inject();
       "readout": run_readout();
       "flush": run_flush();
+      "ecc_owner": run_ecc_owner();
+      "ecc_split": run_ecc_split();
       default: $fatal(1, "unknown mode %s", mode);
     endcase
 
@@ -1001,6 +1008,7 @@ module tb_dma;
     frame_number++;
     wait_records(frame_number);
     flipping = 1'b0;
+    fifo_fixed[info.number] = corrected_total;
     check_frame(info.number, 1'b0, 1'b0);
     $display("[%0d] single flips: %0d corrected, %0d data faults", cycle, corrected_total,
              data_faults);
@@ -1009,8 +1017,9 @@ module tb_dma;
       errors_seen++;
     end
 
-    // A double flip raises the fault, and the sequencer aborts the frame
+    // A double flip raises the fault and marks the frame, and the sequencer aborts it
     info = make_frame(frame_number, 64, 16, FMT_P010, 0);
+    record_broken[info.number] = 1'b1;
     grant_frame(info);
     flip_bits   = 2;
     // Hold the bus so that words wait in the FIFO when they are hit
@@ -1302,7 +1311,7 @@ module tb_dma;
     info = make_frame(frame_number, 64, 16, FMT_NV12, 0);
     info.stats = 1'b1;
     info.error_word = error_word;
-    readout_broken[info.number] = (error_word >= 0);
+    record_broken[info.number] = (error_word >= 0);
     case (error_burst)
       ERROR_FIRST: error_end = (info.stats_base | 255) + 1;
       ERROR_LAST: error_end = info.stats_base + BLOCK_BYTES;
@@ -1415,7 +1424,7 @@ module tb_dma;
     info.test = 1'b1;
     info.stats = stats_on;
     info.error_word = error_word;
-    readout_broken[info.number] = (error_word >= 0);
+    record_broken[info.number] = (error_word >= 0);
     aborted = (stop_row < info.height) || (error_word >= 0);
     frames[info.number] = info;
     prepare_frame(info);
@@ -1479,13 +1488,10 @@ module tb_dma;
     arm_injection(target, double_flip, $urandom_range(HALF_CODE_W - 2));
     grant_frame(info);
 
-    // The recovery after a double flip in a plane FIFO aborts the frame. A
-    // statistics word belongs to a frame that has left the pixel units.
+    // Every flipped word belongs to this frame, which a double flip aborts
     expect_aborted = double_flip;
-    if (target == INJ_DMA_STATS) begin
-      fifo_fixed[info.number] = double_flip ? 0 : 1;
-      readout_broken[info.number] = double_flip;
-    end
+    fifo_fixed[info.number] = double_flip ? 0 : 1;
+    record_broken[info.number] = double_flip;
     if (double_flip && target != INJ_DMA_STATS) begin
       fork
         begin
@@ -1663,6 +1669,233 @@ module tb_dma;
     run_clean(2, 1'b0);
     check_frame(frame_number - 4, 1'b0, 1'b0);
     check_frame(frame_number - 3, 1'b1, 1'b0);
+    check_memory();
+  endtask
+
+  // Flips forced into the W and B order queues at the push of a burst of a chosen frame
+  localparam int unsigned W_ORDER_CODE_W = 8 + RAM_CHECK_W;
+  localparam int unsigned B_ORDER_CODE_W = 3 + RAM_CHECK_W;
+
+  typedef struct {
+    int unsigned owner;
+    logic [15:0] mask;
+  } order_flip_t;
+
+  order_flip_t w_order_requests[$];
+  order_flip_t b_order_requests[$];
+  logic [W_ORDER_CODE_W-1:0] w_order_flip;
+  logic [B_ORDER_CODE_W-1:0] b_order_flip;
+
+  initial begin
+    w_order_flip = '0;
+    b_order_flip = '0;
+    force u_dma.u_write.u_w_order.inject = w_order_flip;
+    force u_dma.u_issue.u_b_order.inject = b_order_flip;
+  end
+
+  // Frame whose plane or statistics bytes hold an address, -1 for none
+  function automatic int owner_of(input longint unsigned addr);
+    foreach (frames[number]) begin
+      frame_t info;
+      info = frames[number];
+      if (addr >= info.y_base && addr < info.y_base + info.y_stride * info.height) return number;
+      if (addr >= info.uv_base && addr < info.uv_base + info.uv_stride * info.height / 2)
+        return number;
+      if (info.stats && addr >= info.stats_base && addr < info.stats_base + BLOCK_BYTES)
+        return number;
+    end
+    return -1;
+  endfunction
+
+  always @(negedge clk) begin
+    w_order_flip = '0;
+    b_order_flip = '0;
+    if (!rst && u_dma.issue && !u_dma.issue_discard) begin
+      int owner;
+      owner = owner_of(longint'(u_dma.u_issue.issue_addr));
+      if (w_order_requests.size() != 0 && owner == int'(w_order_requests[0].owner)) begin
+        w_order_flip = W_ORDER_CODE_W'(w_order_requests[0].mask);
+        $display("[%0d] W order entry of a frame %0d burst flipped with %h", cycle, owner,
+                 w_order_flip);
+        void'(w_order_requests.pop_front());
+      end
+      if (b_order_requests.size() != 0 && owner == int'(b_order_requests[0].owner)) begin
+        b_order_flip = B_ORDER_CODE_W'(b_order_requests[0].mask);
+        $display("[%0d] B order entry of a frame %0d burst flipped with %h", cycle, owner,
+                 b_order_flip);
+        void'(b_order_requests.pop_front());
+      end
+    end
+  end
+
+  function automatic logic [15:0] order_mask(input int unsigned code_w, input logic double_flip);
+    // Flip the two top check bits for a double error, so the entry still reads right
+    if (double_flip) return 16'(3) << (code_w - 2);
+    return 16'(1) << $urandom_range(code_w - 1);
+  endfunction
+
+  function automatic order_flip_t order_request(input int unsigned owner, input int unsigned code_w,
+                                                input logic double_flip);
+    order_flip_t request;
+    request.owner = owner;
+    request.mask  = order_mask(code_w, double_flip);
+    return request;
+  endfunction
+
+  // Arm an injection once a plane FIFO holds this many words
+  task automatic arm_at_count(input inj_target_e target, input logic double_flip,
+                              input int unsigned words);
+    int unsigned plane;
+    plane = (target == INJ_DMA_UV_FIFO) ? 1 : 0;
+    while (u_dma.data_count[plane] < words) @(negedge clk);
+    arm_injection(target, double_flip, $urandom_range(HALF_CODE_W - 2));
+    while (inj.arm) @(negedge clk);
+  endtask
+
+  typedef enum {
+    STORE_Y,
+    STORE_UV,
+    STORE_STATS,
+    STORE_W_ORDER,
+    STORE_B_ORDER
+  } store_e;
+
+  // A double-bit error in a word of a frame whose pixels have all entered
+  // the DMA, with the next frame's descriptor taken: the frame's own record
+  // is aborted with the recovery bit and ECC_DATA, the next one is clean
+  task automatic owner_case(input store_e store);
+    frame_t info;
+    frame_t next;
+    int unsigned before_data;
+    int unsigned waited;
+    info = make_frame(frame_number, 64, 16, FMT_P010, 0);
+    info.stats = 1'b1;
+    record_broken[info.number] = 1'b1;
+    before_data = data_faults;
+    bus_stalled = 1'b1;
+    grant_frame(info);
+    fork
+      if (store == STORE_Y) arm_at_count(INJ_DMA_Y_FIFO, 1'b1, 64);
+      if (store == STORE_UV) arm_at_count(INJ_DMA_UV_FIFO, 1'b1, 32);
+    join_none
+    stream_frame(info, info.height, 1'b0);
+    push_status(info.number, 1'b0);
+    frame_number++;
+    next = make_frame(frame_number, 64, 16, FMT_NV12, 0);
+    next.stats = 1'b1;
+    grant_frame(next);
+    if (data_faults != before_data) begin
+      $error("%s: ECC_DATA before the flipped word was read", store.name());
+      errors_seen++;
+    end
+    case (store)
+      STORE_STATS: arm_injection(INJ_DMA_STATS, 1'b1, $urandom_range(HALF_CODE_W - 2));
+      STORE_W_ORDER: w_order_requests.push_back(order_request(info.number, W_ORDER_CODE_W, 1'b1));
+      STORE_B_ORDER: b_order_requests.push_back(order_request(info.number, B_ORDER_CODE_W, 1'b1));
+      default: ;
+    endcase
+    $display("[%0d] frame %0d in the DMA, frame %0d queued, bus released", cycle, info.number,
+             next.number);
+    bus_stalled = 1'b0;
+    waited = 0;
+    while (data_faults == before_data && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (data_faults == before_data) begin
+      $error("%s: double flip raised no ECC_DATA", store.name());
+      errors_seen++;
+    end
+    stream_frame(next, next.height, 1'b0);
+    push_status(next.number, 1'b0);
+    frame_number++;
+    wait_records(frame_number);
+    check_frame(info.number, 1'b1, 1'b0);
+    check_frame(next.number, 1'b0, 1'b0);
+    $display("[%0d] %s double flip: frame %0d aborted with ECC_DATA, frame %0d clean", cycle,
+             store.name(), info.number, next.number);
+  endtask
+
+  task automatic run_ecc_owner();
+    stats_percent = 100;
+    run_clean(1, 1'b0);
+    for (int store = STORE_Y; store <= STORE_B_ORDER; store++) begin
+      owner_case(store_e'(store));
+      run_clean(1, 1'b0);
+    end
+    check_memory();
+  endtask
+
+  // One corrected flip in each DMA FIFO for each of two frames whose words
+  // are in the FIFOs together; each record counts its own
+  task automatic run_ecc_split();
+    frame_t info;
+    frame_t next;
+    int unsigned before_fixed;
+    stats_percent = 100;
+    run_clean(1, 1'b0);
+    before_fixed = corrected_total;
+    info = make_frame(frame_number, 64, 16, FMT_P010, 0);
+    info.stats = 1'b1;
+    bus_stalled = 1'b1;
+    grant_frame(info);
+    fork
+      begin
+        arm_at_count(INJ_DMA_Y_FIFO, 1'b0, 40);
+        arm_at_count(INJ_DMA_UV_FIFO, 1'b0, 20);
+      end
+    join_none
+    stream_frame(info, info.height, 1'b0);
+    push_status(info.number, 1'b0);
+    frame_number++;
+    next = make_frame(frame_number, 64, 16, FMT_P010, 0);
+    next.stats = 1'b1;
+    grant_frame(next);
+    fork
+      begin
+        arm_injection(INJ_DMA_Y_FIFO, 1'b0, $urandom_range(HALF_CODE_W - 1));
+        while (inj.arm) @(negedge clk);
+        arm_injection(INJ_DMA_UV_FIFO, 1'b0, $urandom_range(HALF_CODE_W - 1));
+        while (inj.arm) @(negedge clk);
+      end
+    join_none
+    stream_rows(next, 0, 4, 1'b0);
+    if (inj.arm) begin
+      $error("flips for frame %0d not applied while its first rows entered", next.number);
+      errors_seen++;
+    end
+    fifo_fixed[info.number] = 5;
+    fifo_fixed[next.number] = 5;
+    w_order_requests.push_back(order_request(info.number, W_ORDER_CODE_W, 1'b0));
+    w_order_requests.push_back(order_request(next.number, W_ORDER_CODE_W, 1'b0));
+    b_order_requests.push_back(order_request(next.number, B_ORDER_CODE_W, 1'b0));
+    b_order_requests.push_front(order_request(info.number, B_ORDER_CODE_W, 1'b0));
+    arm_injection(INJ_DMA_STATS, 1'b0, $urandom_range(HALF_CODE_W - 1));
+    $display("[%0d] words of frames %0d and %0d in the FIFOs, bus released", cycle, info.number,
+             next.number);
+    bus_stalled = 1'b0;
+    fork
+      begin
+        while (records_done <= info.number) @(negedge clk);
+        while (inj.arm) @(negedge clk);
+        arm_injection(INJ_DMA_STATS, 1'b0, $urandom_range(HALF_CODE_W - 1));
+      end
+    join_none
+    stream_rows(next, 4, next.height, 1'b0);
+    push_status(next.number, 1'b0);
+    frame_number++;
+    wait_records(frame_number);
+    check_frame(info.number, 1'b0, 1'b0);
+    check_frame(next.number, 1'b0, 1'b0);
+    if (corrected_total - before_fixed != 10 || w_order_requests.size() != 0
+        || b_order_requests.size() != 0 || inj.arm) begin
+      $error("%0d corrections reported for 10 flips, %0d W and %0d B order flips not applied",
+             corrected_total - before_fixed, w_order_requests.size(), b_order_requests.size());
+      errors_seen++;
+    end
+    $display("[%0d] frames %0d and %0d: five corrections each, %0d in all", cycle, info.number,
+             next.number, corrected_total - before_fixed);
+    run_clean(1, 1'b0);
     check_memory();
   endtask
 

@@ -304,6 +304,18 @@ module tb_safety;
     check(fault_p && !fault_n && cycle - start_cycle + 1 <= limit, "fault pair latency");
   endtask
 
+  // Report corrections from one unit in one cycle
+  task automatic report_corrections(input int unsigned unit, input int unsigned count);
+    @(negedge clk);
+    unit_corrected[unit] = CORR_W'(count);
+    @(negedge clk);
+    unit_corrected[unit] = '0;
+  endtask
+
+  function automatic bit status_push_now();
+    return dut.status_push;
+  endfunction
+
   // Offer a SOF and wait for its grant
   task automatic offer_frame(output bit granted, input int unsigned limit = 200);
     int unsigned mark;
@@ -1000,6 +1012,73 @@ module tb_safety;
     dma_done(tag, 1'b0);
     offer_frame(granted, 50);
     check(!granted, "grant after stop");
+
+    // Corrections between frames, in flight, at a grant and at a frame end.
+    // Units 6 and 8 (the DMA and the statistics readout) place their own
+    // corrections in records, so only CORR_COUNT takes theirs.
+    $display("test: correction accumulator");
+    pulse(start);
+    clean_frame();
+    begin
+      logic [31:0] corr_before;
+      logic [TAG_W-1:0] first_tag;
+      corr_before = ctl.corr_count;
+      wait_cycles(5);
+      report_corrections(1, 2);
+      report_corrections(6, 5);
+      report_corrections(8, 1);
+      wait_cycles(5);
+
+      // Report one in the grant cycle
+      mark = status_count;
+      @(negedge clk);
+      sof_waiting = 1'b1;
+      unit_corrected[1] = CORR_W'(1);
+      #0.1 check(seq.grant, "grant not in the cycle of the report");
+      @(negedge clk);
+      sof_waiting = 1'b0;
+      unit_corrected[1] = '0;
+      first_tag = dut.tag_q;
+      run_lines(0, 3);
+      report_corrections(6, 4);
+      report_corrections(8, 2);
+
+      // Report one in the cycle before the frame end and seven in its cycle
+      @(negedge clk);
+      frame_end = 1'b1;
+      @(negedge clk);
+      frame_end = 1'b0;
+      repeat (20) @(negedge clk);
+      unit_corrected[1] = CORR_W'(1);
+      @(negedge clk);
+      unit_idle = '1;
+      unit_corrected[1] = CORR_W'(7);
+      #0.1 check(status_push_now(), "frame end not in the cycle of the report");
+      @(negedge clk);
+      unit_corrected[1] = '0;
+      lines = '0;
+      wait_cycles(3);
+      check(
+          status_count == mark + 1 && last_status_tag == first_tag &&
+            last_status_corrected == 32'd7,
+          $sformatf(
+          "record of the frame: %0d corrections, expected 2 between frames, 1 at the grant, 3 in flight and 1 before the end",
+          last_status_corrected
+          ));
+      dma_done(first_tag, 1'b0);
+
+      // The report of the end cycle goes to the next frame granted
+      clean_frame();
+      check(last_status_corrected == 32'd7, $sformatf(
+            "record of the next frame: %0d corrections, expected the 7 of the end cycle",
+            last_status_corrected
+            ));
+      wait_cycles(3);
+      check(ctl.corr_count == corr_before + 32'd26, $sformatf(
+            "CORR_COUNT grew by %0d, expected 26", ctl.corr_count - corr_before));
+    end
+    pulse(stop);
+    wait_cycles(5);
 
     // Reset in the middle of a frame, then start again
     $display("test: reset during a frame");
