@@ -147,10 +147,10 @@ passed, needs no action here; the DMA marks that frame's record. The ingress
 handles the rest of a malformed frame itself, so a malformed frame gets no
 ``seq.drop``.
 
-The status record carries the frame's tag, the number of corrected single-bit
-errors reported between its grant and its end (saturating at
-``0xFFFF_FFFF``) and the fault bits raised in that time. Records wait in a
-two-entry queue until the DMA takes them with ``status_ready``.
+The status record carries the frame's tag, the frame's correction count
+(see `Correction count`_) and the fault bits raised between its grant and
+its end. Records wait in a two-entry queue until the DMA takes them with
+``status_ready``.
 
 ``frame_done`` pulses in the cycle in which a normal end pushes its record.
 It tells the statistics unit that the frame's bank may be handed to the DMA.
@@ -162,6 +162,33 @@ the flush, also when the bank was already complete.
 controlled by ``seq.drop`` and ``seq.restart`` and the DMA by ``desc.abort``,
 so neither may take ``flush`` on its ``frame`` port: a flush would empty the
 elastic buffer and lose a SOF that is already buffered.
+
+Correction count
+~~~~~~~~~~~~~~~~
+
+The manager keeps one correction count for the status records, saturating at
+``0xFFFF_FFFF``. It adds the reports of every unit except those marked in
+the parameter ``RECORDED_UNITS``: the DMA and the statistics unit, whose
+corrections the DMA counts in the record of the frame that the corrected
+word belongs to (see :doc:`dma`). ``CORR_COUNT`` takes the reports of every
+unit.
+
+The summed reports are registered once, so a report counts from the cycle
+after the unit makes it. The count also runs while no frame is in flight and
+restarts only after a frame end. The status record of a frame takes the
+count with the report registered in the cycle of the end, and the count
+starts from 0 in the next cycle. A grant does not clear it, so corrections
+made between frames go to the next frame granted.
+
+=================================================  ============================
+correction reported by a unit                      counted in the record of
+=================================================  ============================
+while a frame is in flight                         that frame
+while no frame is in flight                        the next frame granted
+in the cycle of a grant                            the granted frame
+in the cycle before a frame end                    the ending frame
+in the cycle of a frame end                        the next frame granted
+=================================================  ============================
 
 Recovery
 --------
@@ -311,7 +338,9 @@ irq             logic                              level interrupt
 ==============  =================================  ==============================
 
 The parameters ``PIPE_UNITS`` and ``FAULT_UNITS`` set the widths (7 and 9
-in ``klt_isp``, also the defaults). ``unit_idle`` carries the ``frame.idle``
+in ``klt_isp``, also the defaults). ``RECORDED_UNITS`` has one bit a unit of
+``unit_corrected`` and defaults to bits 6 and 8, the DMA and the statistics
+unit in ``klt_isp``. ``unit_idle`` carries the ``frame.idle``
 of the pixel units from the ingress to the colour unit in bits 0 to 5 and
 that of the statistics unit in bit 6. The statistics unit holds its idle low
 until the bank that the next frame will fill has been read out, so the grant
@@ -331,6 +360,10 @@ ingress, the DMA, the pixel units and the register block. It checks:
 * the grant conditions one at a time (busy units, a commit hold, a missing
   ``desc_ready``) and the descriptor contents;
 * a normal frame end with its status record;
+* corrections reported between frames, in flight, in the cycle of a grant,
+  in the cycle before a frame end and in the cycle of the end, each counted
+  in the record of the table in `Correction count`_, and corrections of the
+  DMA and the statistics unit counted in ``CORR_COUNT`` only;
 * a malformed frame and a bus error abort, with flush, drop, abort tag and
   record;
 * recovery from each recovery-class fault, with the bound on

@@ -3,8 +3,11 @@
 module klt_safety
   import klt_pkg::*;
 #(
-    parameter int unsigned PIPE_UNITS  = 7,
-    parameter int unsigned FAULT_UNITS = 9
+    parameter int unsigned                   PIPE_UNITS     = 7,
+    parameter int unsigned                   FAULT_UNITS    = 9,
+    // Units that count their own corrections in the frame records (the DMA
+    // and the statistics readout in klt_isp)
+    parameter logic        [FAULT_UNITS-1:0] RECORDED_UNITS = FAULT_UNITS'(9'b1_0100_0000)
 ) (
     input  logic                                            clk,
     input  logic                                            rst,
@@ -73,6 +76,8 @@ module klt_safety
   logic [31:0] corr_count_q;
   logic [CORR_SUM_W-1:0] corrected_sum;
   logic [CORR_SUM_W-1:0] corrected_q;
+  logic [CORR_SUM_W-1:0] pipe_sum;
+  logic [CORR_SUM_W-1:0] pipe_corrected_q;
   logic [31:0] frame_corrected_end;
 
   // Test frame request
@@ -107,8 +112,12 @@ module klt_safety
       detect_d |= unit_fault[unit];
     end
     corrected_sum = '0;
+    pipe_sum = '0;
     for (int unsigned unit = 0; unit < FAULT_UNITS; unit++) begin
       corrected_sum += CORR_SUM_W'(unit_corrected[unit]);
+      if (!RECORDED_UNITS[unit]) begin
+        pipe_sum += CORR_SUM_W'(unit_corrected[unit]);
+      end
     end
   end
 
@@ -282,22 +291,25 @@ module klt_safety
   // Count corrections and faults of the frame. The summed reports are
   // registered first, because they come straight from the decoders of
   // every unit; the record still takes the reports of its last cycle.
-  assign frame_corrected_end = (frame_corrected_q > ~32'(corrected_q)) ? '1 :
-      frame_corrected_q + 32'(corrected_q);
+  // Corrections keep counting between frames and go to the next frame
+  // granted, so the count restarts only after a frame end.
+  assign frame_corrected_end = (frame_corrected_q > ~32'(pipe_corrected_q)) ? '1 :
+      frame_corrected_q + 32'(pipe_corrected_q);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       corrected_q <= '0;
+      pipe_corrected_q <= '0;
       frame_corrected_q <= '0;
       frame_faults_q <= '0;
       corr_count_q <= '0;
     end else begin
       corrected_q <= corrected_sum;
+      pipe_corrected_q <= pipe_sum;
+      frame_corrected_q <= end_frame ? '0 : frame_corrected_end;
       if (grant) begin
-        frame_corrected_q <= '0;
         frame_faults_q <= '0;
       end else if (frame_active_q) begin
-        frame_corrected_q <= frame_corrected_end;
         frame_faults_q <= frame_faults_q | detect_q;
       end
       corr_count_q <= (corr_count_q > ~32'(corrected_q)) ? '1 : corr_count_q + 32'(corrected_q);
