@@ -135,7 +135,8 @@ for three cycles from each release, so it may fall up to two cycles after
 The corrections reported with each word on ``rd_corrected`` are added to the
 frame's corrected-error count, as are the corrections of the statistics FIFO.
 This holds for every word that arrives, also after the block has been
-stopped, because the statistics unit counts them all in ``CORR_COUNT``.
+stopped, because the statistics unit counts them all in ``CORR_COUNT``. The
+safety manager leaves the statistics unit's reports out of its own count.
 
 The block is stopped, and the frame's record marked aborted, when:
 
@@ -143,12 +144,10 @@ The block is stopped, and the frame's record marked aborted, when:
   every later one are not pushed;
 * the frame is aborted during the readout (a SLVERR or DECERR on one of its
   bursts, or ``abort`` with its tag);
-* a double-bit error is read from the statistics FIFO. The frame has left the
-  pixel units, so the recovery that follows would not abort it.
+* a double-bit error is read from the statistics FIFO or from any other DMA
+  store for this frame (see `Errors and injection`_).
 
-For the two double-bit errors the record also gets the recovery bit and
-``FLT_ECC_DATA`` in its fault word, because ``FLT_ECC_DATA`` starts a
-recovery. A stopped block issues no further burst. The bursts already
+A stopped block issues no further burst. The bursts already
 granted are sent in full and stay written, the bank is released once no
 read is in flight, and the words left in the FIFO are then cleared.
 
@@ -182,15 +181,14 @@ mod 16)`` with the layout of the interface specification. The status word is:
 bit   set when
 ====  =================================================================
 0     the frame was aborted (``abort`` of its tag, ``status_aborted``, a
-      SLVERR or DECERR on one of its bursts, or a stopped statistics
-      block)
+      SLVERR or DECERR on one of its bursts, or a double-bit error in one
+      of its words)
 1     a SLVERR or DECERR was returned for one of the frame's plane or
       statistics bursts
 2     ``status_faults`` has ``FLT_MALFORMED``
 3     the fault word has one of ``FLT_EB_OVERFLOW``, ``FLT_ECC_DATA``,
       ``FLT_ECC_CONFIG``, ``FLT_PROGRESS`` or ``FLT_COUNTER`` (the frame
-      went through recovery, or its statistics readout had a double-bit
-      error)
+      went through recovery, or one of its words had a double-bit error)
 4     all 256 words of the statistics block were sent and every
       statistics burst was answered OKAY
 5     the descriptor had ``desc_test`` (a test frame)
@@ -207,10 +205,14 @@ pulses no ``FLT_TEST_FRAME``, because the fault that aborted it has already
 been raised.
 
 The corrected-error count of the record is ``status_corrected`` plus the
-corrections of the statistics readout, saturating at 2\ :sup:`32` - 1. The
-fault word is ``status_faults`` with ``FLT_BUS_ERROR`` and
-``FLT_BUS_TIMEOUT`` added when the DMA raised them for the frame's bursts,
-and ``FLT_ECC_DATA`` added after a double-bit error in the readout.
+corrections of the frame's own words in the DMA (see `Errors and
+injection`_), saturating at 2\ :sup:`32` - 1. The fault word is
+``status_faults`` with ``FLT_BUS_ERROR`` and ``FLT_BUS_TIMEOUT`` added when
+the DMA raised them for the frame's bursts, and ``FLT_ECC_DATA`` added after
+a double-bit error in one of the frame's words. The beats are assembled as
+they are sent, so a correction or error found in the record burst's own W
+order entry still reaches them, together with the aborted and recovery bits
+(and bit 6 for a test frame) that a double-bit error brings.
 The CRC words are those of the bytes that entered the FIFOs for the frame, so
 for an aborted frame they cover only the data received before the abort (0,
 the CRC of no bytes, when none was received). Word ``0x1C`` is the block's
@@ -273,12 +275,38 @@ presented does not hold them low.
 Errors and injection
 --------------------
 
-The FIFO words and queue entries carry SECDED. A corrected single-bit error is
-counted in ``fault.corrected``, and one in the statistics FIFO is also added
-to the record of the frame being read out. A double-bit error raises
-``FLT_ECC_DATA``, and the word is sent as read. The recovery that follows
-aborts the frame in flight, and a bad statistics word also stops its block
-(see `Statistics block`_).
+The FIFO words and queue entries carry SECDED. Every corrected single-bit
+error is counted in ``fault.corrected`` and in the record of the frame that
+the word belongs to. Each frame's DMA count starts at 0 when its descriptor
+is taken. A double-bit error raises ``FLT_ECC_DATA`` and the word is used as
+read, but its frame is marked aborted at once, as by a bus error: its
+remaining bursts are dropped with their words, the bursts already granted
+are sent and answered, and its record gets the recovery bit and
+``FLT_ECC_DATA``. A bad statistics word also stops the block (see
+`Statistics block`_). The recovery that follows aborts the frame then in
+flight, which may be a later one.
+
+===========================  ==================================================
+store                        frame of a word
+===========================  ==================================================
+Y and UV data FIFOs          words leave in frame order, so the plane counts
+                             the words it holds for each slot, and the head
+                             word belongs to the older slot that still holds
+                             words
+Y and UV burst queues        the slot field of the head entry
+statistics FIFO and the      the frame being read out (the record frame)
+bank readout
+W order queue                the slot field of the head entry
+response order queue         the slot field of the head entry. The entry of a
+                             record burst is read after that record has been
+                             sent: its correction goes to the next frame in
+                             descriptor order (the other slot if it is in
+                             use, otherwise the next descriptor taken), and
+                             its double-bit error marks no record.
+===========================  ==================================================
+
+An entry with a double-bit error is attributed by its slot field as read,
+which a double flip may have changed.
 
 Each data FIFO has a ``klt_inj_mask`` at the ``inject`` port of its low half,
 so the flip lands in the first codeword (72 bits) of the next word written.
@@ -329,7 +357,10 @@ The unit testbench (``tb_dma``) drives both inputs the way the colour unit
 does and checks every plane and block byte of every clean frame and every word
 of every record against values it computes itself (zlib CRC-32 included). The
 expected corrected-error count is the status count plus the corrections that
-its statistics source reported with the words read. The samples come from a
+its statistics source reported with the words read and the flips that it made
+in the frame's FIFO words and queue entries. The W order and response order
+queues have no injection target, so the testbench forces the flips into
+their ``inject`` ports at the push of a burst of the chosen frame. The samples come from a
 hash of frame, plane, row and column, so the testbench knows a frame's CRCs
 before it streams it. Its memory model drops ``awready`` and ``wready`` on 25%
 of cycles, answers after 1 to 300 cycles (700 in one test), accepts W ahead of
@@ -360,9 +391,18 @@ dma_reset           reset in mid-frame, a descriptor and the first beat
                     waiting at the end of reset, then clean frames
 dma_rand_init       the clean run from a random state of every flop and RAM
 dma_ecc             single-bit flips in the Y FIFO words while a frame
-                    passes (memory exact, corrections counted, no fault),
-                    then double-bit flips (``FLT_ECC_DATA``), the abort that
-                    follows and clean frames
+                    passes (memory exact, every correction counted in the
+                    record, no fault), then double-bit flips
+                    (``FLT_ECC_DATA``, the record aborted with the recovery
+                    bit), the abort that follows and clean frames
+dma_ecc_owner       a double flip in a Y, UV and statistics FIFO word and in
+                    a W order and response order entry of a frame whose
+                    pixels have all entered the DMA, with the next frame's
+                    descriptor taken: that frame's record aborted with the
+                    recovery bit and ``FLT_ECC_DATA``, the next one clean
+dma_ecc_split       one corrected flip in each DMA FIFO and queue for each
+                    of two frames whose words are held together, each
+                    counted once in its own record
 dma_stats           frames with statistics on, off and mixed at random
                     bases: block bytes, record CRC, status bit 4, readout
                     corrections in the record, bank released unread and no
@@ -380,12 +420,11 @@ dma_test_frame      test frames that match with and without statistics,
                     ``FLT_TEST_FRAME`` pulse per record that differs and is
                     not aborted
 dma_inject          single and double flips injected into the Y, UV and
-                    statistics FIFOs (exactly one correction and memory
-                    exact, or ``FLT_ECC_DATA`` and an aborted record), a
-                    statistics FIFO correction counted in the record and a
-                    statistics FIFO double flip giving the recovery bit and
-                    ``FLT_ECC_DATA`` in it, and a target of another unit
-                    left armed
+                    statistics FIFOs (exactly one correction, counted in the
+                    record, and memory exact, or ``FLT_ECC_DATA`` and a
+                    record aborted with the recovery bit and
+                    ``FLT_ECC_DATA``), and a target of another unit left
+                    armed
 dma_readout         corrections on every word read, with a bank read error,
                     statistics FIFO flips and test frames
 dma_flush           an abort with the flush while the input is held: a SOF

@@ -226,14 +226,12 @@ Status bit 4 of the record says that the block was written and every burst
 of it was answered OKAY, and word ``0x1C`` of the record then holds the
 CRC-32 of the block's 4,096 bytes.
 
-The block is read out of its bank after the frame has ended. A single-bit
-error corrected in that readout is counted in ``CORR_COUNT`` and in the
-frame's own record. A double-bit error raises ``ECC_DATA`` and a recovery,
-as any uncorrectable error in a data store does, and ends the block early:
-the bursts issued before the error stay written, no further statistics
-burst is issued, and the frame's record is marked aborted, with the
-recovery bit and ``ECC_DATA`` in its fault flags. The block of such a frame
-is incomplete, and only the record says so.
+The block is read out of its bank after the frame has ended, and its
+corrections and double-bit errors belong to that frame (see `Corrections and
+errors in the record`_). A double-bit error ends the block early: the
+bursts issued before the error stay written and no further statistics burst
+is issued. The block of such a frame is incomplete, and only the record
+says so.
 
 Metadata record
 ~~~~~~~~~~~~~~~
@@ -250,12 +248,11 @@ offset  content (32-bit little-endian words)
         frame, [6] test frame failed
 0x08    CRC-32 of the Y plane (not defined if aborted)
 0x0C    CRC-32 of the UV plane (not defined if aborted)
-0x10    corrected-error count of the frame (single-bit errors
-        corrected between this frame's grant and its end, and
-        in the readout of its statistics block)
+0x10    corrected-error count of the frame (see `Corrections
+        and errors in the record`_)
 0x14    fault flags: the fault status bits raised between this
         frame's grant and its end, and ``ECC_DATA`` after a
-        double-bit error in its statistics readout
+        double-bit error in one of its words in the DMA
 0x18    width [11:0] and height [27:16] of the committed
         geometry of the frame, also when it was malformed
 0x1C    CRC-32 of the statistics block when status bit 4 is
@@ -265,6 +262,46 @@ offset  content (32-bit little-endian words)
 The record's status is taken from the responses of the frame's own bursts: a
 SLVERR or DECERR on any of them sets aborted and bus error. A record whose
 write itself gets an error response is not retried; the bus fault is raised.
+
+Corrections and errors in the record
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every corrected single-bit error is counted once in ``CORR_COUNT`` and once
+in exactly one record. Which record depends on where the word is stored:
+
+=====================================  ========================================
+store of the corrected word            record that counts it
+=====================================  ========================================
+a DMA store: the Y, UV and statistics  the frame whose data or burst the word
+FIFOs, the burst queues, the W order   carries
+and response order queues, and the
+statistics zone bank as the DMA reads
+it out
+any other store: the elastic buffer,   the frame in flight in the pixel units
+the line buffers, the chroma row, the  when the error is corrected, or, when no
+shadow registers, the active tables,   frame is in flight, the next frame
+the working, backup and reserve sets,  granted
+table staging and its backup, also
+when the scrubber finds the error
+between frames
+=====================================  ========================================
+
+The response-order entry of a record burst is read only after that record
+has been written, so a correction in it is counted in the record of the next
+frame in grant order. The outcome of a correction in the cycle of a grant or
+of a frame end is given in `Where requests meet`_.
+
+A double-bit error in a DMA store belongs to the frame whose data or burst
+the word carries, as a bus error does. The DMA issues none of that frame's
+remaining bursts, drops its remaining words, completes the bursts already
+issued and writes its record with the aborted and recovery bits and
+``ECC_DATA`` in its fault flags. The frame may already have left the pixel
+units. ``ECC_DATA`` is raised as for any other store (see `Fault pair`_) and
+starts a recovery, which aborts the frame then in flight in the pixel units,
+so a later frame that is already granted also gets an aborted record with
+the recovery bit. A frame not yet granted is not affected. A double-bit
+error in the response-order entry of a record burst marks no record,
+because that record has already been written.
 
 APB4 slave
 ----------
@@ -477,6 +514,11 @@ TEST and STOP in one write              STOP wins; the write never ends in
 INJ_CTRL write and the clear of ARM by  the write is stored, and the request
 an applied injection in one cycle       it arms is applied to the next write
                                         of its target
+A corrected error outside the DMA and   counted in the granted frame's record
+a grant in one cycle
+A corrected error outside the DMA and   counted in the record of the next frame
+a frame end in one cycle                granted; one corrected a cycle earlier
+                                        is counted in the ending frame's record
 COMMIT and START in one write           the commit is taken first; START is
                                         accepted if a commit has completed
                                         before, otherwise the write ends in
@@ -534,7 +576,9 @@ Recovery
 Recovery is started by an elastic buffer overflow, a double-bit error in a
 line buffer, FIFO, elastic buffer, shadow register or active table, a
 progress timeout or a counter mismatch. It flushes every pixel unit in one
-cycle, empties the elastic buffer, aborts the frame at the DMA, repairs the
+cycle, empties the elastic buffer, aborts the frame in flight at the DMA
+(a double-bit error in a DMA store has already aborted the frame of the word
+as well, see `Corrections and errors in the record`_), repairs the
 committed set from the backup where needed and has the ingress wait for the
 first SOF that arrives at its input after the flush. ``STATUS.RECOVERING`` is
 set meanwhile. Recovery returns to run within a bound given in the safety
@@ -668,8 +712,9 @@ bit    name             cause
                         or the test frame was aborted
 =====  ===============  =====================================================
 
-Single-bit errors are corrected and counted in ``CORR_COUNT`` and in the
-frame's record; they raise no fault.
+Single-bit errors are corrected and counted in ``CORR_COUNT`` and in one
+frame's record (see `Corrections and errors in the record`_). They raise no
+fault.
 
 Fault pair
 ~~~~~~~~~~

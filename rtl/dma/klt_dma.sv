@@ -7,7 +7,9 @@ module klt_dma
     parameter int unsigned FIFO_DEPTH  = DMA_FIFO_DEPTH,
     parameter int unsigned BURST_DEPTH = DMA_BURST_DEPTH,
     parameter int unsigned STATS_DEPTH = 32,
-    parameter int unsigned ORDER_DEPTH = 32
+    parameter int unsigned ORDER_DEPTH = 32,
+    // A shorter statistics block serves the formal proof only
+    parameter int unsigned BLOCK_WORDS = STATS_WORDS
 ) (
     input  logic                              clk,
     input  logic                              rst,
@@ -44,41 +46,44 @@ module klt_dma
   localparam int unsigned STATS_COUNT_W = $clog2(STATS_DEPTH + 1);
 
   // Frame slots
-  slot_cfg_t [   DMA_SLOTS-1:0]                       slot_cfg;
-  slot_cfg_t                                          input_cfg;
-  logic      [   DMA_SLOTS-1:0]                       used;
-  logic      [   DMA_SLOTS-1:0]                       aborted;
-  logic      [   DMA_SLOTS-1:0]                       bus_failed;
-  logic      [   DMA_SLOTS-1:0]                       timed_out;
-  logic      [   DMA_SLOTS-1:0]                       stats_written;
-  logic      [   DMA_SLOTS-1:0]                       stats_failed;
-  logic      [   DMA_SLOTS-1:0]                       status_take;
-  logic                                               input_ptr;
-  logic                                               record_ptr;
-  logic                                               record_ready;
-  logic                                               y_end;
-  logic                                               uv_end;
-  logic      [            31:0]                       y_crc;
-  logic      [            31:0]                       uv_crc;
+  slot_cfg_t [   DMA_SLOTS-1:0]                            slot_cfg;
+  slot_cfg_t                                               input_cfg;
+  logic      [   DMA_SLOTS-1:0]                            used;
+  logic      [   DMA_SLOTS-1:0]                            aborted;
+  logic      [   DMA_SLOTS-1:0]                            bus_failed;
+  logic      [   DMA_SLOTS-1:0]                            timed_out;
+  logic      [   DMA_SLOTS-1:0]                            stats_written;
+  logic      [   DMA_SLOTS-1:0]                            stats_failed;
+  logic      [   DMA_SLOTS-1:0]                            status_take;
+  logic                                                    input_ptr;
+  logic                                                    record_ptr;
+  logic                                                    record_ready;
+  logic                                                    y_end;
+  logic                                                    uv_end;
+  logic      [            31:0]                            y_crc;
+  logic      [            31:0]                            uv_crc;
 
   // Planes
-  logic      [DATA_SOURCES-1:0]                       data_push;
-  logic      [DATA_SOURCES-1:0]                       data_pop;
-  logic      [DATA_SOURCES-1:0][      AXI_DATA_W-1:0] data_rdata;
-  logic      [DATA_SOURCES-1:0]                       data_empty;
-  logic      [DATA_SOURCES-1:0][DMA_FIFO_COUNT_W-1:0] data_count;
-  logic      [      PLANES-1:0]                       plane_active;
-  logic      [      PLANES-1:0]                       plane_abort;
-  logic      [      PLANES-1:0]                       burst_pop;
-  logic      [      PLANES-1:0]                       burst_valid;
-  logic      [      PLANES-1:0][ DMA_WORD_ADDR_W-1:0] burst_addr;
-  logic      [      PLANES-1:0][                 3:0] burst_len;
-  logic      [      PLANES-1:0]                       burst_slot;
-  logic      [      PLANES-1:0]                       burst_push;
-  logic      [      PLANES-1:0]                       burst_push_slot;
-  logic      [      PLANES-1:0][                 2:0] plane_fixed;
-  logic      [      PLANES-1:0]                       plane_broken;
-  logic      [      PLANES-1:0]                       plane_inj_done;
+  logic      [DATA_SOURCES-1:0]                            data_push;
+  logic      [DATA_SOURCES-1:0]                            data_pop;
+  logic      [DATA_SOURCES-1:0][      AXI_DATA_W-1:0]      data_rdata;
+  logic      [DATA_SOURCES-1:0]                            data_empty;
+  logic      [DATA_SOURCES-1:0][DMA_FIFO_COUNT_W-1:0]      data_count;
+  logic      [      PLANES-1:0]                            plane_active;
+  logic      [      PLANES-1:0]                            plane_abort;
+  logic      [      PLANES-1:0]                            burst_pop;
+  logic      [      PLANES-1:0]                            burst_valid;
+  logic      [      PLANES-1:0][ DMA_WORD_ADDR_W-1:0]      burst_addr;
+  logic      [      PLANES-1:0][                 3:0]      burst_len;
+  logic      [      PLANES-1:0]                            burst_slot;
+  logic      [      PLANES-1:0]                            burst_push;
+  logic      [      PLANES-1:0]                            burst_push_slot;
+  logic      [      PLANES-1:0][                 2:0]      plane_fixed;
+  logic      [      PLANES-1:0]                            plane_broken;
+  logic      [      PLANES-1:0][       DMA_SLOTS-1:0][2:0] plane_slot_fixed;
+  logic      [      PLANES-1:0][       DMA_SLOTS-1:0]      plane_slot_broken;
+  logic      [   DMA_SLOTS-1:0]                            slot_open;
+  logic      [      PLANES-1:0]                            plane_inj_done;
 
 
   klt_dma_plane #(
@@ -114,6 +119,8 @@ module klt_dma
       .burst_push_slot(burst_push_slot[SOURCE_Y]),
       .corrected      (plane_fixed[SOURCE_Y]),
       .uncorrectable  (plane_broken[SOURCE_Y]),
+      .slot_fixed     (plane_slot_fixed[SOURCE_Y]),
+      .slot_broken    (plane_slot_broken[SOURCE_Y]),
       .inj            (inj),
       .inj_done       (plane_inj_done[SOURCE_Y])
   );
@@ -151,6 +158,8 @@ module klt_dma
       .burst_push_slot(burst_push_slot[SOURCE_UV]),
       .corrected      (plane_fixed[SOURCE_UV]),
       .uncorrectable  (plane_broken[SOURCE_UV]),
+      .slot_fixed     (plane_slot_fixed[SOURCE_UV]),
+      .slot_broken    (plane_slot_broken[SOURCE_UV]),
       .inj            (inj),
       .inj_done       (plane_inj_done[SOURCE_UV])
   );
@@ -175,7 +184,8 @@ module klt_dma
   logic [     REQUESTERS-1:0] grant;
 
   klt_dma_stats #(
-      .FIFO_DEPTH(STATS_DEPTH)
+      .FIFO_DEPTH (STATS_DEPTH),
+      .BLOCK_WORDS(BLOCK_WORDS)
   ) u_stats (
       .clk          (clk),
       .rst          (rst),
@@ -323,6 +333,7 @@ module klt_dma
   logic [AXI_DATA_W-1:0] record_beat;
   logic                  w_order_fixed;
   logic                  w_order_broken;
+  logic                  w_order_slot;
 
   klt_dma_write #(
       .SOURCES    (DATA_SOURCES),
@@ -353,8 +364,32 @@ module klt_dma
       .m_axi_wvalid (m_axi_wvalid),
       .m_axi_wready (m_axi_wready),
       .corrected    (w_order_fixed),
-      .uncorrectable(w_order_broken)
+      .uncorrectable(w_order_broken),
+      .error_slot   (w_order_slot)
   );
+
+  // Place each correction and double-bit error with the frame of its word
+  logic [DMA_SLOTS-1:0][3:0] slot_fixed;
+  logic [DMA_SLOTS-1:0]      slot_broken;
+  logic                      record_entry;
+  logic                      late_fixed;
+
+  assign record_entry = response_source == SOURCE_W'(SOURCE_RECORD);
+  assign late_fixed   = b_order_fixed && record_entry;
+
+  always_comb begin
+    for (int slot = 0; slot < DMA_SLOTS; slot++) begin
+      slot_fixed[slot] = 4'(plane_slot_fixed[SOURCE_Y][slot])
+          + 4'(plane_slot_fixed[SOURCE_UV][slot])
+          + 4'(w_order_fixed && (w_order_slot == 1'(slot)))
+          + 4'(b_order_fixed && !record_entry && (response_slot == 1'(slot)))
+          + ((record_ptr == 1'(slot)) ? 4'(readout_fixed) : 4'd0);
+      slot_broken[slot] = plane_slot_broken[SOURCE_Y][slot] || plane_slot_broken[SOURCE_UV][slot]
+          || (w_order_broken && (w_order_slot == 1'(slot)))
+          || (b_order_broken && !record_entry && (response_slot == 1'(slot)))
+          || ((record_ptr == 1'(slot)) && readout_error);
+    end
+  end
 
   // Slot bookkeeping
   klt_dma_slots #(
@@ -382,7 +417,7 @@ module klt_dma
       .timeout        (timeout),
       .timeout_slot   (timeout_slot),
       .stats_busy     (stats_busy),
-      .stats_error    (readout_error),
+      .broken         (slot_broken),
       .stats_finished (stats_finished),
       .stats_complete (stats_complete),
       .slot_cfg       (slot_cfg),
@@ -394,6 +429,7 @@ module klt_dma
       .stats_written  (stats_written),
       .stats_failed   (stats_failed),
       .status_take    (status_take),
+      .slot_open      (slot_open),
       .input_ptr      (input_ptr),
       .record_ptr     (record_ptr),
       .plane_active   (plane_active),
@@ -426,8 +462,11 @@ module klt_dma
       .y_crc         (y_crc),
       .uv_crc        (uv_crc),
       .stats_crc     (stats_crc),
-      .readout_fixed (readout_fixed),
-      .readout_error (readout_error),
+      .used          (used),
+      .slot_open     (slot_open),
+      .slot_fixed    (slot_fixed),
+      .slot_broken   (slot_broken),
+      .late_fixed    (late_fixed),
       .record_ptr    (record_ptr),
       .record_grant  (grant[SOURCE_RECORD]),
       .record_done   (record_done),

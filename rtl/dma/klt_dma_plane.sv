@@ -7,36 +7,38 @@ module klt_dma_plane
     parameter int unsigned BURST_DEPTH = DMA_BURST_DEPTH,
     parameter inj_target_e TARGET      = INJ_DMA_Y_FIFO
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst,
-           klt_pix_if.snk                        in,
-    input  logic                                 purge,
-    input  logic                                 active,
-    input  logic                                 slot,
-    input  format_e                              format,
-    input  logic          [      AXI_ADDR_W-1:0] base,
-    input  logic          [                15:0] stride,
-    input  logic          [        HEIGHT_W-1:0] rows,
-    input  logic          [         WIDTH_W-1:0] width,
-    input  logic                                 abort_input,
-    output logic                                 frame_done,
-    output logic          [                31:0] crc,
-    output logic                                 data_push,
-    input  logic                                 data_pop,
-    output logic          [      AXI_DATA_W-1:0] data_rdata,
-    output logic                                 data_empty,
-    output logic          [DMA_FIFO_COUNT_W-1:0] data_count,
-    input  logic                                 burst_pop,
-    output logic                                 burst_valid,
-    output logic          [ DMA_WORD_ADDR_W-1:0] burst_addr,
-    output logic          [                 3:0] burst_len,
-    output logic                                 burst_slot,
-    output logic                                 burst_push,
-    output logic                                 burst_push_slot,
-    output logic          [                 2:0] corrected,
-    output logic                                 uncorrectable,
-    input  inj_req_t                             inj,
-    output logic                                 inj_done
+    input  logic                                      clk,
+    input  logic                                      rst,
+           klt_pix_if.snk                             in,
+    input  logic                                      purge,
+    input  logic                                      active,
+    input  logic                                      slot,
+    input  format_e                                   format,
+    input  logic          [      AXI_ADDR_W-1:0]      base,
+    input  logic          [                15:0]      stride,
+    input  logic          [        HEIGHT_W-1:0]      rows,
+    input  logic          [         WIDTH_W-1:0]      width,
+    input  logic                                      abort_input,
+    output logic                                      frame_done,
+    output logic          [                31:0]      crc,
+    output logic                                      data_push,
+    input  logic                                      data_pop,
+    output logic          [      AXI_DATA_W-1:0]      data_rdata,
+    output logic                                      data_empty,
+    output logic          [DMA_FIFO_COUNT_W-1:0]      data_count,
+    input  logic                                      burst_pop,
+    output logic                                      burst_valid,
+    output logic          [ DMA_WORD_ADDR_W-1:0]      burst_addr,
+    output logic          [                 3:0]      burst_len,
+    output logic                                      burst_slot,
+    output logic                                      burst_push,
+    output logic                                      burst_push_slot,
+    output logic          [                 2:0]      corrected,
+    output logic                                      uncorrectable,
+    output logic          [       DMA_SLOTS-1:0][2:0] slot_fixed,
+    output logic          [       DMA_SLOTS-1:0]      slot_broken,
+    input  inj_req_t                                  inj,
+    output logic                                      inj_done
 );
 
   localparam int unsigned HALF_W = AXI_DATA_W / 2;
@@ -190,6 +192,29 @@ module klt_dma_plane
   assign data_full  = |half_full;
   assign data_empty = |half_empty;
   assign data_count = DMA_FIFO_COUNT_W'(half_count[0]);
+
+  // Track the frame of the head word. Words leave in frame order, so the
+  // head belongs to the slot that still holds words, the older one first.
+  localparam int unsigned WORDS_W = $clog2(FIFO_DEPTH + 1);
+
+  logic [DMA_SLOTS-1:0][WORDS_W-1:0] slot_words;
+  logic                              older_slot;
+  logic                              head_slot;
+
+  assign head_slot = (slot_words[older_slot] != '0) ? older_slot : !older_slot;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      slot_words <= '0;
+      older_slot <= 1'b0;
+    end else begin
+      for (int index = 0; index < DMA_SLOTS; index++) begin
+        slot_words[index] <= slot_words[index] + WORDS_W'(word_done && (slot == 1'(index)))
+            - WORDS_W'(data_pop && (head_slot == 1'(index)));
+      end
+      older_slot <= head_slot;
+    end
+  end
 
   // Address of the word being pushed
   logic [DMA_WORD_ADDR_W-1:0] base_word;
@@ -349,8 +374,23 @@ module klt_dma_plane
   logic unused_bits;
   assign unused_bits = ^{base[3:0], stride[3:0], half_count[1], burst_queued};
 
-  // Report errors
+  // Report errors, and the frame each one belongs to
   assign corrected = 3'(half_fixed[0]) + 3'(half_fixed[1]) + 3'(burst_fixed);
   assign uncorrectable = |half_broken || burst_broken;
+
+  always_comb begin
+    for (int index = 0; index < DMA_SLOTS; index++) begin
+      slot_fixed[index]  = '0;
+      slot_broken[index] = 1'b0;
+      if (head_slot == 1'(index)) begin
+        slot_fixed[index]  = 3'(half_fixed[0]) + 3'(half_fixed[1]);
+        slot_broken[index] = |half_broken;
+      end
+      if (burst_slot == 1'(index)) begin
+        slot_fixed[index]  = slot_fixed[index] + 3'(burst_fixed);
+        slot_broken[index] = slot_broken[index] || burst_broken;
+      end
+    end
+  end
 
 endmodule

@@ -4,34 +4,37 @@ module klt_dma_record
   import klt_pkg::*;
   import klt_dma_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst,
-           klt_desc_if.dma                  desc,
-    input  logic           [ DMA_SLOTS-1:0] status_take,
-    input  slot_cfg_t      [ DMA_SLOTS-1:0] slot_cfg,
-    input  logic           [ DMA_SLOTS-1:0] aborted,
-    input  logic           [ DMA_SLOTS-1:0] bus_failed,
-    input  logic           [ DMA_SLOTS-1:0] timed_out,
-    input  logic           [ DMA_SLOTS-1:0] stats_written,
-    input  logic           [ DMA_SLOTS-1:0] stats_failed,
-    input  logic                            input_ptr,
-    input  logic                            y_end,
-    input  logic                            uv_end,
-    input  logic           [          31:0] y_crc,
-    input  logic           [          31:0] uv_crc,
-    input  logic           [          31:0] stats_crc,
-    input  logic           [           2:0] readout_fixed,
-    input  logic                            readout_error,
-    input  logic                            record_ptr,
-    input  logic                            record_grant,
-    input  logic                            record_done,
-    input  logic                            response,
-    input  logic                            response_error,
-    input  logic                            response_slot,
-    input  logic                            beat_slot,
-    input  logic                            beat_phase,
-    output logic           [AXI_DATA_W-1:0] record_beat,
-    output logic                            test_fault
+    input  logic                                 clk,
+    input  logic                                 rst,
+           klt_desc_if.dma                       desc,
+    input  logic           [ DMA_SLOTS-1:0]      status_take,
+    input  slot_cfg_t      [ DMA_SLOTS-1:0]      slot_cfg,
+    input  logic           [ DMA_SLOTS-1:0]      aborted,
+    input  logic           [ DMA_SLOTS-1:0]      bus_failed,
+    input  logic           [ DMA_SLOTS-1:0]      timed_out,
+    input  logic           [ DMA_SLOTS-1:0]      stats_written,
+    input  logic           [ DMA_SLOTS-1:0]      stats_failed,
+    input  logic                                 input_ptr,
+    input  logic                                 y_end,
+    input  logic                                 uv_end,
+    input  logic           [          31:0]      y_crc,
+    input  logic           [          31:0]      uv_crc,
+    input  logic           [          31:0]      stats_crc,
+    input  logic           [ DMA_SLOTS-1:0]      used,
+    input  logic           [ DMA_SLOTS-1:0]      slot_open,
+    input  logic           [ DMA_SLOTS-1:0][3:0] slot_fixed,
+    input  logic           [ DMA_SLOTS-1:0]      slot_broken,
+    input  logic                                 late_fixed,
+    input  logic                                 record_ptr,
+    input  logic                                 record_grant,
+    input  logic                                 record_done,
+    input  logic                                 response,
+    input  logic                                 response_error,
+    input  logic                                 response_slot,
+    input  logic                                 beat_slot,
+    input  logic                                 beat_phase,
+    output logic           [AXI_DATA_W-1:0]      record_beat,
+    output logic                                 test_fault
 );
 
   logic [DMA_SLOTS-1:0][       31:0] crc_y;
@@ -47,7 +50,16 @@ module klt_dma_record
   logic                              record_stats;
   logic                              crc_differs;
 
-  assign record_faults  = fault_flags[record_ptr];
+  // Corrections and double-bit errors of the frame's own words in the DMA
+  logic [DMA_SLOTS-1:0][       31:0] placed_fixed;
+  logic [DMA_SLOTS-1:0]              placed_broken;
+  logic [          2:0]              carry_fixed;
+  logic                              late_parked;
+
+  always_comb begin
+    record_faults = fault_flags[record_ptr];
+    record_faults[FLT_ECC_DATA] = record_faults[FLT_ECC_DATA] || placed_broken[record_ptr];
+  end
   assign record_aborted = aborted[record_ptr] || status_word[record_ptr][0];
   assign record_stats   = stats_written[record_ptr] && !stats_failed[record_ptr];
 
@@ -89,15 +101,6 @@ module klt_dma_record
       end
     end
 
-    // Add the readout's corrections and errors to the record frame. Its status
-    // has been taken already, so the two updates never meet.
-    if (readout_fixed != '0) begin
-      corrected_count[record_ptr] <= (corrected_count[record_ptr] > ~32'(readout_fixed)) ? '1
-          : corrected_count[record_ptr] + 32'(readout_fixed);
-    end
-    if (readout_error) begin
-      fault_flags[record_ptr] <= fault_flags[record_ptr] | FAULT_W'(1 << FLT_ECC_DATA);
-    end
     if (record_grant) begin
       status_word[record_ptr] <= record_status;
       fault_flags[record_ptr] <= fault_flags[record_ptr]
@@ -106,11 +109,63 @@ module klt_dma_record
     end
   end
 
-  // Record beats
+  // Count each frame's own corrections and errors from its descriptor on.
+  // The response-order entry of a record burst is read after that record
+  // has been sent, so its correction goes to the next frame's record.
+  assign late_parked = late_fixed && !used[!record_ptr];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      carry_fixed <= '0;
+    end else if (|slot_open) begin
+      carry_fixed <= '0;
+    end else if (late_parked && (carry_fixed != '1)) begin
+      carry_fixed <= carry_fixed + 1'b1;
+    end
+  end
+
+  logic [DMA_SLOTS-1:0][4:0] added;
+
+  always_comb begin
+    for (int slot = 0; slot < DMA_SLOTS; slot++) begin
+      added[slot] = 5'(slot_fixed[slot]) + 5'(late_fixed && used[slot] && (record_ptr != 1'(slot)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < DMA_SLOTS; slot++) begin
+      if (slot_open[slot]) begin
+        placed_fixed[slot]  <= 32'(carry_fixed) + 32'(late_parked) + 32'(slot_fixed[slot]);
+        placed_broken[slot] <= slot_broken[slot];
+      end else begin
+        placed_fixed[slot] <= (placed_fixed[slot] > ~32'(added[slot])) ? '1
+            : placed_fixed[slot] + 32'(added[slot]);
+        placed_broken[slot] <= placed_broken[slot] || slot_broken[slot];
+      end
+    end
+  end
+
+  // Record beats, with what the frame's words reported up to the beat
+  logic [31:0] beat_status;
+  logic [32:0] beat_corrected;
+  logic [FAULT_W-1:0] beat_faults;
+
+  always_comb begin
+    beat_status = status_word[beat_slot];
+    if (placed_broken[beat_slot]) begin
+      beat_status[REC_ABORTED]   = 1'b1;
+      beat_status[REC_RECOVERY]  = 1'b1;
+      beat_status[REC_TEST_FAIL] = slot_cfg[beat_slot].test;
+    end
+    beat_corrected = 33'(corrected_count[beat_slot]) + 33'(placed_fixed[beat_slot]);
+    beat_faults = fault_flags[beat_slot];
+    beat_faults[FLT_ECC_DATA] = beat_faults[FLT_ECC_DATA] || placed_broken[beat_slot];
+  end
+
   always_comb begin
     if (!beat_phase) begin
       record_beat = {
-        crc_uv[beat_slot], crc_y[beat_slot], status_word[beat_slot], slot_cfg[beat_slot].frame_count
+        crc_uv[beat_slot], crc_y[beat_slot], beat_status, slot_cfg[beat_slot].frame_count
       };
     end else begin
       record_beat = {
@@ -119,8 +174,8 @@ module klt_dma_record
         slot_cfg[beat_slot].height,
         4'b0,
         slot_cfg[beat_slot].width,
-        32'(fault_flags[beat_slot]),
-        corrected_count[beat_slot]
+        32'(beat_faults),
+        beat_corrected[32] ? 32'hFFFF_FFFF : beat_corrected[31:0]
       };
     end
   end
@@ -141,7 +196,7 @@ module klt_dma_record
   always_ff @(posedge clk) begin
     if (record_done) begin
       desc.done_tag     <= slot_cfg[response_slot].tag;
-      desc.done_aborted <= status_word[response_slot][0];
+      desc.done_aborted <= status_word[response_slot][0] || placed_broken[response_slot];
     end
     if (response && response_error) begin
       desc.error_tag <= slot_cfg[response_slot].tag;

@@ -28,7 +28,7 @@ module klt_dma_slots
     input  logic                           timeout,
     input  logic                           timeout_slot,
     input  logic                           stats_busy,
-    input  logic                           stats_error,
+    input  logic           [DMA_SLOTS-1:0] broken,
     input  logic                           stats_finished,
     input  logic                           stats_complete,
     output slot_cfg_t      [DMA_SLOTS-1:0] slot_cfg,
@@ -40,6 +40,7 @@ module klt_dma_slots
     output logic           [DMA_SLOTS-1:0] stats_written,
     output logic           [DMA_SLOTS-1:0] stats_failed,
     output logic           [DMA_SLOTS-1:0] status_take,
+    output logic           [DMA_SLOTS-1:0] slot_open,
     output logic                           input_ptr,
     output logic                           record_ptr,
     output logic           [   PLANES-1:0] plane_active,
@@ -82,6 +83,12 @@ module klt_dma_slots
 
   assign desc.desc_ready = running && !used[alloc_ptr];
   assign desc_take = desc.desc_valid && desc.desc_ready;
+
+  always_comb begin
+    for (int slot = 0; slot < DMA_SLOTS; slot++) begin
+      slot_open[slot] = desc_take && (alloc_ptr == 1'(slot));
+    end
+  end
 
   // Hold a status whose frame has no slot yet while a descriptor waits, as
   // an aborted frame can end before the DMA has room for its descriptor. Any
@@ -251,11 +258,15 @@ module klt_dma_slots
             - OUTSTANDING_W'(data_response && (response_slot == 1'(slot)));
       end
 
-      // Close the statistics phase. The frame has left the pixel units, so the
-      // recovery after a bad statistics word will not abort it.
-      if (stats_error) begin
-        aborted[record_ptr] <= 1'b1;
+      // Abort the frame of a word with a double-bit error. The frame may have
+      // left the pixel units, where the recovery that follows would miss it.
+      for (int slot = 0; slot < DMA_SLOTS; slot++) begin
+        if (broken[slot] && used[slot]) begin
+          aborted[slot] <= 1'b1;
+        end
       end
+
+      // Close the statistics phase
       if (stats_skip) begin
         stats_done[record_ptr] <= 1'b1;
       end

@@ -3,7 +3,8 @@
 module klt_dma_stats
   import klt_pkg::*;
 #(
-    parameter int unsigned FIFO_DEPTH = 32
+    parameter int unsigned FIFO_DEPTH  = 32,
+    parameter int unsigned BLOCK_WORDS = STATS_WORDS
 ) (
     input  logic                                       clk,
     input  logic                                       rst,
@@ -37,7 +38,7 @@ module klt_dma_stats
   localparam int unsigned HALF_W = AXI_DATA_W / 2;
   localparam int unsigned HALF_CODE_W = HALF_W + RAM_CHECK_W;
   localparam int unsigned COUNT_W = $clog2(FIFO_DEPTH + 1);
-  localparam int unsigned WORD_W = $clog2(STATS_WORDS + 1);
+  localparam int unsigned WORD_W = $clog2(BLOCK_WORDS + 1);
   localparam int unsigned BEAT_BITS = $clog2(DMA_MAX_BEATS);
   localparam int unsigned LEN_W = BEAT_BITS + 1;
   localparam int unsigned PAGE_WORDS = 256;
@@ -45,8 +46,8 @@ module klt_dma_stats
   // Bursts are cut at every DMA_MAX_BEATS-word boundary, which keeps them
   // inside a 4 KB page only while that size divides the page
   if (DMA_MAX_BEATS != (1 << BEAT_BITS) || DMA_MAX_BEATS > PAGE_WORDS
-      || STATS_WORDS > (1 << (STATS_ADDR_W - 1))) begin : g_size_error
-    $error("klt_dma_stats: DMA_MAX_BEATS must be a power of two up to 256 and the bank must fit");
+      || BLOCK_WORDS > (1 << (STATS_ADDR_W - 1))) begin : g_size_error
+    $error("klt_dma_stats: DMA_MAX_BEATS must be a power of two up to 256 and the block must fit");
   end
 
   typedef enum logic [1:0] {
@@ -105,10 +106,10 @@ module klt_dma_stats
 
   assign committed = (COUNT_W + 2)'(data_count) + (COUNT_W + 2)'(stats.rd_en)
       + (COUNT_W + 2)'(read_pending) + (COUNT_W + 2)'(read_landing);
-  assign read_next = (phase == PHASE_READ) && !halt && (read_count != WORD_W'(STATS_WORDS))
+  assign read_next = (phase == PHASE_READ) && !halt && (read_count != WORD_W'(BLOCK_WORDS))
       && (committed < (COUNT_W + 2)'(FIFO_DEPTH));
   assign reads_done = !stats.rd_en && !read_pending && !read_landing
-      && (halt || (read_count == WORD_W'(STATS_WORDS)));
+      && (halt || (read_count == WORD_W'(BLOCK_WORDS)));
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -151,19 +152,19 @@ module klt_dma_stats
   logic [ LEN_W-1:0] len_words;
 
   assign to_boundary = LEN_W'(DMA_MAX_BEATS) - LEN_W'(next_addr[BEAT_BITS-1:0]);
-  assign remaining = WORD_W'(STATS_WORDS) - granted_count;
+  assign remaining = WORD_W'(BLOCK_WORDS) - granted_count;
   assign len_words = (remaining < WORD_W'(to_boundary)) ? LEN_W'(remaining) : to_boundary;
 
-  assign request = (phase != PHASE_IDLE) && !halt && (granted_count != WORD_W'(STATS_WORDS))
+  assign request = (phase != PHASE_IDLE) && !halt && (granted_count != WORD_W'(BLOCK_WORDS))
       && (queued >= COUNT_W'(len_words));
   assign burst_addr = next_addr;
   assign burst_len = 4'(len_words - 1'b1);
 
   // End once every granted word has left
   assign settled = (phase == PHASE_SEND) && (popped_count == granted_count)
-      && (halt || (granted_count == WORD_W'(STATS_WORDS)));
+      && (halt || (granted_count == WORD_W'(BLOCK_WORDS)));
   assign finished = settled;
-  assign written = settled && (granted_count == WORD_W'(STATS_WORDS));
+  assign written = settled && (granted_count == WORD_W'(BLOCK_WORDS));
   assign data_clear = settled;
   assign busy = (phase != PHASE_IDLE);
 

@@ -31,7 +31,8 @@ module klt_dma_write
     output logic                                  m_axi_wvalid,
     input  logic                                  m_axi_wready,
     output logic                                  corrected,
-    output logic                                  uncorrectable
+    output logic                                  uncorrectable,
+    output logic                                  error_slot
 );
 
   localparam int unsigned ORDER_W = SOURCE_W + 4 + 1 + 1;
@@ -75,6 +76,7 @@ module klt_dma_write
   logic                burst_last_beat;
 
   assign {head_source, head_len, head_discard, head_slot} = order_rdata;
+  assign error_slot = head_slot;
   assign order_pop = !burst_active && !order_empty;
   assign w_free = !m_axi_wvalid || m_axi_wready;
   assign beat_send = burst_active && !burst_discard && w_free && source_ready;

@@ -1806,6 +1806,7 @@ module tb_dma;
       $error("%s: double flip raised no ECC_DATA", store.name());
       errors_seen++;
     end
+    @(negedge clk);
     stream_frame(next, next.height, 1'b0);
     push_status(next.number, 1'b0);
     frame_number++;
