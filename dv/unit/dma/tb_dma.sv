@@ -1678,6 +1678,7 @@ module tb_dma;
 
   typedef struct {
     int unsigned owner;
+    logic        record;
     logic [15:0] mask;
   } order_flip_t;
 
@@ -1707,21 +1708,29 @@ module tb_dma;
     return -1;
   endfunction
 
+  // Whether a granted burst is the one a flip request names
+  function automatic logic flip_matches(input order_flip_t request, input longint unsigned addr);
+    if (request.record) return addr == META_BASE + 32 * (request.owner % 16);
+    return owner_of(addr) == int'(request.owner);
+  endfunction
+
   always @(negedge clk) begin
     w_order_flip = '0;
     b_order_flip = '0;
     if (!rst && u_dma.issue && !u_dma.issue_discard) begin
-      int owner;
-      owner = owner_of(longint'(u_dma.u_issue.issue_addr));
-      if (w_order_requests.size() != 0 && owner == int'(w_order_requests[0].owner)) begin
+      longint unsigned addr;
+      addr = longint'(u_dma.u_issue.issue_addr);
+      if (w_order_requests.size() != 0 && flip_matches(w_order_requests[0], addr)) begin
         w_order_flip = W_ORDER_CODE_W'(w_order_requests[0].mask);
-        $display("[%0d] W order entry of a frame %0d burst flipped with %h", cycle, owner,
+        $display("[%0d] W order entry of a frame %0d %s burst flipped with %h", cycle,
+                 w_order_requests[0].owner, w_order_requests[0].record ? "record" : "data",
                  w_order_flip);
         void'(w_order_requests.pop_front());
       end
-      if (b_order_requests.size() != 0 && owner == int'(b_order_requests[0].owner)) begin
+      if (b_order_requests.size() != 0 && flip_matches(b_order_requests[0], addr)) begin
         b_order_flip = B_ORDER_CODE_W'(b_order_requests[0].mask);
-        $display("[%0d] B order entry of a frame %0d burst flipped with %h", cycle, owner,
+        $display("[%0d] B order entry of a frame %0d %s burst flipped with %h", cycle,
+                 b_order_requests[0].owner, b_order_requests[0].record ? "record" : "data",
                  b_order_flip);
         void'(b_order_requests.pop_front());
       end
@@ -1737,8 +1746,9 @@ module tb_dma;
   function automatic order_flip_t order_request(input int unsigned owner, input int unsigned code_w,
                                                 input logic double_flip);
     order_flip_t request;
-    request.owner = owner;
-    request.mask  = order_mask(code_w, double_flip);
+    request.owner  = owner;
+    request.record = 1'b0;
+    request.mask   = order_mask(code_w, double_flip);
     return request;
   endfunction
 
@@ -1896,6 +1906,22 @@ module tb_dma;
     end
     $display("[%0d] frames %0d and %0d: five corrections each, %0d in all", cycle, info.number,
              next.number, corrected_total - before_fixed);
+
+    // The response-order entry of a record burst is read after that record
+    // was sent: its correction goes to the next frame's record, whose
+    // descriptor comes only later here
+    begin
+      order_flip_t request;
+      request = order_request(frame_number, B_ORDER_CODE_W, 1'b0);
+      request.record = 1'b1;
+      b_order_requests.push_back(request);
+      fifo_fixed[frame_number+1] = 1;
+    end
+    run_clean(1, 1'b0);
+    if (b_order_requests.size() != 0) begin
+      $error("no record burst of frame %0d flipped", frame_number - 1);
+      errors_seen++;
+    end
     run_clean(1, 1'b0);
     check_memory();
   endtask
