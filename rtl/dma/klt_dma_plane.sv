@@ -117,12 +117,18 @@ module klt_dma_plane
   logic [AXI_DATA_W-1:0] word;
   logic                  word_done;
 
+  // Place with constant selects, because an indexed select leaves undefined
+  // bits, which the formal flow rejects once the check bits reach the counts
   always_comb begin
     word = pack;
-    if (format == FMT_P010) begin
-      word[32*beat_count[1:0]+:32] = chunk;
-    end else begin
-      word[16*beat_count+:16] = chunk[15:0];
+    for (int beat = 0; beat < 8; beat++) begin
+      if (format == FMT_P010) begin
+        if ((beat < 4) && (beat_count[1:0] == 2'(beat))) begin
+          word[32*beat+:32] = chunk;
+        end
+      end else if (beat_count == BEAT_COUNT_W'(beat)) begin
+        word[16*beat+:16] = chunk[15:0];
+      end
     end
   end
 
@@ -201,7 +207,10 @@ module klt_dma_plane
   logic                              older_slot;
   logic                              head_slot;
 
-  assign head_slot = (slot_words[older_slot] != '0) ? older_slot : !older_slot;
+  logic                              older_empty;
+
+  assign older_empty = older_slot ? (slot_words[1] == '0) : (slot_words[0] == '0);
+  assign head_slot   = older_empty ? !older_slot : older_slot;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -209,8 +218,12 @@ module klt_dma_plane
       older_slot <= 1'b0;
     end else begin
       for (int index = 0; index < DMA_SLOTS; index++) begin
-        slot_words[index] <= slot_words[index] + WORDS_W'(word_done && (slot == 1'(index)))
-            - WORDS_W'(data_pop && (head_slot == 1'(index)));
+        if (word_done && (slot == 1'(index)) && !(data_pop && (head_slot == 1'(index)))) begin
+          slot_words[index] <= slot_words[index] + 1'b1;
+        end else if (!(word_done && (slot == 1'(index))) && data_pop
+            && (head_slot == 1'(index))) begin
+          slot_words[index] <= slot_words[index] - 1'b1;
+        end
       end
       older_slot <= head_slot;
     end
