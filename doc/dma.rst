@@ -453,22 +453,38 @@ The formal proof ``formal/dma_beats.sby`` runs the DMA with 8-word plane
 FIFOs, 4-entry burst queues, a 16-word statistics FIFO and an 8-entry W
 order queue, at 64x16 frames or at 16x2 frames, whose statistics block
 starts within the bound. Descriptors, aborts, statuses, statistics banks,
-read errors and corrections, resets and bus handshakes are free. The data
-check runs as four parallel tasks, one for each plane and format, at 64x16
-frames.
+read errors and corrections, resets and bus handshakes are free, and so are
+the ECC flags of every FIFO and queue, so a double-bit error may abort any
+frame in any cycle. The data check runs as four parallel tasks, one for
+each plane and format, at 64x16 frames. A 256-word block reaches W only past
+these depths, so a second job, ``formal/dma_beats_block.sby``, builds the
+DMA with a 2-word statistics block (the ``BLOCK_WORDS`` parameter, which
+only the proof changes), 4-word plane and statistics FIFOs, 2-entry burst
+queues and a 4-entry W order queue, at 16x2 frames with fixed addresses.
+Its block starts one word before a 16-word boundary and is cut into two
+bursts.
 
 ============  =====  ==========================================================
 task          depth  property
 ============  =====  ==========================================================
 count         30     the words pushed into each of the three FIFOs equal the
                      words sent on W, the words dropped for aborted frames or
-                     cleared from a stopped block and the words still held, and
-                     every W beat loaded is sent exactly once (bounded)
+                     cleared from a stopped block and the words still held;
+                     the beats that the W engine takes from each source never
+                     exceed the beats of the bursts it has started and equal
+                     them between bursts; every W beat loaded is sent
+                     exactly once (bounded)
 data_*        20     with every input beat numbered, a chosen word of the
                      task's plane leaves on W unchanged and in its place
                      (bounded)
 reach         30     a statistics burst of a clean 16x2 frame is granted
                      (cover, so the count task sees the statistics requester)
+block count   33     the count properties with the 2-word block, where the
+                     statistics beats and the record beats are counted
+                     (bounded)
+block reach   33     a statistics beat (first at step 32) and a record beat
+                     (first at step 14, of a frame aborted early) are loaded
+                     on W and a record is answered (cover)
 ============  =====  ==========================================================
 
 The same conservation rules run as concurrent assertions in every

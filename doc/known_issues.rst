@@ -87,20 +87,30 @@ Weaknesses
   4,096 bits to whole macros.
 * Zone words are not scrubbed, so a zone word with a double-bit error
   reports it at every read until the bank is written again.
-* A correction in the DMA's statistics FIFO during frame N's readout is
-  counted in N's record and also in the record of the frame in flight at
-  that moment, because the fault collector counts every correction made
-  while a frame is in flight.
-* A double-bit error in a DMA plane FIFO word of a frame that has already
-  left the pixel units does not mark that frame's record. The recovery
-  aborts the frame then in flight instead.
+* A double-bit error in a burst queue, W order or response order entry is
+  given to the frame named by the entry's slot field as read. A double flip
+  in that field marks the other frame, and one in the source or length
+  field sends a wrong burst on W before the recovery. The unit tests flip
+  only check bits of these entries.
+* The response-order entry of a record burst is read after that record has
+  been written. Its correction is counted in the next frame's record, and
+  its double-bit error marks no record, although the recovery follows.
+* No injection target reaches the burst queues or the W order and response
+  order queues, so only the DMA unit testbench flips their entries (by
+  forcing the queues' ``inject`` ports), and the injection campaign does
+  not cover them.
 * A flip armed with a ``BIT`` beyond the target's codeword is reported as
   applied and clears ``ARM``, but flips nothing. A flip that lands in a
   line buffer just before a flush, or in a shading grid word on a row that
   the frame never reaches, is never read through the pixel path.
-* The DMA proof is bounded (beat counts at depth 30, data at depth 20). No
-  statistics beat reaches the W channel within the counting depth, so that
-  part is checked by simulation and the concurrent checks only.
+* The DMA proofs are bounded (beat counts at depth 30, data at depth 20,
+  and the counts with a 2-word statistics block at depth 33). Only the
+  short-block job counts statistics and record beats on W, and it runs at
+  16x2 frames with fixed addresses, so a full 256-word block and the page
+  cuts of a free base are checked by simulation and the concurrent checks
+  only. The W engine's beat counts start at the W order queue's output, so
+  the queue itself is covered by the FIFO checks and the SECDED proofs, the
+  latter only at 32 and 56 data bits.
 * In the single-flip tests of the injection campaign the safety monitor of
   the testbench opens a detection at the reference mark although the pair
   must stay low. The tests pass because they end well before the monitor's

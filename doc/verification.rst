@@ -833,7 +833,12 @@ safety_recovery    recovery returns to run within a bound     k-induction at dep
 dma_beats          the DMA loses and duplicates no beats of   bounded: depth 30 (count) and   6 min
                    the planes and the statistics block        20 (data, four parallel tasks
                    (count), and a chosen word leaves on W     by plane and format), 64-pixel
-                   unchanged and in its place (data)          and 16x2 frames, small FIFOs
+                   unchanged and in its place (data)          and 16x2 frames, small FIFOs,
+                                                              free ECC flags
+dma_beats_block    the same counts with a 2-word statistics   bounded: depth 33, 16x2 frames  7 min
+                   block, where statistics beats (from step   at fixed addresses, smaller
+                   32) and record beats (from step 14) reach  FIFOs, free ECC flags; cover
+                   W within the bound                         of both beats
 ingress_malformed  every malformed frame is flagged at its    k-induction at depth 20,        11 s
                    deciding beat, and no well-formed frame    64-pixel lines, 2 to 4 lines
                    is

@@ -1,16 +1,22 @@
 # DMA beat conservation with 8-word plane FIFOs, 4-entry burst queues, a
 # 16-word statistics FIFO and an 8-entry W order queue, at 64x16 frames or at
-# 16x2 frames, whose statistics block starts within the bound. All tasks are
-# bounded proofs:
+# 16x2 frames, whose statistics block starts within the bound. The ECC flags
+# of every FIFO and queue are free, so double-bit errors may abort a frame in
+# any cycle. All tasks are bounded proofs:
 #   count  depth 30: words pushed into each of the three FIFOs equal words
 #          sent on W, dropped for aborted frames or cleared from a stopped
-#          block and still held; every loaded W beat is sent exactly once
+#          block and still held; the beats that the W engine takes from
+#          each source never exceed the beats of the bursts it has started
+#          and equal them between bursts; every loaded W beat is sent
+#          exactly once
 #   data   depth 20: with every beat numbered, a chosen word of a chosen
 #          plane leaves on W unchanged and in its place, so no word is
 #          lost, duplicated or reordered; one task per plane and format,
 #          at 64x16 frames
 #   reach  cover, depth 30: a clean 16x2 frame gets a statistics burst
 #          granted within the bound
+# The 256-word statistics block reaches W only past these depths; the job
+# dma_beats_block counts statistics and record beats with a 2-word block.
 [tasks]
 count
 data_y_nv12 data
@@ -40,6 +46,8 @@ data_y_p010: read_slang -D WATCH_DATA -D WATCH_PLANE=0 -D WATCH_FORMAT=1 --top d
 data_uv_nv12: read_slang -D WATCH_DATA -D WATCH_PLANE=1 -D WATCH_FORMAT=0 --top dma_beats_formal klt_pkg.sv klt_secded_pkg.sv klt_pix_if.sv klt_frame_if.sv klt_fault_if.sv klt_desc_if.sv klt_stats_if.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_1r1w.sv klt_fifo.sv klt_skid.sv klt_crc32.sv klt_inj_mask.sv klt_dma_pkg.sv klt_dma_intake.sv klt_dma_plane.sv klt_dma_stats.sv klt_dma_issue.sv klt_dma_write.sv klt_dma_record.sv klt_dma_slots.sv klt_dma.sv dma_beats_formal.sv
 data_uv_p010: read_slang -D WATCH_DATA -D WATCH_PLANE=1 -D WATCH_FORMAT=1 --top dma_beats_formal klt_pkg.sv klt_secded_pkg.sv klt_pix_if.sv klt_frame_if.sv klt_fault_if.sv klt_desc_if.sv klt_stats_if.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_1r1w.sv klt_fifo.sv klt_skid.sv klt_crc32.sv klt_inj_mask.sv klt_dma_pkg.sv klt_dma_intake.sv klt_dma_plane.sv klt_dma_stats.sv klt_dma_issue.sv klt_dma_write.sv klt_dma_record.sv klt_dma_slots.sv klt_dma.sv dma_beats_formal.sv
 prep -top dma_beats_formal
+flatten
+cutpoint w:*.u_data.corrected w:*.u_data.uncorrectable w:*.u_burst.corrected w:*.u_burst.uncorrectable w:*.u_w_order.corrected w:*.u_w_order.uncorrectable w:*.u_b_order.corrected w:*.u_b_order.uncorrectable
 
 [files]
 rtl/common/klt_pkg.sv

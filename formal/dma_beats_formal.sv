@@ -29,12 +29,22 @@ module dma_beats_formal
     input logic [           1:0]            bresp
 );
 
+  localparam int unsigned COUNT_W = 8;
+  localparam int unsigned SOURCES = 3;
+  localparam int unsigned REQUESTERS = 4;
+`ifdef SMALL_BLOCK
+  localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned BURST_DEPTH = 2;
+  localparam int unsigned STATS_DEPTH = 4;
+  localparam int unsigned ORDER_DEPTH = 4;
+  localparam int unsigned BLOCK_WORDS = 2;
+`else
   localparam int unsigned FIFO_DEPTH = 8;
   localparam int unsigned BURST_DEPTH = 4;
   localparam int unsigned STATS_DEPTH = 16;
   localparam int unsigned ORDER_DEPTH = 8;
-  localparam int unsigned COUNT_W = 8;
-  localparam int unsigned SOURCES = 3;
+  localparam int unsigned BLOCK_WORDS = STATS_WORDS;
+`endif
 
   // Free constants: registers that hold an arbitrary initial value
   logic    [AXI_ADDR_W-1:0] y_base;
@@ -119,7 +129,8 @@ module dma_beats_formal
       .FIFO_DEPTH (FIFO_DEPTH),
       .BURST_DEPTH(BURST_DEPTH),
       .STATS_DEPTH(STATS_DEPTH),
-      .ORDER_DEPTH(ORDER_DEPTH)
+      .ORDER_DEPTH(ORDER_DEPTH),
+      .BLOCK_WORDS(BLOCK_WORDS)
   ) u_dma (
       .clk          (clk),
       .rst          (rst),
@@ -211,6 +222,28 @@ module dma_beats_formal
     end
   end
 
+  // Count the beats of every burst that the W engine starts, the record
+  // included, against the beats it takes from the burst's source. The
+  // entries are counted as they leave the W order queue, so the count needs
+  // no reasoning through the queue's check bits.
+  logic [REQUESTERS-1:0][COUNT_W-1:0] ordered;
+  logic [REQUESTERS-1:0][COUNT_W-1:0] taken;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ordered <= '0;
+      taken   <= '0;
+    end else begin
+      for (int source = 0; source < REQUESTERS; source++) begin
+        if (u_dma.u_write.order_pop && u_dma.u_write.head_source == 2'(source)) begin
+          ordered[source] <= ordered[source] + COUNT_W'(u_dma.u_write.head_len) + 1'b1;
+        end
+        taken[source] <= taken[source] + COUNT_W'((u_dma.beat_send || u_dma.beat_drop)
+            && u_dma.burst_source == 2'(source));
+      end
+    end
+  end
+
   // Follow one chosen word of one plane from push to W
   logic                  watch_taken;
   logic [AXI_DATA_W-1:0] watch_word;
@@ -267,6 +300,17 @@ module dma_beats_formal
   end
 `endif
 
+  // Keep to short frames at fixed addresses, so that the short block and the
+  // record reach W within the bound. The block starts one word before a
+  // 16-word boundary, so it is cut into two bursts.
+`ifdef SMALL_BLOCK
+  always_comb begin
+    assume (short_frame);
+    assume (y_base == AXI_ADDR_W'('h1_0000) && uv_base == AXI_ADDR_W'('h2_0000));
+    assume (stats_base == AXI_ADDR_W'('h3_00F0));
+  end
+`endif
+
   // Steer the cover run to a clean short frame with statistics
 `ifdef REACH_STATS
   always_comb begin
@@ -277,12 +321,26 @@ module dma_beats_formal
     assume (!rd_error);
     if (started) assume (!rst);
   end
+`ifdef SMALL_BLOCK
+  // Keep every handshake ready, so that the record comes within the bound
+  always_comb begin
+    assume (awready && wready && bank_valid);
+    assume (y_valid && uv_valid && !abort);
+    assume (y_data == '0 && uv_data == '0 && rd_data == '0 && rd_corrected == '0);
+  end
+`endif
 `endif
 
-  // Reach a granted statistics burst within the bound
+  // Reach a granted statistics burst, and with the short block a statistics
+  // beat and a record beat on W, within the bound
   always_ff @(posedge clk) begin
     if (started && !rst) begin
       cover (u_dma.grant[2]);
+`ifdef SMALL_BLOCK
+      cover (u_dma.beat_send && u_dma.burst_source == 2'(SOURCES));
+      cover (u_dma.beat_send && u_dma.burst_source == 2'(SOURCES - 1));
+      cover (u_dma.desc.done);
+`endif
     end
   end
 
@@ -294,6 +352,12 @@ module dma_beats_formal
                 + COUNT_W'(u_dma.data_count[source]));
       end
       assert (loaded == accepted + COUNT_W'(wvalid));
+      for (int source = 0; source < REQUESTERS; source++) begin
+        assert (taken[source] <= ordered[source]);
+        if (!u_dma.burst_active) begin
+          assert (taken[source] == ordered[source]);
+        end
+      end
 `ifdef WATCH_DATA
       if (watch_check) begin
         assert (watch_taken);
