@@ -830,12 +830,12 @@ regs_atomic        the pipeline sees the whole old or the     k-induction at dep
 safety_recovery    recovery returns to run within a bound     k-induction at depth 20,        2 s
                    (9 cycles plus the repair)                 repair answered within 8
                                                               cycles (assumed)
-dma_beats          the DMA loses and duplicates no beats of   bounded: depth 30 (count) and   6 min
+dma_beats          the DMA loses and duplicates no beats of   bounded: depth 30 (count) and   8 min
                    the planes and the statistics block        20 (data, four parallel tasks
                    (count), and a chosen word leaves on W     by plane and format), 64-pixel
                    unchanged and in its place (data)          and 16x2 frames, small FIFOs,
                                                               free ECC flags
-dma_beats_block    the same counts with a 2-word statistics   bounded: depth 33, 16x2 frames  7 min
+dma_beats_block    the same counts with a 2-word statistics   bounded: depth 33, 16x2 frames  9 min
                    block, where statistics beats (from step   at fixed addresses, smaller
                    32) and record beats (from step 14) reach  FIFOs, free ECC flags; cover
                    W within the bound                         of both beats
