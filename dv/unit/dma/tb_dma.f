@@ -8,15 +8,7 @@ rtl/common/klt_stats_if.sv
 rtl/common/klt_secded_enc.sv
 rtl/common/klt_secded_dec.sv
 rtl/common/klt_ram_1r1w.sv
-rtl/common/models/fakeram7_64x21.sv
-rtl/common/models/fakeram7_64x25.sv
-rtl/common/models/fakeram7_64x28.sv
-rtl/common/models/fakeram7_128x64.sv
-rtl/common/models/fakeram7_256x32.sv
-rtl/common/models/fakeram7_256x34.sv
-rtl/common/models/fakeram7_64x256.sv
-rtl/common/models/fakeram7_256x256.sv
-rtl/common/models/fakeram7_2048x39.sv
+-f rtl/common/models/models.f
 rtl/common/klt_ram_sp.sv
 rtl/common/klt_fifo_pair.sv
 rtl/common/klt_fifo.sv

@@ -1,5 +1,8 @@
 // DMA unit testbench
 
+// Y FIFO RAM row, by the path of the RAM wrapper's macro
+`define Y_TILE u_dma.u_y.g_half[0].u_data.g_pair.u_pair.u_ram.g_macros.g_row[0]
+
 module tb_dma;
   import klt_pkg::*;
 
@@ -361,15 +364,17 @@ module tb_dma;
   logic flipping;
   int unsigned flip_bits;
 
-  // Flip bits in the words held by the Y FIFO, as an upset would
+  // Flip bits in the words held by the Y FIFO, as an upset would. A RAM word
+  // holds two entries of 72 bits across 64-bit macro columns, so bit 5 of the
+  // second entry is bit 13 of column 1.
   always @(negedge clk) begin
     if (flipping && (cycle % 37 == 0)) begin
       for (int word = 0; word < 128; word++) begin
-        u_dma.u_y.g_half[0].u_data.u_ram.g_macros.g_row[0].g_column[0].u_macro.mem[word][5] ^= 1'b1;
-        u_dma.u_y.g_half[0].u_data.u_ram.g_macros.g_row[1].g_column[0].u_macro.mem[word][5] ^= 1'b1;
+        `Y_TILE.g_column[0].u_macro.mem[word][5] ^= 1'b1;
+        `Y_TILE.g_column[1].u_macro.mem[word][13] ^= 1'b1;
         if (flip_bits == 2) begin
-          u_dma.u_y.g_half[0].u_data.u_ram.g_macros.g_row[0].g_column[0].u_macro.mem[word][6] ^= 1'b1;
-          u_dma.u_y.g_half[0].u_data.u_ram.g_macros.g_row[1].g_column[0].u_macro.mem[word][6] ^= 1'b1;
+          `Y_TILE.g_column[0].u_macro.mem[word][6] ^= 1'b1;
+          `Y_TILE.g_column[1].u_macro.mem[word][14] ^= 1'b1;
         end
       end
       if (flip_bits == 2) flipping = 1'b0;
