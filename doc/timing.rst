@@ -340,6 +340,43 @@ dma        53,907   +600.7    +10.3    0      0
 
 ``make pnr`` keeps the platform's abstract, so both units fail there.
 
+Every unit that routes has paths from an input port to an output port with
+no register between them. A later run of ``make pnr`` on the same tree, with
+the models of every RAM macro read and four threads, gave the figures of the
+table above for these units again and listed the pairs below. The ingress
+and the DMA stop before the final report and give no list, and the register
+block has not yet been laid out with the list (its paths from port to port
+are described above, and ``make synth`` finds ``psel`` to ``prdata`` and
+``pwdata`` to ``pready`` and ``pslverr`` in the whole block).
+
+=========  ==========  ======  ========  =======  ==============================================
+unit       port pairs  groups  setup WC  hold BC  inputs and outputs
+=========  ==========  ======  ========  =======  ==============================================
+frontend   10          2       +701.3    +55.6    ``inj``, ``out_ready`` to ``inj_done``
+shading    15          7       +458.5    +41.5    ``inj``, ``rst`` and the table handshake to
+                                                  ``inj_done`` and ``tbl_ready``
+green      12          4       +582.3    +48.9    ``inj``, ``out_ready`` to ``inj_done``,
+                                                  ``rst`` to ``in_ready`` and ``out_valid``
+cdiff      11          3       +261.2    +57.0    ``inj`` to ``inj_done``, ``rst`` to
+                                                  ``in_ready`` and ``out_valid``
+color      13          5       +520.6    +67.0    ``inj``, the table handshake and both
+                                                  ``out_ready`` to ``inj_done``
+stats      37          3       +228.3    +56.0    ``cfg``, ``geom`` and ``inj`` to ``inj_done``
+regs       ..          ..      ..        ..       not listed yet
+safety     160         41      +702.3    +4.0     sequencer, descriptor, injection and unit
+                                                  idle inputs to the grant, abort, flush and
+                                                  counter outputs, ``rst`` to ``fault_p`` and
+                                                  ``fault_n``
+=========  ==========  ======  ========  =======  ==============================================
+
+The slacks are the worst over the pairs of a unit. The worst setup path of
+the colour-difference unit (``rst`` to ``out_valid``) and of the statistics
+unit (``geom`` to ``inj_done``) is such a path, and so is the worst hold
+path of the safety manager (``seq.test_dropped`` to ``ctl.test_dropped``).
+In the layout of a unit such a path is timed against both port budgets at
+once, and it is timed whole, with the logic of the neighbouring units, only
+in synthesis of the whole block.
+
 Gate-level simulation
 ---------------------
 
