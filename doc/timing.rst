@@ -344,10 +344,7 @@ Every unit that routes has paths from an input port to an output port with
 no register between them. A later run of ``make pnr`` on the same tree, with
 the models of every RAM macro read and four threads, gave the figures of the
 table above for these units again and listed the pairs below. The ingress
-and the DMA stop before the final report and give no list, and the register
-block has not yet been laid out with the list (its paths from port to port
-are described above, and ``make synth`` finds ``psel`` to ``prdata`` and
-``pwdata`` to ``pready`` and ``pslverr`` in the whole block).
+and the DMA stop before the final report and give no list.
 
 =========  ==========  ======  ========  =======  ==============================================
 unit       port pairs  groups  setup WC  hold BC  inputs and outputs
@@ -362,7 +359,10 @@ cdiff      11          3       +261.2    +57.0    ``inj`` to ``inj_done``, ``rst
 color      13          5       +520.6    +67.0    ``inj``, the table handshake and both
                                                   ``out_ready`` to ``inj_done``
 stats      37          3       +228.3    +56.0    ``cfg``, ``geom`` and ``inj`` to ``inj_done``
-regs       ..          ..      ..        ..       not listed yet
+regs       615         62      +55.2     -167.1   APB inputs and ``rst`` to ``prdata``,
+                                                  ``pready``, ``pslverr`` and the command
+                                                  pulses of ``ctl``, status inputs of ``ctl``
+                                                  to ``prdata``
 safety     160         41      +702.3    +4.0     sequencer, descriptor, injection and unit
                                                   idle inputs to the grant, abort, flush and
                                                   counter outputs, ``rst`` to ``fault_p`` and
@@ -373,6 +373,12 @@ The slacks are the worst over the pairs of a unit. The worst setup path of
 the colour-difference unit (``rst`` to ``out_valid``) and of the statistics
 unit (``geom`` to ``inj_done``) is such a path, and so is the worst hold
 path of the safety manager (``seq.test_dropped`` to ``ctl.test_dropped``).
+In the register block both worst paths are such paths (``pwdata`` to
+``ctl.fault_clear`` for setup, ``ctl.corr_count`` to ``prdata`` for hold),
+and every one of its 615 pairs misses hold at BC, by 28.4 ps to 167.1 ps.
+In the whole block, ``make synth`` reaches 34 outputs from an input port,
+all of them on the APB side (``psel`` to ``prdata``, ``pwdata`` to
+``pready`` and ``pslverr``).
 In the layout of a unit such a path is timed against both port budgets at
 once, and it is timed whole, with the logic of the neighbouring units, only
 in synthesis of the whole block.
