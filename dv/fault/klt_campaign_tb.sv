@@ -85,6 +85,7 @@ module klt_campaign_tb;
   // A record field that the testbench checks itself is copied from the record
   // into the expectation before the response reaches the scoreboard
   int unsigned free_corrected_from = 0;
+  int unsigned scrubbed_frame = 0;
   int unsigned test_fault_count = 0;
 
   function automatic int expected_slot(input logic [31:0] count);
@@ -122,6 +123,17 @@ module klt_campaign_tb;
 
     if (free_corrected_from != 0 && record.words[0] >= free_corrected_from)
       patch_record(slot, CORRECTED_OFFSET, record.words[4]);
+
+    // A staging word corrected between frames counts in the next frame's record
+    if (scrubbed_frame != 0 && record.words[0] == scrubbed_frame) begin
+      if (record.words[4] != 32'd1)
+        tb_error($sformatf(
+                 "record of frame %0d counts %0d corrections, expected the 1 made before its grant",
+                 scrubbed_frame,
+                 record.words[4]
+                 ));
+      patch_record(slot, CORRECTED_OFFSET, 32'd1);
+    end
 
     // The TEST_FRAME fault may come after the next frame's grant
     if (record.words[0] == test_fault_count) begin
@@ -566,6 +578,7 @@ module klt_campaign_tb;
                  corrected_after - corrected_before
                  ));
       h.check_no_faults("after a corrected staging word");
+      scrubbed_frame = 2;
       h.commit();
       h.send(1);
       h.wait_records(2, RECORD_LIMIT);
