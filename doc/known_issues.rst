@@ -18,38 +18,6 @@ Tests marked known
   ``top_sustained_spec_blanking`` runs 48 frames at that minimum with at
   most 6 pairs held at a grant.
 
-* ``record_fifo_double_y`` holds the bus while frame 2 drains into the DMA
-  and arms a double flip of bits 20 and 21 for the Y FIFO 100 cycles after
-  the frame's last beat. It lands in row 6 (word at 0x100270), and the bus
-  is released after the frame has left the pixel units. Frame 2's record
-  must be aborted with the recovery bit and ``ECC_DATA``. The pair rises 2
-  cycles after the word ahead of the flipped word leaves on W and
-  ``FAULT_STATUS`` holds ``ECC_DATA``, but the record has status 0x10 and no
-  fault flags, and frame 2 shows 24 more bursts on AW after the pair has
-  risen (its last eight Y rows and its whole statistics block). Frames 3 and
-  4 match the model.
-* ``record_fifo_double_uv`` does the same for the UV FIFO, armed 125 cycles
-  after the last beat (word at 0x200130, row 3). It fails in the same way: the pair rises 2 cycles after the word
-  ahead has left, the record of frame 2 is not aborted and frame 2 goes on
-  writing.
-* ``record_corrections`` expects record 2 to count the working register
-  that the scrubber corrected between frames 1 and 2 (``CORR_COUNT`` rose by
-  1 before the grant of frame 2). The record counts 0. It also expects record
-  6 to count exactly the one elastic buffer flip of frame 6. The record
-  counts 2, because the statistics FIFO correction in the readout of frame 5
-  is counted in record 5 and again in record 6. Records 3, 5 and 8 count 2, 1
-  and 0 as expected. The records add up to ``CORR_COUNT`` (140) only because
-  the two errors cancel.
-* ``record_inject_range`` expects PSLVERR for every armed write with ``BIT``
-  one past the highest accepted value. All 30 such writes complete without
-  an error, and ``INJ_CTRL`` then reads back the refused value (for example
-  0x00270001 for target 0, ``BIT`` 39, where 0x00260000 was expected). Single
-  flips at the highest ``BIT`` of targets 0, 1 and 2 are counted in
-  ``CORR_COUNT`` but in no record, because the scrubber corrects them
-  between frames (records 12 to 14 count 0, and the records add up to 148
-  against a ``CORR_COUNT`` of 151). The single flips of the other 12 targets
-  and the double flips of targets 3 to 8 and 11 to 14 behave as specified.
-
 Targets
 -------
 
@@ -148,8 +116,7 @@ Weaknesses
   order queues, so only the DMA unit testbench flips their entries (by
   forcing the queues' ``inject`` ports), and the injection campaign does
   not cover them.
-* A flip armed with a ``BIT`` beyond the target's codeword is reported as
-  applied and clears ``ARM``, but flips nothing. A flip that lands in a
+* A flip that lands in a
   line buffer just before a flush, or in a shading grid word on a row that
   the frame never reaches, is never read through the pixel path.
 * The DMA proofs are bounded (beat counts at depth 30, data at depth 20,
