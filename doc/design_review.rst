@@ -7,9 +7,9 @@ reported faults they could show. A second review of the plan added six
 cases, a third review of the statistics unit, the test frame and fault
 injection added eight, and a fourth review of the register storage, the RAM
 map and record attribution added ten. Each row gives the failing case, its
-severity, the fix now in the design or the reason for none, and the test or run that covers it. A
-covering test marked *known* is in the suite but does not pass yet; it is
-listed in :doc:`known_issues`.
+severity, the fix now in the design or the reason for none, and the test
+or run that covers it. A covering test marked *known* is in the suite but
+does not pass yet; it is listed in :doc:`known_issues`.
 
 First review
 ------------
@@ -302,15 +302,24 @@ the word.
        burst length, source or frame tag untrusted, and a correction in the
        record burst's own entries came after the record was fixed.
      - high
-     - FIX_28
-     - TEST_28
+     - An error in a queue entry is charged to the frame named by the
+       entry's slot field, which is aborted as for SLVERR. A correction in
+       the response-order entry of a record burst counts in the next
+       frame's record, and an error there marks no record, because the
+       record is already written. A double flip that changes the slot field
+       itself is listed in :doc:`known_issues`.
+     - ``dma_ecc_owner``, ``dma_ecc_split``
    * - 29
      - A correction in the statistics readout reached the frame in flight
        through the fault collector and the owning frame's record through
        the DMA, so one correction was counted in two records.
      - medium
-     - FIX_29
-     - ``record_corrections``, TEST_29
+     - The statistics unit and the DMA report their corrections to
+       ``CORR_COUNT`` only. The DMA counts them in the owning frame's
+       record, and the safety manager counts every other unit's corrections
+       for the frame in flight or, between frames, for the next frame
+       granted.
+     - ``record_corrections``, ``dma_ecc_split``, ``safety_directed``
    * - 30
      - The apply pass's rewrite of a backup word with a double-bit error,
        and the stage pass's repair of a locked working word, had no port
