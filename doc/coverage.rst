@@ -98,19 +98,17 @@ applied.
 ===============================  ========  ============================================
 file                             lines     reason
 ===============================  ========  ============================================
-rtl/cdiff/klt_cdiff.sv           155       default arm of the frame state case
+rtl/cdiff/klt_cdiff.sv           159       default arm of the frame state case
 rtl/common/klt_recip_rom.sv      522       default arm of the reciprocal table, whose
                                            case lists all 512 addresses
-rtl/regs/klt_regs.sv             326       default arm of the read-data select, since a
-                                           read completes only for a named kind
-rtl/regs/klt_regs.sv             497       default arm of the commit state case
-rtl/safety/klt_safety.sv         139       default arm of the run state case
+rtl/regs/klt_regs.sv             267       default arm of the commit state case
+rtl/safety/klt_safety.sv         168       default arm of the run state case
 rtl/common/klt_crc32.sv          31-66     functions that build the ``ABSORB`` and
                                            ``SHIFT`` parameters, which run only at
                                            elaboration
 rtl/cdiff/klt_cdiff_window1.sv   111-114   ``if`` arms whose body is a ``return``
 rtl/cdiff/klt_cdiff_pass2.sv     215-216   ``if`` arms whose body is a ``return``
-rtl/regs/klt_regs_table.sv       107       ``if`` arm whose body is a ``return``
+rtl/regs/klt_regs_table.sv       118       ``if`` arm whose body is a ``return``
 ===============================  ========  ============================================
 
 Each state register above is reset and is only ever loaded with a named

@@ -734,8 +734,9 @@ upset target               path under ``dut``
 green line-buffer word     ``u_green.u_linebuf.g_slot[s].u_ram`` macro model
                            ``mem``, flipped between edges just before a read
                            of that word
-working, backup, reserve   ``u_regs.u_file.working``, ``backup``,
-and shadow register words  ``reserve`` and ``shadow_code``
+working and backup words   ``u_regs.u_file.u_working`` and ``u_backup``
+                           macro models ``mem``
+reserve and shadow words   ``u_regs.u_file.reserve`` and ``shadow_code``
 frame counter copy B       ``u_safety.frame_b_q``
 =========================  ==================================================
 
