@@ -9,14 +9,16 @@ depth 20
 smtbmc yices
 
 [script]
-read_slang --top klt_safety_formal klt_pkg.sv klt_seq_if.sv klt_desc_if.sv klt_ctl_if.sv klt_safety.sv klt_safety_hookup.sv klt_safety_formal.sv
+--pycode-begin--
+# Paths are relative to the repository root, where the proofs are started
+sources = [path.split("/")[-1] for path in open("formal/klt_safety_hookup.f").read().split()]
+output("read_slang --top klt_safety_formal " + " ".join(sources) + " klt_safety_formal.sv")
+--pycode-end--
 prep -top klt_safety_formal
 
 [files]
-rtl/common/klt_pkg.sv
-rtl/common/klt_seq_if.sv
-rtl/common/klt_desc_if.sv
-rtl/common/klt_ctl_if.sv
-rtl/safety/klt_safety.sv
-formal/klt_safety_hookup.sv
+--pycode-begin--
+for path in open("formal/klt_safety_hookup.f").read().split():
+  output(path)
+--pycode-end--
 formal/klt_safety_formal.sv

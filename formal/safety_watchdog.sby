@@ -18,15 +18,17 @@ depth 20
 smtbmc yices
 
 [script]
-small: read_slang --top klt_watchdog_formal klt_pkg.sv klt_seq_if.sv klt_desc_if.sv klt_ctl_if.sv klt_safety.sv klt_safety_hookup.sv klt_watchdog_formal.sv
-full: read_slang -G LIMIT=16777215 --top klt_watchdog_formal klt_pkg.sv klt_seq_if.sv klt_desc_if.sv klt_ctl_if.sv klt_safety.sv klt_safety_hookup.sv klt_watchdog_formal.sv
+--pycode-begin--
+# Paths are relative to the repository root, where the proofs are started
+sources = [path.split("/")[-1] for path in open("formal/klt_safety_hookup.f").read().split()]
+limit = "-G LIMIT=16777215 " if task == "full" else ""
+output("read_slang " + limit + "--top klt_watchdog_formal " + " ".join(sources) + " klt_watchdog_formal.sv")
+--pycode-end--
 prep -top klt_watchdog_formal
 
 [files]
-rtl/common/klt_pkg.sv
-rtl/common/klt_seq_if.sv
-rtl/common/klt_desc_if.sv
-rtl/common/klt_ctl_if.sv
-rtl/safety/klt_safety.sv
-formal/klt_safety_hookup.sv
+--pycode-begin--
+for path in open("formal/klt_safety_hookup.f").read().split():
+  output(path)
+--pycode-end--
 formal/klt_watchdog_formal.sv
