@@ -1,12 +1,10 @@
 #!/usr/bin/env python3
 # Test frame and fault campaign vectors
 
-import argparse
 import glob
 import io
 import os
 import re
-import shutil
 import sys
 
 import numpy as np
@@ -14,9 +12,11 @@ import numpy as np
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "model"))
 sys.path.insert(0, os.path.join(HERE, "..", "top"))
+sys.path.insert(0, os.path.join(HERE, "..", "gen"))
 
 from klt_model import cfa, dma, regs, testframe, top  # noqa: E402
 import gen_vectors as top_vectors  # noqa: E402
+import vector_tests  # noqa: E402
 
 # Fault bits of the interface specification
 FLT_ECC_DATA = 2
@@ -482,32 +482,15 @@ def summary(log_directory):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="write the test frame and fault campaign vectors")
-    parser.add_argument("outdir", help="vector folder, or the log folder with --summary")
-    parser.add_argument("--only", help="write one test's vectors")
+    parser = vector_tests.parser(
+        "write the test frame and fault campaign vectors", "vector folder, or the log folder with --summary"
+    )
     parser.add_argument("--summary", action="store_true", help="print the latency table of a run")
     args = parser.parse_args()
     if args.summary:
         return summary(args.outdir)
-    failed = []
     tests = dict(kat_scenarios(), **campaign_scenarios())
-    for name, write in tests.items():
-        if args.only and name != args.only:
-            continue
-        print(f"vectors for {name}", flush=True)
-        directory = os.path.join(args.outdir, name)
-        # Start from an empty folder so that no stale expectation survives a failure
-        shutil.rmtree(directory, ignore_errors=True)
-        os.makedirs(directory)
-        try:
-            write(directory)
-        except Exception as error:  # noqa: BLE001
-            print(f"  FAIL {name}: {type(error).__name__}: {error}")
-            failed.append(name)
-    if failed:
-        print(f"no expected data for {len(failed)} tests: {' '.join(failed)}")
-        return 1
-    return 0
+    return vector_tests.write_tests(tests, args.outdir, args.only)
 
 
 if __name__ == "__main__":

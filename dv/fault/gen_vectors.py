@@ -1,9 +1,8 @@
 #!/usr/bin/env python3
 # Fault and recovery test vectors from the reference model
 
-import argparse
+import functools
 import os
-import shutil
 import sys
 
 import numpy as np
@@ -11,9 +10,11 @@ import numpy as np
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "model"))
 sys.path.insert(0, os.path.join(HERE, "..", "top"))
+sys.path.insert(0, os.path.join(HERE, "..", "gen"))
 
 from klt_model import cfa, dma, regs, top  # noqa: E402
 import gen_vectors as top_vectors  # noqa: E402
+import vector_tests  # noqa: E402
 
 # Fault bits of the interface specification
 FLT_ECC_DATA = 1 << 2
@@ -120,9 +121,6 @@ def register_lines(entry):
 
 
 def write_test(directory, test):
-    # Start from an empty folder so that no stale expectation survives a failure
-    shutil.rmtree(directory, ignore_errors=True)
-    os.makedirs(directory)
     sets = test["sets"]
 
     # Write every register that any set writes, so staging equals the model's image
@@ -177,24 +175,9 @@ def write_test(directory, test):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="write the fault and recovery test vectors")
-    parser.add_argument("outdir")
-    parser.add_argument("--only", help="write one test's vectors")
-    args = parser.parse_args()
-    failed = []
-    for name, test in scenarios().items():
-        if args.only and name != args.only:
-            continue
-        print(f"vectors for {name}")
-        try:
-            write_test(os.path.join(args.outdir, name), test)
-        except Exception as error:  # noqa: BLE001
-            print(f"  FAIL {name}: {type(error).__name__}: {error}")
-            failed.append(name)
-    if failed:
-        print(f"no expected data for {len(failed)} tests: {' '.join(failed)}")
-        return 1
-    return 0
+    args = vector_tests.parser("write the fault and recovery test vectors").parse_args()
+    tests = {name: functools.partial(write_test, test=test) for name, test in scenarios().items()}
+    return vector_tests.write_tests(tests, args.outdir, args.only)
 
 
 if __name__ == "__main__":

@@ -1,19 +1,19 @@
 #!/usr/bin/env python3
 # Record attribution vectors
 
-import argparse
 import os
-import shutil
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "model"))
 sys.path.insert(0, os.path.join(HERE, "..", "top"))
+sys.path.insert(0, os.path.join(HERE, "..", "gen"))
 sys.path.insert(0, HERE)
 
 from klt_model import ecc  # noqa: E402
 import campaign_vectors as campaign  # noqa: E402
 import gen_vectors as top_vectors  # noqa: E402
+import vector_tests  # noqa: E402
 
 # Flip positions inside the data bits of every layout
 DOUBLE_BIT = 20
@@ -185,28 +185,8 @@ def scenarios():
 
 
 def main():
-    parser = argparse.ArgumentParser(description="write the record attribution vectors")
-    parser.add_argument("outdir", help="vector folder")
-    parser.add_argument("--only", help="write one test's vectors")
-    args = parser.parse_args()
-    failed = []
-    for name, write in scenarios().items():
-        if args.only and name != args.only:
-            continue
-        print(f"vectors for {name}", flush=True)
-        directory = os.path.join(args.outdir, name)
-        # Start from an empty folder so that no stale expectation survives a failure
-        shutil.rmtree(directory, ignore_errors=True)
-        os.makedirs(directory)
-        try:
-            write(directory)
-        except Exception as error:  # noqa: BLE001
-            print(f"  FAIL {name}: {type(error).__name__}: {error}")
-            failed.append(name)
-    if failed:
-        print(f"no expected data for {len(failed)} tests: {' '.join(failed)}")
-        return 1
-    return 0
+    args = vector_tests.parser("write the record attribution vectors", "vector folder").parse_args()
+    return vector_tests.write_tests(scenarios(), args.outdir, args.only)
 
 
 if __name__ == "__main__":

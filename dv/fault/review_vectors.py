@@ -1,17 +1,17 @@
 #!/usr/bin/env python3
 # Third design review test vectors
 
-import argparse
 import os
-import shutil
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "model"))
 sys.path.insert(0, os.path.join(HERE, "..", "top"))
+sys.path.insert(0, os.path.join(HERE, "..", "gen"))
 
 from klt_model import cfa, dma, regs, testframe, top  # noqa: E402
 import gen_vectors as top_vectors  # noqa: E402
+import vector_tests  # noqa: E402
 
 # Fault bits of the interface specification
 FLT_ECC_DATA = 1 << 2
@@ -247,28 +247,8 @@ TESTS = {
 
 
 def main():
-    parser = argparse.ArgumentParser(description="write the third review's test vectors")
-    parser.add_argument("outdir")
-    parser.add_argument("--only", help="write one test's vectors")
-    args = parser.parse_args()
-    failed = []
-    for name, write in TESTS.items():
-        if args.only and name != args.only:
-            continue
-        print(f"vectors for {name}", flush=True)
-        directory = os.path.join(args.outdir, name)
-        # Start from an empty folder so that no stale expectation survives a failure
-        shutil.rmtree(directory, ignore_errors=True)
-        os.makedirs(directory)
-        try:
-            write(directory)
-        except Exception as error:  # noqa: BLE001
-            print(f"  FAIL {name}: {type(error).__name__}: {error}")
-            failed.append(name)
-    if failed:
-        print(f"no expected data for {len(failed)} tests: {' '.join(failed)}")
-        return 1
-    return 0
+    args = vector_tests.parser("write the third review's test vectors").parse_args()
+    return vector_tests.write_tests(TESTS, args.outdir, args.only)
 
 
 if __name__ == "__main__":

@@ -1,10 +1,8 @@
 #!/usr/bin/env python3
 # Top-level test vectors from the reference model
 
-import argparse
 import functools
 import os
-import shutil
 import sys
 import zlib
 
@@ -16,6 +14,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "gen"))
 
 from klt_model import cfa, curves, dma, ingress, regs, top  # noqa: E402
 import klt_images  # noqa: E402
+import vector_tests  # noqa: E402
 
 Y_BASE = 0x0010_0000
 UV_BASE = 0x0020_0000
@@ -343,9 +342,6 @@ def write_expectation(directory, listing, slot, result, cfg, fields, aborted, bl
 
 
 def write_test(directory, test):
-    # Start from an empty folder so that no stale expectation survives a failure
-    shutil.rmtree(directory, ignore_errors=True)
-    os.makedirs(directory)
     sets = test["sets"]
     full_rate = test.get("full_rate", False)
 
@@ -416,26 +412,12 @@ def write_test(directory, test):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="write the top-level test vectors")
-    parser.add_argument("outdir")
-    parser.add_argument("--only", help="write one test's vectors")
+    parser = vector_tests.parser("write the top-level test vectors")
     parser.add_argument("--full-rate", action="store_true", help="write the full-rate runs instead")
     args = parser.parse_args()
-    failed = []
     chosen = full_rate_scenarios() if args.full_rate else scenarios()
-    for name, test in chosen.items():
-        if args.only and name != args.only:
-            continue
-        print(f"vectors for {name}")
-        try:
-            write_test(os.path.join(args.outdir, name), test)
-        except Exception as error:  # noqa: BLE001
-            print(f"  FAIL {name}: {type(error).__name__}: {error}")
-            failed.append(name)
-    if failed:
-        print(f"no expected data for {len(failed)} tests: {' '.join(failed)}")
-        return 1
-    return 0
+    tests = {name: functools.partial(write_test, test=test) for name, test in chosen.items()}
+    return vector_tests.write_tests(tests, args.outdir, args.only)
 
 
 if __name__ == "__main__":
