@@ -38,49 +38,7 @@ module klt_campaign_tb;
   end
 
   // ------------------------------------------------------------------
-  // Fault pair rises
-
-  longint unsigned rise_cycles[$];
-  logic pair_before = 1'b1;
-
-  always @(posedge h.clk) begin
-    if (h.rst_n !== 1'b1) pair_before = 1'b1;
-    else begin
-      if (h.fault_p === 1'b1 && pair_before !== 1'b1) rise_cycles.push_back(h.cycle);
-      pair_before = h.fault_p;
-    end
-  end
-
-  function automatic longint first_rise_after(input longint unsigned from);
-    foreach (rise_cycles[index])
-    if (rise_cycles[index] >= from) return longint'(rise_cycles[index]);
-    return -1;
-  endfunction
-
-  function automatic int unsigned rises_after(input longint unsigned from);
-    int unsigned count;
-    count = 0;
-    foreach (rise_cycles[index]) if (rise_cycles[index] >= from) count++;
-    return count;
-  endfunction
-
-  // ------------------------------------------------------------------
-  // Record watch on the write channel
-
-  typedef struct {
-    logic [39:0] addr;
-    int unsigned beats;
-    longint unsigned cycle;
-  } address_t;
-
-  typedef struct {
-    logic [31:0] words[8];
-    longint unsigned aw_cycle;
-  } record_t;
-
-  address_t address_q[$];
-  logic [127:0] beat_q[$];
-  record_t records_seen[int unsigned];
+  // Records on the write channel
 
   // A record field that the testbench checks itself is copied from the record
   // into the expectation before the response reaches the scoreboard
@@ -88,41 +46,15 @@ module klt_campaign_tb;
   int unsigned scrubbed_frame = 0;
   int unsigned test_fault_count = 0;
 
-  function automatic int expected_slot(input logic [31:0] count);
-    for (int slot = 0; slot < int'(h.scoreboard.slots); slot++)
-    if (h.scoreboard.slot_count[slot] == count && !h.scoreboard.slot_recorded[slot]) return slot;
-    return -1;
-  endfunction
-
-  function automatic void patch_record(input int slot, input int unsigned offset,
-                                       input logic [31:0] value);
-    string file_name;
-    logic [31:0] bytes[$];
-    int file;
-    file_name = $sformatf("%s/rec_%0d.hex", h.vector_directory, slot);
-    if (read_hex(file_name, bytes) != int'(RECORD_BYTES)) begin
-      tb_error($sformatf("%s does not hold a record", file_name));
-      return;
-    end
-    for (int index = 0; index < 4; index++) bytes[offset+index] = 32'(value[8*index+:8]);
-    file = $fopen(file_name, "w");
-    foreach (bytes[index]) $fwrite(file, "%02h\n", bytes[index][7:0]);
-    $fclose(file);
-  endfunction
-
-  function automatic void take_record(input address_t address, input logic [127:0] beats[2]);
-    record_t record;
+  function automatic void take_record(input record_t record);
     int slot;
     logic [31:0] expected_bytes[$];
     logic [31:0] expected_faults;
-    for (int word = 0; word < 8; word++) record.words[word] = beats[word/4][32*(word%4)+:32];
-    record.aw_cycle = address.cycle;
-    records_seen[record.words[0]] = record;
-    slot = expected_slot(record.words[0]);
+    slot = h.expected_slot(record.words[0]);
     if (slot < 0) return;
 
     if (free_corrected_from != 0 && record.words[0] >= free_corrected_from)
-      patch_record(slot, CORRECTED_OFFSET, record.words[4]);
+      h.patch_record(slot, CORRECTED_OFFSET, record.words[4]);
 
     // A staging word corrected between frames counts in the next frame's record
     if (scrubbed_frame != 0 && record.words[0] == scrubbed_frame) begin
@@ -132,7 +64,7 @@ module klt_campaign_tb;
                  scrubbed_frame,
                  record.words[4]
                  ));
-      patch_record(slot, CORRECTED_OFFSET, 32'd1);
+      h.patch_record(slot, CORRECTED_OFFSET, 32'd1);
     end
 
     // The TEST_FRAME fault may come after the next frame's grant
@@ -147,34 +79,16 @@ module klt_campaign_tb;
       if (record.words[5] == (expected_faults | (32'd1 << FLT_TEST_FRAME_BIT))) begin
         $display("record: frame %0d carries the TEST_FRAME fault of the test frame before it",
                  record.words[0]);
-        patch_record(slot, FAULTS_OFFSET, record.words[5]);
+        h.patch_record(slot, FAULTS_OFFSET, record.words[5]);
       end
     end
   endfunction
 
-  always @(posedge h.clk) begin
-    logic [39:0] meta_base;
-    logic [127:0] record_beats[2];
-    address_t head;
-    if (h.rst_n !== 1'b1) begin
-      address_q.delete();
-      beat_q.delete();
-    end else begin
-      if (h.m_axi_awvalid && h.m_axi_awready)
-        address_q.push_back('{addr: h.m_axi_awaddr, beats: h.m_axi_awlen + 1, cycle: h.cycle});
-      if (h.m_axi_wvalid && h.m_axi_wready) beat_q.push_back(h.m_axi_wdata);
-      while (address_q.size() != 0 && beat_q.size() >= int'(address_q[0].beats)) begin
-        head = address_q.pop_front();
-        meta_base = h.scoreboard.slot_meta[0] -
-            40'((h.scoreboard.slot_count[0] % 16) * RECORD_BYTES);
-        if (head.beats == 2 && head.addr >= meta_base && head.addr < meta_base + 16 * RECORD_BYTES)
-        begin
-          record_beats[0] = beat_q[0];
-          record_beats[1] = beat_q[1];
-          take_record(head, record_beats);
-        end
-        repeat (head.beats) void'(beat_q.pop_front());
-      end
+  always @(h.written) begin
+    watch_burst_t burst;
+    while (h.written_q.size() != 0) begin
+      burst = h.written_q.pop_front();
+      if (burst.record) take_record(h.record_of(burst));
     end
   end
 
@@ -254,8 +168,8 @@ module klt_campaign_tb;
     h.check_test_record(1'b1);
     h.wait_pair(1'b1, 2000);
     h.check_fault(FLT_TEST_FRAME_BIT);
-    record_cycle = records_seen[1].aw_cycle;
-    pair_cycle   = first_rise_after(0);
+    record_cycle = h.records_seen[1].aw_taken;
+    pair_cycle   = h.first_rise_after(0);
     $display("latency: fault pair %0d cycles after the test frame's record address",
              pair_cycle - longint'(record_cycle));
 
@@ -412,7 +326,7 @@ module klt_campaign_tb;
     int transit_max;
     transit_min = h.param("transit_min");
     transit_max = h.param("transit_max");
-    rise = first_rise_after(armed);
+    rise = h.first_rise_after(armed);
     if (rise < 0) begin
       tb_error($sformatf("latency: target %0d, the fault pair never rose", target));
       return;
@@ -453,7 +367,7 @@ module klt_campaign_tb;
       h.commit();
     end
     h.apb.read(REG_CORR_COUNT, corrected_before);
-    rise_cycles.delete();
+    h.rise_cycles.delete();
     reference_sof  = 2;
     reference_line = h.param("ref_line");
     reference_pair = h.param("ref_pair");
@@ -501,19 +415,19 @@ module klt_campaign_tb;
       h.check_faults_exactly(32'd1 << h.param("fault_bit"), "after the recovery");
       h.clear_faults();
       h.check_no_faults("after the clear");
-      if (rises_after(armed) != 1)
-        tb_error($sformatf("the fault pair rose %0d times after the flip", rises_after(armed)));
+      if (h.rises_after(armed) != 1)
+        tb_error($sformatf("the fault pair rose %0d times after the flip", h.rises_after(armed)));
     end else begin
       h.send(2);
       h.wait_records(3, RECORD_LIMIT);
       h.apb.read(REG_CORR_COUNT, corrected_after);
       record_sum = 0;
       for (int unsigned count = 2; count <= 3; count++)
-      if (records_seen.exists(count)) record_sum += records_seen[count].words[4];
+      if (h.records_seen.exists(count)) record_sum += h.records_seen[count].words[4];
       $display("corrected: CORR_COUNT %0d before, %0d after; records of frames 2 and 3 count %0d",
                corrected_before, corrected_after, record_sum);
       if (corrected_after == corrected_before) tb_error("CORR_COUNT did not count the flip");
-      if (!records_seen.exists(2) || records_seen[2].words[4] == 0)
+      if (!h.records_seen.exists(2) || h.records_seen[2].words[4] == 0)
         tb_error("the record of the frame with the flip counts no corrected error");
       if (record_sum > corrected_after - corrected_before)
         tb_error($sformatf(
@@ -522,7 +436,7 @@ module klt_campaign_tb;
                  corrected_after - corrected_before
                  ));
       h.check_no_faults("after a corrected flip");
-      if (rise_cycles.size() != 0) tb_error("the fault pair rose for a corrected flip");
+      if (h.rise_cycles.size() != 0) tb_error("the fault pair rose for a corrected flip");
 
       // Idle past the monitor's detection limit, then run one more frame
       if (h.params.exists("hold")) begin
@@ -557,7 +471,7 @@ module klt_campaign_tb;
     h.wait_records(1, RECORD_LIMIT);
     h.load_registers(1);
     h.apb.read(REG_CORR_COUNT, corrected_before);
-    rise_cycles.delete();
+    h.rise_cycles.delete();
 
     // Rewrite one word of the staged set behind the arming
     h.apb.read(word, value);
@@ -583,7 +497,7 @@ module klt_campaign_tb;
       h.send(1);
       h.wait_records(2, RECORD_LIMIT);
       h.check_no_faults("after the new set");
-      if (rise_cycles.size() != 0) tb_error("the fault pair rose for a corrected flip");
+      if (h.rise_cycles.size() != 0) tb_error("the fault pair rose for a corrected flip");
       return;
     end
 
@@ -619,6 +533,7 @@ module klt_campaign_tb;
   // ------------------------------------------------------------------
 
   initial begin
+    h.watch_writes = 1;
     h.begin_test();
     h.load_params("campaign.txt");
     if (h.test_name.substr(0, 5) == "inject") begin

@@ -5,13 +5,9 @@
 module klt_record_tb;
   import klt_tb_pkg::*;
 
-  localparam logic [15:0] REG_COLOR_CTRL_WORD = 16'h430;
   localparam logic [15:0] REG_SHADING_WORD = 16'h4000;
-  localparam logic [15:0] REG_GAMMA_WORD = 16'h8000;
-  localparam int unsigned STATUS_RECOVERING = 5;
   localparam int unsigned FLT_ECC_DATA_BIT = 2;
   localparam int unsigned PAIR_LIMIT = 16;
-  localparam int unsigned RECORD_LIMIT = 400000;
   localparam int unsigned APPLY_LIMIT = 2000;
   localparam int unsigned CORRECTED_OFFSET = 16;
   localparam int unsigned TARGETS = 15;
@@ -36,26 +32,7 @@ module klt_record_tb;
   klt_tb_harness h (.extra_detect(1'b0));
 
   // ------------------------------------------------------------------
-  // Test parameters from the generator
-
-  int params[string];
-
-  task automatic load_params();
-    string file_name;
-    string key;
-    int value;
-    int file;
-    file_name = {h.vector_directory, "/record.txt"};
-    file = $fopen(file_name, "r");
-    if (file == 0) $fatal(1, "cannot open %s", file_name);
-    while ($fscanf(file, "%s %d\n", key, value) == 2) params[key] = value;
-    $fclose(file);
-  endtask
-
-  function automatic int param(input string key);
-    if (!params.exists(key)) $fatal(1, "record.txt has no %s", key);
-    return params[key];
-  endfunction
+  // Expectations from the generator
 
   // Corrected-count bounds of each record, -1 for no upper bound
   int count_low [int unsigned];
@@ -80,75 +57,7 @@ module klt_record_tb;
   endtask
 
   // ------------------------------------------------------------------
-  // Sensor position at the port
-
-  int unsigned sof_count = 0;
-  int unsigned beat_line = 0;
-
-  always @(posedge h.clk) begin
-    if (h.rst_n === 1'b1 && h.s_axis_tvalid === 1'b1) begin
-      if (h.s_axis_tuser) begin
-        sof_count++;
-        beat_line = 0;
-      end
-      if (h.s_axis_tlast) beat_line++;
-    end
-  end
-
-  // ------------------------------------------------------------------
-  // Fault pair rises
-
-  longint unsigned rise_cycles[$];
-  logic pair_before = 1'b1;
-
-  always @(posedge h.clk) begin
-    if (h.rst_n !== 1'b1) pair_before = 1'b1;
-    else begin
-      if (h.fault_p === 1'b1 && pair_before !== 1'b1) rise_cycles.push_back(h.cycle);
-      pair_before = h.fault_p;
-    end
-  end
-
-  function automatic longint first_rise_after(input longint unsigned from);
-    foreach (rise_cycles[index])
-    if (rise_cycles[index] >= from) return longint'(rise_cycles[index]);
-    return -1;
-  endfunction
-
-  function automatic int unsigned rises_after(input longint unsigned from);
-    int unsigned count;
-    count = 0;
-    foreach (rise_cycles[index]) if (rise_cycles[index] >= from) count++;
-    return count;
-  endfunction
-
-  // ------------------------------------------------------------------
   // Write channel watch
-
-  typedef struct {
-    logic [39:0] addr;
-    int unsigned beats;
-    longint unsigned shown;
-  } address_t;
-
-  typedef struct {
-    logic [127:0] data;
-    longint unsigned shown;
-    longint unsigned taken;
-  } beat_t;
-
-  typedef struct {
-    logic [31:0] words[8];
-    longint unsigned aw_cycle;
-  } record_t;
-
-  address_t address_q[$];
-  beat_t beat_q[$];
-  record_t records_seen[int unsigned];
-  bit aw_waiting = 0;
-  longint unsigned aw_shown = 0;
-  bit w_waiting = 0;
-  longint unsigned w_shown = 0;
 
   // Frame under watch: its slot, the bytes the model gives it, and the
   // first beat that differs from them
@@ -173,43 +82,17 @@ module klt_record_tb;
   int unsigned late_bursts = 0;
   int unsigned watch_bursts = 0;
 
-  function automatic int expected_slot(input logic [31:0] count);
-    for (int slot = 0; slot < int'(h.scoreboard.slots); slot++)
-    if (h.scoreboard.slot_count[slot] == count && !h.scoreboard.slot_recorded[slot]) return slot;
-    return -1;
-  endfunction
-
-  function automatic void patch_record(input int slot, input int unsigned offset,
-                                       input logic [31:0] value);
-    string file_name;
-    logic [31:0] bytes[$];
-    int file;
-    file_name = $sformatf("%s/rec_%0d.hex", h.vector_directory, slot);
-    if (read_hex(file_name, bytes) != int'(RECORD_BYTES)) begin
-      tb_error($sformatf("%s does not hold a record", file_name));
-      return;
-    end
-    for (int index = 0; index < 4; index++) bytes[offset+index] = 32'(value[8*index+:8]);
-    file = $fopen(file_name, "w");
-    foreach (bytes[index]) $fwrite(file, "%02h\n", bytes[index][7:0]);
-    $fclose(file);
-  endfunction
-
   // Check the corrected count against its bounds; a count that is only
   // bounded is copied into the expectation for the scoreboard
-  function automatic void take_record(input address_t address, input logic [127:0] beats[2]);
-    record_t record;
+  function automatic void take_record(input record_t record);
     int slot;
     int low, high;
     logic [31:0] count;
-    for (int word = 0; word < 8; word++) record.words[word] = beats[word/4][32*(word%4)+:32];
-    record.aw_cycle = address.shown;
     count = record.words[0];
-    records_seen[count] = record;
     $display("record: frame %0d status %h corrected %0d flags %h", count, record.words[1],
              record.words[4], record.words[5]);
     if (watch_open && count == watch_count) watch_open = 0;
-    slot = expected_slot(count);
+    slot = h.expected_slot(count);
     if (slot < 0 || !count_low.exists(count)) return;
     low  = count_low[count];
     high = count_high[count];
@@ -221,7 +104,7 @@ module klt_record_tb;
                low,
                high
                ));
-    else if (low != high) patch_record(slot, CORRECTED_OFFSET, record.words[4]);
+    else if (low != high) h.patch_record(slot, CORRECTED_OFFSET, record.words[4]);
   endfunction
 
   function automatic bit in_range(input logic [39:0] addr, input logic [39:0] base,
@@ -281,7 +164,7 @@ module klt_record_tb;
   endfunction
 
   // Compare one beat of the watched frame with the model
-  function automatic void check_beat(input logic [39:0] addr, input beat_t one_beat);
+  function automatic void check_beat(input logic [39:0] addr, input watch_beat_t one_beat);
     int expected;
     int unsigned bits;
     int plane;
@@ -305,76 +188,50 @@ module klt_record_tb;
     plane_taken[plane].push_back(one_beat.taken);
   endfunction
 
+  // Count the watched frame's bursts as they are shown, and note the rise
+  // of the fault pair while it is under watch
   always @(posedge h.clk) begin
-    logic [39:0] meta_base;
-    logic [127:0] record_beats[2];
-    address_t head;
-    if (h.rst_n !== 1'b1) begin
-      address_q.delete();
-      beat_q.delete();
-      aw_waiting = 0;
-      w_waiting  = 0;
-    end else begin
-      // Note when each address and beat is first shown
-      if (h.m_axi_awvalid === 1'b1 && !aw_waiting) begin
-        aw_shown = h.cycle;
-        if (watch_open && watched_address(h.m_axi_awaddr)) begin
-          watch_bursts++;
-          if (plane_of(h.m_axi_awaddr) < 2) begin
-            plane_bytes_shown += (h.m_axi_awlen + 1) * BEAT_BYTES;
-            if (plane_bytes_shown == plane_bytes()) begin
-              planes_issued = h.cycle;
-              planes_issued_valid = 1;
-            end
-          end
-          if (pair_risen_valid && h.cycle > pair_risen) begin
-            late_bursts++;
-            tb_error($sformatf(
-                     "burst at %h of frame %0d shown %0d cycles after the fault pair rose",
-                     h.m_axi_awaddr,
-                     watch_count,
-                     h.cycle - pair_risen
-                     ));
+    if (h.rst_n === 1'b1 && watch_open) begin
+      if (h.m_axi_awvalid === 1'b1 && !h.aw_waiting && watched_address(h.m_axi_awaddr)) begin
+        watch_bursts++;
+        if (plane_of(h.m_axi_awaddr) < 2) begin
+          plane_bytes_shown += (h.m_axi_awlen + 1) * BEAT_BYTES;
+          if (plane_bytes_shown == plane_bytes()) begin
+            planes_issued = h.cycle;
+            planes_issued_valid = 1;
           end
         end
-      end
-      if (h.m_axi_wvalid === 1'b1 && !w_waiting) w_shown = h.cycle;
-      if (h.m_axi_awvalid && h.m_axi_awready)
-        address_q.push_back('{addr: h.m_axi_awaddr, beats: h.m_axi_awlen + 1, shown: aw_shown});
-      if (h.m_axi_wvalid && h.m_axi_wready)
-        beat_q.push_back('{data: h.m_axi_wdata, shown: w_shown, taken: h.cycle});
-      aw_waiting = h.m_axi_awvalid === 1'b1 && h.m_axi_awready !== 1'b1;
-      w_waiting  = h.m_axi_wvalid === 1'b1 && h.m_axi_wready !== 1'b1;
-
-      // Pair beats with their addresses
-      while (address_q.size() != 0 && beat_q.size() >= int'(address_q[0].beats)) begin
-        head = address_q.pop_front();
-        meta_base = h.scoreboard.slot_meta[0] -
-            40'((h.scoreboard.slot_count[0] % 16) * RECORD_BYTES);
-        if (head.beats == 2 && in_range(head.addr, meta_base, 16 * RECORD_BYTES)) begin
-          record_beats[0] = beat_q[0].data;
-          record_beats[1] = beat_q[1].data;
-          take_record(head, record_beats);
-        end else if (watch_slot >= 0 && watch_open) begin
-          for (int index = 0; index < int'(head.beats); index++)
-          check_beat(head.addr + 40'(index * BEAT_BYTES), beat_q[index]);
+        if (pair_risen_valid && h.cycle > pair_risen) begin
+          late_bursts++;
+          tb_error($sformatf(
+                   "burst at %h of frame %0d shown %0d cycles after the fault pair rose",
+                   h.m_axi_awaddr,
+                   watch_count,
+                   h.cycle - pair_risen
+                   ));
         end
-        repeat (head.beats) void'(beat_q.pop_front());
       end
-
-      if (watch_open && !pair_risen_valid && h.fault_p === 1'b1) begin
+      if (!pair_risen_valid && h.fault_p === 1'b1) begin
         pair_risen = h.cycle;
         pair_risen_valid = 1;
       end
     end
   end
 
+  // Take records and compare the watched frame's beats
+  always @(h.written) begin
+    watch_burst_t burst;
+    while (h.written_q.size() != 0) begin
+      burst = h.written_q.pop_front();
+      if (burst.record) take_record(h.record_of(burst));
+      else if (watch_slot >= 0 && watch_open)
+        for (int index = 0; index < int'(burst.address.beats); index++)
+        check_beat(burst.address.addr + 40'(index * BEAT_BYTES), burst.beat[index]);
+    end
+  end
+
   // ------------------------------------------------------------------
   // Common steps
-
-  task automatic wait_cycles(input int unsigned cycles);
-    repeat (cycles) @(posedge h.clk);
-  endtask
 
   function automatic logic [31:0] inject_word(input bit arm_bit, input bit double_flip,
                                               input int unsigned target,
@@ -386,7 +243,8 @@ module klt_record_tb;
                      input int unsigned bit_index);
     h.apb.write(REG_INJ_CTRL, inject_word(1'b1, double_flip, target, bit_index));
     $display("inject: target %0d %s flip of bit %0d armed at cycle %0d, sensor frame %0d line %0d",
-             target, double_flip ? "double" : "single", bit_index, h.cycle, sof_count, beat_line);
+             target, double_flip ? "double" : "single", bit_index, h.cycle, h.sof_count,
+             h.beat_line);
   endtask
 
   task automatic check_applied(input string when);
@@ -408,8 +266,8 @@ module klt_record_tb;
         return;
       end
     end while (inj[0]);
-    $display("inject: applied by cycle %0d, sensor frame %0d line %0d", h.cycle, sof_count,
-             beat_line);
+    $display("inject: applied by cycle %0d, sensor frame %0d line %0d", h.cycle, h.sof_count,
+             h.beat_line);
   endtask
 
   // Rewrite one word with its own value, so that an armed flip lands in it
@@ -431,7 +289,7 @@ module klt_record_tb;
     h.mem.aw_drop_percent = drop_percent;
     h.mem.w_drop_percent  = drop_percent;
     $display("memory: released at cycle %0d, %0d%% ready drops, sensor frame %0d line %0d",
-             h.cycle, drop_percent, sof_count, beat_line);
+             h.cycle, drop_percent, h.sof_count, h.beat_line);
   endtask
 
   // Print the FIFO fill at the paths that the DMA specification gives
@@ -444,14 +302,6 @@ module klt_record_tb;
     h.apb.read(REG_CORR_COUNT, value);
   endtask
 
-  task automatic check_faults_exactly(input logic [31:0] expected, input string when);
-    logic [31:0] faults;
-    h.apb.read(REG_FAULT_STATUS, faults);
-    $display("faults: FAULT_STATUS %h %s", faults, when);
-    if (faults != expected)
-      tb_error($sformatf("FAULT_STATUS %h %s, expected %h", faults, when, expected));
-  endtask
-
   // The sum of the records' counts against CORR_COUNT
   task automatic check_count_sum(input logic [31:0] first_count, input int unsigned frames);
     logic [31:0] after;
@@ -459,8 +309,8 @@ module klt_record_tb;
     read_corrected(after);
     sum = 0;
     for (int unsigned count = 1; count <= frames; count++) begin
-      if (!records_seen.exists(count)) tb_error($sformatf("no record of frame %0d seen", count));
-      else sum += records_seen[count].words[4];
+      if (!h.records_seen.exists(count)) tb_error($sformatf("no record of frame %0d seen", count));
+      else sum += h.records_seen[count].words[4];
     end
     $display("corrected: CORR_COUNT %0d before, %0d after, records of frames 1 to %0d count %0d",
              first_count, after, frames, sum);
@@ -535,9 +385,9 @@ module klt_record_tb;
     longint unsigned released;
     longint rise;
     logic [31:0] corrected_before;
-    target = param("target");
-    flip_bit = param("flip_bit");
-    arm_delay = param("arm_delay");
+    target = h.param("target");
+    flip_bit = h.param("flip_bit");
+    arm_delay = h.param("arm_delay");
     load_model_data();
     h.set_bus_load();
     h.bring_up(0);
@@ -556,25 +406,25 @@ module klt_record_tb;
     hold_bus();
     if (target == STATS_FIFO) begin
       h.send(1);
-      wait_cycles(param("drain"));
+      h.wait_cycles(h.param("drain"));
       arm(target, 1'b1, flip_bit);
       armed = h.cycle;
     end else begin
       fork
         h.send(1);
         begin
-          wait (sof_count == 2 && beat_line == h.sensor.height);
-          wait_cycles(arm_delay);
+          wait (h.sof_count == 2 && h.beat_line == h.sensor.height);
+          h.wait_cycles(arm_delay);
           arm(target, 1'b1, flip_bit);
           armed = h.cycle;
           report_fifos("at the arming");
         end
       join
-      wait_cycles(param("drain"));
+      h.wait_cycles(h.param("drain"));
       check_applied("while the bus is held");
       report_fifos("before the release");
     end
-    if (rises_after(armed) != 0) tb_error("the fault pair rose before the FIFO was read");
+    if (h.rises_after(armed) != 0) tb_error("the fault pair rose before the FIFO was read");
     if (h.scoreboard.records != 1)
       tb_error($sformatf("%0d records while the bus was held", h.scoreboard.records));
 
@@ -585,7 +435,7 @@ module klt_record_tb;
     if (target == STATS_FIFO) check_applied("after the readout");
 
     // Time the pair from the earliest cycle in which the word can be read
-    rise = first_rise_after(armed);
+    rise = h.first_rise_after(armed);
     if (rise < 0) tb_error("the fault pair never rose");
     else report_latency(target, rise, released);
     $display("watch: %0d bursts of frame 2 shown, %0d after the pair rose", watch_bursts,
@@ -602,9 +452,9 @@ module klt_record_tb;
     h.wait_pair_clear(2000);
     h.send(3);
     h.wait_records(4, RECORD_LIMIT);
-    check_faults_exactly(32'd1 << FLT_ECC_DATA_BIT, "after the recovery");
-    if (rises_after(armed) != 1)
-      tb_error($sformatf("the fault pair rose %0d times after the flip", rises_after(armed)));
+    h.check_faults_exactly(32'd1 << FLT_ECC_DATA_BIT, "after the recovery");
+    if (h.rises_after(armed) != 1)
+      tb_error($sformatf("the fault pair rose %0d times after the flip", h.rises_after(armed)));
     h.clear_faults();
     h.check_no_faults("after the clear");
     check_count_sum(corrected_before, 4);
@@ -617,7 +467,7 @@ module klt_record_tb;
     logic [31:0] corrected_start;
     logic [31:0] corrected_now;
     int unsigned single_bit;
-    single_bit = param("single_bit");
+    single_bit = h.param("single_bit");
     load_counts();
     h.set_bus_load();
     h.bring_up(0);
@@ -629,9 +479,9 @@ module klt_record_tb;
 
     // A working register corrected between frames belongs to frame 2
     arm(WORKING, 1'b0, single_bit);
-    rewrite(REG_COLOR_CTRL_WORD);
+    rewrite(REG_COLOR_CTRL);
     check_applied("at the APB write");
-    wait_cycles(2 * REGISTER_WALK + 200);
+    h.wait_cycles(2 * REGISTER_WALK + 200);
     read_corrected(corrected_now);
     $display("corrected: CORR_COUNT %0d between frames 1 and 2", corrected_now);
     if (corrected_now - corrected_start != 1)
@@ -652,7 +502,7 @@ module klt_record_tb;
         wait_applied(APPLY_LIMIT * 4);
       end
     join
-    wait_cycles(param("drain"));
+    h.wait_cycles(h.param("drain"));
 
     // Frame 4 runs through the pixel units with an elastic buffer, a green
     // row, a zone and a chroma row flip, and frame 3 leaves the DMA meanwhile
@@ -660,7 +510,7 @@ module klt_record_tb;
     fork
       h.send(3);
       begin
-        wait (sof_count == 4 && beat_line >= 1);
+        wait (h.sof_count == 4 && h.beat_line >= 1);
         check_applied("at the first beat");
         arm(GREEN_ROW, 1'b0, single_bit);
         wait_applied(APPLY_LIMIT);
@@ -678,15 +528,15 @@ module klt_record_tb;
     // readout correction counted in the frame in flight shows.
     hold_bus();
     h.send(4);
-    wait_cycles(param("drain"));
+    h.wait_cycles(h.param("drain"));
     arm(ELASTIC, 1'b0, single_bit);
     fork
       h.send(5);
       begin
-        wait (sof_count == 6 && beat_line >= 1);
+        wait (h.sof_count == 6 && h.beat_line >= 1);
         check_applied("at the first beat");
         arm(STATS_FIFO, 1'b0, single_bit);
-        wait (beat_line >= 13);
+        wait (h.beat_line >= 13);
         release_bus(25);
       end
     join
@@ -707,7 +557,7 @@ module klt_record_tb;
 
     check_count_sum(corrected_start, 8);
     h.check_no_faults("after the corrected flips");
-    if (rise_cycles.size() != 0) tb_error("the fault pair rose for a corrected flip");
+    if (h.rise_cycles.size() != 0) tb_error("the fault pair rose for a corrected flip");
   endtask
 
   // ------------------------------------------------------------------
@@ -740,11 +590,11 @@ module klt_record_tb;
     file_name = {h.vector_directory, "/order.txt"};
     file = $fopen(file_name, "r");
     if (file == 0) $fatal(1, "cannot open %s", file_name);
-    for (int index = 0; index < param("singles"); index++) begin
+    for (int index = 0; index < h.param("singles"); index++) begin
       if ($fscanf(file, "%d", value) != 1) $fatal(1, "%s lists too few single flips", file_name);
       single_order.push_back(value);
     end
-    for (int index = 0; index < param("doubles"); index++) begin
+    for (int index = 0; index < h.param("doubles"); index++) begin
       if ($fscanf(file, "%d", value) != 1) $fatal(1, "%s lists too few double flips", file_name);
       double_order.push_back(value);
     end
@@ -829,14 +679,14 @@ module klt_record_tb;
       arm(target, 1'b0, highest_single[target]);
       case (target)
         WORKING: begin
-          rewrite(REG_COLOR_CTRL_WORD);
+          rewrite(REG_COLOR_CTRL);
           check_applied("at the APB write");
-          wait_cycles(2 * REGISTER_WALK + 200);
+          h.wait_cycles(2 * REGISTER_WALK + 200);
         end
         SHADING_STAGING, GAMMA_STAGING: begin
-          rewrite(target == SHADING_STAGING ? REG_SHADING_WORD : REG_GAMMA_WORD);
+          rewrite(target == SHADING_STAGING ? REG_SHADING_WORD : REG_GAMMA_BASE);
           check_applied("at the APB write");
-          wait_cycles(2 * TABLE_WALK + 200);
+          h.wait_cycles(2 * TABLE_WALK + 200);
         end
         SHADING_ACTIVE, GAMMA_ACTIVE: begin
           h.commit();
@@ -852,7 +702,7 @@ module klt_record_tb;
       $display(
           "range: target %0d, BIT %0d (codeword %0d bits), CORR_COUNT rose by %0d, record %0d",
           target, highest_single[target], target_width[target], corrected_now - corrected_before,
-          records_seen.exists(frame) ? records_seen[frame].words[4] : 0);
+          h.records_seen.exists(frame) ? h.records_seen[frame].words[4] : 0);
       if (corrected_now == corrected_before)
         tb_error($sformatf(
                  "target %0d: the flip of BIT %0d was not counted", target, highest_single[target]
@@ -873,7 +723,7 @@ module klt_record_tb;
       h.wait_records(frame, RECORD_LIMIT);
       check_applied($sformatf("in frame %0d", frame));
       h.check_fault(target_fault[target]);
-      if (rises_after(armed) == 0)
+      if (h.rises_after(armed) == 0)
         tb_error($sformatf("target %0d: the fault pair never rose", target));
       h.wait_status(STATUS_RECOVERING, 1'b0, 1000);
       h.send(frame);
@@ -889,8 +739,9 @@ module klt_record_tb;
   // ------------------------------------------------------------------
 
   initial begin
+    h.watch_writes = 1;
     h.begin_test();
-    load_params();
+    h.load_params("record.txt");
     case (h.test_name)
       "fifo_double": test_fifo_double();
       "corrections": test_corrections();

@@ -232,6 +232,119 @@ module klt_tb_harness
     end
   end
 
+  // Fault pair rises
+  longint unsigned rise_cycles[$];
+  logic pair_before = 1'b1;
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) pair_before = 1'b1;
+    else begin
+      if (fault_p === 1'b1 && pair_before !== 1'b1) rise_cycles.push_back(cycle);
+      pair_before = fault_p;
+    end
+  end
+
+  function automatic longint first_rise_after(input longint unsigned from);
+    foreach (rise_cycles[index])
+    if (rise_cycles[index] >= from) return longint'(rise_cycles[index]);
+    return -1;
+  endfunction
+
+  function automatic int unsigned rises_after(input longint unsigned from);
+    int unsigned count;
+    count = 0;
+    foreach (rise_cycles[index]) if (rise_cycles[index] >= from) count++;
+    return count;
+  endfunction
+
+  // Write channel watch, off unless a testbench sets watch_writes. Every
+  // burst paired with its beats goes to written_q, and the event wakes the
+  // testbench in the same cycle, before the response can reach the
+  // scoreboard.
+  bit watch_writes = 0;
+  watch_address_t address_q[$];
+  watch_beat_t beat_q[$];
+  watch_burst_t written_q[$];
+  record_t records_seen[int unsigned];
+  bit aw_waiting = 0;
+  bit w_waiting = 0;
+  longint unsigned aw_shown = 0;
+  longint unsigned w_shown = 0;
+  event written;
+
+  function automatic record_t record_of(input watch_burst_t burst);
+    record_t record;
+    for (int word = 0; word < 8; word++)
+    record.words[word] = burst.beat[word/4].data[32*(word%4)+:32];
+    record.aw_shown = burst.address.shown;
+    record.aw_taken = burst.address.taken;
+    return record;
+  endfunction
+
+  always @(posedge clk) begin
+    logic [39:0] meta_base;
+    watch_burst_t burst;
+    record_t record;
+    if (watch_writes && rst_n !== 1'b1) begin
+      address_q.delete();
+      beat_q.delete();
+      aw_waiting <= 1'b0;
+      w_waiting  <= 1'b0;
+    end else if (watch_writes) begin
+      // Note when each address and beat is first shown
+      if (m_axi_awvalid === 1'b1 && !aw_waiting) aw_shown = cycle;
+      if (m_axi_wvalid === 1'b1 && !w_waiting) w_shown = cycle;
+      if (m_axi_awvalid && m_axi_awready)
+        address_q.push_back('{addr: m_axi_awaddr, beats: m_axi_awlen + 1, shown: aw_shown,
+                            taken: cycle});
+      if (m_axi_wvalid && m_axi_wready)
+        beat_q.push_back('{data: m_axi_wdata, shown: w_shown, taken: cycle});
+      aw_waiting <= m_axi_awvalid === 1'b1 && m_axi_awready !== 1'b1;
+      w_waiting  <= m_axi_wvalid === 1'b1 && m_axi_wready !== 1'b1;
+
+      // Pair beats with their addresses and keep every record
+      while (address_q.size() != 0 && beat_q.size() >= int'(address_q[0].beats)) begin
+        burst.address = address_q.pop_front();
+        for (int index = 0; index < int'(burst.address.beats); index++)
+        burst.beat[index] = beat_q.pop_front();
+        meta_base = scoreboard.slot_meta[0] - 40'((scoreboard.slot_count[0] % 16) * RECORD_BYTES);
+        burst.record = burst.address.beats == 2 && burst.address.addr >= meta_base &&
+            burst.address.addr < meta_base + 16 * RECORD_BYTES;
+        if (burst.record) begin
+          record = record_of(burst);
+          records_seen[record.words[0]] = record;
+        end
+        written_q.push_back(burst);
+      end
+      if (written_q.size() != 0)->written;
+    end
+  end
+
+  // Slot of the expected frame that a record belongs to, or -1
+  function automatic int expected_slot(input logic [31:0] count);
+    for (int slot = 0; slot < int'(scoreboard.slots); slot++)
+    if (scoreboard.slot_count[slot] == count && !scoreboard.slot_recorded[slot]) return slot;
+    return -1;
+  endfunction
+
+  // Overwrite one word of an expected record, for a field that the
+  // testbench checks itself
+  function automatic void patch_record(input int slot, input int unsigned offset,
+                                       input logic [31:0] value);
+    string file_name;
+    logic [31:0] bytes[$];
+    int file;
+    file_name = $sformatf("%s/rec_%0d.hex", vector_directory, slot);
+    if (read_hex(file_name, bytes) != int'(RECORD_BYTES)) begin
+      tb_error($sformatf("%s does not hold a record", file_name));
+      return;
+    end
+    for (int index = 0; index < 4; index++) bytes[offset+index] = 32'(value[8*index+:8]);
+    file = $fopen(file_name, "w");
+    foreach (bytes[index]) $fwrite(file, "%02h\n", bytes[index][7:0]);
+    $fclose(file);
+  endfunction
+
   // Hand answered bursts to the scoreboard
   always @(posedge clk) begin
     while (mem.done_q.size() != 0) scoreboard.take(mem.done_q.pop_front());

@@ -93,6 +93,34 @@ package klt_tb_pkg;
     logic [15:0][127:0] data;
   } burst_t;
 
+  // Write channel watch: an address or beat with the cycle in which it was
+  // first shown and the cycle in which it was taken
+  typedef struct {
+    logic [39:0] addr;
+    int unsigned beats;
+    longint unsigned shown;
+    longint unsigned taken;
+  } watch_address_t;
+
+  typedef struct {
+    logic [127:0] data;
+    longint unsigned shown;
+    longint unsigned taken;
+  } watch_beat_t;
+
+  typedef struct {
+    watch_address_t address;
+    watch_beat_t beat[MAX_BURST];
+    bit record;
+  } watch_burst_t;
+
+  // A frame record as written, with the AW cycles of its burst
+  typedef struct {
+    logic [31:0] words[8];
+    longint unsigned aw_shown;
+    longint unsigned aw_taken;
+  } record_t;
+
   // Every checker failure goes through here so that the end of a test can
   // tell whether anything failed
   int unsigned error_count = 0;
