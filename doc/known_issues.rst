@@ -127,8 +127,6 @@ Weaknesses
   only. The W engine's beat counts start at the W order queue's output, so
   the queue itself is covered by the FIFO checks and the SECDED proofs, the
   latter only at 32 and 56 data bits.
-* The input lists of the two safety proof harnesses still repeat each other
-  around their shared hookup.
 * The gate-level run cannot measure the elastic-buffer peak, because the
   flat netlist has no ``u_ingress.held`` and the occupancy is not visible at
   the ports, so it prints the peak as not measured. That report has been
@@ -161,5 +159,3 @@ Weaknesses
   cancelled commit to recover, it checks only that the write is taken and
   read back, and then clears ``ARM``. Refused writes are tried only at
   ``BIT`` one past the highest accepted value.
-* The record testbench repeats the reading of the generator's parameters,
-  the record watch and the log of pair rises of the campaign testbench.

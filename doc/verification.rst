@@ -275,14 +275,24 @@ set, start the block, send a frame, wait for records, the fault pair or a
 grant, and read and clear the fault status. A testbench reaches these as
 ``h.send(0)`` or ``h.apb.write(...)``, and the design as ``h.dut``. Its own
 detections for the fault pair timing go in on the harness port
-``extra_detect``. The campaign and review testbenches
-(``dv/fault/klt_campaign_tb.sv`` and ``klt_review_tb.sv``) use the same
-harness. For them it also counts the sensor beats at the port (SOF number,
-line and pair, with the cycle of each SOF and of each frame's last beat),
-reads the parameter file that their vector generator writes next to the
-vectors, and holds their shared register steps: programming without START,
-arming ``INJ_CTRL``, and checking ``FAULT_STATUS``, ``TEST_DROPPED`` and a
-test frame's record. One build serves every test of a testbench. You choose
+``extra_detect``. The campaign, review and record testbenches
+(``dv/fault/klt_campaign_tb.sv``, ``klt_review_tb.sv`` and
+``klt_record_tb.sv``) use the same harness. For them it also counts the
+sensor beats at the port (SOF number, line and pair, with the cycle of each
+SOF and of each frame's last beat), logs the cycle of every rise of the
+fault pair, reads the parameter file that their vector generator writes next
+to the vectors, and holds their shared register steps: programming without
+START, arming ``INJ_CTRL``, and checking ``FAULT_STATUS``, ``TEST_DROPPED``
+and a test frame's record.
+
+A testbench that sets ``h.watch_writes`` also gets the harness's watch of
+the write channel. The harness pairs the W beats with their addresses,
+keeps the cycles in which each address and beat was first shown and taken,
+stores every record by its frame number, and hands each paired burst to
+the testbench through ``h.written_q`` and the event ``h.written``. The
+event fires in the cycle of the last beat, so a testbench can copy a field
+that it checks itself into the expected record (``h.patch_record``) before
+the response reaches the scoreboard. One build serves every test of a testbench. You choose
 the test with ``+TEST``, its vector folder with ``+VEC`` and its seed with
 ``+SEED``. The testbench runs in the simulator and also builds in Verilator
 5.052 (``--binary --timing``), which measures line and branch coverage. It
@@ -372,7 +382,10 @@ with status bit 4 and word 0x1C clear. A block is expected only for a frame
 that completes with ``DMA_CTRL.STATS`` set, and the generator stops with an
 error if the model gives none for such a frame or if the model's word 0x1C
 is not the CRC of its own block. ``dv/fault/gen_vectors.py`` writes its
-expectations through the same function.
+expectations through the same function. Every vector generator takes its
+command line and its loop over the tests from ``dv/gen/vector_tests.py``.
+It empties each test's folder before writing it, so no stale expectation
+survives a failure, and ``--only NAME`` writes one test.
 
 ====================  ======================================================
 file                  content
@@ -853,11 +866,11 @@ codeword of its target. It uses the shared harness and sees the block only
 at its ports. Flips are armed through ``INJ_CTRL``. To keep a frame's words
 in the DMA while later frames run, the testbench sets the ready drop rate of
 the memory model to 100%, which holds ``awready`` and ``wready`` low, and
-releases the bus later at 0% or 25%. It watches the write channel itself:
-it pairs W beats with their addresses, checks each record's corrected count
-as it is written, compares the beats of a faulted frame with the model's
-bytes to find the flipped word, and notes when each address is first shown
-on AW.
+releases the bus later at 0% or 25%. It takes the paired bursts from the
+harness's write channel watch, checks each record's corrected count as it
+is written, and compares the beats of a faulted frame with the model's
+bytes to find the flipped word. It also counts the faulted frame's bursts
+as they are first shown on AW.
 
 Expected data
 ~~~~~~~~~~~~~
@@ -1004,3 +1017,9 @@ safety_watchdog    a service inside the window never faults,  k-induction at dep
 
 A proof that does not finish, or ends in anything but a pass, fails the
 run.
+
+The two safety jobs read the sources they share (the package, the
+interfaces, the safety manager and ``formal/klt_safety_hookup.sv``) from
+one list, ``formal/klt_safety_hookup.f``, and add their own harness. The
+list is read by path from the repository root, so you must start SymbiYosys
+there, as ``make formal`` does.
