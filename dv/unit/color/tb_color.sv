@@ -1,11 +1,15 @@
 // Colour unit testbench
 
+// Gamma macro of copy 0, by the path of the RAM wrapper's macro
+`define GAMMA_TILE(b, r) u_color.u_gamma.g_copy[0].b.g_macros.g_row[r].g_column[0].u_macro.mem
+
 module tb_color;
   import klt_pkg::*;
 
   localparam int unsigned CLOCK_NS = 3;
   localparam int unsigned MAX_FRAMES = 16;
   localparam int unsigned MAX_INJ_BIT = 18;
+  localparam int unsigned GAMMA_ROW_WORDS = 256;
   localparam int unsigned GAMMA_FRAC_W = PIX_W - $clog2(GAMMA_ENTRIES);
 
   logic clk = 1'b0;
@@ -428,14 +432,22 @@ module tb_color;
   endtask
 
   // Flip bits in the first gamma copy behind the RAM wrapper
+  // Flip bits of the gamma words of copy 0. Each bank is two rows of 256
+  // words, one macro a row.
   task automatic flip_gamma(input int unsigned flips, input int unsigned words);
     for (int unsigned word = 0; word < words; word++) begin
       int unsigned first;
-      first = $urandom_range(31);
-      u_color.u_gamma.g_copy[0].u_even.g_macros.g_row[0].g_column[0].u_macro.mem[word][first] ^= 1'b1;
-      u_color.u_gamma.g_copy[0].u_odd.g_macros.g_row[0].g_column[0].u_macro.mem[word][first] ^= 1'b1;
-      if (flips == 2) begin
-        u_color.u_gamma.g_copy[0].u_even.g_macros.g_row[0].g_column[0].u_macro.mem[word][(first+1)%32] ^= 1'b1;
+      int unsigned address;
+      first   = $urandom_range(31);
+      address = word % GAMMA_ROW_WORDS;
+      if (word < GAMMA_ROW_WORDS) begin
+        `GAMMA_TILE(u_even, 0) [address][first] ^= 1'b1;
+        `GAMMA_TILE(u_odd, 0) [address][first] ^= 1'b1;
+        if (flips == 2) `GAMMA_TILE(u_even, 0) [address][(first+1)%32] ^= 1'b1;
+      end else begin
+        `GAMMA_TILE(u_even, 1) [address][first] ^= 1'b1;
+        `GAMMA_TILE(u_odd, 1) [address][first] ^= 1'b1;
+        if (flips == 2) `GAMMA_TILE(u_even, 1) [address][(first+1)%32] ^= 1'b1;
       end
     end
   endtask
