@@ -27,9 +27,12 @@ libs=(
   "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
   "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
   "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/fakeram7_2048x39.lib"
-  "$lib_dir/fakeregfile_128x64.lib"
 )
+ram_macros=(fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 fakeram7_256x32
+  fakeram7_256x34 fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39)
+for macro in "${ram_macros[@]}"; do
+  libs+=("$lib_dir/$macro.lib")
+done
 
 [[ -s "$dir/synth/sources.txt" ]] || fail "no copy of the synthesized sources in $dir/synth"
 mapfile -t sources < <(sed "s|^|$dir/synth/src/|" "$dir/synth/sources.txt")

@@ -31,7 +31,7 @@ libs=(
   "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
 )
 ram_macros=(fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 fakeram7_256x32
-  fakeram7_256x34 fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64)
+  fakeram7_256x34 fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39)
 for macro in "${ram_macros[@]}"; do
   libs+=("$lib_dir/$macro.lib")
 done
