@@ -10,7 +10,7 @@ export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 # RAM macros
 RAM_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 \
              fakeram7_256x32 fakeram7_256x34 fakeram7_64x256 fakeram7_256x256 \
-             fakeram7_2048x39 fakeregfile_128x64
+             fakeram7_2048x39
 export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
