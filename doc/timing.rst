@@ -158,46 +158,53 @@ read, or the modules do not add up to the totals of synthesis. Its reports
 are in ``build/size/<unit>/``.
 
 The figures are smaller than those of a timed run, because nothing is
-buffered or sized for the clock (the register block has 249,183 cells here
-and 327,262 after routing). They serve to compare two states of the RTL.
+buffered or sized for the clock. They serve to compare two states of the
+RTL.
 
-The register block measured on the design before its configuration sets and
-gamma banks move into RAM:
+The register block before and after its working and backup sets moved into
+single-port RAM, its gamma banks were re-banked and its APB and control
+outputs were registered (``make size U=regs`` on each tree):
 
-===============  =========  ============  ================  =================
-module           instances  cells before  registers before  after
-===============  =========  ============  ================  =================
-klt_ram_sp       32         124,608       33,280            not yet measured
-klt_regs_file    1          89,690        22,189            not yet measured
-klt_secded_dec   162        23,663        0                 not yet measured
-klt_regs_table   2          8,261         1,269             not yet measured
-klt_secded_enc   37         1,498         0                 not yet measured
-klt_regs_apb     1          1,184         109               not yet measured
-klt_regs         1          143           21                not yet measured
-klt_regs_pnr     1          136           0                 not yet measured
-total                       249,183       56,868            not yet measured
-===============  =========  ============  ================  =================
+===============  =========  =======  =========  =========  =======  =========  ======
+module           before                         after
+---------------  -----------------------------  -------------------------------------
+\                instances  cells    registers  instances  cells    registers  macros
+===============  =========  =======  =========  =========  =======  =========  ======
+klt_regs_file    1          89,690   22,189     1          49,421   12,619     0
+klt_secded_dec   162        23,663   0          149        21,725   0          0
+klt_regs_table   2          8,261    1,269      2          7,308    1,271      0
+klt_ram_sp       32         124,608  33,280     22         1,828    48         166
+klt_regs_apb     1          1,184    109        1          1,270    140        0
+klt_secded_enc   37         1,498    0          25         1,065    0          0
+klt_regs         1          143      21         1          136      21         0
+klt_regs_pnr     1          136      0          1          136      0          0
+total                       249,183  56,868                82,889   14,099     166
+===============  =========  =======  =========  =========  =======  =========  ======
 
-Sixteen of the 32 RAM wrappers hold a ``fakeram7_2048x39`` macro each. The
-others are arrays of at most 4,096 bits, which the wrapper builds from flops,
-and they hold the 33,280 registers of ``klt_ram_sp``.
+Before, 16 of the 32 RAM wrappers held a ``fakeram7_2048x39`` macro each,
+and the others were arrays of at most 4,096 bits built from flops, which
+held the 33,280 registers of ``klt_ram_sp``. Now each of the 22 wrappers
+holds macros: the working and backup sets one ``fakeram7_128x64`` each, the
+four gamma banks one ``fakeram7_256x32`` each, and the 16 shading banks ten
+``fakeram7_64x21`` each. The reserve and shadow sets stay in flops inside
+``klt_regs_file``.
 
-Every unit on the same tree:
+Every unit on the same tree (``make size U=<unit>``):
 
 =========  =======  =========  ======
 unit       cells    registers  macros
 =========  =======  =========  ======
-ingress    2,506    411        8
-frontend   10,877   1,605      10
-shading    35,719   6,334      8
+ingress    3,828    736        6
+frontend   12,549   1,625      75
+shading    36,516   6,358      80
 green      14,103   2,813      7
-cdiff      47,160   10,328     23
-color      22,443   3,420      13
-stats      98,318   21,759     8
-dma        51,526   11,743     16
-regs       249,183  56,868     16
+cdiff      50,168   10,356     114
+color      23,083   3,432      25
+stats      98,151   21,759     10
+dma        61,179   13,963     12
+regs       82,889   14,099     166
 safety     2,860    430        0
-total      534,695  115,711    109
+total      385,326  75,571     495
 =========  =======  =========  ======
 
 Running the layout
