@@ -10,6 +10,7 @@ HEADER = re.compile(
 )
 ENDPOINT = re.compile(r"^(\S+) \(\S+\)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+) \((MET|VIOLATED)\)$")
 THROUGH = re.compile(r"^path (\S+) (\S+) (\S+) (\S+)$")
+MACRO = re.compile(r"^\s*fake(ram|regfile)\w*\s+\S")
 
 
 class ReportError(Exception):
@@ -90,6 +91,13 @@ def count_drc(reports, logs):
     return listed
 
 
+def count_macros(netlist):
+    """RAM macro instances of the routed netlist"""
+    if not netlist.is_file():
+        raise ReportError(f"missing {netlist}")
+    return sum(1 for line in netlist.read_text().splitlines() if MACRO.match(line))
+
+
 def read_first_line(path):
     if not path.is_file():
         raise ReportError(f"missing {path}")
@@ -117,6 +125,7 @@ def summarize(out, unit):
     logs = flow / "logs" / "asap7" / top / "base"
     figures = read_unit_report(reports / "6_unit.rpt")
     drc = count_drc(reports, logs)
+    macros = count_macros(flow / "results" / "asap7" / top / "base" / "6_final.v")
     runtime = read_first_line(out / unit / "runtime.txt")
     if not runtime.isdigit():
         raise ReportError(f"{out / unit / 'runtime.txt'}: unparsed line: {runtime}")
@@ -132,7 +141,7 @@ def summarize(out, unit):
     if not equivalence.startswith("pass"):
         problems.append(f"equivalence {equivalence}")
     row = (
-        f"{unit:9} {figures['cells']:>8} {figures['slack'][('max', 'WC')]:>10.1f} "
+        f"{unit:9} {figures['cells']:>8} {macros:>7} {figures['slack'][('max', 'WC')]:>10.1f} "
         f"{figures['slack'][('min', 'BC')]:>10.1f} {drc:>5} {figures['unrouted']:>9} "
         f"{int(runtime):>8}  {equivalence.split(',')[0]}"
     )
@@ -165,7 +174,7 @@ def main():
     out = Path(sys.argv[1])
     units = sys.argv[2:]
     print("pnr: routed figures, setup at WC and hold at BC in ps, clock period 3000 ps")
-    print(f"{'unit':9} {'cells':>8} {'setup WC':>10} {'hold BC':>10} {'DRC':>5} {'unrouted':>9} "
+    print(f"{'unit':9} {'cells':>8} {'macros':>7} {'setup WC':>10} {'hold BC':>10} {'DRC':>5} {'unrouted':>9} "
           f"{'time s':>8}  equivalence")
     failed = []
     through = {}
