@@ -40,9 +40,10 @@ done
 # Cells the platform keeps out of synthesis
 dont_use=('*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*')
 
-# The register sets of the host block are arrays of 121 flop words (4,719
-# bits each) by design, because the shadow set is decoded every cycle, so
-# the limit on arrays built from registers is raised above the default 4,096
+# The reserve and shadow sets of the register block are arrays of 124 flop
+# words (4,836 bits each) by design, because the shadow set is decoded every
+# cycle, so the limit on arrays built from registers is raised above the
+# default 4,096
 memory_limit=8192
 
 # Expand the nested design lists into plain file names
