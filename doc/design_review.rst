@@ -4,9 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second review of the plan added six
-cases, and a third review of the statistics unit, the test frame and fault
-injection added eight. Each row gives the failing case, its severity, the fix now in the
-design or the reason for none, and the test or run that covers it. A
+cases, a third review of the statistics unit, the test frame and fault
+injection added eight, and a fourth review of the register storage, the RAM
+map and record attribution added ten. Each row gives the failing case, its
+severity, the fix now in the design or the reason for none, and the test or run that covers it. A
 covering test marked *known* is in the suite but does not pass yet; it is
 listed in :doc:`known_issues`.
 
@@ -243,3 +244,114 @@ Third review
      - None needed in the design: reset clears every histogram counter.
        The specification now says so.
      - ``review_stats_random_start``, ``stats_rand_init``, ``top_reset_midframe``
+
+Fourth review
+-------------
+
+The fourth review took the change that moves the working and backup
+register sets into single-port RAM, re-banks the gamma staging, registers
+the outputs of the register block, lets the RAM wrapper choose among the
+platform's single-port macros, builds every large FIFO on one single-port
+RAM, and attributes corrections and DMA FIFO errors to the frame that owns
+the word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 25
+     - A read of a configuration register in the first cycle after reset,
+       or the scrubber at slot 0, met the random contents of the new
+       register RAMs. The scrubber raised ``ECC_STAGING`` and
+       ``ECC_BACKUP`` across its walk and a commit copied garbage.
+     - high
+     - A hardware pass writes the encoded reset values into both RAMs after
+       reset. Configuration-register accesses and the scrubber wait for it.
+     - ``regs_directed`` (access in the first cycle after reset and of the
+       hardware pass), ``regs_rand_init``
+   * - 26
+     - The scrubber read a backup word with a single-bit error, a commit
+       started in the next cycle, and the deferred write-back landed after
+       the stage pass, so the reserve and then the shadow took a value that
+       was never committed. The stage pass and the write-back also counted
+       one correction twice.
+     - high
+     - A commit or repair starts only between scrub steps. A write-back is
+       dropped when another writer has written the word since the scrub
+       read. Each correction is counted by the one writer that repairs it.
+     - ``regs_directed`` (host write against a scrub step, host accesses
+       against the stage pass)
+   * - 27
+     - A FIFO on one single-port RAM with one read-ahead register lost a
+       pair, or fell to half an entry a cycle, when a pop stalled while a
+       pair read was in flight and a pair write was due. The elastic buffer
+       would overflow at full rate.
+     - high
+     - A pending-pair register at the input and a six-entry head queue at
+       the output. A pair is read only when the queue has room for it, and
+       count and full include every entry held in a register.
+     - ``common_fifo``, ``common_fifo_rand_init``, ``ingress_checks``,
+       ``make perf``
+   * - 28
+     - A double-bit error in a W-order or B-order queue entry left the
+       burst length, source or frame tag untrusted, and a correction in the
+       record burst's own entries came after the record was fixed.
+     - high
+     - FIX_28
+     - TEST_28
+   * - 29
+     - A correction in the statistics readout reached the frame in flight
+       through the fault collector and the owning frame's record through
+       the DMA, so one correction was counted in two records.
+     - medium
+     - FIX_29
+     - ``record_corrections``, TEST_29
+   * - 30
+     - The apply pass's rewrite of a backup word with a double-bit error,
+       and the stage pass's repair of a locked working word, had no port
+       cycle.
+     - medium
+     - Both are stalls of their pass. The commit still ends within 800
+       cycles (793 measured).
+     - ``regs_directed`` (double-bit errors during the stage and apply
+       passes, lock)
+   * - 31
+     - With the clear pulses of ``FAULT_STATUS`` registered, a fault
+       detected in the cycle that completes a W1C write was set and then
+       erased in the next cycle, leaving the pair at fault with no status
+       bit.
+     - medium
+     - The registered pulse acts in the cycle in which the write completes,
+       so a clear and a new fault in one cycle still leave the bit set.
+     - ``regs_directed`` (wait states), ``review_stats_abort_upset``
+   * - 32
+     - A later frame whose SOF was already in the elastic buffer was said to
+       be unaffected by the recovery that follows a DMA FIFO error, but the
+       recovery empties the buffer and that frame gets no grant and no
+       record.
+     - medium
+     - The specification says that such a frame is dropped, as for any
+       recovery.
+     - ``record_fifo_double_y``, ``record_fifo_double_uv``,
+       ``record_fifo_double_stats``
+   * - 33
+     - The statistics FIFO (32 words of 144 bits) exceeds 4,096 bits as one
+       array and would take many small macros.
+     - low
+     - None needed: the paired organization splits it into halves of
+       2,304 bits, which stay in flops, as the memory map shows.
+     - memory map in :doc:`internal`
+   * - 34
+     - A shadow word repaired from the reserve between the end of a commit
+       and the next grant takes the new value while its neighbours keep the
+       old one, so ``WDG_OPEN`` and ``WDG_CLOSE`` could come from two sets.
+     - low
+     - None in the design: no frame is in flight then, and the grant
+       reloads every shadow word. The register block specification states
+       the outcome.
+     - none
