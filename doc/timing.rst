@@ -71,14 +71,14 @@ You synthesize the full-size design with ``make synth``, which reads
 slow-corner NLDM Liberty files of the platform's RVT cells (SS) and the
 Liberty models of the RAM macros that the RAM wrapper can choose, which stay
 black boxes. These are the single-port ``fakeram7`` macros of 64x21, 64x25,
-64x28, 128x64, 256x32, 256x34, 64x256, 256x256 and 2048x39 words and bits,
-and the register file ``fakeregfile_128x64``. The macro models have one
-corner only (0.7 V, 25 C), so paths into and out of the macros are timed
-with their typical figures beside slow-corner cells. Cells that the platform keeps out of synthesis are not used, and every
+64x28, 128x64, 256x32, 256x34, 64x256, 256x256 and 2048x39 words and bits.
+The macro models have one corner only (0.7 V, 25 C), so paths into and out
+of the macros are timed with their typical figures beside slow-corner cells.
+Cells that the platform keeps out of synthesis are not used, and every
 register keeps the polarity of its RTL value. Synthesis builds arrays of
-flops up to 8,192 bits, above its default of 4,096, because the four register
-sets of the host block are flop arrays of 121 words of 39 bits (4,719 bits
-each).
+flops up to 8,192 bits, above its default of 4,096, because the reserve and
+shadow sets of the register block are flop arrays of 124 words of 39 bits
+(4,836 bits each).
 
 The run writes its netlist, log and reports into ``build/synth/`` and prints
 a summary: area, cells, registers, worst and total negative setup slack, the
@@ -106,21 +106,67 @@ failing paths were then fixed in the RTL (register block address decode and
 scrub, CRC-32 matrices, demosaic weight rounding, shading and colour
 multiplies, front-end compare tree, a register slice on AW and registered
 colour fault outputs). The second column is the first run on the design
-with the statistics unit and the test frame. The third is the run on this
-tree, after two more fixes described below.
+with the statistics unit and the test frame. The third is the last run
+before the arrays moved into the area-chosen RAM macros, after two more
+fixes described below. The fourth is the run on this tree, with four
+threads.
 
-===================================  ==================  ==================  ==================
-figure                               first run           statistics added    this tree
-===================================  ==================  ==================  ==================
-cells                                401,582             519,306             519,086
-registers                            85,801              115,101             115,195
-area                                 323,342 um2         368,532 um2         368,534 um2
-worst setup slack (ideal clock)      -361.5 ps           -141.7 ps           +78.5 ps
-total negative slack (ideal clock)   -280,464 ps         -660.8 ps           0 ps
-worst setup slack (layout estimate)  -231 ps             +3 ps               +5 ps
-failing endpoints                    4,061 in 13 groups  12 in 6 groups      none
-run time                             92 to 114 s         94 s (2 threads)    74 s (4 threads)
-===================================  ==================  ==================  ==================
+===================================  ==================  ==================  ==================  ===================
+figure                               first run           statistics added    before the macros   this tree
+===================================  ==================  ==================  ==================  ===================
+cells                                401,582             519,306             519,086             376,709
+registers                            85,801              115,101             115,195             75,183
+area                                 323,342 um2         368,532 um2         368,534 um2         208,207 um2
+worst setup slack (ideal clock)      -361.5 ps           -141.7 ps           +78.5 ps            -904.5 ps
+total negative slack (ideal clock)   -280,464 ps         -660.8 ps           0 ps                -133,265 ps
+worst setup slack (layout estimate)  -231 ps             +3 ps               +5 ps               +3 ps
+failing endpoints                    4,061 in 13 groups  12 in 6 groups      none                877 in 12 groups
+run time                             92 to 114 s         94 s (2 threads)    74 s (4 threads)    259 s (4 threads)
+===================================  ==================  ==================  ==================  ===================
+
+The run on this tree fails. The layout estimate meets the clock with 3 ps to
+spare, but the ideal-clock timing misses by up to 904.5 ps, in two kinds of
+path:
+
+===========  =====  =======================================================================
+worst slack  ends   start and end
+===========  =====  =======================================================================
+-904.5 ps    72     ``u_regs.u_gamma.fifo_head_q`` to the write data of the odd gamma
+                    macros of the colour unit
+-444.5 ps    15     row select ``read_row`` of a shading backup bank to the row selects
+                    of the backup banks
+-399.7 ps    75     ``pwdata`` to the write data of the shading staging macros
+-369.5 ps    18     ``u_regs.u_gamma.fifo_head_q`` to the write data of the even gamma
+                    macros of the colour unit
+-307.3 ps    45     ``read_row`` of a shading backup bank to the write data of its macros
+-282.6 ps    60     ``read_row`` of a shading staging bank to the write data of the
+                    backup macros
+-205.2 ps    30     ``read_row`` of a shading backup bank to the write enables of its
+                    macros
+-202.3 ps    25     ``u_regs.u_file.walk_hot_q`` to ``shadow_dbl_q``
+-193.6 ps    4      ``s1_above`` to ``s2_delta`` in the compression curve of the
+                    shading unit
+-132.6 ps    39     ``u_regs.u_file.walk_hot_q`` to ``shadow``
+-88.2 ps     14     ``read_row`` of a shading backup bank to that of its staging bank
+-51.9 ps     480    ``read_row`` of a shading backup bank to the address of the staging
+                    macros
+===========  =====  =======================================================================
+
+Most of these paths end in one net that drives the same pin of many macros:
+the odd gamma word goes to the 12 macros of six copies, and ``pwdata`` and
+the shading words to every row macro of their banks. The ideal-clock timing
+leaves such a net unbuffered, so a single full-adder cell of the SECDED
+encoder drives 65 fF and takes 2.1 ns on the worst path. The layout buffers
+these nets, and every unit meets the clock after routing with at least
+270 ps to spare (see Routed results), but each crossing path, like the
+gamma path from the register block into the colour unit, is timed whole
+only here. The second kind is logic depth: the scrub walk of the register
+file selects one of 124 shadow words by the one-hot ``walk_hot_q``,
+decodes it and fans its result out to every slot within one cycle. The
+curve of the shading unit has missed before by 11.7 ps and met in the two
+runs after; synthesis draws its cells anew when the text changes, so
+paths with little margin move between runs. No RTL change has been made
+for these paths yet.
 
 With the statistics unit added, twelve endpoints missed the clock, all in
 the colour-difference unit. Each ran from a committed configuration
@@ -133,14 +179,6 @@ run then missed by 8.7 ps from the shading grid's decoder through the sum of
 every unit's corrected count into the frame's corrected-error counter of
 the safety manager. That sum is now registered before the counters, and the
 record still takes the reports of its last cycle.
-
-An earlier run on this tree also missed by 11.7 ps at one endpoint inside
-the compression curve of the shading unit (``klt_pwl``, from the knee
-comparisons ``s1_above`` to the segment offset ``s2_delta``), where one
-stage picks the segment from 16 comparisons, selects its knee and subtracts
-it in a carry chain of 20 bits. It meets the clock in the last two runs.
-Synthesis draws its cells anew when the text changes, so paths with little
-margin move between runs, and the layout estimate of this tree leaves 5 ps.
 
 Unit size
 ---------
@@ -201,10 +239,10 @@ green      14,103   2,813      7
 cdiff      50,168   10,356     114
 color      23,083   3,432      25
 stats      98,151   21,759     10
-dma        61,179   13,963     12
+dma        61,771   14,070     12
 regs       82,889   14,099     166
-safety     2,860    430        0
-total      385,326  75,571     495
+safety     2,858    437        0
+total      385,916  75,685     495
 =========  =======  =========  ======
 
 Running the layout
@@ -244,10 +282,12 @@ platform                   ASAP7, RVT cells
 corners                    WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V,
                            25 C), each timed for setup and hold
 RAM macros                 the nine ``fakeram7`` macros named in Running
-                           synthesis and ``fakeregfile_128x64``, LEF and
-                           Liberty as shipped with the platform, placed as
-                           macros with a 2 um halo; their Liberty models have
-                           one corner and serve both
+                           synthesis, LEF and Liberty as shipped with the
+                           platform, placed with a 2 um halo. Their Liberty
+                           models have one corner, which serves both.
+macros placed              495 in all: 240 ``fakeram7_64x21``, 194
+                           ``fakeram7_128x64``, 44 ``fakeram7_256x32`` and
+                           17 ``fakeram7_2048x39``
 core utilization           45%, aspect ratio 1, 2 um margin
 placement density          0.60
 clock                      3.0 ns, as constrained above
@@ -292,103 +332,105 @@ synthesis of the whole block.
 Routed results
 --------------
 
-These figures come from one run of ``make pnr`` with four threads, one unit
-at a time, and for the colour-difference unit and the safety manager from a
-second run after their last RTL change. Slacks are in picoseconds against the 3.0 ns clock, setup at WC
-and hold at BC. Each row names the command that reproduces it.
+These figures come from ``make pnr`` on this tree, one unit a run with four
+threads (``PNR_UNITS=<unit> make pnr``). The DMA and the safety manager were
+laid out after their last RTL change, and the other eight units read none of
+the files that changed since their runs. Slacks are in picoseconds against
+the 3.0 ns clock, setup at WC and hold at BC. Cells count logic cells and RAM
+macros, and the macro column counts the RAM macros alone. The run time is
+that of the layout, without the equivalence check.
 
-=========  =======  ========  =======  =====  ========  ===========  ========  ===============================
-unit       cells    setup WC  hold BC  DRC    unrouted  equivalence  run time  make target
-=========  =======  ========  =======  =====  ========  ===========  ========  ===============================
-ingress    ..       ..        ..       1,552  ..        not run      44 s      ``PNR_UNITS=ingress make pnr``
-frontend   14,225   +690.5    +19.1    0      0         proved       73 s      ``PNR_UNITS=frontend make pnr``
-shading    43,710   +356.5    +20.6    0      0         proved       86 s      ``PNR_UNITS=shading make pnr``
-green      15,574   +494.2    +29.0    0      0         proved       60 s      ``PNR_UNITS=green make pnr``
-cdiff      49,502   +261.2    +26.7    0      0         proved       114 s     ``PNR_UNITS=cdiff make pnr``
-color      26,683   +512.2    +15.7    0      0         proved       78 s      ``PNR_UNITS=color make pnr``
-stats      106,414  +228.3    +9.2     0      0         proved       154 s     ``PNR_UNITS=stats make pnr``
-dma        ..       ..        ..       1,006  ..        not run      119 s     ``PNR_UNITS=dma make pnr``
-regs       327,262  +55.2     -167.1   0      0         proved       712 s     ``PNR_UNITS=regs make pnr``
-safety     3,884    +674.7    +4.0     0      0         proved       44 s      ``PNR_UNITS=safety make pnr``
-=========  =======  ========  =======  =====  ========  ===========  ========  ===============================
+=========  =======  ======  ========  =======  ===  ========  ===========  ========
+unit       cells    macros  setup WC  hold BC  DRC  unrouted  equivalence  run time
+=========  =======  ======  ========  =======  ===  ========  ===========  ========
+ingress    5,255    6       +623.5    +16.4    0    0         proved       112 s
+frontend   17,922   75      +560.9    +20.4    0    0         proved       183 s
+shading    42,351   80      +306.0    +14.4    0    0         proved       292 s
+green      15,574   7       +494.2    +29.0    0    0         proved       163 s
+cdiff      55,607   114     +312.8    +24.7    0    0         proved       233 s
+color      26,038   25      +556.0    +16.7    0    0         proved       130 s
+stats      103,829  10      +270.2    +11.6    0    0         proved       385 s
+dma        64,188   12      +545.0    +13.3    0    0         proved       402 s
+regs       121,738  166     +397.5    +10.9    0    0         proved       514 s
+safety     3,910    0       +656.8    +2.7     0    0         proved       83 s
+=========  =======  ======  ========  =======  ===  ========  ===========  ========
 
-Seven of the ten units pass (``..`` marks a figure that a failed run does
-not give). The same flow gives the same figures at two and at four threads.
+All ten units pass. Two units were laid out at a time, on a machine that
+other jobs shared, so the run times are longer than those of a unit alone
+(the green unit took 60 s alone in an earlier run, with the same figures).
+The equivalence proofs took 5 s (ingress) to 103 s (register block).
 
-The register block routes and is proved equal to its RTL, but misses hold
-by 167.1 ps at BC (and by 24.1 ps at WC, at a data pin of a RAM macro). The
-paths that miss run from an input port to an output port with no register
-between them, such as the status count ``ctl.corr_count`` through the APB
-read multiplexer to ``prdata``, or ``pwdata`` to the clear pulses of
-``ctl``. The virtual clock of the ports takes one latency window for all
-corners, from the earliest arrival of ``clk`` at BC (170.7 ps) to the latest
-at WC (552.8 ps), so a path from port to port is launched at the one end of
-that window and checked at the other, and its hold repair would break setup.
-An earlier run of the register block, on an earlier state of its RTL, met
-both (311,748 cells, +104.4 ps setup at WC, +15.5 ps hold at BC).
+The register block now has 121,738 cells, against 327,262 before its sets
+moved into RAM. Its worst hold path at BC runs from a shadow register to
+the output ``cfg_out``, and its worst setup path at WC ends at the
+double-error flags of the shadow set. The ingress and the DMA no longer place
+``fakeregfile_128x64``, and both route with no violation.
 
-The ingress and the DMA do not route: the router leaves DRC violations
-(shorts, spacing and end-of-line faults on M4) at the pins of
-``fakeregfile_128x64``, the only units that place that macro. In the
-platform's abstract of the macro, half of its 210 signal pins end 24 nm
-from the end of a VDD or VSS stripe on the same track of M4, so no wire can
-reach them without a fault. A lower die utilization did not help (the
-ingress at 30% left 1,202 violations), and the flow stops at extraction, so
-these units have no timing figures. A trial run of both units, on the
-netlists of an earlier run, with a copy of the abstract whose supply stripes stop 0.24 um from the pin edge, and
-otherwise the same flow, routed with no violation:
+Paths from an input port to an output port
+------------------------------------------
 
-=========  =======  ========  =======  =====  ========
-unit       cells    setup WC  hold BC  DRC    unrouted
-=========  =======  ========  =======  =====  ========
-ingress    4,504    +583.8    +15.5    0      0
-dma        53,907   +600.7    +10.3    0      0
-=========  =======  ========  =======  =====  ========
-
-``make pnr`` keeps the platform's abstract, so both units fail there.
-
-Every unit that routes has paths from an input port to an output port with
-no register between them. A later run of ``make pnr`` on the same tree, with
-the models of every RAM macro read and four threads, gave the figures of the
-table above for these units again and listed the pairs below. The ingress
-and the DMA stop before the final report and give no list.
+Every unit but the register block has paths from an input port to an output
+port that pass no register. The summary of ``make pnr`` lists them, and the
+pairs of each unit are in ``6_unit.rpt``. The slacks are the worst over the
+pairs of the unit.
 
 =========  ==========  ======  ========  =======  ==============================================
 unit       port pairs  groups  setup WC  hold BC  inputs and outputs
 =========  ==========  ======  ========  =======  ==============================================
-frontend   10          2       +701.3    +55.6    ``inj``, ``out_ready`` to ``inj_done``
-shading    15          7       +458.5    +41.5    ``inj``, ``rst`` and the table handshake to
-                                                  ``inj_done`` and ``tbl_ready``
+ingress    15          7       +623.5    +44.5    ``inj``, ``out_ready``, ``frame.flush`` and
+                                                  ``seq`` controls to ``inj_done``, ``rst`` to
+                                                  ``s_axis_tready``
+frontend   10          2       +560.9    +45.8    ``inj``, ``out_ready`` to ``inj_done``
+shading    15          7       +306.0    +49.9    ``inj``, ``rst`` and the table handshake to
+                                                  ``inj_done``, ``rst`` and
+                                                  ``tbl_table_ready`` to ``tbl_ready``
 green      12          4       +582.3    +48.9    ``inj``, ``out_ready`` to ``inj_done``,
                                                   ``rst`` to ``in_ready`` and ``out_valid``
-cdiff      11          3       +261.2    +57.0    ``inj`` to ``inj_done``, ``rst`` to
+cdiff      11          3       +312.8    +60.7    ``inj`` to ``inj_done``, ``rst`` to
                                                   ``in_ready`` and ``out_valid``
-color      13          5       +520.6    +67.0    ``inj``, the table handshake and both
+color      13          5       +598.1    +65.4    ``inj``, the table handshake and both
                                                   ``out_ready`` to ``inj_done``
-stats      37          3       +228.3    +56.0    ``cfg``, ``geom`` and ``inj`` to ``inj_done``
-regs       615         62      +55.2     -167.1   APB inputs and ``rst`` to ``prdata``,
-                                                  ``pready``, ``pslverr`` and the command
-                                                  pulses of ``ctl``, status inputs of ``ctl``
-                                                  to ``prdata``
-safety     160         41      +702.3    +4.0     sequencer, descriptor, injection and unit
-                                                  idle inputs to the grant, abort, flush and
-                                                  counter outputs, ``rst`` to ``fault_p`` and
-                                                  ``fault_n``
+stats      37          3       +270.2    +56.3    ``cfg``, ``geom`` and ``inj`` to ``inj_done``
+dma        16          5       +545.0    +28.9    ``inj`` and ``stats.rd_error`` to
+                                                  ``inj_done``, ``desc.desc_valid`` and
+                                                  ``desc.status_tag`` to
+                                                  ``desc.status_ready``, ``rst`` to
+                                                  ``m_axi_bready``
+regs       0           0       \-        \-
+safety     160         41      +656.8    +2.7     unit idle flags, ``ctl.hold``,
+                                                  ``desc.desc_ready``, ``seq`` and descriptor
+                                                  errors to the grant, abort, flush, drop and
+                                                  test outputs, ``seq`` status to ``ctl``,
+                                                  the frame counter to ``seq.count_value``,
+                                                  ``rst`` to ``fault_p`` and ``fault_n``
 =========  ==========  ======  ========  =======  ==============================================
 
-The slacks are the worst over the pairs of a unit. The worst setup path of
-the colour-difference unit (``rst`` to ``out_valid``) and of the statistics
-unit (``geom`` to ``inj_done``) is such a path, and so is the worst hold
-path of the safety manager (``seq.test_dropped`` to ``ctl.test_dropped``).
-In the register block both worst paths are such paths (``pwdata`` to
-``ctl.fault_clear`` for setup, ``ctl.corr_count`` to ``prdata`` for hold),
-and every one of its 615 pairs misses hold at BC, by 28.4 ps to 167.1 ps.
-In the whole block, ``make synth`` reaches 34 outputs from an input port,
-all of them on the APB side (``psel`` to ``prdata``, ``pwdata`` to
-``pready`` and ``pslverr``).
-In the layout of a unit such a path is timed against both port budgets at
-once, and it is timed whole, with the logic of the neighbouring units, only
-in synthesis of the whole block.
+Each kind has a reason in the design:
+
+* ``inj_done`` is asserted in the cycle of the store write that takes the
+  armed flip, so that the register block clears ``ARM`` on exactly that
+  write. The write strobe depends on the unit's handshake and
+  configuration inputs.
+* ``s_axis_tready``, ``in_ready``, ``out_valid``, ``tbl_ready`` and
+  ``m_axi_bready`` are held low while ``rst`` is asserted, so that no beat
+  moves during reset. The shading grid also refuses the table port in the
+  cycle in which an engine starts on ``tbl_table_ready``, so that the host
+  and an engine never share a cycle at the single-port lane RAMs.
+* The DMA takes a new descriptor status only when its slot is free, which it
+  decides from ``desc.desc_valid`` and the status tag in the same cycle.
+* The safety manager grants, aborts and flushes a frame in the cycle in
+  which the unit idle flags and the descriptor status allow it, votes the
+  frame count of three counters of which one is the input, and passes
+  the test status from the sequencer to the register block. The fault pair
+  shows a fault while ``rst`` is asserted.
+
+In the whole block, ``rst`` comes from the register of the reset
+synchronizer, and each of the other inputs and outputs meets a register of
+a neighbouring unit, so the whole path is timed by ``make synth``, which
+finds no path from an input port of the block to an output port. In the
+layout of a unit such a path is timed against both port budgets at once.
+The register block, whose APB and control outputs now come from flops, has
+none left, and its hold misses of the earlier run are gone with them.
 
 Gate-level simulation
 ---------------------
@@ -411,11 +453,22 @@ buffer inside the ingress, which the flat netlist does not keep. A probe is
 bound into the netlist (``dv/gate/``) that leaves the occupancy unknown, so
 the test prints the elastic-buffer peak as not measured there. The peak
 cannot be taken from the ports instead, because the pairs that leave the
-buffer for the front end are not visible at them. This report was checked
-in an RTL run with the occupancy held unknown, and has not yet been seen in
-a gate-level run.
+buffer for the front end are not visible at them. The gate-level run on
+this tree prints it so (``elastic buffer peak not measured, occupancy
+unknown``).
 
-On the netlist of the synthesis run above, both pass: the control outputs
-are known in the reset cycles already, and ``top_frames_nv12`` passes all
-its checks in 17,045 cycles (26 s).
+``make gatesim`` on the netlist of the synthesis run on this tree, the one
+that misses the clock above, passes both:
+
+================================  ===================================================
+testbench                         result
+================================  ===================================================
+``klt_gate_reset_tb``             pass in 5 s, every control output known in the
+                                  reset cycles and in the 8 cycles after release
+``top_frames_nv12``               pass in 145 s, 4 records good and none aborted, 138
+                                  bursts with at most 14 outstanding, 17,364 cycles
+================================  ===================================================
+
+The simulator runs the netlist without cell delays, so this shows the
+function of the netlist and says nothing about its timing.
 
