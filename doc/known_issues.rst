@@ -53,22 +53,36 @@ Tests marked known
 Targets
 -------
 
-* Place and route passes for seven of the ten units (``make pnr``). The
-  ingress and the DMA did not route while they placed ``fakeregfile_128x64``:
-  in the platform's abstract of that macro half of its signal pins end 24 nm
-  from a supply stripe on the same M4 track, and the router left 1,552
-  (ingress) and 1,006 (DMA) violations. Both now hold their large FIFOs in
-  single-port ``fakeram7_256x32`` and ``fakeram7_128x64`` macros. The
-  register block missed hold by 167.1 ps at the fast corner on paths from an
-  input port to an output port with no register between them, because the
-  virtual port clock takes one latency window for both corners. Its APB and
-  control outputs now come from flops, so those paths are gone. The layout
-  of these three units has not been run again since these changes.
+* ``make synth`` misses 3.0 ns on this tree by 904.5 ps in the
+  ideal-clock timing (877 endpoints in 12 groups, total -133,265 ps), and
+  meets it with 3 ps to spare by its layout estimate. Most failing paths
+  end in a net that drives the same pin of many RAM macros: the gamma word
+  from ``u_regs.u_gamma.fifo_head_q`` into the 12 odd macros of the colour
+  unit (-904.5 ps), ``pwdata`` into the shading staging macros (-399.7 ps)
+  and the row selects of the shading banks into the backup and staging
+  macros (down to -444.5 ps). The ideal-clock timing leaves such nets
+  unbuffered. The others are logic depth, in the scrub walk of the register
+  file (``walk_hot_q`` to ``shadow_dbl_q``, -202.3 ps) and in the
+  compression curve of the shading unit (``s1_above`` to ``s2_delta``,
+  -193.6 ps). A trial run on the same tree in which synthesis buffered
+  every net that reaches four or more data pins still missed by 177.3 ps
+  at 89 endpoints: the compression curve (-177.3 ps), the scrub walk
+  (-126.0 ps), ``pwdata`` to ``shadow_dbl_q`` (-67.2 ps) and, in the DMA,
+  ``record_slot`` to ``m_axi_wdata`` (-39.4 ps). No RTL change has been
+  made for these paths yet. The gate-level run passes on this netlist.
+* Place and route passes for all ten units (``make pnr``), with every net
+  routed, no DRC violation, positive slack at both corners and each routed
+  netlist proved equal to its RTL. Nine units keep paths from an input port
+  to an output port, each kind with its reason in the timing document.
 * The layout is made unit by unit, so a path that crosses two units (for
-  example a decoder's corrected count into the safety manager's counters)
-  is timed whole only in ``make synth``, and in each unit's layout only
-  against the port budget of the constraint file. ``make synth`` meets
-  3.0 ns with +78.5 ps, +5 ps by its layout estimate.
+  example the gamma word from the register block into the macros of the
+  colour unit) is timed whole only in ``make synth``, and in each unit's
+  layout only against the port budget of the constraint file.
+* Each unit's equivalence proof lets an x of the RTL take any value that
+  serves, because the reference of every unit holds the x defaults of
+  multiplexers that synthesis draws from case statements without a default
+  arm. The routed netlist is not checked in the cases that those defaults
+  cover.
 * A commit takes up to 800 cycles (793 measured by ``regs_directed``), not
   the 600 that the second review suggested, because the gamma LUT reaches
   its unit through one lane of 512 words after the staging check. At full
@@ -164,9 +178,8 @@ Weaknesses
   around their shared hookup.
 * The gate-level run cannot measure the elastic-buffer peak, because the
   flat netlist has no ``u_ingress.held`` and the occupancy is not visible at
-  the ports, so it prints the peak as not measured. That report has been
-  checked in an RTL run with the occupancy held unknown, not yet on a
-  netlist.
+  the ports, so it prints the peak as not measured, as seen on the netlist
+  of this tree.
 * The record tests bound the fault pair latency of a plane FIFO word from
   the acceptance on W of the word ahead of it, which assumes that the DMA
   reads a FIFO word no earlier than when the word ahead of it has left. A
