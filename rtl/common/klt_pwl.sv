@@ -31,6 +31,9 @@ module klt_pwl #(
 
   // Stage 2
   logic [KNEE_W-1:0] segment;
+  logic [KNEES-1:0] higher;
+  logic [KNEES-1:0][IN_W-1:0] offset;
+  logic [IN_W-1:0] delta;
   logic [IN_W-1:0] s2_delta;
   logic [SLOPE_W-1:0] s2_slope;
   logic [OUT_W-1:0] s2_base;
@@ -64,10 +67,23 @@ module klt_pwl #(
     end
   end
 
-  // Below the first knee the offset is zero, so y is knee_y[0]
+  // Subtract every knee beside the pick, so that no carry chain waits for
+  // the segment. Below the first knee the offset is zero, so y is knee_y[0].
+  always_comb begin
+    higher = '0;
+    for (int unsigned step = 1; step < KNEES; step++) begin
+      higher[KNEES-1-step] = higher[KNEES-step] || s1_above[KNEES-step];
+    end
+    delta = '0;
+    for (int unsigned knee = 0; knee < KNEES; knee++) begin
+      offset[knee] = s1_x - knee_x[knee];
+      if (s1_above[knee] && !higher[knee]) delta |= offset[knee];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (en) begin
-      s2_delta <= s1_above[segment] ? s1_x - knee_x[segment] : '0;
+      s2_delta <= delta;
       s2_slope <= slope[segment];
       s2_base  <= knee_y[segment];
     end
