@@ -53,23 +53,20 @@ Tests marked known
 Targets
 -------
 
-* ``make synth`` misses 3.0 ns on this tree by 904.5 ps in the
-  ideal-clock timing (877 endpoints in 12 groups, total -133,265 ps), and
-  meets it with 3 ps to spare by its layout estimate. Most failing paths
+* ``make synth`` misses 3.0 ns on this tree by 904.8 ps in the
+  ideal-clock timing (382 endpoints in 6 groups, total -115,722 ps), and
+  meets it with 30 ps to spare by its layout estimate. Most failing paths
   end in a net that drives the same pin of many RAM macros: the gamma word
   from ``u_regs.u_gamma.fifo_head_q`` into the 12 odd macros of the colour
-  unit (-904.5 ps), ``pwdata`` into the shading staging macros (-399.7 ps)
-  and the row selects of the shading banks into the backup and staging
-  macros (down to -444.5 ps). The ideal-clock timing leaves such nets
-  unbuffered. The others are logic depth, in the scrub walk of the register
-  file (``walk_hot_q`` to ``shadow_dbl_q``, -202.3 ps) and in the
-  compression curve of the shading unit (``s1_above`` to ``s2_delta``,
-  -193.6 ps). A trial run on the same tree in which synthesis buffered
-  every net that reaches four or more data pins still missed by 177.3 ps
-  at 89 endpoints: the compression curve (-177.3 ps), the scrub walk
-  (-126.0 ps), ``pwdata`` to ``shadow_dbl_q`` (-67.2 ps) and, in the DMA,
-  ``record_slot`` to ``m_axi_wdata`` (-39.4 ps). No RTL change has been
-  made for these paths yet. The gate-level run passes on this netlist.
+  unit (-904.8 ps), ``pwdata`` into the shading staging macros (-463.6 ps)
+  and the row selects of the shading banks into the backup macros (down to
+  -270.3 ps). The ideal-clock timing leaves such nets unbuffered. The rest
+  is logic depth in the scrub walk of the register file (``walk_hot_q`` to
+  ``shadow_dbl_q``, -53.7 ps). A trial run on the same tree in which
+  synthesis buffered every net that reaches four or more data pins missed
+  only in that walk, by 268.7 ps at 379 endpoints (``shadow_dbl_q`` and
+  ``shadow``). No RTL change has been made for these paths yet. The
+  gate-level run passes on this netlist.
 * Place and route passes for all ten units (``make pnr``), with every net
   routed, no DRC violation, positive slack at both corners and each routed
   netlist proved equal to its RTL. Nine units keep paths from an input port

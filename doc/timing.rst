@@ -109,47 +109,36 @@ colour fault outputs). The second column is the first run on the design
 with the statistics unit and the test frame. The third is the last run
 before the arrays moved into the area-chosen RAM macros, after two more
 fixes described below. The fourth is the run on this tree, with four
-threads.
+threads, after the fix of the compression curve described below.
 
 ===================================  ==================  ==================  ==================  ===================
 figure                               first run           statistics added    before the macros   this tree
 ===================================  ==================  ==================  ==================  ===================
-cells                                401,582             519,306             519,086             376,709
+cells                                401,582             519,306             519,086             379,331
 registers                            85,801              115,101             115,195             75,183
-area                                 323,342 um2         368,532 um2         368,534 um2         208,207 um2
-worst setup slack (ideal clock)      -361.5 ps           -141.7 ps           +78.5 ps            -904.5 ps
-total negative slack (ideal clock)   -280,464 ps         -660.8 ps           0 ps                -133,265 ps
-worst setup slack (layout estimate)  -231 ps             +3 ps               +5 ps               +3 ps
-failing endpoints                    4,061 in 13 groups  12 in 6 groups      none                877 in 12 groups
-run time                             92 to 114 s         94 s (2 threads)    74 s (4 threads)    259 s (4 threads)
+area                                 323,342 um2         368,532 um2         368,534 um2         208,535 um2
+worst setup slack (ideal clock)      -361.5 ps           -141.7 ps           +78.5 ps            -904.8 ps
+total negative slack (ideal clock)   -280,464 ps         -660.8 ps           0 ps                -115,722 ps
+worst setup slack (layout estimate)  -231 ps             +3 ps               +5 ps               +30 ps
+failing endpoints                    4,061 in 13 groups  12 in 6 groups      none                382 in 6 groups
+run time                             92 to 114 s         94 s (2 threads)    74 s (4 threads)    171 s (4 threads)
 ===================================  ==================  ==================  ==================  ===================
 
-The run on this tree fails. The layout estimate meets the clock with 3 ps to
-spare, but the ideal-clock timing misses by up to 904.5 ps, in two kinds of
-path:
+The run on this tree fails. The layout estimate meets the clock with 30 ps
+to spare, but the ideal-clock timing misses by up to 904.8 ps:
 
 ===========  =====  =======================================================================
 worst slack  ends   start and end
 ===========  =====  =======================================================================
--904.5 ps    72     ``u_regs.u_gamma.fifo_head_q`` to the write data of the odd gamma
+-904.8 ps    72     ``u_regs.u_gamma.fifo_head_q`` to the write data of the odd gamma
                     macros of the colour unit
--444.5 ps    15     row select ``read_row`` of a shading backup bank to the row selects
-                    of the backup banks
--399.7 ps    75     ``pwdata`` to the write data of the shading staging macros
--369.5 ps    18     ``u_regs.u_gamma.fifo_head_q`` to the write data of the even gamma
+-463.6 ps    120    ``pwdata`` to the write data of the shading staging macros
+-431.1 ps    22     ``u_regs.u_gamma.fifo_head_q`` to the write data of the even gamma
                     macros of the colour unit
--307.3 ps    45     ``read_row`` of a shading backup bank to the write data of its macros
--282.6 ps    60     ``read_row`` of a shading staging bank to the write data of the
-                    backup macros
--205.2 ps    30     ``read_row`` of a shading backup bank to the write enables of its
-                    macros
--202.3 ps    25     ``u_regs.u_file.walk_hot_q`` to ``shadow_dbl_q``
--193.6 ps    4      ``s1_above`` to ``s2_delta`` in the compression curve of the
-                    shading unit
--132.6 ps    39     ``u_regs.u_file.walk_hot_q`` to ``shadow``
--88.2 ps     14     ``read_row`` of a shading backup bank to that of its staging bank
--51.9 ps     480    ``read_row`` of a shading backup bank to the address of the staging
-                    macros
+-270.3 ps    130    row select ``read_row`` of a shading staging bank to the write data
+                    of the backup macros
+-53.7 ps     13     ``u_regs.u_file.walk_hot_q`` to ``shadow_dbl_q``
+-19.2 ps     25     ``read_row`` of a shading backup bank to the write data of its macros
 ===========  =====  =======================================================================
 
 Most of these paths end in one net that drives the same pin of many macros:
@@ -158,15 +147,31 @@ the shading words to every row macro of their banks. The ideal-clock timing
 leaves such a net unbuffered, so a single full-adder cell of the SECDED
 encoder drives 65 fF and takes 2.1 ns on the worst path. The layout buffers
 these nets, and every unit meets the clock after routing with at least
-270 ps to spare (see Routed results), but each crossing path, like the
-gamma path from the register block into the colour unit, is timed whole
-only here. The second kind is logic depth: the scrub walk of the register
-file selects one of 124 shadow words by the one-hot ``walk_hot_q``,
-decodes it and fans its result out to every slot within one cycle. The
-curve of the shading unit has missed before by 11.7 ps and met in the two
-runs after; synthesis draws its cells anew when the text changes, so
-paths with little margin move between runs. No RTL change has been made
-for these paths yet.
+270 ps to spare (see Routed results), but a path that crosses two units,
+like the gamma word from the register block into the colour unit, is timed
+whole only here. The other kind is logic depth in the scrub walk of the
+register file, which selects one of 124 shadow words by the one-hot
+``walk_hot_q``, decodes it and fans its result out to every slot within
+one cycle. In a trial run on this tree in which synthesis buffered every
+net that reaches four or more data pins, as the layout does, only this
+walk failed: by 268.7 ps at 379 endpoints (``shadow_dbl_q`` and
+``shadow``), with 43 ps to spare by the layout estimate. No RTL change has
+been made for these paths yet.
+
+The first run on this tree, before the fix of the curve, missed by 904.5 ps
+at 877 endpoints in 12 groups, among them 4 endpoints by 193.6 ps inside the
+compression curve of the shading unit (``klt_pwl``, from the knee
+comparisons ``s1_above`` to the segment offset ``s2_delta``). That stage
+picked the segment from the 16 comparisons, selected its knee and then
+subtracted it in a carry chain of 20 bits. It now subtracts every knee in
+parallel with the pick and selects the offset of the picked knee, which
+gives the same offset in the same cycle. Both parameter sets of the curve
+(the decompanding of the front end and the compression of the shading unit)
+were proved equal to the earlier text, and the curve, front-end and shading
+tests pass. The same curve had missed by 11.7 ps once before and met in
+the two runs after it, because synthesis draws its cells anew when the text
+changes and paths with little margin move between runs. The other groups
+also vary between the two runs on this tree.
 
 With the statistics unit added, twelve endpoints missed the clock, all in
 the colour-difference unit. Each ran from a committed configuration
@@ -233,8 +238,8 @@ Every unit on the same tree (``make size U=<unit>``):
 unit       cells    registers  macros
 =========  =======  =========  ======
 ingress    3,828    736        6
-frontend   12,549   1,625      75
-shading    36,516   6,358      80
+frontend   13,302   1,625      75
+shading    37,706   6,358      80
 green      14,103   2,813      7
 cdiff      50,168   10,356     114
 color      23,083   3,432      25
@@ -242,7 +247,7 @@ stats      98,151   21,759     10
 dma        61,771   14,070     12
 regs       82,889   14,099     166
 safety     2,858    437        0
-total      385,916  75,685     495
+total      387,859  75,685     495
 =========  =======  =========  ======
 
 Running the layout
@@ -333,9 +338,11 @@ Routed results
 --------------
 
 These figures come from ``make pnr`` on this tree, one unit a run with four
-threads (``PNR_UNITS=<unit> make pnr``). The DMA and the safety manager were
-laid out after their last RTL change, and the other eight units read none of
-the files that changed since their runs. Slacks are in picoseconds against
+threads (``PNR_UNITS=<unit> make pnr``). The front end and the shading unit
+were laid out again after the change to the curve (``klt_pwl``) described
+under Measured results, and the DMA and the safety manager after their last
+RTL change. The other six units read none of the files that changed since
+their runs. Slacks are in picoseconds against
 the 3.0 ns clock, setup at WC and hold at BC. Cells count logic cells and RAM
 macros, and the macro column counts the RAM macros alone. The run time is
 that of the layout, without the equivalence check.
@@ -344,8 +351,8 @@ that of the layout, without the equivalence check.
 unit       cells    macros  setup WC  hold BC  DRC  unrouted  equivalence  run time
 =========  =======  ======  ========  =======  ===  ========  ===========  ========
 ingress    5,255    6       +623.5    +16.4    0    0         proved       112 s
-frontend   17,922   75      +560.9    +20.4    0    0         proved       183 s
-shading    42,351   80      +306.0    +14.4    0    0         proved       292 s
+frontend   19,095   75      +459.3    +22.2    0    0         proved       233 s
+shading    42,876   80      +321.5    +22.0    0    0         proved       320 s
 green      15,574   7       +494.2    +29.0    0    0         proved       163 s
 cdiff      55,607   114     +312.8    +24.7    0    0         proved       233 s
 color      26,038   25      +556.0    +16.7    0    0         proved       130 s
@@ -358,7 +365,7 @@ safety     3,910    0       +656.8    +2.7     0    0         proved       83 s
 All ten units pass. Two units were laid out at a time, on a machine that
 other jobs shared, so the run times are longer than those of a unit alone
 (the green unit took 60 s alone in an earlier run, with the same figures).
-The equivalence proofs took 5 s (ingress) to 103 s (register block).
+The equivalence proofs took 2 s (safety manager) to 103 s (register block).
 
 The register block now has 121,738 cells, against 327,262 before its sets
 moved into RAM. Its worst hold path at BC runs from a shadow register to
@@ -380,8 +387,8 @@ unit       port pairs  groups  setup WC  hold BC  inputs and outputs
 ingress    15          7       +623.5    +44.5    ``inj``, ``out_ready``, ``frame.flush`` and
                                                   ``seq`` controls to ``inj_done``, ``rst`` to
                                                   ``s_axis_tready``
-frontend   10          2       +560.9    +45.8    ``inj``, ``out_ready`` to ``inj_done``
-shading    15          7       +306.0    +49.9    ``inj``, ``rst`` and the table handshake to
+frontend   10          2       +459.3    +62.1    ``inj``, ``out_ready`` to ``inj_done``
+shading    15          7       +503.9    +53.3    ``inj``, ``rst`` and the table handshake to
                                                   ``inj_done``, ``rst`` and
                                                   ``tbl_table_ready`` to ``tbl_ready``
 green      12          4       +582.3    +48.9    ``inj``, ``out_ready`` to ``inj_done``,
@@ -463,9 +470,9 @@ that misses the clock above, passes both:
 ================================  ===================================================
 testbench                         result
 ================================  ===================================================
-``klt_gate_reset_tb``             pass in 5 s, every control output known in the
+``klt_gate_reset_tb``             pass in 4 s, every control output known in the
                                   reset cycles and in the 8 cycles after release
-``top_frames_nv12``               pass in 145 s, 4 records good and none aborted, 138
+``top_frames_nv12``               pass in 100 s, 4 records good and none aborted, 138
                                   bursts with at most 14 outstanding, 17,364 cycles
 ================================  ===================================================
 
