@@ -310,7 +310,8 @@ report time them.
 A unit passes when every net is routed, the router leaves no DRC violation,
 no setup or hold slack is negative at either corner, and the routed netlist
 is proved equal to the RTL. The summary prints one line a unit: cells
-(logic cells and macros, without taps, fillers and decaps), worst setup
+(logic cells and macros, without taps, fillers and decaps), RAM macros
+(counted in the routed netlist), worst setup
 slack at WC, worst hold slack at BC, DRC violations, unrouted nets, the run
 time of the layout, and the result of the equivalence check. A missing
 report, a missing section or a line that cannot be read fails the unit.
