@@ -369,10 +369,10 @@ other jobs shared, so the run times are longer than those of a unit alone
 The equivalence proofs took 2 s (safety manager) to 103 s (register block).
 
 The register block now has 121,738 cells, against 327,262 before its sets
-moved into RAM. Its worst hold path at BC runs from a shadow register to
-the output ``cfg_out``, and its worst setup path at WC ends at the
-double-error flags of the shadow set. The ingress and the DMA no longer place
-``fakeregfile_128x64``, and both route with no violation.
+moved into RAM. Its worst hold path at BC ends at the output ``cfg_out``,
+and its worst setup path at WC ends at the double-error flags of the shadow
+set. The ingress and the DMA no longer place ``fakeregfile_128x64``, and
+both route with no violation.
 
 Paths from an input port to an output port
 ------------------------------------------
