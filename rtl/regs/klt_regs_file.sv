@@ -55,6 +55,12 @@ module klt_regs_file
     STEP_DECODE,
     STEP_WRITE
   } step_e;
+  typedef enum logic [1:0] {
+    MOVE_HOLD,
+    MOVE_NEXT,
+    MOVE_FIRST,
+    MOVE_LAST
+  } move_e;
 
   localparam int unsigned SLOTS = 1 << SLOT_W;
   localparam logic [SLOTS-1:0] LOCKABLE = SLOTS'(lockable_slots());
@@ -73,6 +79,9 @@ module klt_regs_file
   logic [SLOT_W-1:0] walk_q;
   logic [SLOT_W-1:0] walk_next;
   logic [WORDS-1:0] walk_hot_q;
+  logic [WORDS-1:0] walk_hot_d;
+  logic [WORDS-1:0] walk_hot_next;
+  move_e walk_move;
   logic stage_failed_q;
   logic host_hit_q;
   logic sweeping;
@@ -110,6 +119,11 @@ module klt_regs_file
 
   // Flop words of the walked slot
   code_t resv_code, shad_code, reset_walk;
+  code_t resv_hold, shad_hold;
+  code_t resv_step, shad_step, reset_step;
+  code_t shad_load_walk;
+  logic  shadow_dbl_walk;
+  logic  scrub_walk;
   logic [REG_W-1:0] resv_data, shad_data;
   logic resv_corr, shad_corr, resv_dbl, shad_dbl;
   code_t resv_fix, shad_fix;
@@ -208,18 +222,65 @@ module klt_regs_file
 
   assign host_rdata = work_data;
 
-  // Select the walked slot of the flop sets. An AND-OR over the real slots
-  // keeps the reads inside the arrays, which have no power-of-two length.
+  // Register the flop words of the walked slot, chosen a cycle ahead by the
+  // walk's next move, so that the scrub decode does not wait for a select of
+  // every slot. An AND-OR over the real slots keeps the reads inside the
+  // arrays, which have no power-of-two length.
+  assign walk_hot_next = {walk_hot_q[WORDS-2:0], walk_hot_q[WORDS-1]};
+
   always_comb begin
-    resv_code  = '0;
-    shad_code  = '0;
-    reset_walk = '0;
+    resv_step = '0;
+    shad_step = '0;
+    reset_step = '0;
+    shad_load_walk = '0;
+    shadow_dbl_walk = 1'b0;
     for (int unsigned slot = 0; slot < WORDS; slot++) begin
-      if (walk_hot_q[slot]) begin
-        resv_code |= reserve[slot];
-        shad_code |= shadow_code[slot];
-        reset_walk |= reset_code[slot];
+      if (walk_hot_next[slot]) begin
+        resv_step |= reserve[slot];
+        shad_step |= shadow_load[slot];
+        reset_step |= reset_code[slot];
       end
+      if (walk_hot_q[slot]) begin
+        shad_load_walk |= shadow_load[slot];
+        shadow_dbl_walk |= shadow_dbl_q[slot];
+      end
+    end
+  end
+
+  // The walked slot keeps its words unless this step writes them
+  assign scrub_walk = complete && sweeping && shad_write && !grant_load &&
+      !(repair && shadow_dbl_walk);
+  assign resv_hold = (complete && resv_write) ? resv_next : resv_code;
+  assign shad_hold = scrub_walk ? shad_next : shad_load_walk;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      resv_code  <= reset_code[0];
+      shad_code  <= reset_code[0];
+      reset_walk <= reset_code[0];
+    end else begin
+      case (walk_move)
+        MOVE_NEXT: begin
+          resv_code  <= resv_step;
+          shad_code  <= shad_step;
+          reset_walk <= reset_step;
+        end
+        MOVE_FIRST: begin
+          resv_code  <= (complete && resv_write && walk_hot_q[0]) ? resv_next : reserve[0];
+          shad_code  <= shadow_next[0];
+          reset_walk <= reset_code[0];
+        end
+        MOVE_LAST: begin
+          resv_code  <= (complete && resv_write && walk_hot_q[WORDS-1]) ? resv_next
+                                                                       : reserve[WORDS-1];
+          shad_code <= shadow_next[WORDS-1];
+          reset_walk <= reset_code[WORDS-1];
+        end
+        default: begin
+          resv_code <= resv_hold;
+          shad_code <= shad_hold;
+        end
+      endcase
     end
   end
 
@@ -414,6 +475,27 @@ module klt_regs_file
     end
   end
 
+  // Move the one-hot walk with walk_q
+  always_comb begin
+    if (cancel || repair) begin
+      walk_move = MOVE_FIRST;
+    end else if (stage_start || apply_start) begin
+      walk_move = MOVE_LAST;
+    end else if (mode_q == MODE_INIT || mode_q == MODE_RESTORE) begin
+      walk_move = MOVE_NEXT;
+    end else if (streaming) begin
+      walk_move = load ? MOVE_NEXT : MOVE_HOLD;
+    end else begin
+      walk_move = complete ? MOVE_NEXT : MOVE_HOLD;
+    end
+    case (walk_move)
+      MOVE_NEXT:  walk_hot_d = walk_hot_next;
+      MOVE_FIRST: walk_hot_d = FIRST_HOT;
+      MOVE_LAST:  walk_hot_d = {FIRST_HOT[0], FIRST_HOT[WORDS-1:1]};
+      default:    walk_hot_d = walk_hot_q;
+    endcase
+  end
+
   // Step the passes and the scrubber
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -428,6 +510,7 @@ module klt_regs_file
       read_slot_q <= '0;
       pending_slot_q <= '0;
     end else begin
+      walk_hot_q <= walk_hot_d;
       if (host_we && host_slot == walk_q) begin
         host_hit_q <= 1'b1;
       end
@@ -435,7 +518,6 @@ module klt_regs_file
       // A commit pass starts one slot before the first, because every load steps the walk
       if (stage_start || apply_start) begin
         walk_q <= LAST_SLOT;
-        walk_hot_q <= {FIRST_HOT[0], FIRST_HOT[WORDS-1:1]};
         step_q <= STEP_READ;
         full_q <= 1'b0;
         pending_q <= 1'b0;
@@ -443,7 +525,6 @@ module klt_regs_file
       end
       if (cancel || repair) begin
         walk_q <= '0;
-        walk_hot_q <= FIRST_HOT;
         step_q <= STEP_READ;
       end
       if (stage_start) begin
@@ -457,7 +538,6 @@ module klt_regs_file
         mode_q <= MODE_REPAIR;
       end else if (mode_q == MODE_INIT || mode_q == MODE_RESTORE) begin
         walk_q <= walk_next;
-        walk_hot_q <= {walk_hot_q[WORDS-2:0], walk_hot_q[WORDS-1]};
         if (last_slot) mode_q <= MODE_IDLE;
       end else if (streaming) begin
         pending_q <= stream_read;
@@ -468,7 +548,6 @@ module klt_regs_file
         if (load) begin
           full_q <= 1'b1;
           walk_q <= walk_next;
-          walk_hot_q <= {walk_hot_q[WORDS-2:0], walk_hot_q[WORDS-1]};
         end
         if (complete && last_slot) mode_q <= MODE_IDLE;
         if (complete && mode_q == MODE_STAGE && work_dbl_q && !lock_fix) stage_failed_q <= 1'b1;
@@ -482,7 +561,6 @@ module klt_regs_file
         end
         if (complete) begin
           walk_q <= walk_next;
-          walk_hot_q <= {walk_hot_q[WORDS-2:0], walk_hot_q[WORDS-1]};
           step_q <= chain ? STEP_DECODE : STEP_READ;
           host_hit_q <= 1'b0;
           if (last_slot && mode_q != MODE_IDLE) mode_q <= MODE_IDLE;
