@@ -109,69 +109,89 @@ colour fault outputs). The second column is the first run on the design
 with the statistics unit and the test frame. The third is the last run
 before the arrays moved into the area-chosen RAM macros, after two more
 fixes described below. The fourth is the run on this tree, with four
-threads, after the fix of the compression curve described below.
+threads, after the two fixes described below.
 
 ===================================  ==================  ==================  ==================  ===================
 figure                               first run           statistics added    before the macros   this tree
 ===================================  ==================  ==================  ==================  ===================
-cells                                401,582             519,306             519,086             379,331
-registers                            85,801              115,101             115,195             75,183
-area                                 323,342 um2         368,532 um2         368,534 um2         208,535 um2
-worst setup slack (ideal clock)      -361.5 ps           -141.7 ps           +78.5 ps            -904.8 ps
-total negative slack (ideal clock)   -280,464 ps         -660.8 ps           0 ps                -115,722 ps
-worst setup slack (layout estimate)  -231 ps             +3 ps               +5 ps               +30 ps
-failing endpoints                    4,061 in 13 groups  12 in 6 groups      none                382 in 6 groups
-run time                             92 to 114 s         94 s (2 threads)    74 s (4 threads)    171 s (4 threads)
+cells                                401,582             519,306             519,086             385,291
+registers                            85,801              115,101             115,195             75,285
+area                                 323,342 um2         368,532 um2         368,534 um2         208,968 um2
+worst setup slack (ideal clock)      -361.5 ps           -141.7 ps           +78.5 ps            -926.8 ps
+total negative slack (ideal clock)   -280,464 ps         -660.8 ps           0 ps                -117,348 ps
+worst setup slack (layout estimate)  -231 ps             +3 ps               +5 ps               +52 ps
+failing endpoints                    4,061 in 13 groups  12 in 6 groups      none                729 in 8 groups
+run time                             92 to 114 s         94 s (2 threads)    74 s (4 threads)    109 s (4 threads)
 ===================================  ==================  ==================  ==================  ===================
 
-The run on this tree fails. The layout estimate meets the clock with 30 ps
-to spare, but the ideal-clock timing misses by up to 904.8 ps:
+The run on this tree fails. The layout estimate meets the clock with 52 ps
+to spare, but the ideal-clock timing misses by up to 926.8 ps:
 
 ===========  =====  =======================================================================
 worst slack  ends   start and end
 ===========  =====  =======================================================================
--904.8 ps    72     ``u_regs.u_gamma.fifo_head_q`` to the write data of the odd gamma
+-926.8 ps    60     ``u_regs.u_gamma.fifo_head_q`` to the write data of the odd gamma
                     macros of the colour unit
--463.6 ps    120    ``pwdata`` to the write data of the shading staging macros
--431.1 ps    22     ``u_regs.u_gamma.fifo_head_q`` to the write data of the even gamma
+-382.5 ps    110    ``pwdata`` to the write data of the shading staging macros
+-375.3 ps    14     ``u_regs.u_gamma.fifo_head_q`` to the write data of the even gamma
                     macros of the colour unit
--270.3 ps    130    row select ``read_row`` of a shading staging bank to the write data
+-219.8 ps    15     row select ``read_row`` of a shading backup bank to the write data
                     of the backup macros
--53.7 ps     13     ``u_regs.u_file.walk_hot_q`` to ``shadow_dbl_q``
--19.2 ps     25     ``read_row`` of a shading backup bank to the write data of its macros
+-77.4 ps     480    ``read_row`` of a shading backup bank to the address of the staging
+                    macros
+-68.2 ps     35     ``read_row`` of a shading staging bank to the write data of the
+                    backup macros
+-40.7 ps     11     ``read_row`` of a shading backup bank to the row selects of the
+                    backup banks
+-36.8 ps     4      ``read_row`` of a shading backup bank to the row selects of the
+                    staging banks
 ===========  =====  =======================================================================
 
-Most of these paths end in one net that drives the same pin of many macros:
-the odd gamma word goes to the 12 macros of six copies, and ``pwdata`` and
-the shading words to every row macro of their banks. The ideal-clock timing
-leaves such a net unbuffered, so a single full-adder cell of the SECDED
-encoder drives 65 fF and takes 2.1 ns on the worst path. The layout buffers
-these nets, and every unit meets the clock after routing with at least
-270 ps to spare (see Routed results), but a path that crosses two units,
-like the gamma word from the register block into the colour unit, is timed
-whole only here. The other kind is logic depth in the scrub walk of the
-register file, which selects one of 124 shadow words by the one-hot
-``walk_hot_q``, decodes it and fans its result out to every slot within
-one cycle. In a trial run on this tree in which synthesis buffered every
-net that reaches four or more data pins, as the layout does, only this
-walk failed: by 268.7 ps at 379 endpoints (``shadow_dbl_q`` and
-``shadow``), with 43 ps to spare by the layout estimate. No RTL change has
-been made for these paths yet.
+Every one of these paths ends in, or passes, one net that drives the same
+pin of many macros: the odd gamma word goes to the 12 macros of six copies,
+``pwdata`` and the shading words to every row macro of their banks, and a
+row select of a stacked bank to the read multiplexer of all its rows. The
+ideal-clock timing leaves such a net unbuffered, so a single full-adder
+cell of the SECDED encoder drives 65 fF and takes 2.1 ns on the worst path.
+The layout buffers these nets, and every unit meets the clock after routing
+with at least 270 ps to spare (see Routed results), but a path that crosses
+two units, like the gamma word from the register block into the colour
+unit, is timed whole only here. In a trial run on this tree in which
+synthesis buffered every net that reaches four or more data pins, as the
+layout does, all these paths met the clock, and two endpoints in the
+colour-difference unit missed by 51.5 ps (``cfg_q`` to the first products
+of the ratio test, ``s1_product_a`` and ``s1_product_b``), with 38 ps to
+spare by the layout estimate. No RTL change has been made for the paths
+into many macros.
 
-The first run on this tree, before the fix of the curve, missed by 904.5 ps
-at 877 endpoints in 12 groups, among them 4 endpoints by 193.6 ps inside the
-compression curve of the shading unit (``klt_pwl``, from the knee
-comparisons ``s1_above`` to the segment offset ``s2_delta``). That stage
-picked the segment from the 16 comparisons, selected its knee and then
-subtracted it in a carry chain of 20 bits. It now subtracts every knee in
-parallel with the pick and selects the offset of the picked knee, which
-gives the same offset in the same cycle. Both parameter sets of the curve
-(the decompanding of the front end and the compression of the shading unit)
-were proved equal to the earlier text, and the curve, front-end and shading
-tests pass. The same curve had missed by 11.7 ps once before and met in
-the two runs after it, because synthesis draws its cells anew when the text
-changes and paths with little margin move between runs. The other groups
-also vary between the two runs on this tree.
+Two paths were fixed in the RTL on this tree, each without a change of
+function at the ports of its unit:
+
+* The compression curve of the shading unit (``klt_pwl``, from the knee
+  comparisons ``s1_above`` to the segment offset ``s2_delta``) missed by
+  193.6 ps in the first run on this tree. That stage picked the segment
+  from the 16 comparisons, selected its knee and then subtracted it in a
+  carry chain of 20 bits. It now subtracts every knee in parallel with the
+  pick and selects the offset of the picked knee, which gives the same
+  offset in the same cycle. Both parameter sets of the curve (the
+  decompanding of the front end and the compression of the shading unit)
+  were proved equal to the earlier text, and the curve, front-end and
+  shading tests pass. The same curve had missed by 11.7 ps once before.
+* The scrub walk of the register file missed by 53.7 ps in the second run
+  (268.7 ps in the trial run with buffered nets). It selected one of 124
+  shadow and reserve words by the one-hot ``walk_hot_q``, decoded them and
+  fanned the result out to every slot within one cycle. The words of the
+  walked slot are now held in registers (``resv_code``, ``shad_code`` and
+  ``reset_walk``), loaded one cycle ahead with the words that the slot of
+  the walk's next move will hold, including a write of this cycle to the
+  walked slot. The register, fault and first-commit tests pass, and the
+  register block meets the clock after routing (+394.0 ps setup at WC).
+
+The first run on this tree missed by 904.5 ps at 877 endpoints in 12
+groups, and the second, after the fix of the curve, by 904.8 ps at 382
+endpoints in 6 groups. Synthesis draws its cells anew when the text
+changes, so the paths into many macros differ in slack and count between
+runs.
 
 With the statistics unit added, twelve endpoints missed the clock, all in
 the colour-difference unit. Each ran from a committed configuration
@@ -230,9 +250,11 @@ held the 33,280 registers of ``klt_ram_sp``. Now each of the 22 wrappers
 holds macros: the working and backup sets one ``fakeram7_128x64`` each, the
 four gamma banks one ``fakeram7_256x32`` each, and the 16 shading banks ten
 ``fakeram7_64x21`` each. The reserve and shadow sets stay in flops inside
-``klt_regs_file``.
+``klt_regs_file``. The later change to the scrub walk (see Measured
+results) brings ``klt_regs_file`` to 54,193 cells and 12,721 registers, and
+the block to 88,228 cells and 14,201 registers.
 
-Every unit on the same tree (``make size U=<unit>``):
+Every unit on this tree (``make size U=<unit>``):
 
 =========  =======  =========  ======
 unit       cells    registers  macros
@@ -245,9 +267,9 @@ cdiff      50,168   10,356     114
 color      23,083   3,432      25
 stats      98,151   21,759     10
 dma        61,771   14,070     12
-regs       82,889   14,099     166
+regs       88,228   14,201     166
 safety     2,858    437        0
-total      387,859  75,685     495
+total      393,198  75,787     495
 =========  =======  =========  ======
 
 Running the layout
@@ -340,10 +362,11 @@ Routed results
 
 These figures come from ``make pnr`` on this tree, one unit a run with four
 threads (``PNR_UNITS=<unit> make pnr``). The front end and the shading unit
-were laid out again after the change to the curve (``klt_pwl``) described
-under Measured results, and the DMA and the safety manager after their last
-RTL change. The other six units read none of the files that changed since
-their runs. Slacks are in picoseconds against
+were laid out again after the change to the curve (``klt_pwl``), and the
+register block after the change to its scrub walk, both described under
+Measured results. The DMA and the safety manager were laid out after their
+last RTL change. The other five units read none of the files that changed
+since their runs. Slacks are in picoseconds against
 the 3.0 ns clock, setup at WC and hold at BC. Cells count logic cells and RAM
 macros, and the macro column counts the RAM macros alone. The run time is
 that of the layout, without the equivalence check.
@@ -359,16 +382,16 @@ cdiff      55,607   114     +312.8    +24.7    0    0         proved       233 s
 color      26,038   25      +556.0    +16.7    0    0         proved       130 s
 stats      103,829  10      +270.2    +11.6    0    0         proved       385 s
 dma        64,188   12      +545.0    +13.3    0    0         proved       402 s
-regs       121,738  166     +397.5    +10.9    0    0         proved       514 s
+regs       124,370  166     +394.0    +15.5    0    0         proved       503 s
 safety     3,910    0       +656.8    +2.7     0    0         proved       83 s
 =========  =======  ======  ========  =======  ===  ========  ===========  ========
 
 All ten units pass. Two units were laid out at a time, on a machine that
 other jobs shared, so the run times are longer than those of a unit alone
 (the green unit took 60 s alone in an earlier run, with the same figures).
-The equivalence proofs took 2 s (safety manager) to 103 s (register block).
+The equivalence proofs took 2 s (safety manager) to 91 s (register block).
 
-The register block now has 121,738 cells, against 327,262 before its sets
+The register block now has 124,370 cells, against 327,262 before its sets
 moved into RAM. Its worst hold path at BC ends at the output ``cfg_out``,
 and its worst setup path at WC ends at the double-error flags of the shadow
 set. The ingress and the DMA no longer place ``fakeregfile_128x64``, and
@@ -471,9 +494,9 @@ that misses the clock above, passes both:
 ================================  ===================================================
 testbench                         result
 ================================  ===================================================
-``klt_gate_reset_tb``             pass in 4 s, every control output known in the
+``klt_gate_reset_tb``             pass in 2 s, every control output known in the
                                   reset cycles and in the 8 cycles after release
-``top_frames_nv12``               pass in 100 s, 4 records good and none aborted, 138
+``top_frames_nv12``               pass in 39 s, 4 records good and none aborted, 138
                                   bursts with at most 14 outstanding, 17,364 cycles
 ================================  ===================================================
 
