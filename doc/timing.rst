@@ -456,9 +456,10 @@ Each kind has a reason in the design:
   shows a fault while ``rst`` is asserted.
 
 In the whole block, ``rst`` comes from the register of the reset
-synchronizer, and each of the other inputs and outputs meets a register of
-a neighbouring unit, so the whole path is timed by ``make synth``, which
-finds no path from an input port of the block to an output port. In the
+synchronizer and the other ports of a unit connect to its neighbours, so
+each such path is timed whole, with the logic on both sides, by ``make
+synth``, which finds no path from an input port of the block to an output
+port. In the
 layout of a unit such a path is timed against both port budgets at once.
 The register block, whose APB and control outputs now come from flops, has
 none left, and its hold misses of the earlier run are gone with them.
