@@ -67,6 +67,10 @@ Targets
   (``cfg_q`` to ``s1_product_a`` and ``s1_product_b`` of the ratio test).
   No RTL change has been made for these paths. The gate-level run passes on
   this netlist.
+* The change to the scrub walk of the register file, which holds the words
+  of the walked slot in registers loaded a cycle ahead, was not proved
+  equal to the earlier text (the check gave no answer in 20 minutes). The
+  register, fault, first-commit and gate-level tests pass on it.
 * Place and route passes for all ten units (``make pnr``), with every net
   routed, no DRC violation, positive slack at both corners and each routed
   netlist proved equal to its RTL. Nine units keep paths from an input port

@@ -185,7 +185,10 @@ function at the ports of its unit:
   ``reset_walk``), loaded one cycle ahead with the words that the slot of
   the walk's next move will hold, including a write of this cycle to the
   walked slot. The register, fault and first-commit tests pass, and the
-  register block meets the clock after routing (+394.0 ps setup at WC).
+  register block meets the clock after routing (+394.0 ps setup at WC). An
+  equivalence check of the synthesized block against the earlier text gave
+  no answer in 20 minutes, because it found no partner for the new
+  registers, so this change rests on the tests alone.
 
 The first run on this tree missed by 904.5 ps at 877 endpoints in 12
 groups, and the second, after the fix of the curve, by 904.8 ps at 382
