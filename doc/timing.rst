@@ -71,14 +71,14 @@ You synthesize the full-size design with ``make synth``, which reads
 slow-corner NLDM Liberty files of the platform's RVT cells (SS) and the
 Liberty models of the RAM macros that the RAM wrapper can choose, which stay
 black boxes. These are the single-port ``fakeram7`` macros of 64x21, 64x25,
-64x28, 128x64, 256x32, 256x34, 64x256, 256x256 and 2048x39 words and bits,
-and the register file ``fakeregfile_128x64``. The macro models have one
-corner only (0.7 V, 25 C), so paths into and out of the macros are timed
-with their typical figures beside slow-corner cells. Cells that the platform keeps out of synthesis are not used, and every
+64x28, 128x64, 256x32, 256x34, 64x256, 256x256 and 2048x39 words and bits.
+The macro models have one corner only (0.7 V, 25 C), so paths into and out
+of the macros are timed with their typical figures beside slow-corner cells.
+Cells that the platform keeps out of synthesis are not used, and every
 register keeps the polarity of its RTL value. Synthesis builds arrays of
-flops up to 8,192 bits, above its default of 4,096, because the four register
-sets of the host block are flop arrays of 121 words of 39 bits (4,719 bits
-each).
+flops up to 8,192 bits, above its default of 4,096, because the reserve and
+shadow sets of the register block are flop arrays of 124 words of 39 bits
+(4,836 bits each).
 
 The run writes its netlist, log and reports into ``build/synth/`` and prints
 a summary: area, cells, registers, worst and total negative setup slack, the
@@ -106,21 +106,95 @@ failing paths were then fixed in the RTL (register block address decode and
 scrub, CRC-32 matrices, demosaic weight rounding, shading and colour
 multiplies, front-end compare tree, a register slice on AW and registered
 colour fault outputs). The second column is the first run on the design
-with the statistics unit and the test frame. The third is the run on this
-tree, after two more fixes described below.
+with the statistics unit and the test frame. The third is the last run
+before the arrays moved into the area-chosen RAM macros, after two more
+fixes described below. The fourth is the run on this tree, with four
+threads, after the two fixes described below.
 
-===================================  ==================  ==================  ==================
-figure                               first run           statistics added    this tree
-===================================  ==================  ==================  ==================
-cells                                401,582             519,306             519,086
-registers                            85,801              115,101             115,195
-area                                 323,342 um2         368,532 um2         368,534 um2
-worst setup slack (ideal clock)      -361.5 ps           -141.7 ps           +78.5 ps
-total negative slack (ideal clock)   -280,464 ps         -660.8 ps           0 ps
-worst setup slack (layout estimate)  -231 ps             +3 ps               +5 ps
-failing endpoints                    4,061 in 13 groups  12 in 6 groups      none
-run time                             92 to 114 s         94 s (2 threads)    74 s (4 threads)
-===================================  ==================  ==================  ==================
+===================================  ==================  ==================  ==================  ===================
+figure                               first run           statistics added    before the macros   this tree
+===================================  ==================  ==================  ==================  ===================
+cells                                401,582             519,306             519,086             385,291
+registers                            85,801              115,101             115,195             75,285
+area                                 323,342 um2         368,532 um2         368,534 um2         208,968 um2
+worst setup slack (ideal clock)      -361.5 ps           -141.7 ps           +78.5 ps            -926.8 ps
+total negative slack (ideal clock)   -280,464 ps         -660.8 ps           0 ps                -117,348 ps
+worst setup slack (layout estimate)  -231 ps             +3 ps               +5 ps               +52 ps
+failing endpoints                    4,061 in 13 groups  12 in 6 groups      none                729 in 8 groups
+run time                             92 to 114 s         94 s (2 threads)    74 s (4 threads)    109 s (4 threads)
+===================================  ==================  ==================  ==================  ===================
+
+The run on this tree fails. The layout estimate meets the clock with 52 ps
+to spare, but the ideal-clock timing misses by up to 926.8 ps:
+
+===========  =====  =======================================================================
+worst slack  ends   start and end
+===========  =====  =======================================================================
+-926.8 ps    60     ``u_regs.u_gamma.fifo_head_q`` to the write data of the odd gamma
+                    macros of the colour unit
+-382.5 ps    110    ``pwdata`` to the write data of the shading staging macros
+-375.3 ps    14     ``u_regs.u_gamma.fifo_head_q`` to the write data of the even gamma
+                    macros of the colour unit
+-219.8 ps    15     row select ``read_row`` of a shading backup bank to the write data
+                    of the backup macros
+-77.4 ps     480    ``read_row`` of a shading backup bank to the address of the staging
+                    macros
+-68.2 ps     35     ``read_row`` of a shading staging bank to the write data of the
+                    backup macros
+-40.7 ps     11     ``read_row`` of a shading backup bank to the row selects of the
+                    backup banks
+-36.8 ps     4      ``read_row`` of a shading backup bank to the row selects of the
+                    staging banks
+===========  =====  =======================================================================
+
+Every one of these paths ends in, or passes, one net that drives the same
+pin of many macros: the odd gamma word goes to the 12 macros of six copies,
+``pwdata`` and the shading words to every row macro of their banks, and a
+row select of a stacked bank to the read multiplexer of all its rows. The
+ideal-clock timing leaves such a net unbuffered, so a single full-adder
+cell of the SECDED encoder drives 65 fF and takes 2.1 ns on the worst path.
+The layout buffers these nets, and every unit meets the clock after routing
+with at least 270 ps to spare (see Routed results), but a path that crosses
+two units, like the gamma word from the register block into the colour
+unit, is timed whole only here. In a trial run on this tree in which
+synthesis buffered every net that reaches four or more data pins, as the
+layout does, all these paths met the clock, and two endpoints in the
+colour-difference unit missed by 51.5 ps (``cfg_q`` to the first products
+of the ratio test, ``s1_product_a`` and ``s1_product_b``), with 38 ps to
+spare by the layout estimate. No RTL change has been made for the paths
+into many macros.
+
+Two paths were fixed in the RTL on this tree, each without a change of
+function at the ports of its unit:
+
+* The compression curve of the shading unit (``klt_pwl``, from the knee
+  comparisons ``s1_above`` to the segment offset ``s2_delta``) missed by
+  193.6 ps in the first run on this tree. That stage picked the segment
+  from the 16 comparisons, selected its knee and then subtracted it in a
+  carry chain of 20 bits. It now subtracts every knee in parallel with the
+  pick and selects the offset of the picked knee, which gives the same
+  offset in the same cycle. Both parameter sets of the curve (the
+  decompanding of the front end and the compression of the shading unit)
+  were proved equal to the earlier text, and the curve, front-end and
+  shading tests pass. The same curve had missed by 11.7 ps once before.
+* The scrub walk of the register file missed by 53.7 ps in the second run
+  (268.7 ps in the trial run with buffered nets). It selected one of 124
+  shadow and reserve words by the one-hot ``walk_hot_q``, decoded them and
+  fanned the result out to every slot within one cycle. The words of the
+  walked slot are now held in registers (``resv_code``, ``shad_code`` and
+  ``reset_walk``), loaded one cycle ahead with the words that the slot of
+  the walk's next move will hold, including a write of this cycle to the
+  walked slot. The register, fault and first-commit tests pass, and the
+  register block meets the clock after routing (+394.0 ps setup at WC). An
+  equivalence check of the synthesized block against the earlier text gave
+  no answer in 20 minutes, because it found no partner for the new
+  registers, so this change rests on the tests alone.
+
+The first run on this tree missed by 904.5 ps at 877 endpoints in 12
+groups, and the second, after the fix of the curve, by 904.8 ps at 382
+endpoints in 6 groups. Synthesis draws its cells anew when the text
+changes, so the paths into many macros differ in slack and count between
+runs.
 
 With the statistics unit added, twelve endpoints missed the clock, all in
 the colour-difference unit. Each ran from a committed configuration
@@ -133,14 +207,6 @@ run then missed by 8.7 ps from the shading grid's decoder through the sum of
 every unit's corrected count into the frame's corrected-error counter of
 the safety manager. That sum is now registered before the counters, and the
 record still takes the reports of its last cycle.
-
-An earlier run on this tree also missed by 11.7 ps at one endpoint inside
-the compression curve of the shading unit (``klt_pwl``, from the knee
-comparisons ``s1_above`` to the segment offset ``s2_delta``), where one
-stage picks the segment from 16 comparisons, selects its knee and subtracts
-it in a carry chain of 20 bits. It meets the clock in the last two runs.
-Synthesis draws its cells anew when the text changes, so paths with little
-margin move between runs, and the layout estimate of this tree leaves 5 ps.
 
 Unit size
 ---------
@@ -158,46 +224,55 @@ read, or the modules do not add up to the totals of synthesis. Its reports
 are in ``build/size/<unit>/``.
 
 The figures are smaller than those of a timed run, because nothing is
-buffered or sized for the clock (the register block has 249,183 cells here
-and 327,262 after routing). They serve to compare two states of the RTL.
+buffered or sized for the clock. They serve to compare two states of the
+RTL.
 
-The register block measured on the design before its configuration sets and
-gamma banks move into RAM:
+The register block before and after its working and backup sets moved into
+single-port RAM, its gamma banks were re-banked and its APB and control
+outputs were registered (``make size U=regs`` on each tree):
 
-===============  =========  ============  ================  =================
-module           instances  cells before  registers before  after
-===============  =========  ============  ================  =================
-klt_ram_sp       32         124,608       33,280            not yet measured
-klt_regs_file    1          89,690        22,189            not yet measured
-klt_secded_dec   162        23,663        0                 not yet measured
-klt_regs_table   2          8,261         1,269             not yet measured
-klt_secded_enc   37         1,498         0                 not yet measured
-klt_regs_apb     1          1,184         109               not yet measured
-klt_regs         1          143           21                not yet measured
-klt_regs_pnr     1          136           0                 not yet measured
-total                       249,183       56,868            not yet measured
-===============  =========  ============  ================  =================
+===============  =========  =======  =========  =========  =======  =========  ======
+module           before                         after
+---------------  -----------------------------  -------------------------------------
+\                instances  cells    registers  instances  cells    registers  macros
+===============  =========  =======  =========  =========  =======  =========  ======
+klt_regs_file    1          89,690   22,189     1          49,421   12,619     0
+klt_secded_dec   162        23,663   0          149        21,725   0          0
+klt_regs_table   2          8,261    1,269      2          7,308    1,271      0
+klt_ram_sp       32         124,608  33,280     22         1,828    48         166
+klt_regs_apb     1          1,184    109        1          1,270    140        0
+klt_secded_enc   37         1,498    0          25         1,065    0          0
+klt_regs         1          143      21         1          136      21         0
+klt_regs_pnr     1          136      0          1          136      0          0
+total                       249,183  56,868                82,889   14,099     166
+===============  =========  =======  =========  =========  =======  =========  ======
 
-Sixteen of the 32 RAM wrappers hold a ``fakeram7_2048x39`` macro each. The
-others are arrays of at most 4,096 bits, which the wrapper builds from flops,
-and they hold the 33,280 registers of ``klt_ram_sp``.
+Before, 16 of the 32 RAM wrappers held a ``fakeram7_2048x39`` macro each,
+and the others were arrays of at most 4,096 bits built from flops, which
+held the 33,280 registers of ``klt_ram_sp``. Now each of the 22 wrappers
+holds macros: the working and backup sets one ``fakeram7_128x64`` each, the
+four gamma banks one ``fakeram7_256x32`` each, and the 16 shading banks ten
+``fakeram7_64x21`` each. The reserve and shadow sets stay in flops inside
+``klt_regs_file``. The later change to the scrub walk (see Measured
+results) brings ``klt_regs_file`` to 54,193 cells and 12,721 registers, and
+the block to 88,228 cells and 14,201 registers.
 
-Every unit on the same tree:
+Every unit on this tree (``make size U=<unit>``):
 
 =========  =======  =========  ======
 unit       cells    registers  macros
 =========  =======  =========  ======
-ingress    2,506    411        8
-frontend   10,877   1,605      10
-shading    35,719   6,334      8
+ingress    3,828    736        6
+frontend   13,302   1,625      75
+shading    37,706   6,358      80
 green      14,103   2,813      7
-cdiff      47,160   10,328     23
-color      22,443   3,420      13
-stats      98,318   21,759     8
-dma        51,526   11,743     16
-regs       249,183  56,868     16
-safety     2,860    430        0
-total      534,695  115,711    109
+cdiff      50,168   10,356     114
+color      23,083   3,432      25
+stats      98,151   21,759     10
+dma        61,771   14,070     12
+regs       88,228   14,201     166
+safety     2,858    437        0
+total      393,198  75,787     495
 =========  =======  =========  ======
 
 Running the layout
@@ -237,10 +312,12 @@ platform                   ASAP7, RVT cells
 corners                    WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V,
                            25 C), each timed for setup and hold
 RAM macros                 the nine ``fakeram7`` macros named in Running
-                           synthesis and ``fakeregfile_128x64``, LEF and
-                           Liberty as shipped with the platform, placed as
-                           macros with a 2 um halo; their Liberty models have
-                           one corner and serve both
+                           synthesis, LEF and Liberty as shipped with the
+                           platform, placed with a 2 um halo. Their Liberty
+                           models have one corner, which serves both.
+macros placed              495 in all: 240 ``fakeram7_64x21``, 194
+                           ``fakeram7_128x64``, 44 ``fakeram7_256x32`` and
+                           17 ``fakeram7_2048x39``
 core utilization           45%, aspect ratio 1, 2 um margin
 placement density          0.60
 clock                      3.0 ns, as constrained above
@@ -258,7 +335,8 @@ report time them.
 A unit passes when every net is routed, the router leaves no DRC violation,
 no setup or hold slack is negative at either corner, and the routed netlist
 is proved equal to the RTL. The summary prints one line a unit: cells
-(logic cells and macros, without taps, fillers and decaps), worst setup
+(logic cells and macros, without taps, fillers and decaps), RAM macros
+(counted in the routed netlist), worst setup
 slack at WC, worst hold slack at BC, DRC violations, unrouted nets, the run
 time of the layout, and the result of the equivalence check. A missing
 report, a missing section or a line that cannot be read fails the unit.
@@ -285,103 +363,109 @@ synthesis of the whole block.
 Routed results
 --------------
 
-These figures come from one run of ``make pnr`` with four threads, one unit
-at a time, and for the colour-difference unit and the safety manager from a
-second run after their last RTL change. Slacks are in picoseconds against the 3.0 ns clock, setup at WC
-and hold at BC. Each row names the command that reproduces it.
+These figures come from ``make pnr`` on this tree, one unit a run with four
+threads (``PNR_UNITS=<unit> make pnr``). The front end and the shading unit
+were laid out again after the change to the curve (``klt_pwl``), and the
+register block after the change to its scrub walk, both described under
+Measured results. The DMA and the safety manager were laid out after their
+last RTL change. The other five units read none of the files that changed
+since their runs. Slacks are in picoseconds against
+the 3.0 ns clock, setup at WC and hold at BC. Cells count logic cells and RAM
+macros, and the macro column counts the RAM macros alone. The run time is
+that of the layout, without the equivalence check.
 
-=========  =======  ========  =======  =====  ========  ===========  ========  ===============================
-unit       cells    setup WC  hold BC  DRC    unrouted  equivalence  run time  make target
-=========  =======  ========  =======  =====  ========  ===========  ========  ===============================
-ingress    ..       ..        ..       1,552  ..        not run      44 s      ``PNR_UNITS=ingress make pnr``
-frontend   14,225   +690.5    +19.1    0      0         proved       73 s      ``PNR_UNITS=frontend make pnr``
-shading    43,710   +356.5    +20.6    0      0         proved       86 s      ``PNR_UNITS=shading make pnr``
-green      15,574   +494.2    +29.0    0      0         proved       60 s      ``PNR_UNITS=green make pnr``
-cdiff      49,502   +261.2    +26.7    0      0         proved       114 s     ``PNR_UNITS=cdiff make pnr``
-color      26,683   +512.2    +15.7    0      0         proved       78 s      ``PNR_UNITS=color make pnr``
-stats      106,414  +228.3    +9.2     0      0         proved       154 s     ``PNR_UNITS=stats make pnr``
-dma        ..       ..        ..       1,006  ..        not run      119 s     ``PNR_UNITS=dma make pnr``
-regs       327,262  +55.2     -167.1   0      0         proved       712 s     ``PNR_UNITS=regs make pnr``
-safety     3,884    +674.7    +4.0     0      0         proved       44 s      ``PNR_UNITS=safety make pnr``
-=========  =======  ========  =======  =====  ========  ===========  ========  ===============================
+=========  =======  ======  ========  =======  ===  ========  ===========  ========
+unit       cells    macros  setup WC  hold BC  DRC  unrouted  equivalence  run time
+=========  =======  ======  ========  =======  ===  ========  ===========  ========
+ingress    5,255    6       +623.5    +16.4    0    0         proved       112 s
+frontend   19,095   75      +459.3    +22.2    0    0         proved       233 s
+shading    42,876   80      +321.5    +22.0    0    0         proved       320 s
+green      15,574   7       +494.2    +29.0    0    0         proved       163 s
+cdiff      55,607   114     +312.8    +24.7    0    0         proved       233 s
+color      26,038   25      +556.0    +16.7    0    0         proved       130 s
+stats      103,829  10      +270.2    +11.6    0    0         proved       385 s
+dma        64,188   12      +545.0    +13.3    0    0         proved       402 s
+regs       124,370  166     +394.0    +15.5    0    0         proved       503 s
+safety     3,910    0       +656.8    +2.7     0    0         proved       83 s
+=========  =======  ======  ========  =======  ===  ========  ===========  ========
 
-Seven of the ten units pass (``..`` marks a figure that a failed run does
-not give). The same flow gives the same figures at two and at four threads.
+All ten units pass. Two units were laid out at a time, on a machine that
+other jobs shared, so the run times are longer than those of a unit alone
+(the green unit took 60 s alone in an earlier run, with the same figures).
+The equivalence proofs took 2 s (safety manager) to 91 s (register block).
 
-The register block routes and is proved equal to its RTL, but misses hold
-by 167.1 ps at BC (and by 24.1 ps at WC, at a data pin of a RAM macro). The
-paths that miss run from an input port to an output port with no register
-between them, such as the status count ``ctl.corr_count`` through the APB
-read multiplexer to ``prdata``, or ``pwdata`` to the clear pulses of
-``ctl``. The virtual clock of the ports takes one latency window for all
-corners, from the earliest arrival of ``clk`` at BC (170.7 ps) to the latest
-at WC (552.8 ps), so a path from port to port is launched at the one end of
-that window and checked at the other, and its hold repair would break setup.
-An earlier run of the register block, on an earlier state of its RTL, met
-both (311,748 cells, +104.4 ps setup at WC, +15.5 ps hold at BC).
+The register block now has 124,370 cells, against 327,262 before its sets
+moved into RAM. Its worst hold path at BC ends at the output ``cfg_out``,
+and its worst setup path at WC ends at the double-error flags of the shadow
+set. The ingress and the DMA no longer place ``fakeregfile_128x64``, and
+both route with no violation.
 
-The ingress and the DMA do not route: the router leaves DRC violations
-(shorts, spacing and end-of-line faults on M4) at the pins of
-``fakeregfile_128x64``, the only units that place that macro. In the
-platform's abstract of the macro, half of its 210 signal pins end 24 nm
-from the end of a VDD or VSS stripe on the same track of M4, so no wire can
-reach them without a fault. A lower die utilization did not help (the
-ingress at 30% left 1,202 violations), and the flow stops at extraction, so
-these units have no timing figures. A trial run of both units, on the
-netlists of an earlier run, with a copy of the abstract whose supply stripes stop 0.24 um from the pin edge, and
-otherwise the same flow, routed with no violation:
+Paths from an input port to an output port
+------------------------------------------
 
-=========  =======  ========  =======  =====  ========
-unit       cells    setup WC  hold BC  DRC    unrouted
-=========  =======  ========  =======  =====  ========
-ingress    4,504    +583.8    +15.5    0      0
-dma        53,907   +600.7    +10.3    0      0
-=========  =======  ========  =======  =====  ========
-
-``make pnr`` keeps the platform's abstract, so both units fail there.
-
-Every unit that routes has paths from an input port to an output port with
-no register between them. A later run of ``make pnr`` on the same tree, with
-the models of every RAM macro read and four threads, gave the figures of the
-table above for these units again and listed the pairs below. The ingress
-and the DMA stop before the final report and give no list.
+Every unit but the register block has paths from an input port to an output
+port that pass no register. The summary of ``make pnr`` lists them, and the
+pairs of each unit are in ``6_unit.rpt``. The slacks are the worst over the
+pairs of the unit.
 
 =========  ==========  ======  ========  =======  ==============================================
 unit       port pairs  groups  setup WC  hold BC  inputs and outputs
 =========  ==========  ======  ========  =======  ==============================================
-frontend   10          2       +701.3    +55.6    ``inj``, ``out_ready`` to ``inj_done``
-shading    15          7       +458.5    +41.5    ``inj``, ``rst`` and the table handshake to
-                                                  ``inj_done`` and ``tbl_ready``
+ingress    15          7       +623.5    +44.5    ``inj``, ``out_ready``, ``frame.flush`` and
+                                                  ``seq`` controls to ``inj_done``, ``rst`` to
+                                                  ``s_axis_tready``
+frontend   10          2       +459.3    +62.1    ``inj``, ``out_ready`` to ``inj_done``
+shading    15          7       +503.9    +53.3    ``inj``, ``rst`` and the table handshake to
+                                                  ``inj_done``, ``rst`` and
+                                                  ``tbl_table_ready`` to ``tbl_ready``
 green      12          4       +582.3    +48.9    ``inj``, ``out_ready`` to ``inj_done``,
                                                   ``rst`` to ``in_ready`` and ``out_valid``
-cdiff      11          3       +261.2    +57.0    ``inj`` to ``inj_done``, ``rst`` to
+cdiff      11          3       +312.8    +60.7    ``inj`` to ``inj_done``, ``rst`` to
                                                   ``in_ready`` and ``out_valid``
-color      13          5       +520.6    +67.0    ``inj``, the table handshake and both
+color      13          5       +598.1    +65.4    ``inj``, the table handshake and both
                                                   ``out_ready`` to ``inj_done``
-stats      37          3       +228.3    +56.0    ``cfg``, ``geom`` and ``inj`` to ``inj_done``
-regs       615         62      +55.2     -167.1   APB inputs and ``rst`` to ``prdata``,
-                                                  ``pready``, ``pslverr`` and the command
-                                                  pulses of ``ctl``, status inputs of ``ctl``
-                                                  to ``prdata``
-safety     160         41      +702.3    +4.0     sequencer, descriptor, injection and unit
-                                                  idle inputs to the grant, abort, flush and
-                                                  counter outputs, ``rst`` to ``fault_p`` and
-                                                  ``fault_n``
+stats      37          3       +270.2    +56.3    ``cfg``, ``geom`` and ``inj`` to ``inj_done``
+dma        16          5       +545.0    +28.9    ``inj`` and ``stats.rd_error`` to
+                                                  ``inj_done``, ``desc.desc_valid`` and
+                                                  ``desc.status_tag`` to
+                                                  ``desc.status_ready``, ``rst`` to
+                                                  ``m_axi_bready``
+regs       0           0       \-        \-
+safety     160         41      +656.8    +2.7     unit idle flags, ``ctl.hold``,
+                                                  ``desc.desc_ready``, ``seq`` and descriptor
+                                                  errors to the grant, abort, flush, drop and
+                                                  test outputs, ``seq`` status to ``ctl``,
+                                                  the frame counter to ``seq.count_value``,
+                                                  ``rst`` to ``fault_p`` and ``fault_n``
 =========  ==========  ======  ========  =======  ==============================================
 
-The slacks are the worst over the pairs of a unit. The worst setup path of
-the colour-difference unit (``rst`` to ``out_valid``) and of the statistics
-unit (``geom`` to ``inj_done``) is such a path, and so is the worst hold
-path of the safety manager (``seq.test_dropped`` to ``ctl.test_dropped``).
-In the register block both worst paths are such paths (``pwdata`` to
-``ctl.fault_clear`` for setup, ``ctl.corr_count`` to ``prdata`` for hold),
-and every one of its 615 pairs misses hold at BC, by 28.4 ps to 167.1 ps.
-In the whole block, ``make synth`` reaches 34 outputs from an input port,
-all of them on the APB side (``psel`` to ``prdata``, ``pwdata`` to
-``pready`` and ``pslverr``).
-In the layout of a unit such a path is timed against both port budgets at
-once, and it is timed whole, with the logic of the neighbouring units, only
-in synthesis of the whole block.
+Each kind has a reason in the design:
+
+* ``inj_done`` is asserted in the cycle of the store write that takes the
+  armed flip, so that the register block clears ``ARM`` on exactly that
+  write. The write strobe depends on the unit's handshake and
+  configuration inputs.
+* ``s_axis_tready``, ``in_ready``, ``out_valid``, ``tbl_ready`` and
+  ``m_axi_bready`` are held low while ``rst`` is asserted, so that no beat
+  moves during reset. The shading grid also refuses the table port in the
+  cycle in which an engine starts on ``tbl_table_ready``, so that the host
+  and an engine never share a cycle at the single-port lane RAMs.
+* The DMA takes a new descriptor status only when its slot is free, which it
+  decides from ``desc.desc_valid`` and the status tag in the same cycle.
+* The safety manager grants, aborts and flushes a frame in the cycle in
+  which the unit idle flags and the descriptor status allow it, votes the
+  frame count of three counters of which one is the input, and passes
+  the test status from the sequencer to the register block. The fault pair
+  shows a fault while ``rst`` is asserted.
+
+In the whole block, ``rst`` comes from the register of the reset
+synchronizer and the other ports of a unit connect to its neighbours, so
+each such path is timed whole, with the logic on both sides, by ``make
+synth``, which finds no path from an input port of the block to an output
+port. In the
+layout of a unit such a path is timed against both port budgets at once.
+The register block, whose APB and control outputs now come from flops, has
+none left, and its hold misses of the earlier run are gone with them.
 
 Gate-level simulation
 ---------------------
@@ -404,11 +488,22 @@ buffer inside the ingress, which the flat netlist does not keep. A probe is
 bound into the netlist (``dv/gate/``) that leaves the occupancy unknown, so
 the test prints the elastic-buffer peak as not measured there. The peak
 cannot be taken from the ports instead, because the pairs that leave the
-buffer for the front end are not visible at them. This report was checked
-in an RTL run with the occupancy held unknown, and has not yet been seen in
-a gate-level run.
+buffer for the front end are not visible at them. The gate-level run on
+this tree prints it so (``elastic buffer peak not measured, occupancy
+unknown``).
 
-On the netlist of the synthesis run above, both pass: the control outputs
-are known in the reset cycles already, and ``top_frames_nv12`` passes all
-its checks in 17,045 cycles (26 s).
+``make gatesim`` on the netlist of the synthesis run on this tree, the one
+that misses the clock above, passes both:
+
+================================  ===================================================
+testbench                         result
+================================  ===================================================
+``klt_gate_reset_tb``             pass in 2 s, every control output known in the
+                                  reset cycles and in the 8 cycles after release
+``top_frames_nv12``               pass in 39 s, 4 records good and none aborted, 138
+                                  bursts with at most 14 outstanding, 17,364 cycles
+================================  ===================================================
+
+The simulator runs the netlist without cell delays, so this shows the
+function of the netlist and says nothing about its timing.
 

@@ -29,7 +29,7 @@ libs=(
   "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
 )
 ram_macros=(fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 fakeram7_256x32
-  fakeram7_256x34 fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64)
+  fakeram7_256x34 fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39)
 for macro in "${ram_macros[@]}"; do
   libs+=("$lib_dir/$macro.lib")
 done
@@ -40,9 +40,10 @@ done
 # Cells the platform keeps out of synthesis
 dont_use=('*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*')
 
-# The register sets of the host block are arrays of 121 flop words (4,719
-# bits each) by design, because the shadow set is decoded every cycle, so
-# the limit on arrays built from registers is raised above the default 4,096
+# The reserve and shadow sets of the register block are arrays of 124 flop
+# words (4,836 bits each) by design, because the shadow set is decoded every
+# cycle, so the limit on arrays built from registers is raised above the
+# default 4,096
 memory_limit=8192
 
 # Expand the nested design lists into plain file names
