@@ -21,20 +21,6 @@ Tests marked known
 Targets
 -------
 
-* ``make synth`` misses 3.0 ns on this tree by 926.8 ps in the
-  ideal-clock timing (729 endpoints in 8 groups, total -117,348 ps), and
-  meets it with 52 ps to spare by its layout estimate. Every failing path
-  ends in, or passes, a net that drives the same pin of many RAM macros:
-  the gamma word from ``u_regs.u_gamma.fifo_head_q`` into the 12 odd
-  macros of the colour unit (-926.8 ps), ``pwdata`` into the shading
-  staging macros (-382.5 ps) and the row selects of the stacked shading
-  banks (down to -219.8 ps). The ideal-clock timing leaves such nets
-  unbuffered. A trial run on the same tree in which synthesis buffered every
-  net that reaches four or more data pins met the clock on all of them and
-  missed by 51.5 ps at two endpoints of the colour-difference unit
-  (``cfg_q`` to ``s1_product_a`` and ``s1_product_b`` of the ratio test).
-  No RTL change has been made for these paths. The gate-level run passes on
-  this netlist.
 * The change to the scrub walk of the register file, which holds the words
   of the walked slot in registers loaded a cycle ahead, was not proved
   equal to the earlier text (the check gave no answer in 20 minutes). The

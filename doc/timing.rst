@@ -80,6 +80,15 @@ flops up to 8,192 bits, above its default of 4,096, because the reserve and
 shadow sets of the register block are flop arrays of 124 words of 39 bits
 (4,836 bits each).
 
+Synthesis also builds what the layout would otherwise add before timing:
+buffer trees on every net of more than 24 loads (a fan-out limit of the
+synthesis run, not of the constraint file) and on every signal that reaches
+four or more data pins of registers and macros, and a copy of each register
+that more than 32 pins read. Without them the ideal-clock timing takes such
+a net unbuffered, which made a single cell of a SECDED encoder drive the
+write data of twelve gamma macros. None of them changes the clock or a
+constraint.
+
 The run writes its netlist, log and reports into ``build/synth/`` and prints
 a summary: area, cells, registers, worst and total negative setup slack, the
 slack by the layout estimate of synthesis, the ten worst endpoints with their
@@ -108,24 +117,29 @@ multiplies, front-end compare tree, a register slice on AW and registered
 colour fault outputs). The second column is the first run on the design
 with the statistics unit and the test frame. The third is the last run
 before the arrays moved into the area-chosen RAM macros, after two more
-fixes described below. The fourth is the run on this tree, with four
-threads, after the two fixes described below.
+fixes described below. The fourth is the run on this tree, with eight
+threads, after the two RTL fixes and with the buffering described below.
 
 ===================================  ==================  ==================  ==================  ===================
 figure                               first run           statistics added    before the macros   this tree
 ===================================  ==================  ==================  ==================  ===================
-cells                                401,582             519,306             519,086             385,291
-registers                            85,801              115,101             115,195             75,285
-area                                 323,342 um2         368,532 um2         368,534 um2         208,968 um2
-worst setup slack (ideal clock)      -361.5 ps           -141.7 ps           +78.5 ps            -926.8 ps
-total negative slack (ideal clock)   -280,464 ps         -660.8 ps           0 ps                -117,348 ps
-worst setup slack (layout estimate)  -231 ps             +3 ps               +5 ps               +52 ps
-failing endpoints                    4,061 in 13 groups  12 in 6 groups      none                729 in 8 groups
-run time                             92 to 114 s         94 s (2 threads)    74 s (4 threads)    109 s (4 threads)
+cells                                401,582             519,306             519,086             398,826
+registers                            85,801              115,101             115,195             75,723
+area                                 323,342 um2         368,532 um2         368,534 um2         210,078 um2
+worst setup slack (ideal clock)      -361.5 ps           -141.7 ps           +78.5 ps            +39.3 ps
+total negative slack (ideal clock)   -280,464 ps         -660.8 ps           0 ps                0 ps
+worst setup slack (layout estimate)  -231 ps             +3 ps               +5 ps               +14 ps
+failing endpoints                    4,061 in 13 groups  12 in 6 groups      none                none
+run time                             92 to 114 s         94 s (2 threads)    74 s (4 threads)    115 s (8 threads)
 ===================================  ==================  ==================  ==================  ===================
 
-The run on this tree fails. The layout estimate meets the clock with 52 ps
-to spare, but the ideal-clock timing misses by up to 926.8 ps:
+The run on this tree meets the clock. Its worst endpoints run from
+``pwdata`` into the double-error flags of the shadow set (+39.3 ps) and from
+the record slot of the DMA's write channel to ``m_axi_wdata`` (+70.6 ps). No
+output port is reached from an input port without a register.
+
+The first runs on this tree, before synthesis buffered nets of many loads,
+missed by up to 926.8 ps:
 
 ===========  =====  =======================================================================
 worst slack  ends   start and end
@@ -151,18 +165,12 @@ Every one of these paths ends in, or passes, one net that drives the same
 pin of many macros: the odd gamma word goes to the 12 macros of six copies,
 ``pwdata`` and the shading words to every row macro of their banks, and a
 row select of a stacked bank to the read multiplexer of all its rows. The
-ideal-clock timing leaves such a net unbuffered, so a single full-adder
-cell of the SECDED encoder drives 65 fF and takes 2.1 ns on the worst path.
-The layout buffers these nets, and every unit meets the clock after routing
-with at least 270 ps to spare (see Routed results), but a path that crosses
-two units, like the gamma word from the register block into the colour
-unit, is timed whole only here. In a trial run on this tree in which
-synthesis buffered every net that reaches four or more data pins, as the
-layout does, all these paths met the clock, and two endpoints in the
-colour-difference unit missed by 51.5 ps (``cfg_q`` to the first products
-of the ratio test, ``s1_product_a`` and ``s1_product_b``), with 38 ps to
-spare by the layout estimate. No RTL change has been made for the paths
-into many macros.
+layout buffers these nets, and every unit meets the clock after routing
+with at least 270 ps to spare (see Routed results). With buffer trees on
+nets that reach four or more data pins and register copies, one endpoint
+still missed by 12.8 ps, from the statistics address of the DMA through its
+burst arbitration into the count of the UV burst queue, where nets of 54 to
+71 loads were left unbuffered. The fan-out limit of 24 closed it.
 
 Two paths were fixed in the RTL on this tree, each without a change of
 function at the ports of its unit:
@@ -191,10 +199,11 @@ function at the ports of its unit:
   registers, so this change rests on the tests alone.
 
 The first run on this tree missed by 904.5 ps at 877 endpoints in 12
-groups, and the second, after the fix of the curve, by 904.8 ps at 382
-endpoints in 6 groups. Synthesis draws its cells anew when the text
-changes, so the paths into many macros differ in slack and count between
-runs.
+groups, the second, after the fix of the curve, by 904.8 ps at 382
+endpoints in 6 groups, and the third, after the fix of the scrub walk, by
+926.8 ps at 729 endpoints in 8 groups. Synthesis draws its cells anew when
+the text changes, so the paths into many macros differ in slack and count
+between runs.
 
 With the statistics unit added, twelve endpoints missed the clock, all in
 the colour-difference unit. Each ran from a committed configuration
@@ -493,14 +502,14 @@ this tree prints it so (``elastic buffer peak not measured, occupancy
 unknown``).
 
 ``make gatesim`` on the netlist of the synthesis run on this tree, the one
-that misses the clock above, passes both:
+that meets the clock above, passes both:
 
 ================================  ===================================================
 testbench                         result
 ================================  ===================================================
-``klt_gate_reset_tb``             pass in 2 s, every control output known in the
+``klt_gate_reset_tb``             pass in 1 s, every control output known in the
                                   reset cycles and in the 8 cycles after release
-``top_frames_nv12``               pass in 39 s, 4 records good and none aborted, 138
+``top_frames_nv12``               pass in 38 s, 4 records good and none aborted, 138
                                   bursts with at most 14 outstanding, 17,364 cycles
 ================================  ===================================================
 
