@@ -675,22 +675,22 @@ paths given in :doc:`dma`, and a run fails if one of them never rises above
 figure                            P010         NV12
 ================================  ===========  ===========
 result                            pass         pass
-cycles, both frames               9,901,404    9,901,404
+cycles, both frames               9,901,291    9,901,291
 bursts                            200,104      102,550
 outstanding bursts, peak          16 of 16     16 of 16
 (ports and inside the DMA)
 elastic buffer peak               45 of 1,024  45 of 1,024
-pairs held at the grants          6 and 6      6 and 6
-commit in the blanking            18,212       18,212
+pairs held at the grants          8 and 8      8 and 8
+commit in the blanking            18,215       18,215
 (cycles from the first register
 write to its end)
 Y FIFO peak                       27 of 256    21 of 256
-UV FIFO peak                      25 of 256    20 of 256
+UV FIFO peak                      26 of 256    20 of 256
 statistics FIFO peak              32 of 32     32 of 32
 ================================  ===========  ===========
 
-``make perf`` took 305 s on a loaded machine: 152 s for the vectors and the
-rest for both runs side by side. The plane FIFOs stay below 11% of their
+``make perf`` took 448 s on a machine shared with other runs, both runs
+side by side after the vectors. The plane FIFOs stay below 11% of their
 depth. The statistics FIFO does fill up, and its reader then waits for
 room, which :doc:`dma` allows.
 
