@@ -299,7 +299,10 @@ issued and writes its record with the aborted and recovery bits and
 units. ``ECC_DATA`` is raised as for any other store (see `Fault pair`_) and
 starts a recovery, which aborts the frame then in flight in the pixel units,
 so a later frame that is already granted also gets an aborted record with
-the recovery bit. A frame not yet granted is not affected. A double-bit
+the recovery bit. A frame not yet granted gets no record: as in any
+recovery the elastic buffer is emptied, so a frame whose SOF is already
+buffered is dropped, and the next frame is the first whose SOF arrives
+after the flush. A double-bit
 error in the response-order entry of a record burst marks no record,
 because that record has already been written.
 

@@ -62,12 +62,6 @@ Weaknesses
 * The register block registers its address decode in the APB setup phase,
   so a master that skips the setup phase would get the decode of the
   previous address. APB4 always has a setup phase.
-* ``review_stats_abort_upset`` fails. It writes its counter upset two cycles
-  ahead of the strike it aims at, which matched an ``INJ_CTRL`` write that
-  took effect in the first access cycle. The write now completes in the
-  second access cycle, so the last strike lands one cycle late (7 cycles
-  before the last Y burst instead of 8) and its frame is not aborted. With
-  the lead increased to three cycles the test passes.
 * The injection campaign gives the register scrubber 124 cycles a lap
   (``staging_walk``), but a lap now takes at least 248 cycles, so
   ``campaign_inject_00_double`` passes only because of where the scrubber
@@ -100,16 +94,18 @@ Weaknesses
 * The histogram banks are held in flops without ECC, the stated exception
   of the architecture, because a read-modify-write of two data-dependent
   bins every cycle cannot be served by a single-port RAM.
-* Each 192-word zone bank is mapped by the RAM wrapper onto four macros
-  that are about 91% empty, because the wrapper maps every array over
-  4,096 bits to whole macros.
 * Zone words are not scrubbed, so a zone word with a double-bit error
   reports it at every read until the bank is written again.
 * A double-bit error in a burst queue, W order or response order entry is
   given to the frame named by the entry's slot field as read. A double flip
-  in that field marks the other frame, and one in the source or length
-  field sends a wrong burst on W before the recovery. The unit tests flip
-  only check bits of these entries.
+  in that field marks the other frame, so the record of the damaged frame
+  can come out without the aborted bit, and one in the source or length
+  field sends a wrong burst on W before the recovery. The fault is raised
+  and the recovery follows in every case, but this is a known case of a
+  record that can describe a damaged frame as good, so release 1.0 is not
+  claimed while it stands. Aborting every frame in the DMA on such an error
+  and finishing the bursts from a copy of their length outside the queue
+  would close it. The unit tests flip only check bits of these entries.
 * The response-order entry of a record burst is read after that record has
   been written. Its correction is counted in the next frame's record, and
   its double-bit error marks no record, although the recovery follows.
