@@ -123,26 +123,27 @@ lines are left out rather than counted as missed.
 Results
 -------
 
-These figures were measured by ``make coverage`` on the 160 listed tests
-that are expected to pass, all of which also passed in Verilator (the
-top-level, fault, campaign and review tests among them). The run, inside a
-clean ``.ci/run``, took 444 seconds on 8 cores, most of it in the 22 builds.
+These figures were measured by ``make coverage`` on the 168 listed tests
+that are expected to pass and that run in Verilator, all of which passed
+(the top-level, fault, campaign, review and record tests among them). The
+run, inside a clean ``.ci/run``, took 903 seconds on 8 cores, 446 of them in
+the builds.
 
 =========  ===============  ========  ===============  ==========
 unit       lines            line %    branches         branch %
 =========  ===============  ========  ===============  ==========
 cdiff      221 of 221       100.0     175 of 176       99.4
 color      127 of 127       100.0     71 of 72         98.6
-common     618 of 618       100.0     141 of 142       99.3
-dma        207 of 208       99.5      191 of 194       98.5
+common     651 of 651       100.0     183 of 184       99.5
+dma        248 of 249       99.6      207 of 210       98.6
 frontend   97 of 97         100.0     72 of 72         100.0
 green      132 of 132       100.0     78 of 78         100.0
-ingress    115 of 118       97.5      70 of 70         100.0
-regs       345 of 345       100.0     196 of 198       99.0
-safety     61 of 65         93.8      67 of 72         93.1
+ingress    116 of 119       97.5      68 of 68         100.0
+regs       465 of 466       99.8      232 of 236       98.3
+safety     61 of 65         93.8      71 of 76         93.4
 shading    136 of 136       100.0     112 of 112       100.0
 stats      139 of 139       100.0     91 of 92         98.9
-total      2198 of 2206     99.6      1264 of 1278     98.9
+total      2393 of 2402     99.6      1360 of 1376     98.8
 =========  ===============  ========  ===============  ==========
 
 ``rtl/klt_isp.sv`` holds only instances and has no points of its own.

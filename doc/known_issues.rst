@@ -45,6 +45,10 @@ Targets
   pending, held at most 797 pairs in the 1,024-pair buffer
   (``top_wide_short_line_commit``).
 
+* ``make check`` took 36 minutes in a clean ``.ci/run`` on 8 cores, above
+  the half-hour aim. Coverage takes 15 of them (its 22 builds alone take
+  7), the two DMA proofs about 10 side by side, and the tests 8.
+
 Weaknesses
 ----------
 

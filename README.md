@@ -10,6 +10,12 @@ on one 333 MHz clock. Every line buffer, FIFO, table and configuration
 register carries SECDED, faults are reported on a dual-rail pair, and the
 block recovers at frame level without a reset.
 
+Every feature of the requirements' three releases is built on this tree,
+and every figure below was measured on it. Every check of a release passes,
+but release 1.0 is not claimed yet: a double-bit error in one entry of the
+DMA's burst or order queues can still leave the record of the damaged frame
+without its aborted bit (see `doc/known_issues.rst`).
+
 ```
  s_axis ──> ingress ──> frontend ──> shading ──> green ──> cdiff ──┬──> color ──> dma ──> m_axi
             (elastic    (decompand,  (lens grid,  (edge-    (R-G, B-G │   (CCM,      (NV12/P010,
@@ -54,38 +60,49 @@ block recovers at frame level without a reset.
   of at most 16 beats that never cross 4 KB or a row end, at most 16
   outstanding, a descriptor per granted frame and exactly one metadata
   record per frame, issued after every earlier response, with a clean abort
-  on SLVERR or DECERR and a response timeout.
-* Registers: APB4 with working, backup, reserve and shadow sets under
-  SECDED, an all-or-nothing commit at a frame boundary, banked table copies,
-  continuous scrubbing with repair, and a lock that acts once committed.
+  on SLVERR or DECERR and a response timeout. Every corrected error is
+  counted once, in the record of the frame whose data it was, and a
+  double-bit error in a DMA FIFO aborts the frame that owns the word.
+* Registers: APB4 with registered read data, response and control
+  outputs; working and backup sets in SECDED single-port RAM, reserve and
+  shadow sets in flops, an all-or-nothing commit at a frame boundary, table
+  staging and backup copies in RAM banks, continuous scrubbing with repair
+  from the other copy, and a lock that acts once committed.
+* Memories: every array over 4,096 bits sits in the platform's single-port
+  RAM macro and tiling of least area (halo included), and every FIFO above
+  that size, the elastic buffer included, runs one push and one pop a cycle
+  on one single-port RAM with two entries a word. The memory map of every
+  array is in `doc/internal.rst`.
 * Safety: run-state sequencer and grant, frame abort, recovery without
   reset, a fault collector with masks to the dual-rail pair and to the
   interrupt, a window watchdog, a frame-progress timeout, triple frame
   counters with a majority vote, duplicated line counters, and fault
   injection into every SECDED-protected store (registers, table staging and
   active copies, the elastic buffer, every line buffer, the chroma row, the
-  DMA FIFOs and the statistics banks), the counters and the timeouts.
+  DMA FIFOs and the statistics banks), the counters and the timeouts. An
+  injection armed past the target's codeword ends in PSLVERR.
 
 ## Running the checks
 
 The project needs the simulator, synthesis, the router, the equivalence
-checker, Verilator 5.052, slang, SymbiYosys with Yosys and eqy, Python 3.11
-with NumPy, and GNU make. The commands that name the commercial tools are
+checker, Verilator 5.052, slang, Verible, SymbiYosys with Yosys and eqy,
+Python 3.11 with NumPy, and GNU make. The commands that name the commercial tools are
 in `tools/` (see `tools/README.rst`).
 
 | command | what it does |
 |---|---|
 | `make check` | the continuous-integration set: `lint`, `test`, `elab`, `formal`, `cpsnr`, `mutants` and `coverage`; `.ci/run` runs this |
-| `make lint` | Verilator `-Wall` and slang on the shipped design, waivers with reasons in `rtl/lint_waivers.vlt` |
+| `make lint` | Verilator `-Wall` and slang on the shipped design, waivers with reasons in `rtl/lint_waivers.vlt`, and a Verible format check of every tracked SystemVerilog file |
 | `make test` | every unit and top-level test of `dv/lists/*.tests` in the simulator, assertions on; `make test T=regex` runs a subset |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make formal` | the SymbiYosys proofs of `formal/proofs.list` |
 | `make mutants` | the drawn one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each applied to a copy and run against its test |
 | `make cpsnr` | the CPSNR table of the demosaic on the synthetic image set |
 | `make coverage` | line and branch coverage with Verilator |
-| `make perf` | two full-rate 3840x2160 frames in 4400x2250 timing, in P010 and in NV12 (outside CI, about 4 minutes on 8 cores) |
+| `make perf` | two full-rate 3840x2160 frames in 4400x2250 timing, in P010 and in NV12 (outside CI, 448 s on 8 cores beside other runs) |
 | `make synth` | full-size synthesis and timing at the slow corner (outside CI) |
 | `make pnr` | place and route of each unit on ASAP7 at the slow and fast corners, and an equivalence check of each routed netlist against its RTL (outside CI) |
+| `make size U=unit` | cells, registers and RAM macros by module of one unit, synthesized without timing (outside CI) |
 | `make gatesim` | the netlist of `make synth` in the simulator: reset from an unknown state and one top-level test (outside CI) |
 
 Place and route runs unit by unit: each of the ten units is synthesized,
@@ -101,21 +118,23 @@ requirements' figures.
 
 | figure | measured | target | make target |
 |---|---|---|---|
-| unit, model, top-level, fault, campaign and review tests | 174 of 175 pass; `top_sustained_minimum_blanking` fails as listed, below the specification's minimum blanking | all pass | `make test` |
-| full rate, 3840x2160 in 4400x2250 timing, AWREADY and WREADY low on 25% of cycles, BRESP 300 cycles after the last beat, statistics on, a commit between the frames | no input overflow and record CRCs equal to the model's, in P010 and in NV12; elastic buffer peak 45 of 1,024 pairs, Y FIFO 27 and UV FIFO 25 of 256 words (P010), 16 of 16 bursts outstanding | no input overflow | `make perf` |
+| unit, model, top-level, fault, campaign, review and record tests | 184 of 185 pass; `top_sustained_minimum_blanking` fails as listed, below the specification's minimum blanking | all pass | `make test` |
+| full rate, 3840x2160 in 4400x2250 timing, AWREADY and WREADY low on 25% of cycles, BRESP 300 cycles after the last beat, statistics on, a commit between the frames | no input overflow and record CRCs equal to the model's, in P010 and in NV12; elastic buffer peak 45 of 1,024 pairs, Y FIFO 27 and UV FIFO 26 of 256 words (P010), 16 of 16 bursts outstanding | no input overflow | `make perf` |
 | line one pixel short followed at once by SOF, 3840 wide, commit pending | only the malformed frame lost, elastic buffer peak 797 of 1,024 pairs | no overflow | `make test` (`top_wide_short_line_commit`) |
 | pixel pairs per clock | 1, with at most 2 bubble cycles a line in each unit and 41 cycles at the start of a frame in shading | 1 | `make test` (unit tests) |
 | fixed-point against floating-point demosaic, CPSNR | -0.001 dB on average, -0.009 dB worst image | within 0.1 dB | `make cpsnr` |
 | demosaic CPSNR on the synthetic set (average) | BI 18.99 dB, ECI 24.94 dB, this design 33.97 dB | none | `make cpsnr` |
-| uncorrectable error to fault pair | 2 cycles from a line-buffer decoder report; at most 5 cycles after the latest documented read of the flipped word over every injection target | 16 | `make test` (`fault_linebuf_double`, `campaign_inject_*_double`) |
+| uncorrectable error to fault pair | 2 cycles from a line-buffer decoder report; at most 5 cycles after the latest documented read of the flipped word over every injection target; 2 cycles after the word ahead of a flipped Y or UV FIFO word leaves on W | 16 | `make test` (`fault_linebuf_double`, `campaign_inject_*_double`, `record_fifo_double_*`) |
 | SLVERR to fault pair | 3 cycles | 16 | `make test` (`top_fault_latency`) |
-| second SOF after a single fault bit-exact, no reset | a single and a double flip in each of the 15 injection targets, recovery without reset | bit-exact | `make test` (`campaign_inject_*`) |
-| commit, both table passes | 792 cycles | none (elastic buffer budget) | `make test` (`regs_directed`) |
-| proofs | 8 of 8 pass | all pass | `make formal` |
+| second SOF after a single fault bit-exact, no reset | a single and a double flip in each of the 15 injection targets, and a double flip in the Y, UV and statistics FIFOs of a frame that has left the pixel units, recovery without reset | bit-exact | `make test` (`campaign_inject_*`, `record_fifo_double_*`) |
+| corrections counted once, in the owning frame's record | records add up to `CORR_COUNT`, each correction in the record that the interface specification names | exact | `make test` (`record_corrections`, `dma_ecc_split`) |
+| commit, both table passes | 793 cycles | none (elastic buffer budget) | `make test` (`regs_directed`) |
+| proofs | 9 of 9 pass | all pass | `make formal` |
 | mutants | 30 drawn: 27 killed, 1 proved equivalent by eqy, 2 waived with reasons | all killed or proved equivalent, at most two waived | `make mutants` |
-| line and branch coverage of the RTL | 99.6% of lines, 98.9% of branches, every cover point hit | 90% | `make coverage` |
-| worst setup slack, slow corner, 3.0 ns | +78.5 ps (+5 ps by the layout estimate), 519,086 cells | no negative slack | `make synth` |
-| routed units, setup at WC and hold at BC, 3.0 ns | 7 of 10 units pass with every net routed, no DRC violation and positive slack at both corners; the ingress and the DMA do not route at the pins of `fakeregfile_128x64`, and the register block misses hold by 167.1 ps (see `doc/known_issues.rst`) | all pass | `make pnr` |
+| line and branch coverage of the RTL | 99.6% of lines, 98.8% of branches, every cover point hit (5 of 5) | 90% | `make coverage` |
+| register block size, synthesized alone without timing | 88,228 cells and 14,201 registers with 166 RAM macros, against 249,183 cells and 56,868 registers before its sets moved into RAM | none | `make size U=regs` |
+| worst setup slack, slow corner, 3.0 ns | +39.3 ps (+14 ps by the layout estimate), 398,826 cells, no port-to-port path | no negative slack | `make synth` |
+| routed units, setup at WC and hold at BC, 3.0 ns | 10 of 10 units pass with every net routed, no DRC violation, positive slack at both corners (worst +270.2 ps setup, +2.7 ps hold) and each routed netlist proved equal to its RTL | all pass | `make pnr` |
 | gate-level top-level test and reset from X | pass, every control output known in reset and after it | pass | `make gatesim` |
 
 ## Layout
