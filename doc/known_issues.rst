@@ -46,8 +46,10 @@ Targets
   (``top_wide_short_line_commit``).
 
 * ``make check`` took 36 minutes in a clean ``.ci/run`` on 8 cores, above
-  the half-hour aim. Coverage takes 15 of them (its 22 builds alone take
-  7), the two DMA proofs about 10 side by side, and the tests 8.
+  the half-hour aim. Coverage takes 15 of them (its builds alone take 7),
+  and the tests, the proofs (bounded by the two DMA jobs) and the mutants
+  about 8, 8 and 6. The first minutes of that run shared the machine with
+  ``make perf``.
 
 Weaknesses
 ----------
