@@ -17,22 +17,9 @@ fail() {
 }
 
 command -v eqcheck >/dev/null || fail "eqcheck is not installed"
-[[ -n "${FLOW_HOME:-}" ]] || fail "FLOW_HOME is not set"
 [[ -s "$routed" ]] || fail "no routed netlist at $routed"
 [[ -d "$stages" ]] || fail "no synthesis stages at $stages"
-lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
-libs=(
-  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
-  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
-  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
-)
-ram_macros=(fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 fakeram7_256x32
-  fakeram7_256x34 fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39)
-for macro in "${ram_macros[@]}"; do
-  libs+=("$lib_dir/$macro.lib")
-done
+source tools/libs.sh
 
 [[ -s "$dir/synth/sources.txt" ]] || fail "no copy of the synthesized sources in $dir/synth"
 mapfile -t sources < <(sed "s|^|$dir/synth/src/|" "$dir/synth/sources.txt")

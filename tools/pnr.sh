@@ -19,40 +19,8 @@ fail() {
 for tool in gatesyn laypnr eqcheck yosys; do
   command -v "$tool" >/dev/null || fail "$tool is not installed"
 done
-[[ -n "${FLOW_HOME:-}" ]] || fail "FLOW_HOME is not set"
-lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 
-# Slow-corner RVT cells first, since the first library sets the units,
-# and the RAM macros last
-libs=(
-  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
-  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
-  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
-)
-ram_macros=(fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 fakeram7_256x32
-  fakeram7_256x34 fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39)
-for macro in "${ram_macros[@]}"; do
-  libs+=("$lib_dir/$macro.lib")
-done
-for lib in "${libs[@]}"; do
-  [[ -f "$lib" ]] || fail "missing library $lib"
-done
-dont_use=('*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*')
-
-# Expand the nested design lists into plain file names
-expand_list() {
-  local word rest
-  while read -r word rest; do
-    [[ -z "$word" || "$word" == //* || "$word" == \#* ]] && continue
-    if [[ "$word" == -f ]]; then
-      expand_list "$rest"
-    else
-      echo "$word"
-    fi
-  done <"$1"
-}
+source tools/libs.sh
 
 # Refuse a wrapper that leaves a port of its unit open
 check_wrapper() {
@@ -95,7 +63,7 @@ synthesize() {
     done
     echo "set_dont_use {${dont_use[*]}}"
     echo "set_design_rules -same_polarity"
-    echo "set_memory_limit 8192"
+    echo "set_memory_limit $memory_limit"
     echo "read_rtl -top $top {${copies[*]}}"
     echo "read_sdc $constraints"
     echo "synthesize -stages $dir/stages"

@@ -17,40 +17,8 @@ wrapper=syn/pnr/$top.sv
 [[ -f "$wrapper" ]] || fail "no wrapper $wrapper for unit $unit"
 out=build/size/$unit
 command -v gatesyn >/dev/null || fail "gatesyn is not installed"
-[[ -n "${FLOW_HOME:-}" ]] || fail "FLOW_HOME is not set"
-lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
-seq_lib=$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+source tools/libs.sh
 
-# Slow-corner RVT cells first, since the first library sets the units,
-# and the RAM macros last
-libs=(
-  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
-  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
-  "$seq_lib"
-  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
-)
-ram_macros=(fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 fakeram7_256x32
-  fakeram7_256x34 fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39)
-for macro in "${ram_macros[@]}"; do
-  libs+=("$lib_dir/$macro.lib")
-done
-for lib in "${libs[@]}"; do
-  [[ -f "$lib" ]] || fail "missing library $lib"
-done
-
-# Expand the nested design lists into plain file names
-expand_list() {
-  local word rest
-  while read -r word rest; do
-    [[ -z "$word" || "$word" == //* || "$word" == \#* ]] && continue
-    if [[ "$word" == -f ]]; then
-      expand_list "$rest"
-    else
-      echo "$word"
-    fi
-  done <"$1"
-}
 mapfile -t sources < <(expand_list "$design_list")
 sources+=("$wrapper")
 for source in "${sources[@]}"; do
@@ -65,9 +33,9 @@ rm -f "$out"/*.rpt "$out/size.log"
   for lib in "${libs[@]}"; do
     echo "read_liberty {$lib}"
   done
-  echo "set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}"
+  echo "set_dont_use {${dont_use[*]}}"
   echo "set_design_rules -same_polarity"
-  echo "set_memory_limit 8192"
+  echo "set_memory_limit $memory_limit"
   echo "set_keep_hierarchy -all"
   echo "read_rtl -top $top {${sources[*]}}"
   echo "synthesize"
