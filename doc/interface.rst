@@ -220,6 +220,16 @@ Every pixel of the frame, in a zone or not, adds one to the bin ``(54 R + 183
 G + 19 B) >> 14`` (the BT.709 luma weights in 8 fraction bits, then the top 8
 of the 14 luma bits).
 
+Each histogram bin is held with two parity bits, one over the even and one
+over the odd bits of its 32-bit count, because the bins are updated every
+cycle in flops, where a SECDED decoder per bin would not fit. The parity is
+checked every time a pixel updates the bin and when the DMA reads the bin
+out. Any failed check, a single flip included, is an uncorrectable error of
+the statistics data. Found while the frame is counted, it raises
+``ECC_DATA`` and starts a recovery, which aborts the frame. Found at the
+readout, it stops the block and marks the record as a double-bit error in a
+zone word does.
+
 The block of an aborted frame is not written, also when the frame is
 aborted after its last pixel has been counted. Reset clears both banks.
 Status bit 4 of the record says that the block was written and every burst
@@ -252,7 +262,8 @@ offset  content (32-bit little-endian words)
         and errors in the record`_)
 0x14    fault flags: the fault status bits raised between this
         frame's grant and its end, and ``ECC_DATA`` after a
-        double-bit error in one of its words in the DMA
+        double-bit error in one of its words in the DMA or in
+        a DMA queue entry while it was held in the DMA
 0x18    width [11:0] and height [27:16] of the committed
         geometry of the frame, also when it was malformed
 0x1C    CRC-32 of the statistics block when status bit 4 is
@@ -291,8 +302,9 @@ has been written, so a correction in it is counted in the record of the next
 frame in grant order. The outcome of a correction in the cycle of a grant or
 of a frame end is given in `Where requests meet`_.
 
-A double-bit error in a DMA store belongs to the frame whose data or burst
-the word carries, as a bus error does. The DMA issues none of that frame's
+A double-bit error in a word of the Y, UV or statistics FIFO, or in a
+zone or histogram word as the DMA reads the block out, belongs to the frame
+whose data the word carries, as a bus error does. The DMA issues none of that frame's
 remaining bursts, drops its remaining words, completes the bursts already
 issued and writes its record with the aborted and recovery bits and
 ``ECC_DATA`` in its fault flags. The frame may already have left the pixel
@@ -302,9 +314,28 @@ so a later frame that is already granted also gets an aborted record with
 the recovery bit. A frame not yet granted gets no record: as in any
 recovery the elastic buffer is emptied, so a frame whose SOF is already
 buffered is dropped, and the next frame is the first whose SOF arrives
-after the flush. A double-bit
-error in the response-order entry of a record burst marks no record,
-because that record has already been written.
+after the flush. 
+The burst queues, the W order queue and the response order queue hold
+entries that describe bursts, not pixel data. An entry that fails its check
+cannot be trusted in any field, so it names no frame. A double-bit error in
+one of them aborts every frame held in the DMA whose record burst has not
+been issued: none of their remaining bursts is issued, their remaining words
+are dropped, and each gets its record with the aborted and recovery bits and
+``ECC_DATA``. AXI stays legal throughout. Every burst already issued on AW
+gets exactly ``AWLEN + 1`` beats with ``WLAST`` on the last, because the W
+side takes the source and beat count of each issued burst from a copy that
+is written at the issue, checked on its own and out of reach of the damaged
+entry. Every response is collected. A frame whose record burst has already
+been issued keeps that record as issued, with the aborted and recovery bits
+and ``ECC_DATA`` added while its beats are still to be sent.
+
+The response-order entry of a record burst is read when the record's own
+response arrives, after every beat of the record has been sent. A correction
+in it is counted in the record of the next frame in descriptor order, as
+stated above. A double-bit error in it leaves the record as written, because
+the frame's planes, statistics block and record were all sent and the entry
+carries nothing of them, and it aborts every later frame held in the DMA as
+any other damaged queue entry does.
 
 APB4 slave
 ----------
@@ -734,15 +765,31 @@ target  store                                       codeword   double flip raise
 12      DMA UV plane FIFO                           72         ECC_DATA
 13      statistics zone bank                        72         ECC_DATA
 14      DMA statistics FIFO                         72         ECC_DATA
+15      DMA Y plane burst queue                     49         ECC_DATA
+16      DMA UV plane burst queue                    49         ECC_DATA
+17      DMA W order queue                           16         ECC_DATA
+18      DMA response order queue                    11         ECC_DATA
+19      statistics histogram bank (parity)          34         ECC_DATA, also for
+                                                               a single flip
 ======  ==========================================  =========  ==================
 
+The next word written into a burst queue is the entry of the next burst
+closed for that plane, and into the W order and response order queues the
+entry of the next burst issued, of any source. The next word written into
+the histogram bank is the bin updated by the next pixel that enters the
+histogram. Because the bins carry parity and not SECDED, a single flip
+there is found and not corrected, and it raises ``ECC_DATA`` as a double
+flip does.
+
 ``KIND`` 2 and 3 (counter upsets and forced timeouts) are described in the
-safety manager's specification. The register block checks no ``BIT`` range
-for them, nor for a ``TARGET`` that is not listed. A counter upset flips bit
-``BIT[4:0]`` of a frame counter copy or bit ``BIT[3:0]`` of a line counter
-copy, where a ``BIT[3:0]`` of 12 to 15 flips nothing. A target that is not
-listed for a kind is never reached, and ``ARM``
-then stays set until you rewrite ``INJ_CTRL``.
+safety manager's specification. A counter upset flips bit ``BIT`` of a
+frame counter copy (``TARGET`` 0 and 1, 32 bits) or of a line counter copy
+(``TARGET`` 2 and 3, 12 bits). A write that arms a counter upset of one of
+these targets with ``BIT`` at or past the width of its counter ends in
+PSLVERR and has no effect, as a flip beyond the codeword does. The register
+block checks no ``TARGET`` that is not listed for a kind and no ``BIT`` of a
+forced timeout. A target that is not listed for a kind is never reached,
+and ``ARM`` then stays set until you rewrite ``INJ_CTRL``.
 
 Faults
 ------
@@ -752,8 +799,9 @@ bit    name             cause
 =====  ===============  =====================================================
 0      EB_OVERFLOW      elastic buffer overflow
 1      MALFORMED        malformed frame
-2      ECC_DATA         double-bit error in a line buffer, FIFO or the
-                        elastic buffer
+2      ECC_DATA         double-bit error in a line buffer, FIFO, DMA queue
+                        or the elastic buffer, or a failed parity check
+                        of a histogram bin
 3      ECC_CONFIG       double-bit error in a shadow register or active table
 4      ECC_STAGING      double-bit error in a working register or table
                         staging word

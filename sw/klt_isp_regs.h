@@ -62,6 +62,11 @@
 #define KLT_INJ_DMA_UV_FIFO     12u
 #define KLT_INJ_STATS_BANK      13u
 #define KLT_INJ_DMA_STATS       14u
+#define KLT_INJ_DMA_Y_BURST     15u
+#define KLT_INJ_DMA_UV_BURST    16u
+#define KLT_INJ_DMA_W_ORDER     17u
+#define KLT_INJ_DMA_B_ORDER     18u
+#define KLT_INJ_STATS_HIST      19u
 #define KLT_INJ_FRAME_A         0u
 #define KLT_INJ_FRAME_B         1u
 #define KLT_INJ_LINE_A          2u

@@ -271,7 +271,12 @@ package klt_pkg;
     INJ_DMA_Y_FIFO   = 8'd11,
     INJ_DMA_UV_FIFO  = 8'd12,
     INJ_STATS_BANK   = 8'd13,
-    INJ_DMA_STATS    = 8'd14
+    INJ_DMA_STATS    = 8'd14,
+    INJ_DMA_Y_BURST  = 8'd15,
+    INJ_DMA_UV_BURST = 8'd16,
+    INJ_DMA_W_ORDER  = 8'd17,
+    INJ_DMA_B_ORDER  = 8'd18,
+    INJ_STATS_HIST   = 8'd19
   } inj_target_e;
 
   typedef struct packed {
