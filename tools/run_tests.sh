@@ -2,7 +2,7 @@
 # Test runner for the lists in dv/lists; the simulator is named only here
 set -u
 cd "$(dirname "$0")/.."
-out=build/test
+out=${TEST_OUT:-build/test}
 filter=${1:-}
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$out"
