@@ -396,7 +396,10 @@ no effect:
   completed;
 * a write to ``INJ_CTRL`` with ``ARM`` set, ``KIND`` 0 or 1, a ``TARGET``
   listed in `Fault injection`_ and a last flipped bit (``BIT``, or ``BIT + 1``
-  for ``KIND`` 1) at or above the codeword width of that target.
+  for ``KIND`` 1) at or above the codeword width of that target;
+* a write to ``INJ_CTRL`` with ``ARM`` set, ``KIND`` 2, a ``TARGET`` from 0
+  to 3 and a ``BIT`` at or above the width of that counter copy (32 for
+  ``TARGET`` 0 and 1, 12 for 2 and 3).
 
 Reads of write-only registers return 0 without error.
 
@@ -604,6 +607,52 @@ COMMIT and START in one write           the commit is taken first; START is
                                         before, otherwise the write ends in
                                         PSLVERR and neither takes effect
 ======================================  =======================================
+
+Scrub laps
+~~~~~~~~~~
+
+The register block scrubs the register sets and both tables while no pass
+owns them. A host access that takes a scrubbed RAM delays its scrubber, and
+so does a word that must be written back. The register scrubber loses at
+most a cycle for every configuration register access, and a table scrubber
+repeats the step in which the host reads or writes its table. Because a
+write takes three cycles (the setup phase and two access cycles) and a read
+four, the most traffic that APB4 allows is a write in every third cycle to
+the configuration registers or to one table. The laps below are counted from one visit of a
+word to the next.
+
+=============  ==========================  ========  =========  ========  ====
+scrubber       stores it walks             lap, no   lap, most  L, no     L
+                                           traffic   traffic    traffic
+=============  ==========================  ========  =========  ========  ====
+register       slots 0 to 123 of the       248       372        249       373
+               working, backup, reserve
+               and shadow sets
+shading table  8 staging and 8 backup      273       819        274       818
+               banks, 273 addresses
+gamma table    2 staging and 2 backup      256       768        257       767
+               banks, 256 addresses
+=============  ==========================  ========  =========  ========  ====
+
+A working register or table staging word that an APB write stores with an
+injected flip is found by cycle *t* + *L*, where *t* is the completing cycle
+of that write (``pready`` high). Found means that the register block reports
+the double-bit error (``ECC_STAGING``) or the corrected single-bit error to
+the fault collector. The last column holds for any mix of APB traffic, the
+column before it when the write is the only access to the scrubbed RAM. Every
+other word that must be written back in the same lap adds one cycle.
+
+The register scrubber stops during the stage and apply passes of a commit,
+and a recovery repair replaces it with a repair walk over every slot. Both
+read every working word, so a commit or repair that starts before the word
+is found finds it itself, at the latest by its own end. The walk then starts
+again at slot 123 after a commit, and at slot 0 after a repair or a cancelled
+commit.
+
+The table scrubbers stop while a commit, a recovery repair or a restore pass
+of a table backup runs, and resume at the address where they stopped. Each
+such pass adds its length, from the cycle in which it starts to the cycle in
+which it ends, and 3 cycles to *L*.
 
 Frame control
 -------------

@@ -271,19 +271,32 @@ Scrubbing
 The register scrubber visits the slots 0 to 123 in turn. For each slot it
 reads the working and backup words, decodes them in the next cycle, and in
 the write-back step decodes the reserve and shadow words and writes back what
-the table below asks for. A slot takes two cycles, one more when a RAM word is
-written back, and one more for every host access that takes the working RAM,
-so a lap takes at least 248 cycles. The walked slot is held both as a number
+the table below asks for. When the write-back step writes no RAM word and the
+host leaves the working RAM free, it also reads the next slot, so a clean slot
+takes two cycles and a lap 248. A host access in the write-back step costs
+the next slot its own read cycle. Because an APB write takes three cycles, a
+host that writes configuration registers back to back holds every slot to
+three cycles. The walked slot is held both as a number
 and as a one-hot vector, which selects the reserve and shadow words without a
-compare. The scrubber pauses during a commit, and a commit starts only
-between two of its steps.
+compare. The scrubber stops during the stage and apply passes of a commit,
+and a commit starts only between two of its steps. After a commit the walk
+starts again at slot 123, and after a repair or a cancelled commit at slot 0.
 
 The table scrubber reads one address of every staging and backup bank of a
 table, and in the next cycle writes back each word that had a single-bit
 error. When there is nothing to write back it reads the next address in that
 cycle, so a lap takes 273 cycles for shading and 256 for gamma. It runs only
-in cycles in which the table RAMs have no other user, and it drops a step in
-which the host touched a table RAM.
+while no pass owns the table RAMs, and it drops and repeats a step in which
+the host reads or writes that table. A dropped step needs two free cycles to
+be repeated, and back-to-back APB writes leave exactly two between them, so
+the scrubber still moves one address every three cycles. Note that this
+bound rests on the wait state of every APB write. A slave that completed
+writes without it would let the host stop the table scrubbers.
+
+The interface specification, section "Scrub laps", states the laps and the
+latest cycle by which a flipped word is found. ``regs_scrub_bound`` derives
+these figures from a cycle model of the scrub steps, and ``regs_scrub_laps``
+measures them on the RTL.
 
 ================  =============================  ===============================
 set               single-bit error               double-bit error
@@ -321,8 +334,11 @@ backup with two check bits inverted, so it stays detectable, and
 Every corrected single-bit error is counted once, on the ``corrected`` output
 of ``fault``, when the corrected word is written back. The stage pass writes a
 corrected working word back and the apply pass a corrected backup word, so
-the scrubber does not find and count them again. A working word that the host
-rewrote before the scrubber could write it back is not counted.
+the scrubber does not find and count them again. The table passes write no
+staging or backup word back, so a table word that a pass corrects is counted
+by the table scrubber when it writes the word back, after the pass. A working
+word that the host rewrote before the scrubber could write it back is not
+counted, and neither is a table backup word that a stage pass rewrote.
 
 Where requests meet
 -------------------
@@ -430,6 +446,32 @@ built from ``RAW_W``, ``LIN_W``, ``PIX_W``, ``CD_P1_PIX_W``, ``CD_P2_PIX_W``,
 ``CHROMA_SUM_W``, ``AXI_DATA_W`` and ``STATS_SUM_W``), through
 ``inj_code_width`` in ``klt_regs_pkg``. The flip mask of the targets 0 to 2
 is decoded bit by bit, so no bit wraps around.
+
+The DMA queues and the histogram bank are held in units that keep their
+entry layouts to themselves, so ``klt_regs_pkg`` names their widths on its
+own. You must change these constants together with the entries.
+
+======  ========================  ============================================
+target  constant, bits            built as
+======  ========================  ============================================
+15, 16  ``DMA_BURST_CODE_W``, 49  word address (``DMA_WORD_ADDR_W``), beat
+                                  count less one (4 bits), frame slot (1 bit)
+                                  and ``RAM_CHECK_W`` check bits
+17      ``DMA_W_ORDER_CODE_W``,   8 entry bits and ``RAM_CHECK_W``
+        16
+18      ``DMA_B_ORDER_CODE_W``,   3 entry bits and ``RAM_CHECK_W``
+        11
+19      ``HIST_CODE_W``, 34       a ``STATS_SUM_W`` count and 2 parity bits
+======  ========================  ============================================
+
+A write that arms a counter upset (``KIND`` 2) also ends in PSLVERR and
+changes nothing when ``BIT`` is at or past the width of the counter copy that
+``TARGET`` selects: 32 bits for the frame copies (``TARGET`` 0 and 1) and
+``HEIGHT_W`` (12) bits for the line copies (``TARGET`` 2 and 3), through
+``inj_counter_width``. A counter upset of another target and a forced timeout
+(``KIND`` 3) take any ``BIT``. Both range checks act on ``pwdata`` in the
+cycle in which the write acts, in parallel, so the counter check adds no
+logic to the path through the flip range check.
 
 Modules
 -------
@@ -539,6 +581,21 @@ model of the sequencer and of both table units. It checks:
 * ``INJ_CTRL`` with ``BIT`` at the last accepted value and one past it for
   every listed target, single and double, and the flips at the last bit of a
   working word landing on exactly those bits;
+* for the targets 15 to 19, single and double, the last accepted ``BIT``
+  accepted and every value above it up to 255 refused with ``INJ_CTRL``
+  unchanged and no request to a unit;
+* for a counter upset of each of the four counter copies, the highest ``BIT``
+  accepted and passed to the safety manager, and every value from the width
+  of the copy to 255 refused with ``INJ_CTRL`` unchanged; a counter upset of
+  an unlisted target, a forced timeout and a disarmed write with any ``BIT``
+  accepted;
+* a single-bit error in a table staging word read by the stage pass and in a
+  table backup word read by the apply pass, counted once by the scrubber;
+* the longest lap of every scrubber without host traffic and under
+  back-to-back writes to its own store, and the cycles from the completing
+  cycle of an APB write that stores a flipped word to the report of the
+  flip, single and double, against the figures of the interface
+  specification;
 * a host write in the cycle in which the scrubber reads the same working word,
   in its decode step and in its write-back step: the write is stored and no
   correction is counted;
@@ -559,8 +616,45 @@ model of the sequencer and of both table units. It checks:
 * random register and gamma traffic with commits and grants against a model
   of the working, committed and shadow sets (``+random=N``).
 
-Every test runs with the register block checker bound. One run starts from a
-random state of every flop and RAM model.
+The list of the register block runs these tests:
+
+===================  ==========================================================
+test                 content
+===================  ==========================================================
+regs_directed        every directed check above except the two suites below
+regs_random          the directed checks and 400 random steps
+regs_rand_init       the directed checks and 200 random steps, from a random
+                     state of every flop and RAM model
+regs_inj_range       the ``INJ_CTRL`` ranges of the targets 15 to 19 and of
+                     the counter upsets (``+suite=inj_range``)
+regs_scrub_laps      the scrub laps and the latency of a flipped word
+                     (``+suite=scrub_laps``)
+regs_scrub_bound     a search over every placement of host accesses in a cycle
+                     model of the three scrubbers, whose worst cases must equal
+                     the figures of the interface specification
+regs_table_count     a single-bit error in a table staging word before a commit
+                     and in a table backup word during its apply pass, for both
+                     tables, counted exactly once (``+suite=table_count``)
+===================  ==========================================================
+
+Every test runs with the register block checker bound. The last run of
+``regs_scrub_laps`` printed the figures below, in cycles.
+
+==========  ========  ==========  ===================  =====================
+scrubber    lap, no   lap, back-  flip found, no       flip found, back-to-
+            traffic   to-back     traffic (bound)      back writes (bound)
+                      writes
+==========  ========  ==========  ===================  =====================
+register    248       372         249 (249)            370 (373)
+shading     273       819         274 (274)            818 (818)
+gamma       256       768         257 (257)            767 (767)
+==========  ========  ==========  ===================  =====================
+
+Each flip figure is the worst of three single and three double flips, each
+written just after the scrubber passed the word. The bounds come from
+``regs_scrub_bound``. The testbench does not reach the register bound of 373
+cycles, because the ``INJ_CTRL`` write before the flip leaves the working RAM
+free for three cycles.
 
 The formal harness ``formal/regs_atomic.sby`` proves, for a register file of
 four words with its working and backup RAMs and by k-induction at depth 4,

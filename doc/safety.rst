@@ -302,7 +302,11 @@ progress         With ``PROGRESS`` not 0, a counter counts cycles of a frame in
                  (recovery). The drain after ``frame_end`` is not timed.
 injection        ``KIND`` 2 (counter upset) flips bit ``BIT`` of a stored
                  counter chosen by ``TARGET``: 0 frame copy A, 1 frame copy
-                 B, 2 line copy A, 3 line copy B. ``KIND`` 3 (forced timeout)
+                 B, 2 line copy A, 3 line copy B. A frame copy holds 32 bits
+                 and a line copy 12. The register block refuses with PSLVERR
+                 a counter upset whose ``BIT`` is at or past the width of its
+                 copy, so every upset that arrives flips exactly one bit.
+                 ``KIND`` 3 (forced timeout)
                  raises ``PROGRESS`` in the next cycle of a frame in flight
                  before its ``frame_end``, whatever the limit. ``ARM`` clears
                  when the injection has been applied.

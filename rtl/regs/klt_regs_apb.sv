@@ -84,6 +84,7 @@ module klt_regs_apb
 
   localparam logic [1:0] INJ_SINGLE = 2'd0;
   localparam logic [1:0] INJ_DOUBLE = 2'd1;
+  localparam logic [1:0] INJ_COUNTER = 2'd2;
 
   // Direct registers
   logic [4:0] irq_enable_q;
@@ -151,6 +152,8 @@ module klt_regs_apb
   logic [REG_CODE_W-1:0] inj_mask;
   logic [8:0] inj_last_bit;
   logic [8:0] inj_width;
+  logic [8:0] inj_counter_bits;
+  logic flip_range_error, counter_range_error;
 
   // Decode the address
   assign offset = {paddr[APB_ADDR_W-1:2], 2'b00};
@@ -239,8 +242,16 @@ module klt_regs_apb
     inj_last_bit = {1'b0, pwdata[23:16]} + 9'(pwdata[1]);
   end
 
-  assign inj_error = offset_q == ADDR_INJ_CTRL && pwdata[0] && !pwdata[2] &&
-      pwdata[15:8] < 8'(INJ_TARGETS) && inj_last_bit >= inj_width;
+  assign flip_range_error = !pwdata[2] && pwdata[15:8] < 8'(INJ_TARGETS) &&
+      inj_last_bit >= inj_width;
+
+  // Refuse an armed counter upset past the width of its counter copy
+  assign inj_counter_bits = 9'(inj_counter_width(pwdata[15:8]));
+  assign counter_range_error = pwdata[2:1] == INJ_COUNTER &&
+      {1'b0, pwdata[23:16]} >= inj_counter_bits;
+
+  assign inj_error = offset_q == ADDR_INJ_CTRL && pwdata[0] &&
+      (flip_range_error || counter_range_error);
 
   // Check writes by kind
   assign strobe_error = pwrite && pstrb != 4'hF;

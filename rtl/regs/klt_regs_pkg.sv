@@ -47,7 +47,7 @@ package klt_regs_pkg;
   localparam int unsigned GAM_CODE_W = GAM_DATA_W + RAM_CHECK_W;
 
   // Codeword widths of the injection targets
-  localparam int unsigned INJ_TARGETS = 15;
+  localparam int unsigned INJ_TARGETS = 20;
   localparam int unsigned ELASTIC_CODE_W = 2 * RAW_W + 3 + RAM_CHECK_W;
   localparam int unsigned FRONTEND_CODE_W = 2 * LIN_W + RAM_CHECK_W;
   localparam int unsigned GREEN_CODE_W = 2 * PIX_W + RAM_CHECK_W;
@@ -56,6 +56,24 @@ package klt_regs_pkg;
   localparam int unsigned CHROMA_CODE_W = 2 * CHROMA_SUM_W + RAM_CHECK_W;
   localparam int unsigned DMA_CODE_W = AXI_DATA_W / 2 + RAM_CHECK_W;
   localparam int unsigned ZONE_CODE_W = 2 * STATS_SUM_W + RAM_CHECK_W;
+
+  // DMA queue entries are defined by the DMA; keep these in step with its entry layouts
+  localparam int unsigned DMA_BURST_ENTRY_W = DMA_WORD_ADDR_W + $clog2(DMA_MAX_BEATS) + 1;
+  localparam int unsigned DMA_W_ORDER_ENTRY_W = 8;
+  localparam int unsigned DMA_B_ORDER_ENTRY_W = 3;
+  localparam int unsigned DMA_BURST_CODE_W = DMA_BURST_ENTRY_W + RAM_CHECK_W;
+  localparam int unsigned DMA_W_ORDER_CODE_W = DMA_W_ORDER_ENTRY_W + RAM_CHECK_W;
+  localparam int unsigned DMA_B_ORDER_CODE_W = DMA_B_ORDER_ENTRY_W + RAM_CHECK_W;
+  localparam int unsigned HIST_PARITY_W = 2;
+  localparam int unsigned HIST_CODE_W = STATS_SUM_W + HIST_PARITY_W;
+
+  // Counter upset targets and the widths of their counter copies
+  localparam int unsigned INJ_FRAME_COUNTER_W = 32;
+  localparam int unsigned INJ_LINE_COUNTER_W = HEIGHT_W;
+  localparam logic [INJ_TARGET_W-1:0] INJ_FRAME_COUNTER_A = 8'd0;
+  localparam logic [INJ_TARGET_W-1:0] INJ_FRAME_COUNTER_B = 8'd1;
+  localparam logic [INJ_TARGET_W-1:0] INJ_LINE_COUNTER_A = 8'd2;
+  localparam logic [INJ_TARGET_W-1:0] INJ_LINE_COUNTER_B = 8'd3;
 
   // Unlisted targets take any bit
   function automatic int unsigned inj_code_width(logic [INJ_TARGET_W-1:0] target);
@@ -71,6 +89,19 @@ package klt_regs_pkg;
       INJ_CHROMA_ROW: return CHROMA_CODE_W;
       INJ_DMA_Y_FIFO, INJ_DMA_UV_FIFO, INJ_DMA_STATS: return DMA_CODE_W;
       INJ_STATS_BANK: return ZONE_CODE_W;
+      INJ_DMA_Y_BURST, INJ_DMA_UV_BURST: return DMA_BURST_CODE_W;
+      INJ_DMA_W_ORDER: return DMA_W_ORDER_CODE_W;
+      INJ_DMA_B_ORDER: return DMA_B_ORDER_CODE_W;
+      INJ_STATS_HIST: return HIST_CODE_W;
+      default: return 256;
+    endcase
+  endfunction
+
+  // Counter copies of a counter upset; other targets take any bit
+  function automatic int unsigned inj_counter_width(logic [INJ_TARGET_W-1:0] target);
+    case (target)
+      INJ_FRAME_COUNTER_A, INJ_FRAME_COUNTER_B: return INJ_FRAME_COUNTER_W;
+      INJ_LINE_COUNTER_A, INJ_LINE_COUNTER_B: return INJ_LINE_COUNTER_W;
       default: return 256;
     endcase
   endfunction

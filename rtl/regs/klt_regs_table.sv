@@ -457,7 +457,8 @@ module klt_regs_table
   assign stage_failed = stage_failed_q;
   assign host_rdata = stg_rdata[host_bank_q];
 
-  // Report errors
+  // Report errors. A pass leaves a corrected word as stored, so the scrubber
+  // finds it again; only the scrubber's write-back counts a correction.
   always_comb begin
     ecc_staging = 1'b0;
     ecc_backup  = 1'b0;
@@ -466,14 +467,10 @@ module klt_regs_table
     corrected   = '0;
     if (mode_q == MODE_STAGE && read_q) begin
       ecc_staging = |stg_dbl;
-      for (int unsigned bank = 0; bank < BANKS; bank++) begin
-        corrected += 5'(stg_corr[bank]);
-      end
     end
     if (fifo_push) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         ecc_backup |= bak_dbl[group_bank(read_xfer_q, lane)];
-        corrected += 5'(bak_corr[group_bank(read_xfer_q, lane)]);
       end
     end
     if (scrub_fix) begin

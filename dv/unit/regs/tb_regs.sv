@@ -417,7 +417,7 @@ module tb_regs;
   localparam logic [1:0] STEP_WRITE = 2'd2;
 
   // Codeword widths of the injection targets, from the interface specification
-  localparam int unsigned INJ_WIDTHS[15] = '{
+  localparam int unsigned INJ_WIDTHS[20] = '{
       39,
       38,
       32,
@@ -432,7 +432,12 @@ module tb_regs;
       72,
       72,
       72,
-      72
+      72,
+      49,
+      49,
+      16,
+      11,
+      34
   };
 
   // Wait between edges until the register file shows a mode, a step and a slot
@@ -473,6 +478,351 @@ module tb_regs;
     access_slot = dut.u_file.walk_q;
     access_read_slot = dut.u_file.read_slot_q;
     access_squash = dut.u_file.squash;
+  endtask
+
+  // Scrub laps and detection bounds, from the interface specification
+  localparam int unsigned REG_LAP_QUIET = 248;
+  localparam int unsigned REG_LAP_BUSY = 372;
+  localparam int unsigned REG_FOUND_QUIET = 249;
+  localparam int unsigned REG_FOUND_BUSY = 373;
+  localparam int unsigned SHD_LAP_QUIET = 273;
+  localparam int unsigned SHD_LAP_BUSY = 819;
+  localparam int unsigned SHD_FOUND_QUIET = 274;
+  localparam int unsigned SHD_FOUND_BUSY = 818;
+  localparam int unsigned GAM_LAP_QUIET = 256;
+  localparam int unsigned GAM_LAP_BUSY = 768;
+  localparam int unsigned GAM_FOUND_QUIET = 257;
+  localparam int unsigned GAM_FOUND_BUSY = 767;
+  localparam int unsigned SCRUB_REGS = 0;
+  localparam int unsigned SCRUB_SHADING = 1;
+  localparam int unsigned SCRUB_GAMMA = 2;
+
+  // Time each scrubber between two visits of its first word
+  int unsigned lap_last [3];
+  int unsigned lap_max  [3];
+  int unsigned lap_count[3];
+
+  task automatic lap_clear();
+    for (int unsigned scrubber = 0; scrubber < 3; scrubber++) begin
+      lap_max[scrubber]   = 0;
+      lap_count[scrubber] = 0;
+    end
+  endtask
+
+  function automatic void lap_visit(int unsigned scrubber);
+    if (lap_count[scrubber] != 0 && cycle - lap_last[scrubber] > lap_max[scrubber]) begin
+      lap_max[scrubber] = cycle - lap_last[scrubber];
+    end
+    lap_last[scrubber]  = cycle;
+    lap_count[scrubber] = lap_count[scrubber] + 1;
+  endfunction
+
+  initial lap_clear();
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (dut.u_file.complete && dut.u_file.mode_q == FILE_IDLE && dut.u_file.walk_q == '0) begin
+        lap_visit(SCRUB_REGS);
+      end
+      if (dut.u_shading.scrub_fix && dut.u_shading.scrub_addr_q == '0) lap_visit(SCRUB_SHADING);
+      if (dut.u_gamma.scrub_fix && dut.u_gamma.scrub_addr_q == '0) lap_visit(SCRUB_GAMMA);
+    end
+  end
+
+  // Catch the first report of a flipped word after its write
+  bit probe_armed = 1'b0;
+  bit probe_double = 1'b0;
+  bit probe_found = 1'b0;
+  int unsigned probe_cycle;
+  always @(posedge clk) begin
+    if (!rst && probe_armed && !probe_found) begin
+      if (probe_double ? fault.fault[FLT_ECC_STAGING] : fault.corrected != '0) begin
+        probe_found = 1'b1;
+        probe_cycle = cycle;
+      end
+    end
+  end
+
+  // Write without a gap to the next access, picking the address in the setup
+  // cycle from the scrubber's position; returns the completing cycle
+  task automatic scrub_write(input int unsigned scrubber, input bit probe, input int unsigned index,
+                             input logic [31:0] value, output int unsigned done_cycle);
+    logic [15:0] address;
+    int unsigned waits;
+    @(negedge clk);
+    if (probe) begin
+      case (scrubber)
+        SCRUB_REGS: index = dut.u_file.walk_q;
+        SCRUB_SHADING: index = dut.u_shading.scrub_addr_q;
+        default: index = 2 * dut.u_gamma.scrub_addr_q;
+      endcase
+    end
+    case (scrubber)
+      SCRUB_REGS: address = slot_offset(index);
+      SCRUB_SHADING: address = shd_offset(0, index);
+      default: address = 16'(GAM_BASE + 4 * index);
+    endcase
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = address;
+    pwdata = value;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    waits   = 0;
+    #0.1;
+    while (!pready) begin
+      @(negedge clk);
+      #0.1;
+      waits++;
+      if (waits > 5000) $fatal(1, "write to %h never completed", address);
+    end
+    check(!pslverr, $sformatf("traffic write to %h ended in PSLVERR", address));
+    done_cycle = cycle;
+    @(posedge clk);
+    #0.1;
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // Words of the traffic, away from the probed word
+  function automatic int unsigned traffic_index(input int unsigned scrubber,
+                                                input int unsigned count, input int unsigned avoid);
+    int unsigned index;
+    case (scrubber)
+      SCRUB_REGS: index = slot_of(16'h600) + count % 4;
+      SCRUB_SHADING: index = 200 + count % 8;
+      default: index = 300 + 2 * (count % 8);
+    endcase
+    if (index == avoid) index++;
+    return index;
+  endfunction
+
+  // Values that keep every traffic word clean and committable
+  function automatic logic [31:0] traffic_value(input int unsigned count);
+    return 32'h0001_0000 * count + 32'h40;
+  endfunction
+
+  // Flip a word with an armed injection and time its report, with or without
+  // back-to-back writes to the same store around it
+  task automatic scrub_probe(input int unsigned scrubber, input bit double_flip, input bit busy,
+                             output int unsigned latency);
+    int unsigned done_cycle, start_cycle, probe_index, count;
+    logic [7:0] target;
+    case (scrubber)
+      SCRUB_REGS: target = 8'(INJ_WORKING);
+      SCRUB_SHADING: target = 8'(INJ_SHD_STAGING);
+      default: target = 8'(INJ_GAM_STAGING);
+    endcase
+    count = 0;
+    if (busy) begin
+      repeat (40) begin
+        scrub_write(scrubber, 1'b0, traffic_index(scrubber, count, 1000), traffic_value(count),
+                    done_cycle);
+        count++;
+      end
+    end
+    write_ok(ADDR_INJ_CTRL, {8'(3 + 5 * scrubber), target, 5'd0, 2'(double_flip), 1'b1});
+    probe_found  = 1'b0;
+    probe_double = double_flip;
+    probe_armed  = 1'b1;
+    scrub_write(scrubber, 1'b1, 0, traffic_value(count), done_cycle);
+    case (scrubber)
+      SCRUB_REGS: probe_index = slot_of(paddr);
+      SCRUB_SHADING: probe_index = (paddr - SHD_BASE) / 4;
+      default: probe_index = (paddr - GAM_BASE) / 4;
+    endcase
+    start_cycle = cycle;
+    while (!probe_found) begin
+      if (busy) begin
+        scrub_write(scrubber, 1'b0, traffic_index(scrubber, count, probe_index), traffic_value(count
+                    ), start_cycle);
+        count++;
+      end else begin
+        @(posedge clk);
+      end
+      if (cycle - done_cycle > 4000) $fatal(1, "flipped word never found");
+    end
+    latency = probe_cycle - done_cycle;
+    probe_armed = 1'b0;
+    scrub_write(scrubber, 1'b0, probe_index, traffic_value(count), done_cycle);
+  endtask
+
+  // Measure each scrubber's longest lap and latency, quiet and under traffic
+  task automatic scrub_laps_test();
+    int unsigned lap_quiet[3];
+    int unsigned lap_busy[3];
+    int unsigned found_quiet[3];
+    int unsigned found_busy[3];
+    int unsigned latency, done_cycle, count;
+    string names[3] = '{"register", "shading", "gamma"};
+    int unsigned lap_quiet_limit[3] = '{REG_LAP_QUIET, SHD_LAP_QUIET, GAM_LAP_QUIET};
+    int unsigned lap_busy_limit[3] = '{REG_LAP_BUSY, SHD_LAP_BUSY, GAM_LAP_BUSY};
+    int unsigned found_quiet_limit[3] = '{REG_FOUND_QUIET, SHD_FOUND_QUIET, GAM_FOUND_QUIET};
+    int unsigned found_busy_limit[3] = '{REG_FOUND_BUSY, SHD_FOUND_BUSY, GAM_FOUND_BUSY};
+
+    $display("test: scrub laps without host traffic");
+    lap_clear();
+    wait_cycles(4 * SHD_LAP_QUIET);
+    for (int unsigned scrubber = 0; scrubber < 3; scrubber++) begin
+      lap_quiet[scrubber] = lap_max[scrubber];
+      check(lap_count[scrubber] >= 3, $sformatf(
+            "%s scrubber made %0d visits", names[scrubber], lap_count[scrubber]));
+    end
+
+    for (int unsigned scrubber = 0; scrubber < 3; scrubber++) begin
+      $display("test: %s scrub lap under back-to-back writes", names[scrubber]);
+      lap_clear();
+      count = 0;
+      while (lap_count[scrubber] < 5) begin
+        scrub_write(scrubber, 1'b0, traffic_index(scrubber, count, 1000), traffic_value(count),
+                    done_cycle);
+        count++;
+      end
+      lap_busy[scrubber] = lap_max[scrubber];
+      $display("  %0d writes, longest lap %0d cycles", count, lap_busy[scrubber]);
+    end
+
+    for (int unsigned scrubber = 0; scrubber < 3; scrubber++) begin
+      found_quiet[scrubber] = 0;
+      found_busy[scrubber]  = 0;
+      for (int unsigned round = 0; round < 6; round++) begin
+        scrub_probe(scrubber, round[0], 1'b0, latency);
+        if (latency > found_quiet[scrubber]) found_quiet[scrubber] = latency;
+        scrub_probe(scrubber, round[0], 1'b1, latency);
+        if (latency > found_busy[scrubber]) found_busy[scrubber] = latency;
+      end
+      $display("test: %s flips found after at most %0d cycles quiet, %0d under traffic",
+               names[scrubber], found_quiet[scrubber], found_busy[scrubber]);
+    end
+
+    for (int unsigned scrubber = 0; scrubber < 3; scrubber++) begin
+      $display(
+          "  %s: lap %0d (limit %0d) quiet, %0d (limit %0d) busy; found %0d (limit %0d) quiet, %0d (limit %0d) busy",
+          names[scrubber], lap_quiet[scrubber], lap_quiet_limit[scrubber], lap_busy[scrubber],
+          lap_busy_limit[scrubber], found_quiet[scrubber], found_quiet_limit[scrubber],
+          found_busy[scrubber], found_busy_limit[scrubber]);
+      check(lap_quiet[scrubber] <= lap_quiet_limit[scrubber], $sformatf(
+            "%s lap without traffic %0d", names[scrubber], lap_quiet[scrubber]));
+      check(lap_busy[scrubber] <= lap_busy_limit[scrubber], $sformatf(
+            "%s lap with traffic %0d", names[scrubber], lap_busy[scrubber]));
+      check(found_quiet[scrubber] <= found_quiet_limit[scrubber], $sformatf(
+            "%s flip without traffic found after %0d", names[scrubber], found_quiet[scrubber]));
+      check(found_busy[scrubber] <= found_busy_limit[scrubber], $sformatf(
+            "%s flip with traffic found after %0d", names[scrubber], found_busy[scrubber]));
+    end
+  endtask
+
+  // A single-bit error in a table staging or backup word read by a commit is
+  // counted once, by whichever step writes it back
+  task automatic table_count_test();
+    int unsigned cycles;
+    int unsigned corrected_mark;
+    ready_drops = 1'b0;
+    for (int unsigned store = 0; store < 4; store++) begin
+      $display("test: %s %s word with a single-bit error through a commit",
+               store[0] ? "shading" : "gamma", store[1] ? "backup" : "staging");
+      while (dut.u_gamma.scrub_addr_q != 9'd100 || dut.u_shading.scrub_addr_q == 9'd20) begin
+        @(posedge clk);
+      end
+      mark_faults();
+      corrected_mark = corrected_count;
+      fork
+        commit(cycles);
+        begin
+          // Upset a backup word after the stage pass wrote it and before the apply pass reads it
+          if (store[1]) begin
+            wait (dut.state_q == 4'd5);
+            @(negedge clk);
+          end
+          case (store)
+            0: flip_gamma(1'b0, 40, 32'h10);
+            1: flip_shading(1'b0, 1, 20, 39'h10);
+            2: flip_gamma(1'b1, 40, 32'h10);
+            default: flip_shading(1'b1, 1, 20, 39'h10);
+          endcase
+        end
+      join
+      pulse_grant();
+      wait_cycles(2 * SHD_LAP_QUIET + 8);
+      $display("  %0d corrections counted", corrected_count - corrected_mark);
+      check(corrected_count - corrected_mark == 1, $sformatf(
+            "%0d corrections counted for one word", corrected_count - corrected_mark));
+      check(new_faults() == '0, $sformatf("faults %h from a single-bit error", new_faults()));
+    end
+  endtask
+
+  // Every BIT past the codeword of the queue and histogram targets, and past
+  // the width of each counter copy, refused with INJ_CTRL unchanged
+  task automatic inj_range_test();
+    logic [31:0] idle_value;
+    logic [31:0] request;
+    bit error;
+    int unsigned waits;
+    int unsigned refused;
+    logic [31:0] data;
+    int unsigned counter_widths[4] = '{32, 32, 12, 12};
+    idle_value = {8'd5, 8'd7, 5'd0, 2'd1, 1'b0};
+
+    $display("test: INJ_CTRL range of targets 15 to 19");
+    for (int unsigned target = 15; target < 20; target++) begin
+      for (int unsigned kind = 0; kind < 2; kind++) begin
+        int unsigned last;
+        last = INJ_WIDTHS[target] - 1 - kind;
+        request = {8'(last), 8'(target), 5'd0, 2'(kind), 1'b1};
+        write_ok(ADDR_INJ_CTRL, request);
+        read_expect(ADDR_INJ_CTRL, request);
+        write_ok(ADDR_INJ_CTRL, idle_value);
+        refused = 0;
+        for (int unsigned bit_index = last + 1; bit_index < 256; bit_index++) begin
+          write_err(ADDR_INJ_CTRL, {8'(bit_index), 8'(target), 5'd0, 2'(kind), 1'b1});
+          check(!inj.arm && !ctl.inj_arm, "refused flip reached a unit");
+          read_expect(ADDR_INJ_CTRL, idle_value);
+          refused++;
+        end
+        $display("  target %0d kind %0d: BIT %0d accepted, %0d values above refused", target, kind,
+                 last, refused);
+      end
+    end
+
+    $display("test: INJ_CTRL range of counter upsets");
+    for (int unsigned target = 0; target < 4; target++) begin
+      int unsigned last;
+      last = counter_widths[target] - 1;
+      request = {8'(last), 8'(target), 5'd0, 2'd2, 1'b1};
+      write_ok(ADDR_INJ_CTRL, request);
+      @(negedge clk);
+      check(
+          ctl.inj_arm && ctl.inj_kind == 2'd2 && ctl.inj_target == 8'(target) &&
+              ctl.inj_bit == 8'(last),
+          "accepted counter upset not passed to the safety manager");
+      check(!inj.arm, "counter upset reached a unit");
+      read_expect(ADDR_INJ_CTRL, request);
+      write_ok(ADDR_INJ_CTRL, idle_value);
+      refused = 0;
+      for (int unsigned bit_index = last + 1; bit_index < 256; bit_index++) begin
+        apb(1'b1, ADDR_INJ_CTRL, {8'(bit_index), 8'(target), 5'd0, 2'd2, 1'b1}, 4'hF, data, error,
+            waits);
+        check(error && waits == 1, $sformatf(
+              "counter upset of target %0d at BIT %0d accepted", target, bit_index));
+        check(!ctl.inj_arm, "refused counter upset reached the safety manager");
+        read_expect(ADDR_INJ_CTRL, idle_value);
+        refused++;
+      end
+      $display("  counter target %0d: BIT %0d accepted, %0d values above refused", target, last,
+               refused);
+    end
+
+    // Counter upsets of other targets and forced timeouts keep any BIT
+    $display("test: INJ_CTRL ranges that are not checked");
+    write_ok(ADDR_INJ_CTRL, {8'd255, 8'd4, 5'd0, 2'd2, 1'b1});
+    write_ok(ADDR_INJ_CTRL, {8'd255, 8'd200, 5'd0, 2'd2, 1'b1});
+    for (int unsigned target = 0; target < 4; target++) begin
+      write_ok(ADDR_INJ_CTRL, {8'd255, 8'(target), 5'd0, 2'd3, 1'b1});
+    end
+    write_ok(ADDR_INJ_CTRL, {8'd255, 8'd20, 5'd0, 2'd1, 1'b1});
+    write_ok(ADDR_INJ_CTRL, {8'd255, 8'd19, 5'd0, 2'd2, 1'b0});
+    write_ok(ADDR_INJ_CTRL, 32'h0);
   endtask
 
   // Outputs change only at the clock edge. The testbench changes inputs
@@ -540,6 +890,7 @@ module tb_regs;
     int unsigned random_steps;
     int unsigned reads_in_pass;
     int unsigned slot_size, slot_bayer, slot_ccm, slot_lock, slot_ybase;
+    string suite;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -605,6 +956,21 @@ module tb_regs;
           $error("shading active %0d/%0d after reset", channel, word);
         end
       end
+    end
+
+    // Run one suite alone when asked
+    if ($value$plusargs("suite=%s", suite)) begin
+      case (suite)
+        "scrub_laps": scrub_laps_test();
+        "inj_range": inj_range_test();
+        "table_count": table_count_test();
+        default: $fatal(1, "unknown suite %s", suite);
+      endcase
+      check(path_errors == 0, $sformatf(
+            "%0d cycles with outputs changing between edges", path_errors));
+      if (errors != 0) $fatal(1, "tb_regs: %0d checks failed", errors);
+      $display("PASS");
+      $finish;
     end
 
     // Wait states
@@ -1236,7 +1602,7 @@ module tb_regs;
 
     // BIT of an armed flip at the last accepted value and one past it
     $display("test: INJ_CTRL bit range");
-    for (int unsigned target = 0; target < 15; target++) begin
+    for (int unsigned target = 0; target < 20; target++) begin
       for (int unsigned kind = 0; kind < 2; kind++) begin
         logic [31:0] request;
         int unsigned last;
@@ -1249,8 +1615,11 @@ module tb_regs;
         read_expect(ADDR_INJ_CTRL, 32'h0);
       end
     end
-    write_ok(ADDR_INJ_CTRL, {8'd255, 8'd15, 5'd0, 2'd1, 1'b1});
-    write_ok(ADDR_INJ_CTRL, {8'd255, 8'd0, 5'd0, 2'd2, 1'b1});
+    write_ok(ADDR_INJ_CTRL, {8'd255, 8'd20, 5'd0, 2'd1, 1'b1});
+    write_ok(ADDR_INJ_CTRL, {8'd31, 8'd0, 5'd0, 2'd2, 1'b1});
+    write_ok(ADDR_INJ_CTRL, 32'h0);
+    write_err(ADDR_INJ_CTRL, {8'd32, 8'd0, 5'd0, 2'd2, 1'b1});
+    write_ok(ADDR_INJ_CTRL, {8'd255, 8'd0, 5'd0, 2'd3, 1'b1});
     write_ok(ADDR_INJ_CTRL, 32'h0);
 
     // The flips at the last bit land on exactly those bits of the working word
