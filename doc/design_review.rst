@@ -363,4 +363,6 @@ the word.
      - None in the design: no frame is in flight then, and the grant
        reloads every shadow word. The register block specification states
        the outcome.
-     - none
+     - ``regs_shadow_window`` (a double-bit error repaired by the scrubber
+       and by a recovery repair, and a single-bit error, each between a
+       commit and its grant)

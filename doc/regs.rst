@@ -621,7 +621,7 @@ The list of the register block runs these tests:
 ===================  ==========================================================
 test                 content
 ===================  ==========================================================
-regs_directed        every directed check above except the two suites below
+regs_directed        every directed check above except the suites below
 regs_random          the directed checks and 400 random steps
 regs_rand_init       the directed checks and 200 random steps, from a random
                      state of every flop and RAM model
@@ -635,6 +635,14 @@ regs_scrub_bound     a search over every placement of host accesses in a cycle
 regs_table_count     a single-bit error in a table staging word before a commit
                      and in a table backup word during its apply pass, for both
                      tables, counted exactly once (``+suite=table_count``)
+regs_shadow_window   a double-bit error in the ``WDG_OPEN`` shadow word between
+                     the end of a commit and the next grant, repaired once by
+                     the scrubber and once by a recovery repair: ``WDG_OPEN``
+                     takes the new set while every other field of ``cfg_out``
+                     keeps the old one, ``ECC_CONFIG`` is reported while the
+                     word holds the error, and the grant brings the whole new
+                     set; then a single-bit error in the same word, corrected
+                     in place and counted once (``+suite=shadow_window``)
 ===================  ==========================================================
 
 Every test runs with the register block checker bound. The last run of

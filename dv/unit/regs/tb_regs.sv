@@ -333,12 +333,16 @@ module tb_regs;
     $asserton(0, dut.u_regs_chk);
   endtask
 
+  // Upset a shadow word; between a commit and its grant the shadow differs from the reserve,
+  // so the deposit is compared with the word it replaced
   task automatic flip_shadow(int unsigned slot, logic [REG_CODE_W-1:0] mask);
+    logic [REG_CODE_W-1:0] previous;
     @(negedge clk);
-    dut.u_file.shadow_code[slot] = dut.u_file.shadow_code[slot] ^ mask;
+    previous = dut.u_file.shadow_code[slot];
+    dut.u_file.shadow_code[slot] = previous ^ mask;
     @(posedge clk);
     #0.1;
-    if (dut.u_file.shadow_code[slot] != (dut.u_file.reserve[slot] ^ mask)) begin
+    if (dut.u_file.shadow_code[slot] != (previous ^ mask)) begin
       $display("  note: shadow deposit at slot %0d did not hold", slot);
     end
   endtask
@@ -752,6 +756,386 @@ module tb_regs;
     end
   endtask
 
+  // Full configuration sets, listed in address order from the register map
+  localparam int unsigned SET_COUNT = 4;
+  logic [15:0] map_offset[CFG_WORDS];
+  logic [31:0] set_value [SET_COUNT] [CFG_WORDS];
+
+  task automatic build_map();
+    logic [15:0] offsets[$];
+    offsets = '{16'h100, 16'h104, 16'h108};
+    for (int unsigned knee = 0; knee < 16; knee++) begin
+      offsets.push_back(16'(16'h110 + 8 * knee));
+      offsets.push_back(16'(16'h114 + 8 * knee));
+    end
+    for (int unsigned index = 0; index < 4; index++) offsets.push_back(16'(16'h190 + 4 * index));
+    offsets.push_back(16'h1A0);
+    offsets.push_back(16'h200);
+    offsets.push_back(16'h204);
+    offsets.push_back(16'h208);
+    for (int unsigned index = 0; index < 4; index++) offsets.push_back(16'(16'h210 + 4 * index));
+    for (int unsigned knee = 0; knee < 16; knee++) begin
+      offsets.push_back(16'(16'h220 + 8 * knee));
+      offsets.push_back(16'(16'h224 + 8 * knee));
+    end
+    for (int unsigned index = 0; index < 4; index++) offsets.push_back(16'(16'h300 + 4 * index));
+    for (int unsigned index = 0; index < 4; index++) offsets.push_back(16'(16'h340 + 4 * index));
+    for (int unsigned index = 0; index < 13; index++) offsets.push_back(16'(16'h400 + 4 * index));
+    offsets.push_back(16'h500);
+    offsets.push_back(16'h504);
+    for (int unsigned index = 0; index < 15; index++) offsets.push_back(16'(16'h600 + 4 * index));
+    for (int unsigned index = 0; index < 7; index++) offsets.push_back(16'(16'h700 + 4 * index));
+    if (offsets.size() != CFG_WORDS) begin
+      $fatal(1, "register map lists %0d words, expected %0d", offsets.size(), CFG_WORDS);
+    end
+    foreach (offsets[index]) map_offset[index] = offsets[index];
+  endtask
+
+  function automatic logic [31:0] set_word(input int unsigned set, input logic [15:0] offset);
+    for (int unsigned index = 0; index < CFG_WORDS; index++) begin
+      if (map_offset[index] == offset) return set_value[set][index];
+    end
+    errors++;
+    $error("offset %h is not in the register map", offset);
+    return '0;
+  endfunction
+
+  // The committed view of a set, built field by field from the register map
+  function automatic cfg_t spec_cfg(input int unsigned set);
+    cfg_t expected;
+    logic [31:0] word;
+    logic [31:0] high;
+    expected = '0;
+
+    // Geometry and test frame
+    word = set_word(set, 16'h100);
+    expected.geom.width = word[11:0];
+    expected.geom.height = word[27:16];
+    word = set_word(set, 16'h104);
+    expected.geom.bayer = bayer_e'(word[1:0]);
+    word = set_word(set, 16'h108);
+    expected.ingress.test_pattern = test_pattern_e'(word[1:0]);
+
+    // Curves
+    for (int unsigned knee = 0; knee < PWL_KNEES; knee++) begin
+      word = set_word(set, 16'(16'h110 + 8 * knee));
+      expected.frontend.dec_x[knee] = word[11:0];
+      expected.frontend.dec_slope[knee] = word[31:16];
+      word = set_word(set, 16'(16'h114 + 8 * knee));
+      expected.frontend.dec_y[knee] = word[19:0];
+      word = set_word(set, 16'(16'h220 + 8 * knee));
+      expected.shading.cmp_x[knee] = word[19:0];
+      word = set_word(set, 16'(16'h224 + 8 * knee));
+      expected.shading.cmp_y[knee] = word[13:0];
+      expected.shading.cmp_slope[knee] = word[31:16];
+    end
+
+    // Front end and shading
+    for (int unsigned index = 0; index < 4; index++) begin
+      word = set_word(set, 16'(16'h190 + 4 * index));
+      expected.frontend.black[index] = word[19:0];
+      word = set_word(set, 16'(16'h210 + 4 * index));
+      expected.shading.wb_gain[index] = word[15:0];
+    end
+    word = set_word(set, 16'h1A0);
+    expected.frontend.dpc_threshold = word[19:0];
+    expected.frontend.dpc_enable = word[31];
+    word = set_word(set, 16'h200);
+    expected.shading.enable = word[0];
+    word = set_word(set, 16'h204);
+    expected.shading.cell_w = word[7:0];
+    expected.shading.step_x = word[31:16];
+    word = set_word(set, 16'h208);
+    expected.shading.cell_h = word[7:0];
+    expected.shading.step_y = word[31:16];
+
+    // Demosaic
+    word = set_word(set, 16'h300);
+    expected.green.ratio = word[11:0];
+    word = set_word(set, 16'h304);
+    expected.green.t1 = word[19:0];
+    word = set_word(set, 16'h308);
+    expected.green.t2 = word[19:0];
+    word = set_word(set, 16'h30C);
+    expected.green.de = word[19:0];
+    word = set_word(set, 16'h340);
+    expected.cdiff.ratio = word[11:0];
+    word = set_word(set, 16'h344);
+    expected.cdiff.t1 = word[19:0];
+    word = set_word(set, 16'h348);
+    expected.cdiff.t2 = word[19:0];
+    word = set_word(set, 16'h34C);
+    expected.cdiff.de = word[19:0];
+
+    // Colour and statistics
+    for (int unsigned index = 0; index < 9; index++) begin
+      word = set_word(set, 16'(16'h400 + 4 * index));
+      expected.color.ccm[index] = word[15:0];
+    end
+    for (int unsigned channel = 0; channel < 3; channel++) begin
+      word = set_word(set, 16'(16'h424 + 4 * channel));
+      expected.color.offset[channel] = word[14:0];
+    end
+    word = set_word(set, 16'h430);
+    expected.color.gamma_enable = word[0];
+    expected.color.full_range = word[1];
+    word = set_word(set, 16'h500);
+    expected.stats.zone_w = word[7:0];
+    expected.stats.zone_h = word[15:8];
+    word = set_word(set, 16'h504);
+    expected.stats.clip_level = word[13:0];
+
+    // DMA; the low address and stride bits are not stored
+    word = set_word(set, 16'h600);
+    high = set_word(set, 16'h604);
+    expected.dma.y_base = {high[7:0], word[31:4], 4'h0};
+    word = set_word(set, 16'h608);
+    high = set_word(set, 16'h60C);
+    expected.dma.uv_base = {high[7:0], word[31:4], 4'h0};
+    word = set_word(set, 16'h618);
+    high = set_word(set, 16'h61C);
+    expected.dma.stats_base = {high[7:0], word[31:4], 4'h0};
+    word = set_word(set, 16'h620);
+    high = set_word(set, 16'h624);
+    expected.dma.meta_base = {high[7:0], word[31:5], 5'h0};
+    word = set_word(set, 16'h610);
+    expected.dma.y_stride = {word[15:4], 4'h0};
+    word = set_word(set, 16'h614);
+    expected.dma.uv_stride = {word[15:4], 4'h0};
+    word = set_word(set, 16'h628);
+    expected.dma.format = format_e'(word[0]);
+    expected.dma.stats_enable = word[1];
+    word = set_word(set, 16'h62C);
+    expected.dma.resp_limit = word[15:0];
+    expected.dma.expect_crc_y = set_word(set, 16'h630);
+    expected.dma.expect_crc_uv = set_word(set, 16'h634);
+    expected.dma.expect_crc_stats = set_word(set, 16'h638);
+
+    // Safety
+    word = set_word(set, 16'h700);
+    expected.safety.wdg_enable = word[0];
+    word = set_word(set, 16'h704);
+    expected.safety.wdg_open = word[23:0];
+    word = set_word(set, 16'h708);
+    expected.safety.wdg_close = word[23:0];
+    word = set_word(set, 16'h70C);
+    expected.safety.progress_limit = word[23:0];
+    word = set_word(set, 16'h710);
+    expected.safety.pair_mask = word[FAULT_W-1:0];
+    word = set_word(set, 16'h714);
+    expected.safety.irq_mask = word[FAULT_W-1:0];
+    word = set_word(set, 16'h718);
+    expected.safety.lock = word[0];
+    return expected;
+  endfunction
+
+  // Compare cfg_out with an expected view, section by section
+  task automatic compare_cfg(input cfg_t seen, input cfg_t expected, input string label);
+    check(seen.geom == expected.geom, $sformatf(
+          "%s: geometry %h, expected %h", label, seen.geom, expected.geom));
+    check(seen.ingress == expected.ingress, $sformatf(
+          "%s: test pattern %h, expected %h", label, seen.ingress, expected.ingress));
+    check(seen.frontend == expected.frontend, $sformatf(
+          "%s: front end %h, expected %h", label, seen.frontend, expected.frontend));
+    check(seen.shading == expected.shading, $sformatf(
+          "%s: shading %h, expected %h", label, seen.shading, expected.shading));
+    check(seen.green == expected.green, $sformatf(
+          "%s: green %h, expected %h", label, seen.green, expected.green));
+    check(seen.cdiff == expected.cdiff, $sformatf(
+          "%s: colour difference %h, expected %h", label, seen.cdiff, expected.cdiff));
+    check(seen.color == expected.color, $sformatf(
+          "%s: colour %h, expected %h", label, seen.color, expected.color));
+    check(seen.stats == expected.stats, $sformatf(
+          "%s: statistics %h, expected %h", label, seen.stats, expected.stats));
+    check(seen.dma == expected.dma, $sformatf(
+          "%s: DMA %h, expected %h", label, seen.dma, expected.dma));
+    check(seen.safety == expected.safety, $sformatf(
+          "%s: safety %h, expected %h", label, seen.safety, expected.safety));
+  endtask
+
+  task automatic write_set(input int unsigned set);
+    for (int unsigned index = 0; index < CFG_WORDS; index++) begin
+      write_ok(map_offset[index], set_value[set][index]);
+    end
+  endtask
+
+  // Upset the WDG_OPEN shadow word between the commit of a new set and its
+  // grant, optionally request a recovery repair at once, and watch cfg_out in
+  // every cycle until two laps have passed and the repair has ended
+  task automatic shadow_upset_case(input bit double_flip, input bit recovery,
+                                   input int unsigned old_set, input int unsigned new_set);
+    int unsigned slot;
+    int unsigned start_cycle, flip_cycle, repair_cycle;
+    int unsigned held_cycles, report_cycles, report_starts, wrong_cycles;
+    int unsigned corrected_mark, repair_mark, step;
+    logic [REG_CODE_W-1:0] mask, code_before, code_upset;
+    logic report_last;
+    cfg_t old_cfg, new_cfg, mixed_cfg, seen, expected;
+    bit repaired;
+
+    slot = slot_of(16'h704);
+    mask = double_flip ? 39'h2_0008 : 39'h20;
+    old_cfg = spec_cfg(old_set);
+    new_cfg = spec_cfg(new_set);
+    mixed_cfg = old_cfg;
+    mixed_cfg.safety.wdg_open = new_cfg.safety.wdg_open;
+
+    // Upset the word when the walk starts a lap, so the scrubber meets it once
+    start_cycle = cycle;
+    do begin
+      @(negedge clk);
+      if (cycle - start_cycle > 5000) $fatal(1, "register scrubber never reached slot 0");
+    end while (!(dut.u_file.mode_q == FILE_IDLE && dut.u_file.walk_q == '0));
+    check(dut.u_file.shadow_code[slot] != dut.u_file.reserve[slot],
+          "WDG_OPEN shadow word already holds the new set before the upset");
+    mark_faults();
+    corrected_mark = corrected_count;
+    repair_mark = repair_done_count;
+    code_before = dut.u_file.shadow_code[slot];
+    code_upset = code_before ^ mask;
+    flip_shadow(slot, mask);
+    flip_cycle = cycle;
+
+    // Watch every cycle. A double-bit error shows its damaged bits on WDG_OPEN until the repair.
+    repaired = 1'b0;
+    repair_cycle = 0;
+    held_cycles = 0;
+    report_cycles = 0;
+    report_starts = 0;
+    report_last = 1'b0;
+    wrong_cycles = 0;
+    step = 0;
+    while (step < 2 * REG_LAP_QUIET || (recovery && repair_done_count == repair_mark)) begin
+      @(negedge clk);
+      if (step > 4000) $fatal(1, "recovery repair never ended");
+      if (recovery) repair = step == 0;
+      step++;
+      if (dut.u_file.shadow_code[slot] == code_upset) held_cycles++;
+      if (fault.fault[FLT_ECC_CONFIG]) report_cycles++;
+      if (fault.fault[FLT_ECC_CONFIG] && !report_last) report_starts++;
+      report_last = fault.fault[FLT_ECC_CONFIG];
+      if (!repaired && dut.u_file.shadow_code[slot] != code_upset) begin
+        repaired = 1'b1;
+        repair_cycle = cycle;
+        $display("  WDG_OPEN shadow word rewritten %0d cycles after the upset",
+                 repair_cycle - flip_cycle);
+      end
+      seen = cfg;
+      expected = (double_flip && repaired) ? mixed_cfg : old_cfg;
+      if (double_flip && !repaired) seen.safety.wdg_open = old_cfg.safety.wdg_open;
+      if (seen != expected || ctl.safety_cfg != cfg.safety) begin
+        wrong_cycles++;
+        if (wrong_cycles == 1) begin
+          compare_cfg(seen, expected, $sformatf("cycle %0d after the upset", cycle - flip_cycle));
+          check(ctl.safety_cfg == cfg.safety, "safety_cfg differs from cfg_out");
+        end
+      end
+    end
+    check(wrong_cycles == 0, $sformatf("%0d cycles with a wrong cfg_out", wrong_cycles));
+    check(repaired && repair_cycle - flip_cycle <= REG_FOUND_QUIET, $sformatf(
+          "WDG_OPEN shadow word not rewritten within a lap (%0d cycles)", repair_cycle - flip_cycle
+          ));
+
+    // The scrubber reaches WDG_OPEN late in its lap, so an early rewrite is the recovery repair's
+    if (recovery) begin
+      check(repair_done_count == repair_mark + 1, "recovery repair did not end once");
+      check(repair_cycle - flip_cycle < SCRUB_REPAIR_EARLIEST, $sformatf(
+            "WDG_OPEN shadow word rewritten %0d cycles after the repair request",
+            repair_cycle - flip_cycle
+            ));
+    end
+    $display("  ECC_CONFIG high for %0d cycles in %0d runs, word held the upset for %0d",
+             report_cycles, report_starts, held_cycles);
+    $display("  %0d corrections counted", corrected_count - corrected_mark);
+
+    if (double_flip) begin
+      check(dut.u_file.shadow_code[slot] == dut.u_file.reserve[slot],
+            "WDG_OPEN shadow word not rewritten from the reserve");
+      check(
+          ctl.safety_cfg.wdg_open == new_cfg.safety.wdg_open &&
+                ctl.safety_cfg.wdg_close == old_cfg.safety.wdg_close,
+          "safety_cfg does not pair the new WDG_OPEN with the old WDG_CLOSE");
+      check(report_starts == 1 && report_cycles == held_cycles, $sformatf(
+            "ECC_CONFIG high for %0d cycles in %0d runs while the word held the upset %0d cycles",
+            report_cycles,
+            report_starts,
+            held_cycles
+            ));
+      check(new_faults() == FAULT_W'(1) << FLT_ECC_CONFIG, $sformatf(
+            "faults %h from a double-bit shadow upset", new_faults()));
+      check(corrected_count == corrected_mark, "repair from the reserve counted as a correction");
+    end else begin
+      check(dut.u_file.shadow_code[slot] == code_before, "single-bit error not corrected in place");
+      check(corrected_count - corrected_mark == 1, $sformatf(
+            "%0d corrections counted for one word", corrected_count - corrected_mark));
+      check(new_faults() == '0, $sformatf("faults %h from a single-bit shadow upset", new_faults()
+            ));
+    end
+  endtask
+
+  // The scrubber, started at slot 0 with the upset, cannot reach WDG_OPEN sooner
+  localparam int unsigned SCRUB_REPAIR_EARLIEST = 100;
+
+  // A shadow word upset between the end of a commit and the next grant
+  task automatic shadow_window_test();
+    int unsigned cycles;
+    int unsigned lock_index;
+    logic [31:0] data;
+    ready_drops = 1'b0;
+    build_map();
+
+    // Draw set A; B and D invert every field bit of A, C equals A, and only D sets LOCK
+    lock_index = CFG_WORDS;
+    for (int unsigned index = 0; index < CFG_WORDS; index++) begin
+      if (map_offset[index] == 16'h718) lock_index = index;
+    end
+    for (int unsigned index = 0; index < CFG_WORDS; index++) begin
+      set_value[0][index] = $urandom;
+      set_value[1][index] = ~set_value[0][index];
+      set_value[2][index] = set_value[0][index];
+      set_value[3][index] = set_value[1][index];
+    end
+    set_value[0][lock_index] = 32'h0;
+    set_value[1][lock_index] = 32'h0;
+    set_value[2][lock_index] = 32'h0;
+    set_value[3][lock_index] = 32'h1;
+
+    $display("test: commit and grant set A");
+    write_set(0);
+    commit(cycles);
+    pulse_grant();
+    compare_cfg(cfg, spec_cfg(0), "set A after its grant");
+
+    $display("test: double-bit error in the WDG_OPEN shadow word before the grant of set B");
+    write_set(1);
+    commit(cycles);
+    compare_cfg(cfg, spec_cfg(0), "set A after the commit of set B");
+    shadow_upset_case(1'b1, 1'b0, 0, 1);
+    pulse_grant();
+    compare_cfg(cfg, spec_cfg(1), "set B after its grant");
+    check(sets_agree(), "shadow, backup and reserve differ after the grant of set B");
+
+    $display("test: recovery repair of the WDG_OPEN shadow word before the grant of set C");
+    write_set(2);
+    commit(cycles);
+    compare_cfg(cfg, spec_cfg(1), "set B after the commit of set C");
+    shadow_upset_case(1'b1, 1'b1, 1, 2);
+    pulse_grant();
+    compare_cfg(cfg, spec_cfg(2), "set C after its grant");
+    check(sets_agree(), "shadow, backup and reserve differ after the grant of set C");
+
+    $display("test: single-bit error in the WDG_OPEN shadow word before the grant of set D");
+    write_set(3);
+    commit(cycles);
+    compare_cfg(cfg, spec_cfg(2), "set C after the commit of set D");
+    shadow_upset_case(1'b0, 1'b0, 2, 3);
+    pulse_grant();
+    compare_cfg(cfg, spec_cfg(3), "set D after its grant");
+    check(sets_agree(), "shadow, backup and reserve differ after the grant of set D");
+    read(ADDR_STATUS, data);
+    check(data[4], "LOCKED not set by set D");
+  endtask
+
   // Every BIT past the codeword of the queue and histogram targets, and past
   // the width of each counter copy, refused with INJ_CTRL unchanged
   task automatic inj_range_test();
@@ -964,6 +1348,7 @@ module tb_regs;
         "scrub_laps": scrub_laps_test();
         "inj_range": inj_range_test();
         "table_count": table_count_test();
+        "shadow_window": shadow_window_test();
         default: $fatal(1, "unknown suite %s", suite);
       endcase
       check(path_errors == 0, $sformatf(
