@@ -309,7 +309,7 @@ backup            written back corrected         ``ECC_BACKUP``; rewritten from
                                                  the reserve
 reserve           written back corrected         ``ECC_BACKUP``; rewritten from
                                                  the backup
-shadow            written back corrected         ``ECC_CONFIG`` (also from the
+shadow            written back corrected         ``ECC_CONFIG`` (from the
                                                  shadow decoder); rewritten
                                                  from the reserve, or from the
                                                  backup when the reserve word
