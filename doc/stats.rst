@@ -6,8 +6,8 @@ and B stream between colour-difference reconstruction and the colour unit.
 It only watches that stream. A pair is taken in every cycle in which
 ``in.valid`` and ``in.ready`` are both high, two pixels a clock at full rate,
 and the unit has no way to hold the stream back. Each frame fills one of two
-banks. A bank holds 192 zone records in a RAM and 256 luma histogram counters
-in flops. When a frame is complete and the sequencer has ended it normally,
+banks. A bank holds 192 zone records in a RAM with SECDED and 256 luma
+histogram counters in flops with parity. When a frame is complete and the sequencer has ended it normally,
 its bank is handed to the DMA over ``klt_stats_if``. The next frame fills the
 other bank. The contents of
 the block (zone sums, clipped counts and histogram bins) are defined in the
@@ -71,9 +71,47 @@ pixels of a pair in one bin add 2, and a bin hit in consecutive cycles is
 never read before its last update. No read-modify-write of a selected
 counter takes place, so there is no hazard to forward.
 
-The counters are 32-bit flops (2 x 256 x 32 bits). This is the one array of
-the design over 4,096 bits that is not placed in RAM macros, because two
-data-dependent updates per cycle cannot be served by a single-port macro.
+The counters are held in flops, 2 banks of 256 codewords of 34 bits. This is
+the one array of the design over 4,096 bits that is not placed in RAM
+macros, because two data-dependent updates per cycle cannot be served by a
+single-port macro.
+
+Histogram parity
+----------------
+
+Each counter is kept with two parity bits. SECDED per bin would need a
+decoder beside each of the 256 incrementers, so the bins are only checked,
+and a failed check is never corrected.
+
+============  ================================================
+bits          content
+============  ================================================
+[31:0]        count
+32            even parity of count bits 0, 2, 4 to 30
+33            even parity of count bits 1, 3, 5 to 31
+============  ================================================
+
+Every codeword bit therefore belongs to the group of its own index parity,
+and the XOR over each group of a good word is 0. Two adjacent bits always
+fall into different groups, so a flip of any one or two adjacent bits fails
+the check. Reset and the clear of a bank write zero, which is a valid word.
+
+The parity is written with every update, computed from the new count after
+the incrementer. The stored word of every bin that the pair updates is
+checked in the same cycle. The check reads the stored word beside the
+incrementer, not its sum, so the parity tree stays off the carry chain, and
+its result is registered. A failed check raises ``FLT_ECC_DATA`` on
+``fault`` two cycles after the word is read. For a pair taken in cycle *t*
+the bins are read in cycle *t + 4* and the fault is raised in cycle *t + 6*.
+The flag also holds the pipeline busy for one cycle, so the fault is raised
+before the bank can complete. The safety manager then starts a recovery,
+which aborts the frame and flushes the unit. A check is not made in the
+cycle of a flush.
+
+The four bins of a readout word are checked as the word is selected. A failed
+check in any of them sets ``rd.rd_error`` and raises ``FLT_ECC_DATA`` in the
+cycle of ``rd_data``, two cycles after the read, exactly as a double-bit
+error in a zone word does. The word is returned as stored.
 
 Zone sums
 ---------
@@ -205,9 +243,9 @@ count (0 to 2) with the word, so that the DMA can add it to the frame's
 record. A double-bit error in either codeword sets ``rd.rd_error`` with that
 word and raises ``FLT_ECC_DATA``. The word is returned as received.
 ``fault``, ``rd_corrected`` and ``rd_error`` come from flops and are valid in
-the cycle of ``rd_data``. They are 0 for histogram words, because the
-histogram flops carry no check bits. The RAM is not scrubbed, so a word read
-twice reports its error twice.
+the cycle of ``rd_data``. ``rd_corrected`` is 0 for histogram words, because
+their parity corrects nothing. Neither the RAM nor the histogram is scrubbed,
+so a word read twice reports its error twice.
 
 Fault injection
 ---------------
@@ -224,8 +262,23 @@ above gives. A flipped record that belongs to a frame that is then flushed
 is overwritten by the next frame and never read.
 
 A single flip is corrected when the DMA reads the word, counted on
-``fault.corrected`` and ``rd_corrected``, and the block is unchanged. A double flip sets ``rd_error`` on that word and raises
-``FLT_ECC_DATA``.
+``fault.corrected`` and ``rd_corrected``, and the block is unchanged. A
+double flip sets ``rd_error`` on that word and raises ``FLT_ECC_DATA``.
+
+The histogram banks are target 19 (``INJ_STATS_HIST``), with a codeword of
+34 bits. While ``inj`` is armed for it, the flip goes into the word written
+for the first pixel that reaches the counters, which is lane 0 of the next
+pair in the fourth stage. Bit ``BIT`` of that bin's new codeword is flipped,
+and bit ``BIT + 1`` too for a double flip, in the bank being filled.
+``inj_done`` pulses in the cycle of that write, cycle *t + 4* for a pair
+taken in cycle *t*. A request armed while no frame is counted waits for the
+next frame. One word is flipped per arming.
+
+Single and double flips have the same outcome. If the frame updates the bin
+again, that update finds the broken word and raises ``FLT_ECC_DATA``, and
+the rewrite carries fresh parity. If it does not, the readout sets
+``rd_error`` on the word that holds the bin and raises ``FLT_ECC_DATA``. A
+flip in a bank that is then flushed is cleared with the bank.
 
 Checker
 -------
@@ -250,3 +303,76 @@ a_shadow_free          a zone row completes only after the previous one has
 a_bank_port            the DMA never reads the bank RAM that is being written
 a_corrected            at most two corrections per word
 =====================  ======================================================
+
+Every cover point below is listed in the coverage report.
+
+=====================  ======================================================
+cover point            event
+=====================  ======================================================
+c_hist_inject          a flip written into a histogram bin
+c_hist_update_error    a failed parity check at an update
+c_hist_read_error      a failed parity check at the readout
+c_hist_next_update     a flipped bin updated again in the next cycle
+c_zone_inject          a flip written into a zone record
+c_zone_corrected       a corrected zone word
+c_zone_read_error      a double-bit error in a zone word
+c_pair_one_bin         both pixels of a pair in one bin
+c_zone_clip            a clipped pixel counted in a zone
+c_start_reading        a frame starts filling one bank while the DMA reads
+                       the other
+c_complete_reading     a bank completes while the DMA reads the other
+c_read_release         a read issued with the release
+c_flush_shown          a flush while a bank is shown
+=====================  ======================================================
+
+The case of two shown banks cannot be covered, although the unit handles
+it. The safety manager ends a frame only while every unit is idle, and the
+unit is not idle while its next bank is still shown.
+
+Tests
+-----
+
+The tests are in the statistics list and run the testbench ``tb_stats``.
+Vectors come from the Python model, and the testbench checks every word of
+every bank that it reads against them. The bin of a flipped pixel and the
+later pixels in the same bin are computed by the testbench from the luma
+weights.
+
+==========================  ===================================================
+test                        stimulus and check
+==========================  ===================================================
+stats_flat_full_rate        flat frames at full rate
+stats_noise_full_rate       noise and a demosaiced scene at full rate
+stats_noise_gaps            noise with input gaps, dropped ``ready`` and read
+                            gaps
+stats_alternate             pairs that change bin every cycle, with the two
+                            lanes swapped or equal
+stats_zones                 zone sizes from 0 to 255, including odd widths
+stats_clip                  pixels around six clip levels
+stats_slow_reader           a reader that holds the next frame back
+stats_release_unread        banks released without a read
+stats_flush                 a flush halfway through a frame, with a bank shown
+stats_reset                 a reset halfway through a frame
+stats_rand_init             random start of every flop and memory
+stats_ecc_single            single flip in a zone record, corrected at the read
+stats_ecc_double            double flip in a zone record, ``rd_error`` and
+                            ``FLT_ECC_DATA``
+stats_hist_single_update    single flip in a bin updated again in the next
+                            cycle, ``FLT_ECC_DATA`` in cycle *t + 6* of that
+                            pair
+stats_hist_double_update    double flip in a bin updated again 41 pairs later,
+                            with input gaps
+stats_hist_parity_update    single flip of bit 33
+stats_hist_single_readout   single flip in a bin that no later pixel updates,
+                            ``rd_error`` and ``FLT_ECC_DATA`` on its word only,
+                            with the flipped count in ``rd_data``
+stats_hist_double_readout   the same with a double flip
+stats_hist_parity_readout   double flip of bits 32 and 33, found at the readout
+stats_release_with_read     the release issued with the last read
+stats_read_overlap          frames that start and complete while the other
+                            bank is read
+==========================  ===================================================
+
+Each histogram flip test expects exactly one ``FLT_ECC_DATA`` and no
+correction, ``inj_done`` in cycle *t + 4* of the flipped pair, a recovery
+flush, and clean banks for every frame after it.

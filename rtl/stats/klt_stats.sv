@@ -286,23 +286,31 @@ module klt_stats
   logic                                    hist_bank;
   logic [HIST_WORD_W-1:0]                  hist_word;
   logic [            3:0][STATS_SUM_W-1:0] hist_data;
+  logic                                    hist_broken;
+  logic                                    count_broken;
+  logic                                    hist_inj_done;
+  logic                                    zone_inj_done;
 
   klt_stats_hist #(
       .LANES   (LANES),
       .CHANNELS(CHANNELS),
       .BANKS   (BANKS)
   ) u_hist (
-      .clk       (clk),
-      .rst       (rst),
-      .flush     (frame.flush),
-      .in_valid  (valid1),
-      .in_rgb    (rgb1),
-      .fill_bank (fill_bank),
-      .clear_bank(clear_bank),
-      .read_bank (hist_bank),
-      .read_word (hist_word),
-      .read_data (hist_data),
-      .busy      (hist_busy)
+      .clk          (clk),
+      .rst          (rst),
+      .flush        (frame.flush),
+      .in_valid     (valid1),
+      .in_rgb       (rgb1),
+      .fill_bank    (fill_bank),
+      .clear_bank   (clear_bank),
+      .read_bank    (hist_bank),
+      .read_word    (hist_word),
+      .read_data    (hist_data),
+      .read_broken  (hist_broken),
+      .update_broken(count_broken),
+      .inj          (inj),
+      .inj_done     (hist_inj_done),
+      .busy         (hist_busy)
   );
 
   // Sum the zones
@@ -340,8 +348,10 @@ module klt_stats
       .read_corrected(zone_corrected),
       .read_broken   (zone_broken),
       .inj           (inj),
-      .inj_done      (inj_done)
+      .inj_done      (zone_inj_done)
   );
+
+  assign inj_done = zone_inj_done || hist_inj_done;
 
   // Read out
   logic read_valid;
@@ -369,10 +379,12 @@ module klt_stats
     end
   end
 
-  // Report errors with the read word
+  // Report errors with the read word, and a bin found broken while counting
   logic zone_read;
+  logic read_broken;
 
-  assign zone_read = read_valid && !read_hist;
+  assign zone_read   = read_valid && !read_hist;
+  assign read_broken = read_valid && (read_hist ? hist_broken : zone_broken);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -381,10 +393,10 @@ module klt_stats
       fault.corrected <= '0;
       fault.fault     <= '0;
     end else begin
-      rd.rd_error     <= zone_read && zone_broken;
+      rd.rd_error     <= read_broken;
       rd.rd_corrected <= zone_read ? zone_corrected : '0;
       fault.corrected <= zone_read ? CORR_W'(zone_corrected) : '0;
-      fault.fault     <= zone_read && zone_broken ? FAULT_W'(1 << FLT_ECC_DATA) : '0;
+      fault.fault     <= read_broken || count_broken ? FAULT_W'(1 << FLT_ECC_DATA) : '0;
     end
   end
 

@@ -23,5 +23,13 @@ bind klt_stats klt_stats_chk u_chk (
     .shadow_last     (u_zone.drain_zone == '1),
     .ram_write       (u_zone.write_valid),
     .ram_write_bank  (u_zone.write_bank),
-    .ram_read        (read_zone)
+    .ram_read        (read_zone),
+    .start           (start),
+    .zone_clip       (u_zone.valid2 && u_zone.hit2[0] && u_zone.lane2[0][3] != '0),
+    .pair_one_bin    (u_hist.valid3 && u_hist.bin3[0] == u_hist.bin3[1]),
+    .zone_inject     (zone_inj_done),
+    .hist_inject     (hist_inj_done),
+    .zone_read_broken(zone_read && zone_broken),
+    .hist_read_broken(read_valid && read_hist && hist_broken),
+    .count_broken    (count_broken)
 );

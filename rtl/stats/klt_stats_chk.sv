@@ -23,7 +23,15 @@ module klt_stats_chk (
     input logic       shadow_last,
     input logic       ram_write,
     input logic       ram_write_bank,
-    input logic       ram_read
+    input logic       ram_read,
+    input logic       start,
+    input logic       zone_clip,
+    input logic       pair_one_bin,
+    input logic       zone_inject,
+    input logic       hist_inject,
+    input logic       zone_read_broken,
+    input logic       hist_read_broken,
+    input logic       count_broken
 );
 
   localparam logic [8:0] WORDS = 9'd256;
@@ -105,5 +113,51 @@ module klt_stats_chk (
   a_corrected :
   assert property (@(posedge clk) disable iff (rst) corrected <= 4'd2)
   else $error("more corrections than codewords in a word");
+
+  // Histogram parity
+  c_hist_inject :
+  cover property (@(posedge clk) disable iff (rst) hist_inject);
+  c_hist_update_error :
+  cover property (@(posedge clk) disable iff (rst) count_broken);
+  c_hist_read_error :
+  cover property (@(posedge clk) disable iff (rst) hist_read_broken);
+
+  // Flag a broken bin that was written in the cycle before its next update
+  logic [1:0] inject_age;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      inject_age <= '0;
+    end else begin
+      inject_age <= {inject_age[0], hist_inject};
+    end
+  end
+
+  c_hist_next_update :
+  cover property (@(posedge clk) disable iff (rst) inject_age[1] && count_broken);
+
+  // Zone bank
+  c_zone_inject :
+  cover property (@(posedge clk) disable iff (rst) zone_inject);
+  c_zone_corrected :
+  cover property (@(posedge clk) disable iff (rst) corrected != '0);
+  c_zone_read_error :
+  cover property (@(posedge clk) disable iff (rst) zone_read_broken);
+
+  // Counting corners
+  c_pair_one_bin :
+  cover property (@(posedge clk) disable iff (rst) pair_one_bin);
+  c_zone_clip :
+  cover property (@(posedge clk) disable iff (rst) zone_clip);
+
+  // Banks meeting the readout
+  c_start_reading :
+  cover property (@(posedge clk) disable iff (rst) start && rd_en);
+  c_complete_reading :
+  cover property (@(posedge clk) disable iff (rst) complete && rd_en);
+  c_read_release :
+  cover property (@(posedge clk) disable iff (rst) rd_en && release_bank);
+  c_flush_shown :
+  cover property (@(posedge clk) disable iff (rst) flush && bank_valid);
 
 endmodule

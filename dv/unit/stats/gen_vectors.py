@@ -45,6 +45,20 @@ def alternating(height, width, first, second, rng, swap_lanes):
     return np.where(use_second[None, :, None], two, one)
 
 
+def lone_bins(height, width, background, marks, rng):
+    """One bin everywhere but at the marked pixels, given as (pair, lane, bin)."""
+    rgb = grey_of_bin(background, rng, (height, width))
+    for pair, lane, number in marks:
+        row, column = divmod(2 * pair + lane, width)
+        rgb[row, column] = grey_of_bin(number, rng, (1,))[0]
+    return rgb
+
+
+def flip_pair(height, width):
+    """The pair at which the testbench arms a histogram flip."""
+    return height * width // 4 + 3
+
+
 def around_clip(height, width, clip, rng):
     levels = np.clip(np.array([clip - 1, clip, clip + 1]), 0, PIX_MAX)
     rgb = rng.choice(levels, (height, width, 3))
@@ -118,6 +132,14 @@ def cases(rng):
             (noise(16, 64, rng), 1, 1, 0),
             (noise(32, 64, rng), 7, 3, PIX_MAX),
             (noise(16, 128, rng), 8, 2, 4000),
+            (noise(16, 64, rng), 2, 2, 15000),
+        ],
+        "hist": [
+            (noise(16, 64, rng), 4, 2, 9000),
+            (lone_bins(16, 64, 40, [(flip_pair(16, 64), 0, 200), (flip_pair(16, 64), 1, 200)], rng), 4, 2, PIX_MAX),
+            (lone_bins(16, 64, 40, [(flip_pair(16, 64), 0, 7), (flip_pair(16, 64) + 41, 1, 7)], rng), 4, 2, PIX_MAX),
+            (grey_of_bin(123, rng, (16, 64)), 4, 2, PIX_MAX),
+            (noise(16, 128, rng), 3, 5, 12000),
             (noise(16, 64, rng), 2, 2, 15000),
         ],
     }

@@ -7,6 +7,7 @@ module tb_stats;
   localparam int unsigned LANE_W = 3 * PIX_W;
   localparam int unsigned WORD_W = 4 * STATS_SUM_W;
   localparam int unsigned QUIET_CYCLES = 64;
+  localparam int unsigned BIN_SHIFT = 14;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -23,10 +24,16 @@ module tb_stats;
   int reset_frame;
   int unsigned unread_mask;
   int unsigned expect_hold;
+  int unsigned release_with_read;
+  int unsigned sof_delay;
   int unsigned watchdog;
   string inject;
+  string inject_target;
+  string inject_expect;
   int inject_frame;
   int unsigned inject_bit;
+  logic uncorrectable;
+  inj_target_e armed_target;
   longint unsigned cycle;
   int unsigned errors_seen;
 
@@ -155,6 +162,37 @@ module tb_stats;
 
   bank_t banks_expected[$];
 
+  // Bin of a pixel, from the luma weights of the specification
+  function automatic int unsigned luma_bin(logic [LANE_W-1:0] lane);
+    int unsigned red;
+    int unsigned green;
+    int unsigned blue;
+    red   = lane[PIX_W-1:0];
+    green = lane[2*PIX_W-1:PIX_W];
+    blue  = lane[3*PIX_W-1:2*PIX_W];
+    return (LUMA_WEIGHT_R * red + LUMA_WEIGHT_G * green + LUMA_WEIGHT_B * blue) >> BIN_SHIFT;
+  endfunction
+
+  // Histogram flip: the bin hit, the pair that hits it again, and when
+  logic hist_watch;
+  int unsigned hist_frame;
+  int unsigned hist_bin;
+  int unsigned inject_pair;
+  int rehit_pair;
+  int unsigned pair_taken;
+  longint unsigned inject_cycle;
+  longint unsigned rehit_cycle;
+  longint unsigned inj_done_cycle;
+  int unsigned hist_word_errors;
+
+  always @(posedge clk) begin
+    if (!rst && pix.valid && pix.ready) begin
+      pair_taken = pix.sof ? 0 : pair_taken + 1;
+      if (hist_watch && pair_taken == inject_pair) inject_cycle = cycle;
+      if (hist_watch && rehit_pair >= 0 && pair_taken == rehit_pair) rehit_cycle = cycle;
+    end
+  end
+
   // Fault and injection monitors
   int unsigned corrected_total;
   int unsigned data_faults;
@@ -188,7 +226,8 @@ module tb_stats;
       end
       if (inj_done) begin
         inj_done_count++;
-        if (!inj.arm || inj.target != INJ_STATS_BANK) begin
+        inj_done_cycle = cycle;
+        if (!inj.arm || inj.target != armed_target) begin
           $error("inj_done with arm %b target %0d", inj.arm, inj.target);
           errors_seen++;
         end
@@ -274,7 +313,8 @@ module tb_stats;
     READ_WORDS,
     READ_DRAIN,
     READ_RELEASE,
-    READ_AFTER
+    READ_AFTER,
+    READ_SETTLE
   } read_state_e;
 
   read_state_e read_state;
@@ -300,12 +340,33 @@ module tb_stats;
     pipe_address = '0;
   endtask
 
+  // A broken histogram word comes back as stored: the flip on the counts
+  task automatic check_hist_word(input int unsigned address, input logic [WORD_W-1:0] want);
+    logic [WORD_W-1:0] flipped;
+    int unsigned base;
+    flipped = want;
+    base = (hist_bin % 4) * STATS_SUM_W;
+    if (inject_bit < STATS_SUM_W) flipped[base+inject_bit] = !flipped[base+inject_bit];
+    if (inject == "double" && inject_bit + 1 < STATS_SUM_W)
+      flipped[base+inject_bit+1] = !flipped[base+inject_bit+1];
+    if (reading.frame_number != hist_frame || address != STATS_ZONES + hist_bin / 4) begin
+      $error("rd_error on word %0d of frame %0d, expected word %0d of frame %0d", address,
+             reading.frame_number, STATS_ZONES + hist_bin / 4, hist_frame);
+      errors_seen++;
+    end else if (rd.rd_data !== flipped) begin
+      $error("broken word %0d: %h, expected %h", address, rd.rd_data, flipped);
+      errors_seen++;
+    end else begin
+      hist_word_errors++;
+    end
+  endtask
+
   task automatic check_read(input int unsigned address);
     logic [WORD_W-1:0] want;
     want = reading.info.words[address];
     words_checked++;
     read_fixed += rd.rd_corrected;
-    if (rd.rd_corrected > 1 || (rd.rd_corrected != 0 && inject != "single")) begin
+    if (rd.rd_corrected > 1 || (rd.rd_corrected != 0 && (inject != "single" || uncorrectable))) begin
       $error("rd_corrected %0d on word %0d with a %s flip", rd.rd_corrected, address, inject);
       errors_seen++;
     end
@@ -313,10 +374,11 @@ module tb_stats;
       read_errors++;
       read_error_cycles.push_back(cycle);
       $display("[%0d] rd_error on word %0d of bank %0d", cycle, address, banks_read);
-      if (inject != "double") begin
+      if (!uncorrectable) begin
         $error("rd_error on word %0d without a double flip", address);
         errors_seen++;
       end
+      if (inject_target == "hist") check_hist_word(address, want);
     end else if (rd.rd_data !== want) begin
       if (reading.loose) begin
         loose_mismatches++;
@@ -377,6 +439,12 @@ module tb_stats;
             pipe_address[0] = STATS_ADDR_W'(read_address);
             read_address++;
             if (read_address == STATS_WORDS) read_state = READ_DRAIN;
+
+            // Release with the last read, which must still see the counts
+            if (read_address == STATS_WORDS && release_with_read != 0) begin
+              rd.release_bank = 1'b1;
+              read_state = READ_AFTER;
+            end
           end
         end
         READ_DRAIN: begin
@@ -385,6 +453,9 @@ module tb_stats;
         READ_RELEASE: begin
           rd.release_bank = 1'b1;
           read_state = READ_AFTER;
+        end
+        READ_SETTLE: begin
+          if (pipe_valid == '0) read_state = READ_WAIT;
         end
         default: begin
           rd.release_bank = 1'b0;
@@ -395,7 +466,7 @@ module tb_stats;
           banks_read++;
           $display("[%0d] bank of frame %0d done: %0d words checked so far", cycle,
                    reading.frame_number, words_checked);
-          read_state = READ_WAIT;
+          read_state = pipe_valid == '0 ? READ_WAIT : READ_SETTLE;
         end
       endcase
       if (!rd.bank_valid && read_state inside {READ_DELAY, READ_WORDS, READ_DRAIN}) begin
@@ -416,7 +487,7 @@ module tb_stats;
   logic stop_frame;
 
   always @(posedge clk) begin
-    if (!rst && inject == "double" && fault.fault[FLT_ECC_DATA] && !recovery_due) begin
+    if (!rst && uncorrectable && fault.fault[FLT_ECC_DATA] && !recovery_due) begin
       recovery_due  <= 1'b1;
       recovery_wait <= 1;
     end
@@ -477,6 +548,26 @@ module tb_stats;
     banks_expected = {};
   endtask
 
+  // Find the bin that the flip will hit and the first later pixel in it
+  task automatic arm_hist(input int unsigned number, input frame_t info, input int unsigned index);
+    hist_frame  = number;
+    inject_pair = index;
+    hist_bin    = luma_bin(info.pairs[index][0]);
+    rehit_pair  = -1;
+    for (int unsigned later = index + 1; later < info.pairs.size() && rehit_pair < 0; later++) begin
+      if (luma_bin(info.pairs[later][0]) == hist_bin || luma_bin(info.pairs[later][1]) == hist_bin)
+        rehit_pair = later;
+    end
+    hist_watch = 1'b1;
+    if (rehit_pair >= 0)
+      $display("[%0d] bin %0d hit again by pair %0d", cycle, hist_bin, rehit_pair);
+    else $display("[%0d] bin %0d never hit again in the frame", cycle, hist_bin);
+    if ((inject_expect == "update") != (rehit_pair >= 0)) begin
+      $error("the vectors do not give the %s case", inject_expect);
+      errors_seen++;
+    end
+  endtask
+
   // Send one frame; a cut is a flush, a reset or an injection halfway through
   typedef enum int unsigned {
     CUT_NONE,
@@ -496,6 +587,7 @@ module tb_stats;
       wait_grant();
       apply_cfg(info);
       @(negedge clk);
+      repeat (sof_delay) @(negedge clk);
     end
     in_frame   = 1'b1;
     stop_frame = 1'b0;
@@ -508,11 +600,17 @@ module tb_stats;
       end
       if (stop_frame) break;
 
-      // Arm the flip halfway through the frame
+      // Arm the flip halfway through the frame; a histogram flip waits for an
+      // empty pipeline, so that it lands on lane 0 of this pair
       if (index == cut_at && cut == CUT_INJECT) begin
+        if (inject_target == "hist") begin
+          pix.valid = 1'b0;
+          repeat (8) @(negedge clk);
+          arm_hist(number, info, index);
+        end
         inj.arm = 1'b1;
         inj.double_flip = (inject == "double");
-        inj.target = INJ_STATS_BANK;
+        inj.target = armed_target;
         inj.bit_index = INJ_BIT_W'(inject_bit);
         $display("[%0d] %s flip of bit %0d armed in frame %0d", cycle, inject, inject_bit, number);
       end
@@ -551,8 +649,9 @@ module tb_stats;
       @(negedge clk);
       pix.valid = 1'b0;
     end
-    pix.valid = 1'b0;
-    in_frame  = 1'b0;
+    pix.valid  = 1'b0;
+    in_frame   = 1'b0;
+    hist_watch = 1'b0;
     if (stop_frame) begin
       frames_lost++;
       $display("[%0d] frame %0d cut by the recovery flush", cycle, number);
@@ -602,6 +701,36 @@ module tb_stats;
     end
   endtask
 
+  // A histogram flip raises exactly one ECC_DATA: at the next update of its
+  // bin, two cycles after that count is read, or else with rd_error on its word
+  task automatic judge_hist();
+    longint unsigned want_cycle;
+    $display("histogram %s flip of bit %0d in bin %0d: %0d ECC_DATA, %0d rd_error, %0d corrected",
+             inject, inject_bit, hist_bin, data_faults, read_errors, corrected_total);
+    if (inj_done_count != 1 || inj_done_cycle != inject_cycle + 4) begin
+      $error("%0d flips applied, at cycle %0d for the pair taken at %0d", inj_done_count,
+             inj_done_cycle, inject_cycle);
+      errors_seen++;
+    end
+    if (corrected_total != 0 || data_faults != 1) begin
+      $error("%0d corrections and %0d ECC_DATA, expected none and one", corrected_total,
+             data_faults);
+      errors_seen++;
+    end else if (rehit_pair >= 0) begin
+      want_cycle = rehit_cycle + 6;
+      if (data_fault_cycles[0] != want_cycle || read_errors != 0) begin
+        $error("ECC_DATA at cycle %0d with %0d rd_error, expected at %0d with none",
+               data_fault_cycles[0], read_errors, want_cycle);
+        errors_seen++;
+      end
+    end else if (read_errors != 1 || hist_word_errors != 1 ||
+                 read_error_cycles[0] != data_fault_cycles[0]) begin
+      $error("%0d rd_error (%0d on the flipped word) at cycle %0d, ECC_DATA at %0d", read_errors,
+             hist_word_errors, read_errors != 0 ? read_error_cycles[0] : 0, data_fault_cycles[0]);
+      errors_seen++;
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -614,10 +743,19 @@ module tb_stats;
     if (!$value$plusargs("reset_frame=%d", reset_frame)) reset_frame = -1;
     if (!$value$plusargs("unread_mask=%h", unread_mask)) unread_mask = 0;
     if (!$value$plusargs("expect_hold=%d", expect_hold)) expect_hold = 0;
+    if (!$value$plusargs("release_with_read=%d", release_with_read)) release_with_read = 0;
+    if (!$value$plusargs("sof_delay=%d", sof_delay)) sof_delay = 0;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 2_000_000;
     if (!$value$plusargs("inject=%s", inject)) inject = "none";
     if (!$value$plusargs("inject_frame=%d", inject_frame)) inject_frame = -1;
-    if (!$value$plusargs("inject_bit=%d", inject_bit)) inject_bit = $urandom_range(18);
+    if (!$value$plusargs("inject_target=%s", inject_target)) inject_target = "bank";
+    if (!$value$plusargs("inject_expect=%s", inject_expect)) inject_expect = "none";
+    if (!$value$plusargs("inject_bit=%d", inject_bit)) begin
+      if (inject_target == "hist") inject_bit = $urandom_range(inject == "double" ? 32 : 33);
+      else inject_bit = $urandom_range(18);
+    end
+    armed_target = inject_target == "hist" ? INJ_STATS_HIST : INJ_STATS_BANK;
+    uncorrectable = inject == "double" || (inject == "single" && inject_target == "hist");
     trace = $test$plusargs("trace");
     $display("tb_stats: seed %0d in_gap %0d%% ready_drop %0d%% read_gap %0d%% read_delay %0d",
              seed, in_gap, ready_drop, read_gap, read_delay);
@@ -639,6 +777,16 @@ module tb_stats;
     read_errors = 0;
     in_frame = 1'b0;
     stop_frame = 1'b0;
+    hist_watch = 1'b0;
+    hist_frame = 0;
+    hist_bin = 0;
+    inject_pair = 0;
+    rehit_pair = -1;
+    pair_taken = 0;
+    inject_cycle = 0;
+    rehit_cycle = 0;
+    inj_done_cycle = 0;
+    hist_word_errors = 0;
     geom = '0;
     cfg = '0;
     inj = '0;
@@ -676,7 +824,9 @@ module tb_stats;
     repeat (200) @(negedge clk);
 
     // Judge the injection
-    if (inject == "single") begin
+    if (inject != "none" && inject_target == "hist") begin
+      judge_hist();
+    end else if (inject == "single") begin
       $display("single flip: %0d corrections, %0d with the words read, %0d ECC_DATA",
                corrected_total, read_fixed, data_faults);
       if (inj_done_count != 1 || corrected_total == 0 || data_faults != 0
