@@ -254,7 +254,7 @@ dma       burst queues ``u_burst``                 2      32    49    flops     
 dma       W order queue                            1      32    16    flops             \-           \-       \-
 dma       B order queue                            1      16    11    flops             \-           \-       \-
 regs      reserve and shadow sets                  2      124   39    flops             \-           \-       \-
-stats     histogram banks                          2      256   32    flops             \-           \-       \-
+stats     histogram banks                          2      256   34    flops             \-           \-       \-
 ========= ======================================== ====== ===== ===== ================= ============ ======== ======
 
 The design places 495 macros: 240 ``fakeram7_64x21``, 194
@@ -263,8 +263,9 @@ The register block's rows follow its own specification (working and backup
 sets in single-port RAM, gamma tables re-banked as 2 banks of 256 words).
 
 Three kinds of flop storage are kept on purpose although they exceed
-4,096 bits. The histogram banks (8,192 bits each) are incremented at several
-bins in one cycle, which no single-port macro can serve. The
+4,096 bits. The histogram banks (8,704 bits each, every bin with two parity bits) are
+incremented at several bins in one cycle, which no single-port macro can
+serve. The
 reserve and shadow register sets (4,836 bits each) are copied whole in one
 cycle at a grant, and every shadow word is decoded in every cycle. Each
 paired FIFO also keeps its assembly, pending and head-queue registers in
