@@ -7,6 +7,7 @@ kind=$1
 name=$2
 log="$out/$name.log"
 limit=${TEST_TIME_LIMIT:-900}
+start=$SECONDS
 
 case "$kind" in
   sv)
@@ -37,12 +38,13 @@ case "$kind" in
 esac
 
 if [[ $rc -eq 124 ]]; then why="time-out after ${limit}s"; else why="exit $rc"; fi
+took="$((SECONDS - start)) s"
 case "$expect" in
   pass)
-    if [[ $ok -eq 1 ]]; then echo "PASS $name"; else echo "FAIL $name ($why, $log)"; fi
+    if [[ $ok -eq 1 ]]; then echo "PASS $name ($took)"; else echo "FAIL $name ($why, $log, $took)"; fi
     ;;
   known)
-    if [[ $ok -eq 1 ]]; then echo "KNOWN-NOW-PASSES $name"; else echo "KNOWN $name ($why)"; fi
+    if [[ $ok -eq 1 ]]; then echo "KNOWN-NOW-PASSES $name ($took)"; else echo "KNOWN $name ($why, $took)"; fi
     ;;
   *)
     echo "FAIL $name (bad EXPECT field '$expect')"
