@@ -65,5 +65,6 @@ versions:
 clean:
 	rm -rf build
 
-# The continuous-integration command
-check: lint test elab formal cpsnr mutants coverage
+# The continuous-integration command, its stages side by side
+check:
+	@scripts/check.sh

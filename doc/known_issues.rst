@@ -45,11 +45,16 @@ Targets
   pending, held at most 797 pairs in the 1,024-pair buffer
   (``top_wide_short_line_commit``).
 
-* ``make check`` took 36 minutes in a clean ``.ci/run`` on 8 cores, above
-  the half-hour aim. Coverage takes 15 of them (its builds alone take 7),
-  and the tests, the proofs (bounded by the two DMA jobs) and the mutants
-  about 8, 8 and 6. The first minutes of that run shared the machine with
-  ``make perf``.
+* ``make check`` took 36 to 38 minutes in clean ``.ci/run`` runs on 8
+  cores, above the half-hour aim, while its stages ran one after another.
+  Coverage took about 15 minutes of that (its builds 7), and the tests, the
+  proofs (bounded by the two DMA jobs) and the mutants about 8, 8 and 6. The
+  stages now run side by side, as Tool bindings describes in its section
+  Continuous-integration run, and the generators and the mutants run in
+  parallel. The new schedule has not been timed on a quiet machine. Its
+  only run so far shared the 8 cores with other work at a load average of
+  40 to 95, which stretched its wall times three to fifteen times, so they
+  do not predict a CI run.
 
 Weaknesses
 ----------

@@ -2,16 +2,85 @@
 # Line and branch coverage with Verilator
 set -u
 cd "$(dirname "$0")/.."
-out=build/cov
+
+# Build one testbench: verilate, then compile under the job server of the plan
+if [[ "${1:-}" == --build ]]; then
+  dir=$2 list=$3 top=$4
+  shift 4
+  mkdir -p "$dir"
+  rm -rf "$dir/obj"
+  start=$SECONDS
+  # Compile without optimization, because the builds take minutes and the runs seconds
+  niceness=${COV_BUILD_NICE:-0}
+  if nice -n "$niceness" verilator "$@" --top-module "$top" -f "$list" --Mdir "$dir/obj" -o sim \
+    >"$dir/build.log" 2>&1 &&
+    nice -n "$niceness" make -C "$dir/obj" -f "V$top.mk" OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
+      >>"$dir/build.log" 2>&1; then
+    echo "BUILT $list $top ($((SECONDS - start)) s)" | tee "$dir/result"
+  else
+    echo "FAIL build $list $top: $(grep -m1 -E '%Error|error:' "$dir/build.log")" | tee "$dir/result"
+  fi
+  exit 0
+fi
+
+# Run one test line on its build
+if [[ "${1:-}" == --run ]]; then
+  out=$2 limit=$3 build=$4
+  kind=$5 name=$6 list=$7 top=$8 seed=$9 init=${10}
+  shift 11
+  dir="$out/run/$name"
+  log="$dir/sim.log"
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  report() { echo "$1" | tee "$dir/result"; }
+  if [[ "$kind" != sv ]]; then
+    report "FAIL $name (not an sv line)"
+    exit 0
+  fi
+  if [[ ! -x "$build/obj/sim" ]]; then
+    report "FAIL $name (no Verilator build of $list $top)"
+    exit 0
+  fi
+  reset=0
+  if [[ "$init" == rand:* ]]; then
+    reset=2
+  elif [[ "$init" != x ]]; then
+    report "FAIL $name (bad INIT field '$init')"
+    exit 0
+  fi
+  start=$SECONDS
+  timeout "$limit" "$build/obj/sim" "+verilator+seed+$seed" \
+    "+verilator+rand+reset+$reset" "+verilator+coverage+file+$dir/coverage.dat" "$@" \
+    >"$log" 2>&1
+  rc=$?
+  took="$((SECONDS - start)) s"
+  if [[ $rc -eq 0 ]] && grep -qx 'PASS' "$log" && [[ -s "$dir/coverage.dat" ]]; then
+    report "PASS $name ($took)"
+  elif [[ $rc -eq 124 ]]; then
+    report "FAIL $name (time-out after ${limit}s, $log)"
+  else
+    report "FAIL $name (exit $rc, $log: $(grep -m1 -E '%Error|%Fatal|Error|error' "$log"))"
+  fi
+  exit 0
+fi
+
+out=${COV_OUT:-build/cov}
+subset=${COV_TESTS:-}
+if [[ -n "$subset" && -z "${COV_OUT:-}" ]]; then
+  out=build/cov-subset
+fi
 jobs=${JOBS:-$(nproc)}
 limit=${COV_TIME_LIMIT:-900}
-# Compile the models without optimization, because the builds take minutes and the runs seconds
-vflags=(--binary --timing --assert --coverage-line --coverage-user --x-initial unique
-  -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
+
+# Verilate each testbench with cover points counted per instance
+vflags=(--cc --exe --main --timing --assert --coverage-line --coverage-user
+  --coverage-per-instance --x-initial unique -Wno-fatal -Wno-lint -Wno-style)
 start=$(date +%s)
+rm -rf "$out/run"
+rm -f "$out"/build/*/result
 mkdir -p "$out/build" "$out/run" "$out/gen"
 
-for tool in verilator verilator_coverage python3; do
+for tool in verilator verilator_coverage python3 make; do
   if ! command -v "$tool" >/dev/null; then
     echo "FAIL: $tool is not installed"
     exit 1
@@ -28,122 +97,169 @@ fi
 # Collect the generators and the passing sv tests
 grep -hv '^\s*\(#\|$\)' "${lists[@]}" >"$out/all.lines"
 awk '$1 == "gen"' "$out/all.lines" >"$out/gen.lines"
-awk '$1 == "sv" && $7 == "pass"' "$out/all.lines" >"$out/tests.lines"
-awk '$1 == "sv" && $7 != "pass" {print $2 " (" $7 ")"}' "$out/all.lines" >"$out/left_out.txt"
-awk '{print $3 " " $4}' "$out/tests.lines" | sort -u >"$out/pairs.lines"
+awk -v f="$subset" '$1 == "sv" && $7 == "pass" && (f == "" || $2 ~ f)' "$out/all.lines" \
+  >"$out/tests.lines"
+awk -v f="$subset" '$1 == "sv" && $7 != "pass" && (f == "" || $2 ~ f) {print $2 " (" $7 ")"}' \
+  "$out/all.lines" >"$out/left_out.txt"
 if [[ ! -s "$out/tests.lines" ]]; then
-  echo "FAIL: no sv test is marked pass"
+  if [[ -n "$subset" ]]; then
+    echo "FAIL: no sv test marked pass matches COV_TESTS='$subset'"
+  else
+    echo "FAIL: no sv test is marked pass"
+  fi
   exit 1
 fi
-echo "coverage: $(wc -l <"$out/tests.lines") tests on $(wc -l <"$out/pairs.lines") builds, $jobs jobs"
 
-# Add the whole design with its checkers, run for no time, as the list of points
+# Name a build folder after its list and top
+build_name() {
+  echo "${1}_$2" | tr '/.' '__'
+}
+
+# Order the builds by the number of source files, largest first, then the design inventory
+count_sources() {
+  local list=$1 line count=0
+  while read -r line; do
+    line=${line%%//*}
+    line=${line#"${line%%[![:space:]]*}"}
+    line=${line%"${line##*[![:space:]]}"}
+    if [[ "$line" == "-f "* ]]; then
+      count=$((count + $(count_sources "${line#-f }")))
+    elif [[ -n "$line" && "$line" != [-+]* ]]; then
+      count=$((count + 1))
+    fi
+  done <"$list"
+  echo "$count"
+}
 inventory_list="$out/inventory.f"
 printf '%s\n' '-f rtl/klt_isp_sim.f' '-f rtl/klt_isp_chk.f' >"$inventory_list"
+awk '{print $3 " " $4}' "$out/tests.lines" | sort -u | while read -r list top; do
+  echo "$(count_sources "$list") $list $top"
+done | sort -k1,1nr -k2,2 | awk '{print $2 " " $3}' >"$out/pairs.lines"
 echo "$inventory_list klt_isp" >>"$out/pairs.lines"
+echo "coverage: $(wc -l <"$out/tests.lines") tests on $(($(wc -l <"$out/pairs.lines") - 1)) builds" \
+  "and the design inventory, $jobs jobs"
+if [[ -n "$subset" ]]; then
+  echo "coverage: subset COV_TESTS='$subset', written to $out"
+fi
 
-build_one() {
-  local out=$1 list=$2 top=$3
-  shift 3
-  local name
-  name=$(echo "${list}_$top" | tr '/.' '__')
-  local dir="$out/build/$name"
-  mkdir -p "$dir"
-  rm -f "$dir/obj/sim"
-  if verilator "$@" -j 2 --top-module "$top" -f "$list" --Mdir "$dir/obj" -o sim \
-    >"$dir/build.log" 2>&1; then
-    echo "BUILT $list $top"
+# Run the generators beside the builds, unless this run's test stage has just written them
+gen_pid=
+: >"$out/gen.results"
+if [[ "${COV_REUSE_VECTORS:-0}" == 1 ]]; then
+  echo "coverage: using the vectors that the test stage of this run wrote"
+else
+  (
+    tr '\n' '\0' <"$out/gen.lines" |
+      xargs -0 -P "$jobs" -I{} bash -c '
+        read -r _ name script rest <<<"$1"
+        if python3 $script $rest >"$0/gen/$name.log" 2>&1; then
+          echo "GEN $name"
+        else
+          echo "FAIL generator $name ($0/gen/$name.log)"
+        fi' "$out" {} >"$out/gen.results"
+  ) &
+  gen_pid=$!
+fi
+
+# Write a makefile: each build, then the tests of that build as soon as it is done
+plan="$out/plan.mk"
+gen_wait=
+rm -f "$out/gen.done"
+{
+  echo "all:"
+  echo ".PHONY: all"
+  if [[ -n "$gen_pid" ]]; then
+    gen_wait="$out/gen.done"
+    printf '%s:\n\t@while kill -0 %s 2>/dev/null; do sleep 2; done; touch $@\n' "$gen_wait" "$gen_pid"
+  fi
+  while read -r list top; do
+    name=$(build_name "$list" "$top")
+    dir="$out/build/$name"
+    printf '%s/result:\n\t+@scripts/coverage.sh --build %s %s %s %s\n' \
+      "$dir" "$dir" "$list" "$top" "${vflags[*]}"
+    echo "all: $dir/result"
+    awk -v l="$list" -v t="$top" '$3 == l && $4 == t' "$out/tests.lines" | while read -r line; do
+      read -r _ test _ <<<"$line"
+      printf '%s/run/%s/result: %s/result %s\n\t@scripts/coverage.sh --run %s %s %s %s\n' \
+        "$out" "$test" "$dir" "$gen_wait" "$out" "$limit" "$dir" "$line"
+      echo "all: $out/run/$test/result"
+    done
+  done <"$out/pairs.lines"
+} >"$plan"
+
+echo "coverage: building and running"
+env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -k -j "$jobs" -f "$plan" all
+if [[ -n "$gen_pid" ]]; then
+  wait "$gen_pid"
+  silent=$(($(wc -l <"$out/gen.lines") - $(grep -c -e '^GEN ' -e '^FAIL ' "$out/gen.results")))
+  if [[ $silent -ne 0 ]]; then
+    echo "FAIL generators: $silent printed no result" >>"$out/gen.results"
+  fi
+  cat "$out/gen.results"
+fi
+
+# Gather the results in build order
+: >"$out/build.results"
+: >"$out/run.results"
+while read -r list top; do
+  dir="$out/build/$(build_name "$list" "$top")"
+  if [[ -s "$dir/result" ]]; then
+    cat "$dir/result" >>"$out/build.results"
   else
-    echo "FAIL build $list $top: $(grep -m1 -E '%Error|error:' "$dir/build.log")"
+    echo "FAIL build $list $top (not run)" >>"$out/build.results"
   fi
-}
-export -f build_one
-
-# Run the generators beside the builds
-(
-  while read -r kind name script rest; do
-    # shellcheck disable=SC2086
-    if python3 "$script" $rest >"$out/gen/$name.log" 2>&1; then
-      echo "GEN $name"
-    else
-      echo "FAIL generator $name ($out/gen/$name.log)"
-    fi
-  done <"$out/gen.lines" >"$out/gen.results"
-) &
-gen_pid=$!
-
-echo "coverage: building"
-tr '\n' '\0' <"$out/pairs.lines" |
-  xargs -0 -P "$jobs" -I{} bash -c 'build_one "$0" $1 "${@:2}"' "$out" {} "${vflags[@]}" |
-  tee "$out/build.results"
-wait "$gen_pid"
-cat "$out/gen.results"
-echo "coverage: builds and generators done after $(($(date +%s) - start)) s"
-
-run_one() {
-  local out=$1 limit=$2
-  local kind=$3 name=$4 list=$5 top=$6 seed=$7 init=$8
-  shift 8
-  shift
-  local bname dir log
-  bname=$(echo "${list}_$top" | tr '/.' '__')
-  dir="$out/run/$name"
-  log="$dir/sim.log"
-  rm -rf "$dir"
-  mkdir -p "$dir"
-  if [[ ! -x "$out/build/$bname/obj/sim" ]]; then
-    echo "FAIL $name (no Verilator build of $list $top)"
-    return
-  fi
-  local reset=0
-  if [[ "$init" == rand:* ]]; then
-    reset=2
-  elif [[ "$init" != x ]]; then
-    echo "FAIL $name (bad INIT field '$init')"
-    return
-  fi
-  timeout "$limit" "$out/build/$bname/obj/sim" "+verilator+seed+$seed" \
-    "+verilator+rand+reset+$reset" "+verilator+coverage+file+$dir/coverage.dat" "$@" \
-    >"$log" 2>&1
-  local rc=$?
-  if [[ $rc -eq 0 ]] && grep -qx 'PASS' "$log" && [[ -s "$dir/coverage.dat" ]]; then
-    echo "PASS $name"
-  elif [[ $rc -eq 124 ]]; then
-    echo "FAIL $name (time-out after ${limit}s, $log)"
+done <"$out/pairs.lines"
+while read -r _ test _; do
+  if [[ -s "$out/run/$test/result" ]]; then
+    cat "$out/run/$test/result" >>"$out/run.results"
   else
-    echo "FAIL $name (exit $rc, $log: $(grep -m1 -E '%Error|%Fatal|Error|error' "$log"))"
+    echo "FAIL $test (not run)" >>"$out/run.results"
   fi
-}
-export -f run_one
+done <"$out/tests.lines"
 
-# Run every passing test, and the design for no time
-echo "coverage: running"
-tr '\n' '\0' <"$out/tests.lines" |
-  xargs -0 -P "$jobs" -I{} bash -c 'run_one "$0" "$1" $2' "$out" "$limit" {} |
-  tee "$out/run.results"
-inventory="$out/build/$(echo "${inventory_list}_klt_isp" | tr '/.' '__')"
+# Run the design for no time, as the list of points
+inventory="$out/build/$(build_name "$inventory_list" klt_isp)"
 rm -f "$out/inventory.dat"
+inventory_failed=1
 if [[ -x "$inventory/obj/sim" ]]; then
-  if ! timeout 120 "$inventory/obj/sim" "+verilator+coverage+file+$out/inventory.dat" \
-    >"$out/inventory.log" 2>&1; then
-    echo "FAIL inventory run ($out/inventory.log)"
+  if timeout 120 "$inventory/obj/sim" "+verilator+coverage+file+$out/inventory.dat" \
+    >"$out/inventory.log" 2>&1 && [[ -s "$out/inventory.dat" ]]; then
+    inventory_failed=0
   fi
 fi
-echo "coverage: runs done after $(($(date +%s) - start)) s"
+echo "coverage: builds and runs done after $(($(date +%s) - start)) s"
 
-# Merge and report
+# Merge and report; a subset is judged on its runs alone, against no target
+target=90
+if [[ -n "$subset" ]]; then
+  target=0
+fi
 args=(--inventory "$out/inventory.dat" --exclusions dv/coverage/exclusions.txt
-  --design rtl/klt_isp.f --checkers rtl/klt_isp_chk.f --out "$out" --target 90)
+  --design rtl/klt_isp.f --checkers rtl/klt_isp_chk.f --out "$out" --target "$target")
 for dat in "$out"/run/*/coverage.dat; do
   name=$(basename "$(dirname "$dat")")
-  grep -qx "PASS $name" "$out/run.results" && args+=(--data "$dat")
+  grep -q "^PASS $name " "$out/run.results" && args+=(--data "$dat")
 done
-python3 scripts/coverage_report.py "${args[@]}"
+python3 scripts/coverage_report.py "${args[@]}" >"$out/report.txt" 2>&1
 report=$?
+if [[ -n "$subset" ]]; then
+  echo "coverage of a subset: $(wc -l <"$out/tests.lines") tests matching '$subset' only;" \
+    "these are not the coverage figures of the design"
+  grep -v '^target 0% met' "$out/report.txt"
+  # Pass a subset whose only failures are missed cover points, which a subset may miss
+  failed_lines=$(grep -c '^FAIL' "$out/report.txt")
+  other_lines=$(grep '^FAIL' "$out/report.txt" | grep -cv '^FAIL: cover point .* was not hit$')
+  if [[ $report -ne 0 && $failed_lines -gt 0 && $other_lines -eq 0 ]]; then
+    echo "coverage: the $failed_lines missed cover points above do not fail a subset"
+    report=0
+  fi
+else
+  cat "$out/report.txt"
+fi
 
 # Gather the failures
 failures=$(cat "$out/build.results" "$out/gen.results" "$out/run.results" | grep -c '^FAIL')
-if [[ ! -s "$out/inventory.dat" ]]; then failures=$((failures + 1)); fi
+failures=$((failures + inventory_failed))
 if [[ -s "$out/left_out.txt" ]]; then
   echo "tests left out because their lists do not mark them pass:"
   sed 's/^/  /' "$out/left_out.txt"
@@ -151,7 +267,10 @@ fi
 if [[ $failures -gt 0 ]]; then
   echo "failures of the coverage run:"
   cat "$out/build.results" "$out/gen.results" "$out/run.results" | grep '^FAIL' | sed 's/^/  /'
-  [[ -s "$out/inventory.dat" ]] || echo "  FAIL inventory run"
+  [[ $inventory_failed -eq 0 ]] || echo "  FAIL inventory run ($out/inventory.log)"
+fi
+if [[ $report -ne 0 ]]; then
+  echo "coverage: the report failed ($out/report.txt)"
 fi
 echo "coverage: $(grep -c '^PASS' "$out/run.results") tests passed, $failures failures, $(($(date +%s) - start)) s"
 [[ $failures -eq 0 && $report -eq 0 ]]

@@ -2,7 +2,7 @@
 # Run every SymbiYosys proof listed in formal/proofs.list, several at a time
 set -u
 cd "$(dirname "$0")/.."
-out=build/formal
+out=${FORMAL_OUT:-build/formal}
 mkdir -p "$out"
 if [[ ! -s formal/proofs.list ]]; then
   echo "FAIL: formal/proofs.list is missing or empty"
