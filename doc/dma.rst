@@ -49,6 +49,8 @@ klt_dma_intake    two-entry input buffer with the purge of an aborted frame
 klt_dma_plane     input buffer, packer, CRC, data FIFO and burst builder of
                   one plane (instances ``u_y`` and ``u_uv``)
 klt_dma_stats     bank reader, statistics FIFO, burst cutting and block CRC
+klt_dma_ledger    source, length, slot and W order position of every burst
+                  sent on AW, with parity
 klt_dma_issue     arbiter, AW register slice, outstanding count, response
                   order queue and response timeout
 klt_dma_write     W order queue and W engine
@@ -61,7 +63,8 @@ Frames and descriptors
 
 The DMA holds up to two frames, each in a slot with its tag, frame count,
 test flag, ``cfg`` and ``geom`` as latched when the descriptor was taken.
-``desc_ready`` is high while a slot is free and the DMA is out of reset. A
+``desc_ready`` is high while a slot is free, the DMA is out of reset and it
+is not draining after a failed queue entry (see `Failed queue entries`_). A
 slot is freed when the response to the frame's record has been collected.
 Records are written in descriptor order.
 
@@ -166,7 +169,9 @@ grant. Its room is taken from a flop, so ``awready`` never reaches the
 arbiter or the burst queues in the same cycle. A burst waiting in the slice
 already counts as outstanding, so at most 16 bursts are ever outstanding on
 the bus. The W engine sends the bursts in the order of that queue, each from
-its own FIFO or from the record, with ``wlast`` on the last beat.
+its own FIFO or from the record, with ``wlast`` on the last beat. Every burst
+sent on AW also gets an entry in the ledger, which `Failed queue entries`_
+describes.
 
 Record
 ------
@@ -181,14 +186,15 @@ mod 16)`` with the layout of the interface specification. The status word is:
 bit   set when
 ====  =================================================================
 0     the frame was aborted (``abort`` of its tag, ``status_aborted``, a
-      SLVERR or DECERR on one of its bursts, or a double-bit error in one
-      of its words)
+      SLVERR or DECERR on one of its bursts, a double-bit error in one
+      of its words, or a failed queue entry while it was held)
 1     a SLVERR or DECERR was returned for one of the frame's plane or
       statistics bursts
 2     ``status_faults`` has ``FLT_MALFORMED``
 3     the fault word has one of ``FLT_EB_OVERFLOW``, ``FLT_ECC_DATA``,
       ``FLT_ECC_CONFIG``, ``FLT_PROGRESS`` or ``FLT_COUNTER`` (the frame
-      went through recovery, or one of its words had a double-bit error)
+      went through recovery, or one of its words or a queue entry had a
+      double-bit error)
 4     all 256 words of the statistics block were sent and every
       statistics burst was answered OKAY
 5     the descriptor had ``desc_test`` (a test frame)
@@ -210,9 +216,10 @@ injection`_), saturating at 2\ :sup:`32` - 1. The fault word is
 ``status_faults`` with ``FLT_BUS_ERROR`` and ``FLT_BUS_TIMEOUT`` added when
 the DMA raised them for the frame's bursts, and ``FLT_ECC_DATA`` added after
 a double-bit error in one of the frame's words. The beats are assembled as
-they are sent, so a correction or error found in the record burst's own W
-order entry still reaches them, together with the aborted and recovery bits
-(and bit 6 for a test frame) that a double-bit error brings.
+they are sent, so a correction found in the record burst's own W order
+entry still reaches them, and so do the aborted and recovery bits (and bit 6
+for a test frame) of a failed queue entry found before the last beat is
+loaded.
 The CRC words are those of the bytes that entered the FIFOs for the frame, so
 for an aborted frame they cover only the data received before the abort (0,
 the CRC of no bytes, when none was received). Word ``0x1C`` is the block's
@@ -268,8 +275,8 @@ Idle
 ----
 
 ``desc.idle`` and ``frame.idle`` are high when no slot is in use, all three
-FIFOs and both burst queues are empty, the statistics reader is idle and no
-burst is outstanding. A release still owed to a bank that has not been
+FIFOs and both burst queues are empty, the statistics reader is idle, no
+burst is outstanding and the DMA is not draining. A release still owed to a bank that has not been
 presented does not hold them low.
 
 Errors and injection
@@ -278,48 +285,120 @@ Errors and injection
 The FIFO words and queue entries carry SECDED. Every corrected single-bit
 error is counted in ``fault.corrected`` and in the record of the frame that
 the word belongs to. Each frame's DMA count starts at 0 when its descriptor
-is taken. A double-bit error raises ``FLT_ECC_DATA`` and the word is used as
-read, but its frame is marked aborted at once, as by a bus error: its
+is taken. Every double-bit error raises ``FLT_ECC_DATA``.
+
+===========================  ==================================================
+store                        frame of a corrected word
+===========================  ==================================================
+Y and UV data FIFOs          words leave in frame order, so the plane counts
+                             the words it holds for each slot, and the head
+                             word belongs to the older slot that still holds
+                             words
+Y and UV burst queues        the slot of the head entry, counted in the same
+                             way
+statistics FIFO and the      the frame being read out (the record frame)
+bank readout
+W order queue                the slot field of the head entry
+response order queue         the slot field of the head entry. The entry of a
+                             record burst is read after that record has been
+                             sent, so its correction goes to the next frame in
+                             descriptor order (the other slot if it is in
+                             use, otherwise the next descriptor taken).
+===========================  ==================================================
+
+A double-bit error in a FIFO word or in the bank readout is used as read,
+but the frame of the word is marked aborted at once, as by a bus error: its
 remaining bursts are dropped with their words, the bursts already granted
 are sent and answered, and its record gets the recovery bit and
 ``FLT_ECC_DATA``. A bad statistics word also stops the block (see
 `Statistics block`_). The recovery that follows aborts the frame then in
 flight, which may be a later one.
 
-===========================  ==================================================
-store                        frame of a word
-===========================  ==================================================
-Y and UV data FIFOs          words leave in frame order, so the plane counts
-                             the words it holds for each slot, and the head
-                             word belongs to the older slot that still holds
-                             words
-Y and UV burst queues        the slot field of the head entry
-statistics FIFO and the      the frame being read out (the record frame)
-bank readout
-W order queue                the slot field of the head entry
-response order queue         the slot field of the head entry. The entry of a
-                             record burst is read after that record has been
-                             sent: its correction goes to the next frame in
-                             descriptor order (the other slot if it is in
-                             use, otherwise the next descriptor taken), and
-                             its double-bit error marks no record.
-===========================  ==================================================
+Failed queue entries
+~~~~~~~~~~~~~~~~~~~~
 
-An entry with a double-bit error is attributed by its slot field as read,
-which a double flip may have changed.
+An entry of a burst queue, the W order queue or the response order queue
+that fails its check names no frame. Every frame held in the DMA whose
+record beats have not all been loaded on W is then marked aborted: none of
+its remaining bursts is issued, its remaining words are dropped and its
+record gets the aborted and recovery bits and ``FLT_ECC_DATA``. A frame
+whose record burst was already issued keeps the status it was issued with,
+and the bits reach the record beats that are still to be loaded. A frame
+whose record beats have all been loaded is left as written. In the cycle of
+the failure no burst of a held frame is sent and no descriptor is taken.
+
+=====================  ===========================  ===========================
+queue                  failure found                failed entry
+=====================  ===========================  ===========================
+Y or UV burst queue    when the entry reaches the   popped without a grant; its
+                       head                         words stay in the FIFO
+W order queue          when the entry reaches the   a sent burst is started
+                       head                         from the ledger; a dropped
+                                                    burst is passed over and
+                                                    its words stay in the FIFO
+response order queue   when the entry's response    the response is matched
+                       arrives                      from the ledger
+=====================  ===========================  ===========================
+
+The entry of a record burst in the response order queue is therefore used
+only after every beat of that record has been loaded, so a failure there
+leaves the record as written and aborts the frame held behind it.
+
+The slot of a burst queue head is never read from its entry. The plane
+counts the queued bursts of each slot, as it counts FIFO words, and the head
+belongs to the older slot that still has bursts. The entry keeps its slot
+field, so its codeword stays at the 49 bits of the interface specification.
+
+``klt_dma_ledger`` holds the source, length and slot of every burst sent on
+AW, and the position of its entry in the W order queue, written at the
+grant with one parity bit: 16 entries of 13 bits in flops. The W engine
+reads the entry of the oldest sent burst that it has not started, and the
+response side the entry of the oldest burst that has no response. When the
+head of the W order queue fails, the position tells whether it is that sent
+burst. A parity failure on either read raises ``FLT_ECC_DATA`` one cycle
+later and aborts as a failed queue entry does, and the queue entry is used.
+
+This is enough under a single fault, because one upset damages a queue
+entry or a ledger entry, never both. With a failed queue entry, the ledger
+still gives the source, length and slot of every burst on AW, so each gets
+exactly ``AWLEN + 1`` beats with ``wlast`` on the last, and each response is
+matched to its burst, the record's included. With a failed ledger entry,
+the queue entry is intact. A dropped burst has no ledger entry, but its
+words never reach W. When its entry is passed over, the words stay behind
+in the FIFO, and the later bursts of that FIFO, all of aborted frames, take
+shifted words in exactly their own numbers.
+
+Words left behind must not reach a later frame, so after a failed entry the
+DMA drains. ``desc_ready`` stays low until every held frame has had its
+record answered. Then each FIFO that still holds words pops one a cycle
+without sending it, and descriptors are taken again once the three FIFOs
+are empty.
+
+Injection
+~~~~~~~~~
 
 Each data FIFO has a ``klt_inj_mask`` at the ``inject`` port of its low half,
 so the flip lands in the first codeword (72 bits) of the next word written.
+Each queue has one at its own ``inject`` port.
 
-===================  ==================  ====================================
-target               FIFO                word flipped
-===================  ==================  ====================================
-``INJ_DMA_Y_FIFO``   ``u_y`` data FIFO   next luma word packed
-``INJ_DMA_UV_FIFO``  ``u_uv`` data FIFO  next chroma word packed
-``INJ_DMA_STATS``    statistics FIFO     next bank word read
-===================  ==================  ====================================
+====================  ====================  ========  ==========================
+target                store                 codeword  entry or word flipped
+====================  ====================  ========  ==========================
+``INJ_DMA_Y_FIFO``    ``u_y`` data FIFO     72        next luma word packed
+``INJ_DMA_UV_FIFO``   ``u_uv`` data FIFO    72        next chroma word packed
+``INJ_DMA_STATS``     statistics FIFO       72        next bank word read
+``INJ_DMA_Y_BURST``   ``u_y`` burst queue   49        next luma burst closed
+``INJ_DMA_UV_BURST``  ``u_uv`` burst queue  49        next chroma burst closed
+``INJ_DMA_W_ORDER``   W order queue         16        next burst granted, a
+                                                      dropped one included
+``INJ_DMA_B_ORDER``   response order queue  11        next burst sent on AW
+====================  ====================  ========  ==========================
 
-``inj_done`` is the OR of the three masks' ``done``.
+The data bits of an entry come first in its codeword, from bit 0: the slot,
+the length and the word address of a burst queue entry; the slot, the drop
+flag, the length and the source of a W order entry; the slot and the source
+of a response order entry. ``inj_done`` is the OR of the seven masks'
+``done``.
 
 Throughput
 ----------
@@ -358,9 +437,10 @@ does and checks every plane and block byte of every clean frame and every word
 of every record against values it computes itself (zlib CRC-32 included). The
 expected corrected-error count is the status count plus the corrections that
 its statistics source reported with the words read and the flips that it made
-in the frame's FIFO words and queue entries. The W order and response order
-queues have no injection target, so the testbench forces the flips into
-their ``inject`` ports at the push of a burst of the chosen frame. The samples come from a
+in the frame's FIFO words and queue entries. Most flips go through ``inj``.
+To flip the W order or response order entry of a burst of one chosen frame,
+the testbench also forces extra flips into those queues' ``inject`` ports at
+that burst's grant. The samples come from a
 hash of frame, plane, row and column, so the testbench knows a frame's CRCs
 before it streams it. Its memory model drops ``awready`` and ``wready`` on 25%
 of cycles, answers after 1 to 300 cycles (700 in one test), accepts W ahead of
@@ -374,8 +454,14 @@ bound checker ``klt_dma_chk`` asserts the AXI rules (burst length, 4 KB pages,
 alignment, AW and W stability, WLAST position, at most 16 outstanding), the
 input hold rule (a beat may be withdrawn only in the cycle after an abort),
 the readout rules (reads and releases only while a bank is presented, words
-below 256), that a burst is granted only with its words queued, and beat
-conservation between each FIFO input and W.
+below 256), that a burst is granted only with its words queued, beat
+conservation between each FIFO input and W (the words popped in a drain
+counted as dropped), that the DMA is idle only with every response
+collected, and that a drain pops words only while no burst is on W. Its
+cover points (both formats written, bursts cut at a page and at a row end,
+16 bursts outstanding, each FIFO and queue full, a single and a double flip
+of each of the seven DMA targets, and both held frames aborted by a failed
+queue entry) are all hit by the unit tests.
 
 ==================  =========================================================
 test                what it covers
@@ -399,7 +485,9 @@ dma_ecc_owner       a double flip in a Y, UV and statistics FIFO word and in
                     a W order and response order entry of a frame whose
                     pixels have all entered the DMA, with the next frame's
                     descriptor taken: that frame's record aborted with the
-                    recovery bit and ``FLT_ECC_DATA``, the next one clean
+                    recovery bit and ``FLT_ECC_DATA``; the next one clean
+                    after a FIFO word, and aborted in the same way after a
+                    queue entry
 dma_ecc_split       one corrected flip in each DMA FIFO and queue for each
                     of two frames whose words are held together, each
                     counted once in its own record
@@ -431,6 +519,31 @@ dma_flush           an abort with the flush while the input is held: a SOF
                     and the next beat of a frame waiting for a slot, and a
                     SOF waiting behind a frame whose last chroma beats are
                     still to come; the good frames on either side are exact
+dma_queue_y_burst   with two frames held, the first with all its words and
+                    the second with four rows, a double flip injected into
+                    the slot, length and address bits of a luma burst queue
+                    entry of the first frame (both records aborted with the
+                    recovery bit and ``FLT_ECC_DATA``, the entry passed over
+                    and its words drained), then a single flip (one
+                    correction, in the first frame's record), each followed
+                    by exact clean frames
+dma_queue_uv_burst  the same with the chroma burst queue
+dma_queue_w_order   the same with the W order entry of a sent burst (slot,
+                    length and source bits, the burst started from the
+                    ledger) and of a dropped burst of the first frame,
+                    aborted beforehand (passed over and drained)
+dma_queue_b_order   the same with the response order entry of a sent burst
+                    (slot and source bits, matched from the ledger), and a
+                    double flip in the entry of a record burst: that record
+                    as written and ``done`` not aborted, the frame held
+                    behind it aborted with the recovery bit and
+                    ``FLT_ECC_DATA``
+dma_fill            with the bus stalled and the planes streamed apart, both
+                    plane FIFOs full, then 16 bursts outstanding, the
+                    statistics FIFO full, both burst queues full (two chroma
+                    bursts a row across a page end) and, once the frame is
+                    aborted, the W order queue full of dropped bursts
+                    behind a held one; the clean frames exact
 dma_aw_stall        the clean run with ``awready`` dropped on 90% of cycles
 dma_measure         3840-pixel P010 lines at 4400x2250 line timing, 25%
                     drops, responses after exactly 300 cycles
@@ -454,8 +567,8 @@ FIFOs, 4-entry burst queues, a 16-word statistics FIFO and an 8-entry W
 order queue, at 64x16 frames or at 16x2 frames, whose statistics block
 starts within the bound. Descriptors, aborts, statuses, statistics banks,
 read errors and corrections, resets and bus handshakes are free, and so are
-the ECC flags of every FIFO and queue, so a double-bit error may abort any
-frame in any cycle. The data check runs as four parallel tasks, one for
+the ECC flags of every FIFO and queue and the ledger's parity flag, so a
+double-bit error may abort any frame, or every held frame, in any cycle. The data check runs as four parallel tasks, one for
 each plane and format, at 64x16 frames. A 256-word block reaches W only past
 these depths, so a second job, ``formal/dma_beats_block.sby``, builds the
 DMA with a 2-word statistics block (the ``BLOCK_WORDS`` parameter, which
@@ -468,12 +581,18 @@ bursts.
 task          depth  property
 ============  =====  ==========================================================
 count         30     the words pushed into each of the three FIFOs equal the
-                     words sent on W, the words dropped for aborted frames or
-                     cleared from a stopped block and the words still held;
-                     the beats that the W engine takes from each source never
-                     exceed the beats of the bursts it has started and equal
-                     them between bursts; every W beat loaded is sent
-                     exactly once (bounded)
+                     words sent on W, the words dropped for aborted frames,
+                     cleared from a stopped block or popped in a drain, and
+                     the words still held; the beats that the W engine takes
+                     from each source never exceed the beats of the bursts it
+                     has started, from the W order entry or the ledger, and
+                     equal them between bursts; the bursts sent on AW are
+                     owed their ``AWLEN + 1`` beats and one ``wlast``, no
+                     beat or ``wlast`` is loaded without one owed, and none
+                     is owed once the W engine is idle with no sent burst
+                     left to start; the ledger names every intact W order
+                     entry of a sent burst, with its source and length;
+                     every W beat loaded is sent exactly once (bounded)
 data_*        20     with every input beat numbered, a chosen word of the
                      task's plane leaves on W unchanged and in its place
                      (bounded)

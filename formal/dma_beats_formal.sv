@@ -32,6 +32,8 @@ module dma_beats_formal
   localparam int unsigned COUNT_W = 8;
   localparam int unsigned SOURCES = 3;
   localparam int unsigned REQUESTERS = 4;
+  localparam int unsigned SOURCE_W = 2;
+  localparam int unsigned OWED_W = 10;
 `ifdef SMALL_BLOCK
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned BURST_DEPTH = 2;
@@ -212,7 +214,8 @@ module dma_beats_formal
         sent[source] <= sent[source]
             + COUNT_W'(u_dma.beat_send && u_dma.burst_source == 2'(source));
         dropped[source] <= dropped[source]
-            + COUNT_W'(u_dma.beat_drop && u_dma.burst_source == 2'(source));
+            + COUNT_W'(u_dma.beat_drop && u_dma.burst_source == 2'(source))
+            + COUNT_W'(u_dma.purge[source]);
       end
       if (u_dma.stats_clear) begin
         dropped[2] <= dropped[2] + COUNT_W'(u_dma.data_count[2]);
@@ -224,10 +227,15 @@ module dma_beats_formal
 
   // Count the beats of every burst that the W engine starts, the record
   // included, against the beats it takes from the burst's source. The
-  // entries are counted as they leave the W order queue, so the count needs
-  // no reasoning through the queue's check bits.
+  // bursts are counted as the W engine starts them, from the W order entry
+  // or from the ledger, so the count needs no reasoning through the queue's
+  // check bits.
   logic [REQUESTERS-1:0][COUNT_W-1:0] ordered;
   logic [REQUESTERS-1:0][COUNT_W-1:0] taken;
+  logic [  SOURCE_W-1:0]              start_source;
+
+  assign start_source = u_dma.u_write.use_ledger ? u_dma.u_write.ledger_source
+      : u_dma.u_write.head_source;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -235,12 +243,32 @@ module dma_beats_formal
       taken   <= '0;
     end else begin
       for (int source = 0; source < REQUESTERS; source++) begin
-        if (u_dma.u_write.order_pop && u_dma.u_write.head_source == 2'(source)) begin
-          ordered[source] <= ordered[source] + COUNT_W'(u_dma.u_write.head_len) + 1'b1;
+        if (u_dma.burst_start && start_source == 2'(source)) begin
+          ordered[source] <= ordered[source] + COUNT_W'(u_dma.start_len) + 1'b1;
         end
         taken[source] <= taken[source] + COUNT_W'((u_dma.beat_send || u_dma.beat_drop)
             && u_dma.burst_source == 2'(source));
       end
+    end
+  end
+
+  // Count the beats and the WLAST beats owed to the bursts sent on AW
+  logic [OWED_W-1:0] beats_owed;
+  logic [OWED_W-1:0] lasts_owed;
+  logic              sent_burst;
+  logic              last_loaded;
+
+  assign sent_burst  = u_dma.issue && !u_dma.issue_discard;
+  assign last_loaded = u_dma.beat_send && u_dma.u_write.burst_last_beat;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      beats_owed <= '0;
+      lasts_owed <= '0;
+    end else begin
+      beats_owed <= beats_owed + (sent_burst ? OWED_W'(u_dma.issue_len) + 1'b1 : '0)
+          - OWED_W'(u_dma.beat_send);
+      lasts_owed <= lasts_owed + OWED_W'(sent_burst) - OWED_W'(last_loaded);
     end
   end
 
@@ -352,6 +380,19 @@ module dma_beats_formal
                 + COUNT_W'(u_dma.data_count[source]));
       end
       assert (loaded == accepted + COUNT_W'(wvalid));
+      // Every burst sent on AW gets its AWLEN + 1 beats and one WLAST,
+      // and the ledger agrees with every intact W order entry of a sent burst
+      if (u_dma.beat_send) assert (beats_owed != '0);
+      if (last_loaded) assert (lasts_owed != '0);
+      if (!u_dma.burst_active && u_dma.u_ledger.w_pending == '0) begin
+        assert (beats_owed == '0);
+        assert (lasts_owed == '0);
+      end
+      if (u_dma.order_pop && !u_dma.u_write.head_broken && !u_dma.u_write.head_discard) begin
+        assert (u_dma.ledger_sent);
+        assert (u_dma.ledger_w_len == u_dma.u_write.head_len);
+        assert (u_dma.ledger_w_source == u_dma.u_write.head_source);
+      end
       for (int source = 0; source < REQUESTERS; source++) begin
         assert (taken[source] <= ordered[source]);
         if (!u_dma.burst_active) begin

@@ -76,6 +76,7 @@ module klt_dma
   logic      [      PLANES-1:0][ DMA_WORD_ADDR_W-1:0]      burst_addr;
   logic      [      PLANES-1:0][                 3:0]      burst_len;
   logic      [      PLANES-1:0]                            burst_slot;
+  logic      [      PLANES-1:0]                            burst_leave;
   logic      [      PLANES-1:0]                            burst_push;
   logic      [      PLANES-1:0]                            burst_push_slot;
   logic      [      PLANES-1:0][                 2:0]      plane_fixed;
@@ -84,12 +85,18 @@ module klt_dma
   logic      [      PLANES-1:0][       DMA_SLOTS-1:0]      plane_slot_broken;
   logic      [   DMA_SLOTS-1:0]                            slot_open;
   logic      [      PLANES-1:0]                            plane_inj_done;
+  logic      [      PLANES-1:0]                            plane_entry_broken;
+  logic      [   DMA_SLOTS-1:0]                            record_sent;
+  logic                                                    entry_broken;
+  logic                                                    resync;
+  logic      [DATA_SOURCES-1:0]                            purge;
 
 
   klt_dma_plane #(
-      .FIFO_DEPTH (FIFO_DEPTH),
-      .BURST_DEPTH(BURST_DEPTH),
-      .TARGET     (INJ_DMA_Y_FIFO)
+      .FIFO_DEPTH  (FIFO_DEPTH),
+      .BURST_DEPTH (BURST_DEPTH),
+      .TARGET      (INJ_DMA_Y_FIFO),
+      .QUEUE_TARGET(INJ_DMA_Y_BURST)
   ) u_y (
       .clk            (clk),
       .rst            (rst),
@@ -115,20 +122,23 @@ module klt_dma
       .burst_addr     (burst_addr[SOURCE_Y]),
       .burst_len      (burst_len[SOURCE_Y]),
       .burst_slot     (burst_slot[SOURCE_Y]),
+      .burst_leave    (burst_leave[SOURCE_Y]),
       .burst_push     (burst_push[SOURCE_Y]),
       .burst_push_slot(burst_push_slot[SOURCE_Y]),
       .corrected      (plane_fixed[SOURCE_Y]),
       .uncorrectable  (plane_broken[SOURCE_Y]),
       .slot_fixed     (plane_slot_fixed[SOURCE_Y]),
       .slot_broken    (plane_slot_broken[SOURCE_Y]),
+      .entry_broken   (plane_entry_broken[SOURCE_Y]),
       .inj            (inj),
       .inj_done       (plane_inj_done[SOURCE_Y])
   );
 
   klt_dma_plane #(
-      .FIFO_DEPTH (FIFO_DEPTH),
-      .BURST_DEPTH(BURST_DEPTH),
-      .TARGET     (INJ_DMA_UV_FIFO)
+      .FIFO_DEPTH  (FIFO_DEPTH),
+      .BURST_DEPTH (BURST_DEPTH),
+      .TARGET      (INJ_DMA_UV_FIFO),
+      .QUEUE_TARGET(INJ_DMA_UV_BURST)
   ) u_uv (
       .clk            (clk),
       .rst            (rst),
@@ -154,12 +164,14 @@ module klt_dma
       .burst_addr     (burst_addr[SOURCE_UV]),
       .burst_len      (burst_len[SOURCE_UV]),
       .burst_slot     (burst_slot[SOURCE_UV]),
+      .burst_leave    (burst_leave[SOURCE_UV]),
       .burst_push     (burst_push[SOURCE_UV]),
       .burst_push_slot(burst_push_slot[SOURCE_UV]),
       .corrected      (plane_fixed[SOURCE_UV]),
       .uncorrectable  (plane_broken[SOURCE_UV]),
       .slot_fixed     (plane_slot_fixed[SOURCE_UV]),
       .slot_broken    (plane_slot_broken[SOURCE_UV]),
+      .entry_broken   (plane_entry_broken[SOURCE_UV]),
       .inj            (inj),
       .inj_done       (plane_inj_done[SOURCE_UV])
   );
@@ -239,12 +251,12 @@ module klt_dma
   always_comb begin
     for (int plane = 0; plane < PLANES; plane++) begin
       request[plane]      = burst_valid[plane];
-      discard[plane]      = aborted[burst_slot[plane]];
+      discard[plane]      = aborted[burst_slot[plane]] || entry_broken;
       request_addr[plane] = burst_addr[plane];
       request_len[plane]  = burst_len[plane];
       request_slot[plane] = burst_slot[plane];
     end
-    request[SOURCE_STATS]       = stats_request;
+    request[SOURCE_STATS]       = stats_request && !entry_broken;
     discard[SOURCE_STATS]       = 1'b0;
     request_addr[SOURCE_STATS]  = stats_addr;
     request_len[SOURCE_STATS]   = stats_len;
@@ -273,6 +285,9 @@ module klt_dma
   logic [OUTSTANDING_W-1:0] outstanding;
   logic                     b_order_fixed;
   logic                     b_order_broken;
+  logic                     b_order_inj_done;
+  logic [     SOURCE_W-1:0] ledger_b_source;
+  logic                     ledger_b_slot;
 
   klt_dma_issue #(
       .REQUESTERS(REQUESTERS),
@@ -303,6 +318,8 @@ module klt_dma
       .m_axi_bvalid   (m_axi_bvalid),
       .m_axi_bready   (m_axi_bready),
       .resp_limit     (cfg.resp_limit),
+      .ledger_source  (ledger_b_source),
+      .ledger_slot    (ledger_b_slot),
       .response       (response),
       .response_error (response_error),
       .response_source(response_source),
@@ -311,7 +328,9 @@ module klt_dma
       .timeout_slot   (timeout_slot),
       .outstanding    (outstanding),
       .corrected      (b_order_fixed),
-      .uncorrectable  (b_order_broken)
+      .uncorrectable  (b_order_broken),
+      .inj            (inj),
+      .inj_done       (b_order_inj_done)
   );
 
   assign burst_pop = grant[PLANES-1:0];
@@ -334,6 +353,41 @@ module klt_dma
   logic                  w_order_fixed;
   logic                  w_order_broken;
   logic                  w_order_slot;
+  logic                  w_order_inj_done;
+  logic                  order_pop;
+  logic                  burst_start;
+  logic [           3:0] start_len;
+  logic                  record_end;
+  logic                  ledger_sent;
+  logic [  SOURCE_W-1:0] ledger_w_source;
+  logic [           3:0] ledger_w_len;
+  logic                  ledger_w_slot;
+  logic                  ledger_take;
+  logic                  ledger_broken;
+
+  // Source, length and slot of every burst sent on AW, out of reach of the order queues
+  klt_dma_ledger #(
+      .SOURCE_W   (SOURCE_W),
+      .ORDER_DEPTH(ORDER_DEPTH)
+  ) u_ledger (
+      .clk       (clk),
+      .rst       (rst),
+      .order_push(issue),
+      .sent      (issue && !issue_discard),
+      .source    (issue_source),
+      .len       (issue_len),
+      .slot      (issue_slot),
+      .order_pop (order_pop),
+      .w_take    (ledger_take),
+      .head_sent (ledger_sent),
+      .w_source  (ledger_w_source),
+      .w_len     (ledger_w_len),
+      .w_slot    (ledger_w_slot),
+      .response  (response),
+      .b_source  (ledger_b_source),
+      .b_slot    (ledger_b_slot),
+      .broken    (ledger_broken)
+  );
 
   klt_dma_write #(
       .SOURCES    (DATA_SOURCES),
@@ -349,6 +403,13 @@ module klt_dma
       .order_len    (issue_len),
       .order_full   (order_full),
       .order_empty  (order_empty),
+      .order_pop    (order_pop),
+      .ledger_sent  (ledger_sent),
+      .ledger_source(ledger_w_source),
+      .ledger_len   (ledger_w_len),
+      .ledger_slot  (ledger_w_slot),
+      .ledger_take  (ledger_take),
+      .purge        (purge),
       .data_rdata   (data_rdata),
       .data_empty   (data_empty),
       .data_pop     (data_pop),
@@ -357,6 +418,9 @@ module klt_dma
       .record_beat  (record_beat),
       .burst_active (burst_active),
       .burst_source (burst_source),
+      .burst_start  (burst_start),
+      .start_len    (start_len),
+      .record_end   (record_end),
       .beat_send    (beat_send),
       .beat_drop    (beat_drop),
       .m_axi_wdata  (m_axi_wdata),
@@ -365,10 +429,14 @@ module klt_dma
       .m_axi_wready (m_axi_wready),
       .corrected    (w_order_fixed),
       .uncorrectable(w_order_broken),
-      .error_slot   (w_order_slot)
+      .error_slot   (w_order_slot),
+      .inj          (inj),
+      .inj_done     (w_order_inj_done)
   );
 
-  // Place each correction and double-bit error with the frame of its word
+  // Place each correction and double-bit error with the frame of its word.
+  // A failed queue entry names no frame, so it marks every frame whose
+  // record beats are still to be sent.
   logic [DMA_SLOTS-1:0][3:0] slot_fixed;
   logic [DMA_SLOTS-1:0]      slot_broken;
   logic                      record_entry;
@@ -376,6 +444,7 @@ module klt_dma
 
   assign record_entry = response_source == SOURCE_W'(SOURCE_RECORD);
   assign late_fixed   = b_order_fixed && record_entry;
+  assign entry_broken = |plane_entry_broken || w_order_broken || b_order_broken || ledger_broken;
 
   always_comb begin
     for (int slot = 0; slot < DMA_SLOTS; slot++) begin
@@ -385,9 +454,26 @@ module klt_dma
           + 4'(b_order_fixed && !record_entry && (response_slot == 1'(slot)))
           + ((record_ptr == 1'(slot)) ? 4'(readout_fixed) : 4'd0);
       slot_broken[slot] = plane_slot_broken[SOURCE_Y][slot] || plane_slot_broken[SOURCE_UV][slot]
-          || (w_order_broken && (w_order_slot == 1'(slot)))
-          || (b_order_broken && !record_entry && (response_slot == 1'(slot)))
-          || ((record_ptr == 1'(slot)) && readout_error);
+          || ((record_ptr == 1'(slot)) && readout_error)
+          || (entry_broken && used[slot] && !record_sent[slot]);
+    end
+  end
+
+  // Drain after a failed queue entry. No descriptor is taken until every
+  // held frame has its record answered, then the words that a passed-over
+  // entry left behind are popped, so the next frame starts on empty FIFOs.
+  logic drain;
+
+  assign drain = resync && (used == '0) && order_empty && !burst_active && !stats_busy;
+  assign purge = drain ? ~data_empty : '0;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      resync <= 1'b0;
+    end else if (entry_broken) begin
+      resync <= 1'b1;
+    end else if (drain && (data_empty == '1)) begin
+      resync <= 1'b0;
     end
   end
 
@@ -404,12 +490,15 @@ module klt_dma
       .uv_end         (uv_end),
       .burst_push     (burst_push),
       .burst_push_slot(burst_push_slot),
-      .burst_pop      (burst_pop),
+      .burst_pop      (burst_leave),
       .burst_slot     (burst_slot),
       .issue          (issue),
       .issue_discard  (issue_discard),
       .issue_slot     (issue_slot),
       .record_grant   (grant[SOURCE_RECORD]),
+      .record_end     (record_end),
+      .record_end_slot(burst_record_slot),
+      .hold           (resync || entry_broken),
       .response       (response),
       .response_error (response_error),
       .response_source(response_source),
@@ -426,6 +515,7 @@ module klt_dma
       .aborted        (aborted),
       .bus_failed     (bus_failed),
       .timed_out      (timed_out),
+      .record_sent    (record_sent),
       .stats_written  (stats_written),
       .stats_failed   (stats_failed),
       .status_take    (status_take),
@@ -489,7 +579,8 @@ module klt_dma
     fixed_total = CORR_W'(plane_fixed[SOURCE_Y]) + CORR_W'(plane_fixed[SOURCE_UV])
         + CORR_W'(stats_fixed[0]) + CORR_W'(stats_fixed[1]) + CORR_W'(w_order_fixed)
         + CORR_W'(b_order_fixed);
-    data_broken = |plane_broken || stats_broken || w_order_broken || b_order_broken;
+    data_broken = |plane_broken || stats_broken || w_order_broken || b_order_broken
+        || ledger_broken;
   end
 
   always_ff @(posedge clk) begin
@@ -511,13 +602,25 @@ module klt_dma
     fault.fault[FLT_TEST_FRAME] = test_fault;
   end
 
-  assign inj_done = |plane_inj_done || stats_inj_done;
+  // Report the order queue flips a cycle late, because they are applied at a grant and the
+  // arbiter path must not run on into the register block. The mask is spent by then.
+  logic order_inj_done;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      order_inj_done <= 1'b0;
+    end else begin
+      order_inj_done <= w_order_inj_done || b_order_inj_done;
+    end
+  end
+
+  assign inj_done = |plane_inj_done || stats_inj_done || order_inj_done;
 
   // Idle
   logic idle;
 
   assign idle = (used == '0) && (data_empty == '1) && (burst_valid == '0) && (outstanding == '0)
-      && order_empty && !burst_active && !m_axi_awvalid && !m_axi_wvalid && !stats_busy;
+      && order_empty && !burst_active && !m_axi_awvalid && !m_axi_wvalid && !stats_busy && !resync;
   assign desc.idle = idle;
   assign frame.idle = idle;
 
@@ -526,6 +629,7 @@ module klt_dma
 
   logic unused_bits;
   assign unused_bits = ^{m_axi_bid, geom.bayer, input_cfg, stats_clear, data_push, data_count,
-                         record_addr[3:0], burst_source, beat_send, beat_drop};
+                         record_addr[3:0], burst_source, beat_send, beat_drop, burst_start,
+                         start_len};
 
 endmodule

@@ -2,44 +2,61 @@
 
 module klt_dma_chk
   import klt_pkg::*;
-(
-    input logic                                          clk,
-    input logic                                          rst,
-    input logic [  AXI_ADDR_W-1:0]                       awaddr,
-    input logic [             7:0]                       awlen,
-    input logic                                          awvalid,
-    input logic                                          awready,
-    input logic [  AXI_DATA_W-1:0]                       wdata,
-    input logic                                          wlast,
-    input logic                                          wvalid,
-    input logic                                          wready,
-    input logic                                          bvalid,
-    input logic                                          bready,
-    input logic                                          idle,
-    input logic                                          y_valid,
-    input logic                                          y_ready,
-    input logic                                          y_sof,
-    input logic [             1:0][           YUV_W-1:0] y_data,
-    input logic                                          uv_valid,
-    input logic                                          uv_ready,
-    input logic                                          uv_sof,
-    input logic [             1:0][           YUV_W-1:0] uv_data,
-    input logic                                          abort,
-    input logic                                          bank_valid,
-    input logic                                          release_bank,
-    input logic                                          rd_en,
-    input logic [STATS_ADDR_W-1:0]                       rd_addr,
-    input logic                                          issue,
-    input logic [             1:0]                       issue_source,
-    input logic [             3:0]                       issue_len,
-    input logic [             2:0]                       word_push,
-    input logic [             2:0]                       data_pop,
-    input logic [             2:0][DMA_FIFO_COUNT_W-1:0] data_count,
-    input logic                                          stats_clear,
-    input logic                                          beat_send,
-    input logic                                          beat_drop,
-    input logic [             1:0]                       burst_source,
-    input logic                                          burst_aborted
+#(
+    parameter int unsigned FIFO_DEPTH  = DMA_FIFO_DEPTH,
+    parameter int unsigned BURST_DEPTH = DMA_BURST_DEPTH,
+    parameter int unsigned STATS_DEPTH = 32
+) (
+    input logic                                              clk,
+    input logic                                              rst,
+    input logic     [  AXI_ADDR_W-1:0]                       awaddr,
+    input logic     [             7:0]                       awlen,
+    input logic                                              awvalid,
+    input logic                                              awready,
+    input logic     [  AXI_DATA_W-1:0]                       wdata,
+    input logic                                              wlast,
+    input logic                                              wvalid,
+    input logic                                              wready,
+    input logic                                              bvalid,
+    input logic                                              bready,
+    input logic                                              idle,
+    input logic                                              y_valid,
+    input logic                                              y_ready,
+    input logic                                              y_sof,
+    input logic     [             1:0][           YUV_W-1:0] y_data,
+    input logic                                              uv_valid,
+    input logic                                              uv_ready,
+    input logic                                              uv_sof,
+    input logic     [             1:0][           YUV_W-1:0] uv_data,
+    input logic                                              abort,
+    input logic                                              bank_valid,
+    input logic                                              release_bank,
+    input logic                                              rd_en,
+    input logic     [STATS_ADDR_W-1:0]                       rd_addr,
+    input logic                                              issue,
+    input logic     [             1:0]                       issue_source,
+    input logic     [             3:0]                       issue_len,
+    input logic     [             2:0]                       word_push,
+    input logic     [             2:0]                       data_pop,
+    input logic     [             2:0][DMA_FIFO_COUNT_W-1:0] data_count,
+    input logic                                              stats_clear,
+    input logic                                              beat_send,
+    input logic                                              beat_drop,
+    input logic     [             1:0]                       burst_source,
+    input logic                                              burst_aborted,
+    input logic     [             2:0]                       purge,
+    input logic     [             4:0]                       outstanding,
+    input logic                                              order_full,
+    input logic     [             1:0]                       burst_queue_full,
+    input logic     [             1:0]                       burst_close,
+    input logic     [             1:0]                       close_row,
+    input logic     [             1:0][                 4:0] close_count,
+    input logic                                              record_written,
+    input format_e                                           record_format,
+    input logic                                              entry_broken,
+    input logic     [             1:0]                       held_open,
+    input inj_req_t                                          inj,
+    input logic                                              inj_done
 );
 
   localparam int unsigned PAGE_BEATS = 256;
@@ -167,7 +184,8 @@ module klt_dma_chk
   assert property (@(posedge clk) disable iff (rst) !wlast_wrong)
   else $error("WLAST out of place");
 
-  // Issue a burst only when its words are queued
+  // Issue a burst only when its words are queued. A purge starts once no
+  // burst is left, and clears what a passed-over entry left owed.
   logic [DATA_SOURCES-1:0][COUNT_W-1:0] owed;
 
   always_ff @(posedge clk) begin
@@ -175,9 +193,13 @@ module klt_dma_chk
       owed <= '0;
     end else begin
       for (int source = 0; source < DATA_SOURCES; source++) begin
-        owed[source] <= owed[source]
-            + ((issue && issue_source == 2'(source)) ? COUNT_W'(issue_len) + 1 : '0)
-            - COUNT_W'(data_pop[source]);
+        if (purge[source]) begin
+          owed[source] <= '0;
+        end else begin
+          owed[source] <= owed[source]
+              + ((issue && issue_source == 2'(source)) ? COUNT_W'(issue_len) + 1 : '0)
+              - COUNT_W'(data_pop[source]);
+        end
       end
     end
   end
@@ -208,6 +230,12 @@ module klt_dma_chk
         pushed[source] <= pushed[source] + COUNT_W'(word_push[source]);
         sent[source] <= sent[source] + COUNT_W'(beat_send && burst_source == 2'(source));
         dropped[source] <= dropped[source] + COUNT_W'(beat_drop && burst_source == 2'(source));
+      end
+      for (int source = 0; source < DATA_SOURCES; source++) begin
+        if (purge[source]) begin
+          dropped[source] <= dropped[source] + 1'b1
+              + COUNT_W'(beat_drop && burst_source == 2'(source));
+        end
       end
       if (stats_clear) begin
         dropped[2] <= dropped[2] + COUNT_W'(data_count[2]);
@@ -241,9 +269,90 @@ module klt_dma_chk
   assert property (@(posedge clk) disable iff (rst) beat_drop |-> burst_aborted)
   else $error("words of a live frame dropped");
 
-  // Nothing moves while idle
+  // Nothing moves while idle, and every response has been collected
   a_idle :
   assert property (@(posedge clk) disable iff (rst) idle |-> !awvalid && !wvalid)
   else $error("bus active while idle");
+
+  a_idle_answered :
+  assert property (@(posedge clk) disable iff (rst) idle |-> in_flight == '0)
+  else $error("idle with %0d bursts unanswered", in_flight);
+
+  // Words leave without a burst only while the DMA drains
+  a_purge_quiet :
+  assert property (@(posedge clk) disable iff (rst) (purge != '0) |-> !beat_send && !beat_drop)
+  else $error("words purged beside a burst");
+
+  // Formats, burst cuts and the outstanding limit
+  logic [1:0] close_full;
+
+  assign close_full = {close_count[1] == 5'(DMA_MAX_BEATS), close_count[0] == 5'(DMA_MAX_BEATS)};
+
+  c_nv12_written :
+  cover property (@(posedge clk) disable iff (rst) record_written && record_format == FMT_NV12);
+  c_p010_written :
+  cover property (@(posedge clk) disable iff (rst) record_written && record_format == FMT_P010);
+  c_page_cut :
+  cover property (@(posedge clk) disable iff (rst) (burst_close & ~close_row & ~close_full) != '0);
+  c_row_cut :
+  cover property (@(posedge clk) disable iff (rst) (burst_close & close_row & ~close_full) != '0);
+  c_outstanding_full :
+  cover property (@(posedge clk) disable iff (rst) outstanding == 5'(DMA_MAX_OUTSTANDING));
+
+  // Full FIFOs and queues
+  c_y_fifo_full :
+  cover property (@(posedge clk) disable iff (rst) data_count[0] == DMA_FIFO_COUNT_W'(FIFO_DEPTH));
+  c_uv_fifo_full :
+  cover property (@(posedge clk) disable iff (rst) data_count[1] == DMA_FIFO_COUNT_W'(FIFO_DEPTH));
+  c_stats_fifo_full :
+  cover property (@(posedge clk) disable iff (rst) data_count[2] == DMA_FIFO_COUNT_W'(STATS_DEPTH));
+  c_y_burst_full :
+  cover property (@(posedge clk) disable iff (rst) burst_queue_full[0]);
+  c_uv_burst_full :
+  cover property (@(posedge clk) disable iff (rst) burst_queue_full[1]);
+  c_w_order_full :
+  cover property (@(posedge clk) disable iff (rst) order_full);
+
+  // Single and double flips of every DMA injection target
+  logic single_applied;
+  logic double_applied;
+
+  assign single_applied = inj_done && !inj.double_flip;
+  assign double_applied = inj_done && inj.double_flip;
+
+  c_y_fifo_single :
+  cover property (@(posedge clk) disable iff (rst) single_applied && inj.target == INJ_DMA_Y_FIFO);
+  c_y_fifo_double :
+  cover property (@(posedge clk) disable iff (rst) double_applied && inj.target == INJ_DMA_Y_FIFO);
+  c_uv_fifo_single :
+  cover property (@(posedge clk) disable iff (rst) single_applied && inj.target == INJ_DMA_UV_FIFO);
+  c_uv_fifo_double :
+  cover property (@(posedge clk) disable iff (rst) double_applied && inj.target == INJ_DMA_UV_FIFO);
+  c_stats_fifo_single :
+  cover property (@(posedge clk) disable iff (rst) single_applied && inj.target == INJ_DMA_STATS);
+  c_stats_fifo_double :
+  cover property (@(posedge clk) disable iff (rst) double_applied && inj.target == INJ_DMA_STATS);
+  c_y_burst_single :
+  cover property (@(posedge clk) disable iff (rst) single_applied && inj.target == INJ_DMA_Y_BURST);
+  c_y_burst_double :
+  cover property (@(posedge clk) disable iff (rst) double_applied && inj.target == INJ_DMA_Y_BURST);
+  c_uv_burst_single :
+  cover property (@(posedge clk) disable iff (rst)
+      single_applied && inj.target == INJ_DMA_UV_BURST);
+  c_uv_burst_double :
+  cover property (@(posedge clk) disable iff (rst)
+      double_applied && inj.target == INJ_DMA_UV_BURST);
+  c_w_order_single :
+  cover property (@(posedge clk) disable iff (rst) single_applied && inj.target == INJ_DMA_W_ORDER);
+  c_w_order_double :
+  cover property (@(posedge clk) disable iff (rst) double_applied && inj.target == INJ_DMA_W_ORDER);
+  c_b_order_single :
+  cover property (@(posedge clk) disable iff (rst) single_applied && inj.target == INJ_DMA_B_ORDER);
+  c_b_order_double :
+  cover property (@(posedge clk) disable iff (rst) double_applied && inj.target == INJ_DMA_B_ORDER);
+
+  // A failed queue entry aborts both held frames
+  c_abort_both :
+  cover property (@(posedge clk) disable iff (rst) entry_broken && held_open == 2'b11);
 
 endmodule

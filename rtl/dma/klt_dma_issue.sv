@@ -6,44 +6,49 @@ module klt_dma_issue
     parameter int unsigned REQUESTERS = 4,
     parameter int unsigned SOURCE_W   = 2
 ) (
-    input  logic                                                          clk,
-    input  logic                                                          rst,
-    input  logic [                   REQUESTERS-1:0]                      request,
-    input  logic [                   REQUESTERS-1:0]                      discard,
-    input  logic [                   REQUESTERS-1:0][DMA_WORD_ADDR_W-1:0] request_addr,
-    input  logic [                   REQUESTERS-1:0][                3:0] request_len,
-    input  logic [                   REQUESTERS-1:0]                      request_slot,
-    input  logic                                                          order_full,
-    output logic [                   REQUESTERS-1:0]                      grant,
-    output logic                                                          issue,
-    output logic                                                          issue_discard,
-    output logic [                     SOURCE_W-1:0]                      issue_source,
-    output logic                                                          issue_slot,
-    output logic [                              3:0]                      issue_len,
-    output logic [                   AXI_ADDR_W-1:0]                      m_axi_awaddr,
-    output logic [                              7:0]                      m_axi_awlen,
-    output logic                                                          m_axi_awvalid,
-    input  logic                                                          m_axi_awready,
-    input  logic                                                          m_axi_wvalid,
-    input  logic                                                          m_axi_wready,
-    input  logic                                                          m_axi_wlast,
-    input  logic [                              1:0]                      m_axi_bresp,
-    input  logic                                                          m_axi_bvalid,
-    output logic                                                          m_axi_bready,
-    input  logic [                             15:0]                      resp_limit,
-    output logic                                                          response,
-    output logic                                                          response_error,
-    output logic [                     SOURCE_W-1:0]                      response_source,
-    output logic                                                          response_slot,
-    output logic                                                          timeout,
-    output logic                                                          timeout_slot,
-    output logic [$clog2(DMA_MAX_OUTSTANDING+1)-1:0]                      outstanding,
-    output logic                                                          corrected,
-    output logic                                                          uncorrectable
+    input  logic                                                              clk,
+    input  logic                                                              rst,
+    input  logic     [                   REQUESTERS-1:0]                      request,
+    input  logic     [                   REQUESTERS-1:0]                      discard,
+    input  logic     [                   REQUESTERS-1:0][DMA_WORD_ADDR_W-1:0] request_addr,
+    input  logic     [                   REQUESTERS-1:0][                3:0] request_len,
+    input  logic     [                   REQUESTERS-1:0]                      request_slot,
+    input  logic                                                              order_full,
+    output logic     [                   REQUESTERS-1:0]                      grant,
+    output logic                                                              issue,
+    output logic                                                              issue_discard,
+    output logic     [                     SOURCE_W-1:0]                      issue_source,
+    output logic                                                              issue_slot,
+    output logic     [                              3:0]                      issue_len,
+    output logic     [                   AXI_ADDR_W-1:0]                      m_axi_awaddr,
+    output logic     [                              7:0]                      m_axi_awlen,
+    output logic                                                              m_axi_awvalid,
+    input  logic                                                              m_axi_awready,
+    input  logic                                                              m_axi_wvalid,
+    input  logic                                                              m_axi_wready,
+    input  logic                                                              m_axi_wlast,
+    input  logic     [                              1:0]                      m_axi_bresp,
+    input  logic                                                              m_axi_bvalid,
+    output logic                                                              m_axi_bready,
+    input  logic     [                             15:0]                      resp_limit,
+    input  logic     [                     SOURCE_W-1:0]                      ledger_source,
+    input  logic                                                              ledger_slot,
+    output logic                                                              response,
+    output logic                                                              response_error,
+    output logic     [                     SOURCE_W-1:0]                      response_source,
+    output logic                                                              response_slot,
+    output logic                                                              timeout,
+    output logic                                                              timeout_slot,
+    output logic     [$clog2(DMA_MAX_OUTSTANDING+1)-1:0]                      outstanding,
+    output logic                                                              corrected,
+    output logic                                                              uncorrectable,
+    input  inj_req_t                                                          inj,
+    output logic                                                              inj_done
 );
 
   localparam int unsigned OUTSTANDING_W = $clog2(DMA_MAX_OUTSTANDING + 1);
   localparam int unsigned B_ORDER_W = SOURCE_W + 1;
+  localparam int unsigned B_ORDER_CODE_W = B_ORDER_W + RAM_CHECK_W;
   localparam int unsigned WAIT_W = 17;
 
   // Round robin, starting after the last grant
@@ -134,6 +139,20 @@ module klt_dma_issue
   logic                                     b_order_full;
   logic [                    B_ORDER_W-1:0] b_order_rdata;
   logic [$clog2(DMA_MAX_OUTSTANDING+1)-1:0] b_order_count;
+  logic [               B_ORDER_CODE_W-1:0] b_order_inject;
+  logic                                     b_order_broken;
+
+  klt_inj_mask #(
+      .CODE_W(B_ORDER_CODE_W),
+      .TARGET(INJ_DMA_B_ORDER)
+  ) u_inj (
+      .clk  (clk),
+      .rst  (rst),
+      .inj  (inj),
+      .write(sent),
+      .mask (b_order_inject),
+      .done (inj_done)
+  );
 
   klt_fifo #(
       .DEPTH(DMA_MAX_OUTSTANDING),
@@ -145,20 +164,40 @@ module klt_dma_issue
       .clear        (1'b0),
       .push         (sent),
       .wdata        ({issue_source, issue_slot}),
-      .inject       ('0),
+      .inject       (b_order_inject),
       .full         (b_order_full),
       .pop          (response),
       .rdata        (b_order_rdata),
       .empty        (b_order_empty),
       .count        (b_order_count),
       .corrected    (corrected),
-      .uncorrectable(uncorrectable)
+      .uncorrectable(b_order_broken)
   );
 
   assign m_axi_bready = !rst;
   assign response = m_axi_bvalid && m_axi_bready && !b_order_empty;
   assign response_error = m_axi_bresp[1];
-  assign {response_source, response_slot} = b_order_rdata;
+
+  // Name the burst of a failed head entry from the ledger. The failure is
+  // reported when the entry is used, at its response, so the entry of a
+  // record burst never reaches that record's beats.
+  logic head_broken;
+  logic broken_held;
+
+  assign head_broken = (b_order_broken || broken_held) && !b_order_empty;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      broken_held   <= 1'b0;
+      uncorrectable <= 1'b0;
+    end else begin
+      broken_held   <= head_broken && !response;
+      uncorrectable <= head_broken && response;
+    end
+  end
+
+  assign {response_source, response_slot} = head_broken ? {ledger_source, ledger_slot}
+      : b_order_rdata;
 
   // Count bursts in flight
   always_ff @(posedge clk) begin
@@ -190,7 +229,7 @@ module klt_dma_issue
 
   assign timeout = (awaiting != '0) && !response && (wait_count == WAIT_W'(resp_limit))
       && !b_order_empty;
-  assign timeout_slot = b_order_rdata[0];
+  assign timeout_slot = response_slot;
 
   logic unused_bits;
   assign unused_bits = ^{m_axi_bresp[0], b_order_full, b_order_count};

@@ -3,9 +3,10 @@
 module klt_dma_plane
   import klt_pkg::*;
 #(
-    parameter int unsigned FIFO_DEPTH  = DMA_FIFO_DEPTH,
-    parameter int unsigned BURST_DEPTH = DMA_BURST_DEPTH,
-    parameter inj_target_e TARGET      = INJ_DMA_Y_FIFO
+    parameter int unsigned FIFO_DEPTH   = DMA_FIFO_DEPTH,
+    parameter int unsigned BURST_DEPTH  = DMA_BURST_DEPTH,
+    parameter inj_target_e TARGET       = INJ_DMA_Y_FIFO,
+    parameter inj_target_e QUEUE_TARGET = INJ_DMA_Y_BURST
 ) (
     input  logic                                      clk,
     input  logic                                      rst,
@@ -31,12 +32,14 @@ module klt_dma_plane
     output logic          [ DMA_WORD_ADDR_W-1:0]      burst_addr,
     output logic          [                 3:0]      burst_len,
     output logic                                      burst_slot,
+    output logic                                      burst_leave,
     output logic                                      burst_push,
     output logic                                      burst_push_slot,
     output logic          [                 2:0]      corrected,
     output logic                                      uncorrectable,
     output logic          [       DMA_SLOTS-1:0][2:0] slot_fixed,
     output logic          [       DMA_SLOTS-1:0]      slot_broken,
+    output logic                                      entry_broken,
     input  inj_req_t                                  inj,
     output logic                                      inj_done
 );
@@ -44,6 +47,7 @@ module klt_dma_plane
   localparam int unsigned HALF_W = AXI_DATA_W / 2;
   localparam int unsigned HALF_CODE_W = HALF_W + RAM_CHECK_W;
   localparam int unsigned BURST_W = DMA_WORD_ADDR_W + 4 + 1;
+  localparam int unsigned BURST_CODE_W = BURST_W + RAM_CHECK_W;
   localparam int unsigned PAGE_WORDS_W = 8;
   localparam int unsigned BEAT_COUNT_W = 3;
   localparam int unsigned ROW_WORDS_W = WIDTH_W - 3;
@@ -153,6 +157,7 @@ module klt_dma_plane
 
   // Flip injected bits into the low half
   logic [HALF_CODE_W-1:0] inject;
+  logic                   data_inj_done;
 
   klt_inj_mask #(
       .CODE_W(HALF_CODE_W),
@@ -163,7 +168,7 @@ module klt_dma_plane
       .inj  (inj),
       .write(word_done),
       .mask (inject),
-      .done (inj_done)
+      .done (data_inj_done)
   );
 
   // Data FIFO in two checked halves
@@ -282,6 +287,23 @@ module klt_dma_plane
 
   assign burst_push_slot = slot;
 
+  logic [BURST_CODE_W-1:0] burst_inject;
+  logic                    burst_inj_done;
+
+  klt_inj_mask #(
+      .CODE_W(BURST_CODE_W),
+      .TARGET(QUEUE_TARGET)
+  ) u_burst_inj (
+      .clk  (clk),
+      .rst  (rst),
+      .inj  (inj),
+      .write(burst_push),
+      .mask (burst_inject),
+      .done (burst_inj_done)
+  );
+
+  assign inj_done = data_inj_done || burst_inj_done;
+
   klt_fifo #(
       .DEPTH(BURST_DEPTH),
       .WIDTH(BURST_W),
@@ -292,9 +314,9 @@ module klt_dma_plane
       .clear        (1'b0),
       .push         (burst_push),
       .wdata        (burst_wdata),
-      .inject       ('0),
+      .inject       (burst_inject),
       .full         (burst_full),
-      .pop          (burst_pop),
+      .pop          (burst_leave),
       .rdata        (burst_rdata),
       .empty        (burst_empty),
       .count        (burst_queued),
@@ -302,8 +324,44 @@ module klt_dma_plane
       .uncorrectable(burst_broken)
   );
 
-  assign burst_valid = !burst_empty;
-  assign {burst_addr, burst_len, burst_slot} = burst_rdata;
+  // Pass over a failed head entry at once and without a grant, because none
+  // of its fields can be trusted
+  logic burst_skip;
+  logic unused_entry_slot;
+
+  assign burst_skip = burst_broken && !burst_empty;
+  assign burst_valid = !burst_empty && !burst_skip;
+  assign burst_leave = burst_pop || burst_skip;
+  assign {burst_addr, burst_len, unused_entry_slot} = burst_rdata;
+  assign entry_broken = burst_broken;
+
+  // Count the queued bursts of each slot. Bursts leave in frame order, so
+  // the head belongs to the older slot that still has bursts, whatever its
+  // entry says. The head slot is kept in a flop, because it selects the
+  // aborted flag that the arbiter reads.
+  localparam int unsigned BURSTS_W = $clog2(BURST_DEPTH + 1);
+
+  logic [DMA_SLOTS-1:0][BURSTS_W-1:0] slot_bursts;
+  logic [DMA_SLOTS-1:0][BURSTS_W-1:0] bursts_next;
+
+  always_comb begin
+    for (int index = 0; index < DMA_SLOTS; index++) begin
+      bursts_next[index] = slot_bursts[index] + BURSTS_W'(burst_push && (slot == 1'(index)))
+          - BURSTS_W'(burst_leave && (burst_slot == 1'(index)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      slot_bursts <= '0;
+      burst_slot  <= 1'b0;
+    end else begin
+      slot_bursts <= bursts_next;
+      if ((bursts_next[burst_slot] == '0) && (bursts_next[!burst_slot] != '0)) begin
+        burst_slot <= !burst_slot;
+      end
+    end
+  end
 
   // Walk rows and bursts
   logic end_pulse;
@@ -400,8 +458,7 @@ module klt_dma_plane
         slot_broken[index] = |half_broken;
       end
       if (burst_slot == 1'(index)) begin
-        slot_fixed[index]  = slot_fixed[index] + 3'(burst_fixed);
-        slot_broken[index] = slot_broken[index] || burst_broken;
+        slot_fixed[index] = slot_fixed[index] + 3'(burst_fixed);
       end
     end
   end

@@ -21,6 +21,9 @@ module klt_dma_slots
     input  logic                           issue_discard,
     input  logic                           issue_slot,
     input  logic                           record_grant,
+    input  logic                           record_end,
+    input  logic                           record_end_slot,
+    input  logic                           hold,
     input  logic                           response,
     input  logic                           response_error,
     input  logic           [ SOURCE_W-1:0] response_source,
@@ -37,6 +40,7 @@ module klt_dma_slots
     output logic           [DMA_SLOTS-1:0] aborted,
     output logic           [DMA_SLOTS-1:0] bus_failed,
     output logic           [DMA_SLOTS-1:0] timed_out,
+    output logic           [DMA_SLOTS-1:0] record_sent,
     output logic           [DMA_SLOTS-1:0] stats_written,
     output logic           [DMA_SLOTS-1:0] stats_failed,
     output logic           [DMA_SLOTS-1:0] status_take,
@@ -81,7 +85,7 @@ module klt_dma_slots
   // Descriptor intake
   logic desc_take;
 
-  assign desc.desc_ready = running && !used[alloc_ptr];
+  assign desc.desc_ready = running && !used[alloc_ptr] && !hold;
   assign desc_take = desc.desc_valid && desc.desc_ready;
 
   always_comb begin
@@ -198,6 +202,7 @@ module klt_dma_slots
       stats_written    <= '0;
       stats_failed     <= '0;
       record_issued    <= '0;
+      record_sent      <= '0;
       slot_outstanding <= '0;
       slot_queued      <= '0;
     end else begin
@@ -215,6 +220,7 @@ module klt_dma_slots
         stats_written[alloc_ptr] <= 1'b0;
         stats_failed[alloc_ptr]  <= 1'b0;
         record_issued[alloc_ptr] <= 1'b0;
+        record_sent[alloc_ptr]   <= 1'b0;
         alloc_ptr                <= !alloc_ptr;
       end
 
@@ -288,6 +294,9 @@ module klt_dma_slots
       end
       if (record_grant) begin
         record_issued[record_ptr] <= 1'b1;
+      end
+      if (record_end) begin
+        record_sent[record_end_slot] <= 1'b1;
       end
       if (record_done) begin
         used[response_slot] <= 1'b0;

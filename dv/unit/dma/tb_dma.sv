@@ -933,6 +933,8 @@ module tb_dma;
       "flush": run_flush();
       "ecc_owner": run_ecc_owner();
       "ecc_split": run_ecc_split();
+      "queue": run_queue();
+      "fill": run_fill();
       default: $fatal(1, "unknown mode %s", mode);
     endcase
 
@@ -1677,7 +1679,8 @@ module tb_dma;
     check_memory();
   endtask
 
-  // Flips forced into the W and B order queues at the push of a burst of a chosen frame
+  // Flips forced into the W and B order queues at the push of a burst of a
+  // chosen frame, on top of those injected through inj
   localparam int unsigned W_ORDER_CODE_W = 8 + RAM_CHECK_W;
   localparam int unsigned B_ORDER_CODE_W = 3 + RAM_CHECK_W;
 
@@ -1695,8 +1698,8 @@ module tb_dma;
   initial begin
     w_order_flip = '0;
     b_order_flip = '0;
-    force u_dma.u_write.u_w_order.inject = w_order_flip;
-    force u_dma.u_issue.u_b_order.inject = b_order_flip;
+    force u_dma.u_write.u_w_order.inject = u_dma.u_write.order_inject ^ w_order_flip;
+    force u_dma.u_issue.u_b_order.inject = u_dma.u_issue.b_order_inject ^ b_order_flip;
   end
 
   // Frame whose plane or statistics bytes hold an address, -1 for none
@@ -1777,7 +1780,9 @@ module tb_dma;
 
   // A double-bit error in a word of a frame whose pixels have all entered
   // the DMA, with the next frame's descriptor taken: the frame's own record
-  // is aborted with the recovery bit and ECC_DATA, the next one is clean
+  // is aborted with the recovery bit and ECC_DATA. The next one is clean
+  // after a FIFO word, and aborted too after a queue entry, which names no
+  // frame; the testbench then aborts it as the recovery does.
   task automatic owner_case(input store_e store);
     frame_t info;
     frame_t next;
@@ -1822,14 +1827,21 @@ module tb_dma;
       errors_seen++;
     end
     @(negedge clk);
-    stream_frame(next, next.height, 1'b0);
-    push_status(next.number, 1'b0);
+    if (store == STORE_W_ORDER || store == STORE_B_ORDER) begin
+      record_broken[next.number] = 1'b1;
+      send_abort(TAG_W'(next.number));
+      push_status(next.number, 1'b1);
+    end else begin
+      stream_frame(next, next.height, 1'b0);
+      push_status(next.number, 1'b0);
+    end
     frame_number++;
     wait_records(frame_number);
     check_frame(info.number, 1'b1, 1'b0);
-    check_frame(next.number, 1'b0, 1'b0);
-    $display("[%0d] %s double flip: frame %0d aborted with ECC_DATA, frame %0d clean", cycle,
-             store.name(), info.number, next.number);
+    check_frame(next.number, record_broken.exists(next.number), 1'b0);
+    $display("[%0d] %s double flip: frame %0d aborted with ECC_DATA, frame %0d %s", cycle,
+             store.name(), info.number, next.number, record_broken.exists(next.number
+             ) ? "aborted" : "clean");
   endtask
 
   task automatic run_ecc_owner();
@@ -1929,6 +1941,400 @@ module tb_dma;
     end
     run_clean(1, 1'b0);
     check_memory();
+  endtask
+
+  // Flips injected into the burst, W order and response order queues
+  int unsigned ledger_w_uses;
+  int unsigned ledger_b_uses;
+  int unsigned entries_passed;
+  int unsigned words_purged;
+
+  // Count the ways round a failed entry
+  always @(posedge clk) begin
+    if (rst) begin
+      ledger_w_uses  = 0;
+      ledger_b_uses  = 0;
+      entries_passed = 0;
+      words_purged   = 0;
+    end else begin
+      if (u_dma.u_write.order_pop && u_dma.u_write.head_broken) begin
+        if (u_dma.u_write.ledger_sent) ledger_w_uses++;
+        else entries_passed++;
+      end
+      if (u_dma.response && u_dma.u_issue.head_broken) ledger_b_uses++;
+      if (u_dma.u_y.burst_skip) entries_passed++;
+      if (u_dma.u_uv.burst_skip) entries_passed++;
+      for (int source = 0; source < 3; source++) begin
+        if (u_dma.purge[source]) words_purged++;
+      end
+    end
+  end
+
+  localparam int unsigned BURST_CODE_W = AXI_ADDR_W - 4 + 4 + 1 + RAM_CHECK_W;
+
+  function automatic logic is_burst_queue(input inj_target_e target);
+    return target == INJ_DMA_Y_BURST || target == INJ_DMA_UV_BURST;
+  endfunction
+
+  function automatic int unsigned code_width(input inj_target_e target);
+    if (is_burst_queue(target)) return BURST_CODE_W;
+    if (target == INJ_DMA_W_ORDER) return W_ORDER_CODE_W;
+    return B_ORDER_CODE_W;
+  endfunction
+
+  // Arm a flip once the plane FIFO holds this many words, so that it lands
+  // in an entry from the middle of the frame
+  task automatic arm_burst_at(input inj_target_e target, input logic double_flip,
+                              input int unsigned bit_index, input int unsigned words);
+    int unsigned plane;
+    plane = (target == INJ_DMA_UV_BURST) ? 1 : 0;
+    while (u_dma.data_count[plane] < words) @(negedge clk);
+    arm_injection(target, double_flip, bit_index);
+  endtask
+
+  task automatic wait_data_fault(input int unsigned earlier, input string what);
+    int unsigned waited;
+    waited = 0;
+    while (data_faults == earlier && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (data_faults == earlier) begin
+      $error("%s: no ECC_DATA", what);
+      errors_seen++;
+    end
+  endtask
+
+  task automatic check_applied(input int unsigned earlier, input string what);
+    if (inj_done_count != earlier + 1 || inj.arm) begin
+      $error("%s: %0d flips applied", what, inj_done_count - earlier);
+      errors_seen++;
+    end
+  endtask
+
+  // Hold two frames in the DMA, the first with all its words and the second
+  // with its first rows, and flip an entry of the first. A double flip
+  // aborts both, a single one is counted in the first frame's record.
+  task automatic queue_case(input inj_target_e target, input string field,
+                            input int unsigned bit_index, input logic double_flip,
+                            input logic dropped_entry);
+    frame_t first;
+    frame_t second;
+    int unsigned before_data;
+    int unsigned before_done;
+    int unsigned before_fixed;
+    string what;
+    int unsigned w_uses_before;
+    int unsigned b_uses_before;
+    int unsigned passed_before;
+    int unsigned purged_before;
+    what = $sformatf("target %0d %s %s flip", target, field, double_flip ? "double" : "single");
+    w_uses_before = ledger_w_uses;
+    b_uses_before = ledger_b_uses;
+    passed_before = entries_passed;
+    purged_before = words_purged;
+    first = make_frame(frame_number, 64, 16, FMT_P010, 0);
+    before_data = data_faults;
+    before_done = inj_done_count;
+    before_fixed = corrected_total;
+    bus_stalled = 1'b1;
+    grant_frame(first);
+    if (is_burst_queue(target)) begin
+      fork
+        arm_burst_at(target, double_flip, bit_index, (target == INJ_DMA_UV_BURST) ? 32 : 64);
+      join_none
+    end
+    stream_frame(first, first.height, 1'b0);
+    push_status(first.number, 1'b0);
+    frame_number++;
+    second = make_frame(frame_number, 64, 16, FMT_NV12, 0);
+    grant_frame(second);
+    stream_rows(second, 0, 4, 1'b0);
+    if (u_dma.used != 2'b11) begin
+      $error("%s: two frames not held", what);
+      errors_seen++;
+    end
+
+    // Flip the next order entry, of a sent burst or of a dropped one
+    if (!is_burst_queue(target)) begin
+      arm_injection(target, double_flip, bit_index);
+      if (dropped_entry) begin
+        send_abort(TAG_W'(first.number));
+      end
+    end
+    $display("[%0d] %s: frames %0d and %0d held, bus released", cycle, what, first.number,
+             second.number);
+    bus_stalled = 1'b0;
+
+    if (double_flip) begin
+      record_broken[first.number]  = 1'b1;
+      record_broken[second.number] = 1'b1;
+      wait_data_fault(before_data, what);
+      send_abort(TAG_W'(second.number));
+      push_status(second.number, 1'b1);
+    end else begin
+      fifo_fixed[first.number] = 1;
+      stream_rows(second, 4, second.height, 1'b0);
+      push_status(second.number, 1'b0);
+    end
+    frame_number++;
+    wait_records(frame_number);
+    while (u_dma.resync) @(posedge clk);
+    check_frame(first.number, double_flip, 1'b0);
+    check_frame(second.number, double_flip, 1'b0);
+    check_applied(before_done, what);
+    if (!double_flip && (corrected_total - before_fixed != 1 || data_faults != before_data)) begin
+      $error("%s: %0d corrections and %0d ECC_DATA", what, corrected_total - before_fixed,
+             data_faults - before_data);
+      errors_seen++;
+    end
+    $display("[%0d] %s: frames %0d and %0d %s", cycle, what, first.number, second.number,
+             double_flip ? "aborted with ECC_DATA" : "clean, one correction");
+    $display(
+        "[%0d] %s: ledger used %0d times on W and %0d on B, %0d entries passed over, %0d words purged",
+        cycle, what, ledger_w_uses - w_uses_before, ledger_b_uses - b_uses_before,
+        entries_passed - passed_before, words_purged - purged_before);
+    if (double_flip && !recovered_as_expected(
+            target, dropped_entry, w_uses_before, b_uses_before, passed_before
+        )) begin
+      $error("%s: the failed entry was not handled as its queue requires", what);
+      errors_seen++;
+    end
+  endtask
+
+  // A failed burst queue entry and a failed W order entry of a dropped burst
+  // are passed over, a failed order entry of a sent burst is read from the ledger
+  function automatic logic recovered_as_expected(
+      input inj_target_e target, input logic dropped_entry, input int unsigned w_uses_before,
+      input int unsigned b_uses_before, input int unsigned passed_before);
+    if (is_burst_queue(target) || dropped_entry) return entries_passed == passed_before + 1;
+    if (target == INJ_DMA_W_ORDER) return ledger_w_uses == w_uses_before + 1;
+    return ledger_b_uses == b_uses_before + 1;
+  endfunction
+
+  // A double flip in the response-order entry of a record burst leaves that
+  // record as written and aborts the frame held behind it
+  task automatic record_entry_case();
+    frame_t first;
+    frame_t second;
+    int unsigned before_data;
+    int unsigned before_done;
+    first = make_frame(frame_number, 64, 8, FMT_P010, 0);
+    before_data = data_faults;
+    before_done = inj_done_count;
+    hold_b = 1'b1;
+    grant_frame(first);
+    stream_frame(first, first.height, 1'b0);
+    push_status(first.number, 1'b0);
+    frame_number++;
+    second = make_frame(frame_number, 64, 16, FMT_NV12, 0);
+    grant_frame(second);
+    while (u_dma.u_slots.slot_queued[u_dma.record_ptr] != 0
+           || !u_dma.u_slots.stats_done[u_dma.record_ptr]) begin
+      @(negedge clk);
+    end
+    if (u_dma.u_slots.record_issued != '0) begin
+      $error("record of frame %0d issued before the flip was armed", first.number);
+      errors_seen++;
+    end
+    arm_injection(INJ_DMA_B_ORDER, 1'b1, $urandom_range(B_ORDER_CODE_W - 2));
+    $display("[%0d] frame %0d: every data burst issued, responses released", cycle, first.number);
+    hold_b = 1'b0;
+    record_broken[second.number] = 1'b1;
+    wait_data_fault(before_data, "record response-order entry");
+    send_abort(TAG_W'(second.number));
+    push_status(second.number, 1'b1);
+    frame_number++;
+    wait_records(frame_number);
+    check_frame(first.number, 1'b0, 1'b0);
+    check_frame(second.number, 1'b1, 1'b0);
+    check_applied(before_done, "record response-order entry");
+    if (done_aborted[TAG_W'(first.number)] !== 1'b0) begin
+      $error("frame %0d: done reported aborted", first.number);
+      errors_seen++;
+    end
+    $display("[%0d] record entry double flip: frame %0d as written, frame %0d aborted", cycle,
+             first.number, second.number);
+  endtask
+
+  task automatic run_queue();
+    string queue;
+    inj_target_e target;
+    string names[$];
+    int unsigned bits[$];
+    if (!$value$plusargs("queue=%s", queue)) queue = "y_burst";
+    // Codeword bits 0 and up hold the slot, then the length, then the address or source
+    case (queue)
+      "y_burst", "uv_burst": begin
+        target = (queue == "y_burst") ? INJ_DMA_Y_BURST : INJ_DMA_UV_BURST;
+        names  = '{"slot", "length", "address"};
+        bits   = '{0, 2, 20};
+      end
+      "w_order": begin
+        target = INJ_DMA_W_ORDER;
+        names  = '{"slot", "length", "source"};
+        bits   = '{0, 3, 6};
+      end
+      "b_order": begin
+        target = INJ_DMA_B_ORDER;
+        names  = '{"slot", "source"};
+        bits   = '{0, 1};
+      end
+      default: $fatal(1, "unknown queue %s", queue);
+    endcase
+    run_clean(1, 1'b0);
+    foreach (names[index]) begin
+      queue_case(target, names[index], bits[index], 1'b1, 1'b0);
+      run_clean(1, 1'b0);
+    end
+    if (target == INJ_DMA_W_ORDER) begin
+      queue_case(target, "dropped burst", 3, 1'b1, 1'b1);
+      run_clean(1, 1'b0);
+    end
+    if (target == INJ_DMA_B_ORDER) begin
+      record_entry_case();
+      run_clean(1, 1'b0);
+    end
+    queue_case(target, "any", $urandom_range(code_width(target) - 1), 1'b0, 1'b0);
+    run_clean(2, 1'b0);
+    check_memory();
+    check_one_done();
+  endtask
+
+  // Exactly one done for every frame granted
+  task automatic check_one_done();
+    repeat (40) @(negedge clk);
+    if (records_done != frame_number) begin
+      $error("%0d done pulses for %0d frames", records_done, frame_number);
+      errors_seen++;
+    end
+  endtask
+
+  // Drive one plane of a frame on its own, so that one FIFO can fill while
+  // the other plane is still taking beats
+  task automatic stream_plane(input frame_t info, input logic chroma_plane);
+    for (
+        int unsigned row = chroma_plane ? 1 : 0; row < info.height; row += chroma_plane ? 2 : 1
+    ) begin
+      for (int unsigned pair = 0; pair < info.width / 2; pair++) begin
+        if (abort_seen.exists(TAG_W'(info.number))) return;
+        @(negedge clk);
+        if (chroma_plane) begin
+          uv_in.valid = 1'b1;
+          uv_in.sof = (row == 1) && (pair == 0);
+          uv_in.eol = (pair == info.width / 2 - 1);
+          uv_in.data = {
+            sample_at(info.number, 1, row, 2 * pair + 1), sample_at(info.number, 1, row, 2 * pair)
+          };
+          do @(posedge clk); while (!uv_in.ready);
+          @(negedge clk);
+          uv_in.valid = 1'b0;
+        end else begin
+          y_in.valid = 1'b1;
+          y_in.sof = (row == 0) && (pair == 0);
+          y_in.eol = (pair == info.width / 2 - 1);
+          y_in.data = {
+            sample_at(info.number, 0, row, 2 * pair + 1), sample_at(info.number, 0, row, 2 * pair)
+          };
+          do @(posedge clk); while (!y_in.ready);
+          @(negedge clk);
+          y_in.valid = 1'b0;
+        end
+      end
+    end
+  endtask
+
+  // Wait for a condition of the DMA with a limit, and report it
+  task automatic wait_for(input string what, ref logic reached);
+    int unsigned waited;
+    waited = 0;
+    while (!reached && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!reached) begin
+      $error("%s not reached", what);
+      errors_seen++;
+    end else begin
+      $display("[%0d] %s", cycle, what);
+    end
+  endtask
+
+  logic y_fifo_full;
+  logic uv_fifo_full;
+  logic stats_fifo_full;
+  logic y_queue_full;
+  logic uv_queue_full;
+  logic order_queue_full;
+  logic all_outstanding;
+
+  assign y_fifo_full = u_dma.data_count[0] == DMA_FIFO_COUNT_W'(DMA_FIFO_DEPTH);
+  assign uv_fifo_full = u_dma.data_count[1] == DMA_FIFO_COUNT_W'(DMA_FIFO_DEPTH);
+  assign stats_fifo_full = u_dma.data_count[2] == DMA_FIFO_COUNT_W'(32);
+  assign y_queue_full = u_dma.u_y.burst_full;
+  assign uv_queue_full = u_dma.u_uv.burst_full;
+  assign order_queue_full = u_dma.order_full;
+  assign all_outstanding = u_dma.outstanding == 5'(DMA_MAX_OUTSTANDING);
+
+  // Fill every FIFO and queue of the DMA with the bus stalled
+  task automatic run_fill();
+    frame_t info;
+    stats_percent = 100;
+    run_clean(1, 1'b0);
+
+    // Both plane FIFOs, with 128-byte rows from a page start and the planes streamed apart
+    info = make_frame(frame_number, 128, 80, FMT_NV12, 0);
+    info.y_base = 64'h1_0000_0000 + 64'h0010_0000 * frame_number;
+    info.uv_base = 64'h2_0000_0000 + 64'h0010_0000 * frame_number;
+    info.stats = 1'b1;
+    bus_stalled = 1'b1;
+    grant_frame(info);
+    fork
+      stream_plane(info, 1'b0);
+      stream_plane(info, 1'b1);
+      begin
+        wait_for("Y FIFO full", y_fifo_full);
+        wait_for("UV FIFO full", uv_fifo_full);
+        hold_b = 1'b1;
+        bus_stalled = 1'b0;
+        wait_for("16 bursts outstanding", all_outstanding);
+        hold_b = 1'b0;
+      end
+    join
+    push_status(info.number, 1'b0);
+    while (!u_dma.stats_busy) @(negedge clk);
+    bus_stalled = 1'b1;
+    wait_for("statistics FIFO full", stats_fifo_full);
+    bus_stalled = 1'b0;
+    frame_number++;
+    wait_records(frame_number);
+    check_frame(info.number, 1'b0, 1'b0);
+
+    // Both burst queues, with two chroma bursts a row across a page end,
+    // then the W order queue with the frame's bursts dropped behind a held burst
+    info = make_frame(frame_number, 64, 80, FMT_NV12, 0);
+    info.uv_stride = 4096;
+    info.uv_base = 64'h2_0000_0000 + 64'h0010_0000 * frame_number + 4096 - 16;
+    bus_stalled = 1'b1;
+    grant_frame(info);
+    fork
+      stream_plane(info, 1'b0);
+      stream_plane(info, 1'b1);
+      begin
+        wait_for("chroma burst queue full", uv_queue_full);
+        wait_for("luma burst queue full", y_queue_full);
+        send_abort(TAG_W'(info.number));
+        wait_for("W order queue full", order_queue_full);
+        bus_stalled = 1'b0;
+      end
+    join
+    push_status(info.number, 1'b1);
+    frame_number++;
+    wait_records(frame_number);
+    check_frame(info.number, 1'b1, 1'b0);
+    run_clean(2, 1'b0);
+    check_memory();
+    check_one_done();
   endtask
 
 endmodule
