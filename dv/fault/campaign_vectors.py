@@ -14,7 +14,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "model"))
 sys.path.insert(0, os.path.join(HERE, "..", "top"))
 sys.path.insert(0, os.path.join(HERE, "..", "gen"))
 
-from klt_model import cfa, dma, regs, testframe, top  # noqa: E402
+from klt_model import cfa, dma, ecc, regs, stats, testframe, top  # noqa: E402
 import gen_vectors as top_vectors  # noqa: E402
 import vector_tests  # noqa: E402
 
@@ -22,6 +22,13 @@ import vector_tests  # noqa: E402
 FLT_ECC_DATA = 2
 FLT_ECC_CONFIG = 3
 FLT_ECC_STAGING = 4
+
+# Cycles from the completing cycle of an APB write of a working register or
+# staging word to the scrubber's report, when the write is the only access to
+# the scrubbed RAM (interface specification, "Scrub laps")
+REGISTER_SCRUB_FOUND = 249
+SHADING_SCRUB_FOUND = 274
+GAMMA_SCRUB_FOUND = 257
 
 # Statistics flag of expect.txt for a block that may be cut short or absent
 STATS_PARTIAL = 2
@@ -85,7 +92,31 @@ NAMES = {
     12: "DMA UV plane FIFO",
     13: "statistics zone bank",
     14: "DMA statistics FIFO",
+    15: "DMA Y plane burst queue",
+    16: "DMA UV plane burst queue",
+    17: "DMA W order queue",
+    18: "DMA response order queue",
+    19: "statistics histogram bank",
 }
+
+QUEUE_TARGETS = (15, 16, 17, 18)
+HISTOGRAM = 19
+
+# Sensor line of the frame with the flip at which a queue flip is armed in
+# flight, and line of the next frame at which a held bus is released
+QUEUE_ARM_LINE = 11
+RELEASE_LINE = 12
+
+# Histogram frames: with the dark corner every pixel of the top-left block
+# falls in bin 0, so the pair after the first updates the flipped bin again.
+# With the first pair set to full scale, both of its pixels fall in a bin
+# that no other pixel of the frame reaches, so the flipped bin is only read
+# out.
+HISTOGRAM_IMAGE = 0
+FULL_SCALE = 0xFFF
+HISTOGRAM_LATENCY = 5
+BLOCK_HISTOGRAM_WORD = 192
+BINS_PER_WORD = 4
 
 
 def other_gamma():
@@ -361,9 +392,9 @@ def staging_word(target):
     return {0: COLOR_CTRL, 1: SHADING_WORD_0, 2: GAMMA_WORD_0}[target]
 
 
-def staging_walk(target):
-    """Cycles for the scrubber to pass every word of the target's store."""
-    return 124 if target == 0 else 273
+def scrub_found(target):
+    """Cycles after an APB write by which the target's scrubber finds the word."""
+    return {0: REGISTER_SCRUB_FOUND, 1: SHADING_SCRUB_FOUND, 2: GAMMA_SCRUB_FOUND}[target]
 
 
 def fault_bit(target):
@@ -396,7 +427,7 @@ def campaign_test(directory, target, double, hold=0):
                         dict(segment_of(second), beats=beats[1])]
             entries = [first, second]
         params.update({"word": staging_word(target), "transit_min": 1,
-                       "transit_max": staging_walk(target)})
+                       "transit_max": scrub_found(target)})
         results = top.run(segments)
         write_results(directory, results, [decode(entry) for entry in entries])
         write_params(directory, params)
@@ -432,6 +463,119 @@ def campaign_test(directory, target, double, hold=0):
     write_params(directory, params)
 
 
+def moved_sets():
+    """Set A, and set A with the statistics base moved for the frame with the flip."""
+    first, _ = campaign_sets()
+    moved = dict(first, regs=dict(first["regs"]))
+    moved["regs"][STATS_BASE_LO] = top_vectors.STATS_BASE + MOVED_STATS
+    return first, moved
+
+
+def moved_params(first, moved):
+    return {"moved_stats": 1, "stats_base_lo": first["regs"][STATS_BASE_LO],
+            "moved_stats_lo": moved["regs"][STATS_BASE_LO]}
+
+
+def queue_test(directory, target, double, held):
+    """A queue flip in frame 2 in flight, or with frames 2 and 3 held in the DMA.
+
+    Frame 2 writes its block at a base of its own. Held, the bus is held from
+    the grant of frame 2 to line RELEASE_LINE of frame 3, and the flip is
+    armed once frame 3 is granted. A burst queue flip then lands in the first
+    burst of frame 3, an order queue flip in the first burst issued after the
+    release, which is one of frame 2.
+    """
+    first, moved = moved_sets()
+    store = ecc.TARGETS[target][0]
+    frames = (5 if double else 4) if held else (4 if double else 3)
+    write_sets(directory, [first, moved])
+    beats = write_frames(directory, [dark_corner(top_vectors.raw_frame(first, index)[0])
+                                     for index in range(frames)])
+    segments = [dict(segment_of(first), beats=beats[0]), dict(segment_of(moved), beats=beats[1]),
+                dict(segment_of(first), beats=[beat for frame in beats[2:] for beat in frame])]
+    entries = [first, moved] + [first] * (frames - 2)
+    results = top.run(segments)
+
+    overrides = {}
+    if double:
+        held_frames = {2: False, 3: False} if held else {2: False}
+        for frame, fields in ecc.queue_double(held_frames).items():
+            overrides[frame - 1] = dict(fields, corrected=0)
+        overrides[1]["partial_stats"] = True
+    else:
+        owner = 3 if held and target in (15, 16) else 2
+        overrides[owner - 1] = {"corrected": 1}
+    params = {"target": target, "double": int(double), "held": int(held), "flip_bit": 0,
+              "fault_bit": FLT_ECC_DATA, "line_blank": LINE_BLANK, "arm_delay": ARM_DELAY,
+              "arm_line": QUEUE_ARM_LINE, "release_line": RELEASE_LINE, "frames": frames,
+              "raises": int(double)}
+    params.update({"color_rows": COLOR_IN[0], "close_transit": COLOR_IN[2] + COLOR_IN[1] + COLOR})
+    if target in (15, 16):
+        # The flipped burst closes once the last pair of its colour row has
+        # left the colour unit: row 2 (Y) or 3 (UV) of frame 2 in flight, row
+        # 0 or 1 of frame 3 when held
+        row = (0 if held else 2) + (1 if target == 16 else 0)
+        params.update({"close_sof": 3 if held else 2, "close_line": COLOR_IN[0] + row,
+                       "close_pair": WIDTH // 2 - 1})
+    params.update(moved_params(first, moved))
+    print(f"  target {target} ({store}), {'double' if double else 'single'} flip, "
+          f"{'frames 2 and 3 held in the DMA' if held else 'frame 2 in flight'}", flush=True)
+    write_results(directory, results, [decode(entry) for entry in entries], overrides)
+    write_params(directory, params)
+
+
+def histogram_frame(first, found_at):
+    raw = top_vectors.raw_frame(first, HISTOGRAM_IMAGE)[0]
+    if found_at == "update":
+        return dark_corner(raw)
+    raw = raw.copy()
+    raw[0, :2] = FULL_SCALE
+    return raw
+
+
+def histogram_test(directory, double, found_at):
+    """A bin flip in frame 2, found at the next update of the bin or at the readout."""
+    first, moved = moved_sets()
+    images = [dark_corner(top_vectors.raw_frame(first, index)[0]) for index in range(4)]
+    images[1] = histogram_frame(first, found_at)
+    write_sets(directory, [first, moved])
+    beats = write_frames(directory, images)
+    segments = [dict(segment_of(first), beats=beats[0]), dict(segment_of(moved), beats=beats[1]),
+                dict(segment_of(first), beats=beats[2] + beats[3])]
+    entries = [first, moved, first, first]
+    results = top.run(segments)
+
+    # The flip goes into the bin of the frame's first pixel
+    bins = stats.luma_bin(results[1]["planes"]["rgb"])
+    flipped = int(bins[0, 0])
+    counts = np.bincount(bins.reshape(-1), minlength=256)
+    hits = np.flatnonzero(bins.reshape(-1) == flipped)
+    if found_at == "update":
+        if len(hits) < 3 or hits[2] // 2 != 1:
+            raise ValueError(f"bin {flipped} is not updated again by the second pair")
+    elif int(bins[0, 1]) != flipped or counts[flipped] != 2:
+        raise ValueError(f"the first pair falls in bins {bins[0, 0]} and {bins[0, 1]}, "
+                         f"with {counts[flipped]} pixels in bin {flipped}")
+    print(f"  bin {flipped} holds {counts[flipped]} pixels of frame 2, pixels {hits[:4].tolist()} "
+          f"first; the flip is found at the {found_at}", flush=True)
+
+    fields = ecc.histogram_flip(found_at)
+    partial = fields.pop("partial_stats")
+    overrides = {1: dict(fields, corrected=0, partial_stats=partial)}
+    params = {"target": HISTOGRAM, "double": int(double), "flip_bit": 0, "fault_bit": FLT_ECC_DATA,
+              "line_blank": LINE_BLANK, "arm_delay": ARM_DELAY, "raises": 1,
+              "readout": int(found_at == "readout"), "hist_bin": flipped,
+              "hist_word": BLOCK_HISTOGRAM_WORD + flipped // BINS_PER_WORD}
+    params.update(moved_params(first, moved))
+    if found_at == "update":
+        # The second pair of colour row 0 updates the bin again
+        params.update({"ref_line": COLOR_IN[0], "ref_pair": 0,
+                       "transit_min": COLOR_IN[2] + COLOR_IN[1] + 1,
+                       "transit_max": COLOR_IN[2] + COLOR_IN[1] + 1 + HISTOGRAM_LATENCY})
+    write_results(directory, results, [decode(entry) for entry in entries], overrides)
+    write_params(directory, params)
+
+
 def campaign_scenarios():
     tests = {}
     for target in range(15):
@@ -441,6 +585,15 @@ def campaign_scenarios():
     # A corrected flip watched well past the 100,000 cycles that the safety
     # monitor allows a detection
     tests["inject_05_single_long"] = lambda d: campaign_test(d, 5, False, hold=LONG_HOLD)
+    for target in QUEUE_TARGETS:
+        for double in (False, True):
+            for held in (False, True):
+                name = f"inject_{target:02d}_{'double' if double else 'single'}{'_held' if held else ''}"
+                tests[name] = lambda d, t=target, x=double, y=held: queue_test(d, t, x, y)
+    for found_at in ("update", "readout"):
+        for double in (False, True):
+            name = f"inject_19_{'double' if double else 'single'}_{found_at}"
+            tests[name] = lambda d, x=double, f=found_at: histogram_test(d, x, f)
     return tests
 
 
@@ -452,19 +605,25 @@ LATENCY_LINE = re.compile(
     r"cycles, so (-?\d+) to (-?\d+) cycles from the read")
 
 
+def raises_fault(name):
+    return "_double" in name or name.startswith("campaign_inject_19_")
+
+
 def summary(log_directory):
     rows = []
-    for path in sorted(glob.glob(os.path.join(log_directory, "campaign_inject_*_double.log"))):
+    for path in sorted(glob.glob(os.path.join(log_directory, "campaign_inject_*.log"))):
+        name = os.path.basename(path)[:-4]
+        if not raises_fault(name):
+            continue
         with open(path) as log:
             text = log.read()
         match = LATENCY_LINE.search(text)
-        name = os.path.basename(path)[:-4]
         if match is None:
             print(f"{name}: no latency line")
             rows.append((name, None))
             continue
         target, measured, low, high, late, early = (int(value) for value in match.groups())
-        print(f"target {target:2d} {NAMES[target]:38s} {measured:4d} cycles after the reference, "
+        print(f"{name}: target {target:2d} {NAMES[target]:38s} {measured:4d} cycles after the reference, "
               f"{late:4d} to {early:4d} from the read")
         rows.append((name, (target, measured, late, early)))
     measured = [row[1] for row in rows if row[1] is not None]

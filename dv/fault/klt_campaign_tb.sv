@@ -12,6 +12,20 @@ module klt_campaign_tb;
   localparam int unsigned GAMMA_ACTIVE = 10;
   localparam int unsigned CORRECTED_OFFSET = 16;
   localparam int unsigned FAULTS_OFFSET = 20;
+  localparam int unsigned FLT_ECC_DATA_BIT = 2;
+  localparam int unsigned RECORD_BEATS = 2;
+
+  // DMA figures of the DMA specification: the AW slice holds two granted
+  // bursts, and the statistics FIFO 32 words
+  localparam int unsigned SLICE_DEPTH = 2;
+  localparam int unsigned STATS_FIFO_WORDS = 32;
+
+  // Injection targets by name
+  localparam int unsigned Y_BURST_QUEUE = 15;
+  localparam int unsigned UV_BURST_QUEUE = 16;
+  localparam int unsigned W_ORDER_QUEUE = 17;
+  localparam int unsigned RESPONSE_ORDER_QUEUE = 18;
+  localparam int unsigned HISTOGRAM_BANK = 19;
 
   logic reference_mark;
 
@@ -84,11 +98,59 @@ module klt_campaign_tb;
     end
   endfunction
 
+  // Beats of the moved statistics block by block word, with the cycle in
+  // which each was taken
+  longint unsigned block_word_taken[int unsigned];
+  logic [39:0] moved_block_base = '0;
+
+  function automatic void take_block(input watch_burst_t burst);
+    if (moved_block_base == '0 || burst.address.addr < moved_block_base ||
+        burst.address.addr >= moved_block_base + 40'h1000)
+      return;
+    for (int beat = 0; beat < int'(burst.address.beats); beat++)
+    block_word_taken[int'((burst.address.addr-moved_block_base)/BEAT_BYTES)+beat] =
+        burst.beat[beat].taken;
+  endfunction
+
   always @(h.written) begin
     watch_burst_t burst;
     while (h.written_q.size() != 0) begin
       burst = h.written_q.pop_front();
       if (burst.record) take_record(h.record_of(burst));
+      else take_block(burst);
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Bursts at the ports, in issue order: the cycle each address was first
+  // shown and taken, its length and address, and the cycle of its response
+
+  longint unsigned issue_shown[$];
+  longint unsigned issue_taken[$];
+  int unsigned issue_beats[$];
+  logic [39:0] issue_address[$];
+  longint unsigned response_taken[$];
+  longint unsigned address_first = 0;
+  bit address_waiting = 0;
+
+  always @(posedge h.clk) begin
+    if (h.rst_n !== 1'b1) begin
+      issue_shown.delete();
+      issue_taken.delete();
+      issue_beats.delete();
+      issue_address.delete();
+      response_taken.delete();
+      address_waiting = 0;
+    end else begin
+      if (h.m_axi_awvalid === 1'b1 && !address_waiting) address_first = h.cycle;
+      if (h.m_axi_awvalid === 1'b1 && h.m_axi_awready === 1'b1) begin
+        issue_shown.push_back(address_first);
+        issue_taken.push_back(h.cycle);
+        issue_beats.push_back(h.m_axi_awlen + 1);
+        issue_address.push_back(h.m_axi_awaddr);
+      end
+      address_waiting = h.m_axi_awvalid === 1'b1 && h.m_axi_awready !== 1'b1;
+      if (h.m_axi_bvalid === 1'b1 && h.m_axi_bready === 1'b1) response_taken.push_back(h.cycle);
     end
   end
 
@@ -303,9 +365,12 @@ module klt_campaign_tb;
   bit double_flip;
   string target_kind;
 
+  // A flip that raises no fault holds the pair low from its arming
   task automatic arm();
+    bit raises;
+    raises = h.params.exists("raises") ? h.param("raises") != 0 : double_flip;
     h.arm_injection(double_flip ? KIND_DOUBLE : KIND_SINGLE, target, h.param("flip_bit"));
-    if (!double_flip) h.safety.expect_low();
+    if (!raises) h.safety.expect_low();
     $display("inject: target %0d %s flip of bit %0d armed at cycle %0d, sensor frame %0d line %0d",
              target, target_kind, h.param("flip_bit"), h.cycle, h.sof_count, h.beat_line);
   endtask
@@ -452,6 +517,357 @@ module klt_campaign_tb;
     end
   endtask
 
+  // ------------------------------------------------------------------
+  // DMA queues and the histogram bank
+
+  task automatic hold_bus();
+    h.mem.aw_drop_percent = 100;
+    h.mem.w_drop_percent  = 100;
+    $display("memory: AWREADY and WREADY held low from cycle %0d", h.cycle);
+  endtask
+
+  task automatic release_bus();
+    $display("memory: released at cycle %0d, sensor frame %0d line %0d", h.cycle, h.sof_count,
+             h.beat_line);
+    h.set_bus_load();
+  endtask
+
+  // Commit set A with its own statistics base or with the moved one
+  task automatic move_block(input bit moved);
+    h.apb.write(REG_STATS_BASE_LO, moved ? h.param("moved_stats_lo") : h.param("stats_base_lo"));
+    h.commit();
+  endtask
+
+  task automatic wait_granted(input logic [31:0] count);
+    logic [31:0] value;
+    longint unsigned started;
+    started = h.cycle;
+    do begin
+      h.apb.read(REG_FRAME_COUNT, value);
+      if (h.cycle - started > RECORD_LIMIT) $fatal(1, "frame %0d was never granted", count);
+    end while (value < count);
+    $display("control: frame %0d granted by cycle %0d", count, h.cycle);
+  endtask
+
+  // Index of the first burst shown on AW after a cycle
+  function automatic int first_shown_after(input longint unsigned from);
+    foreach (issue_shown[index]) if (issue_shown[index] > from) return index;
+    return issue_shown.size();
+  endfunction
+
+  function automatic void print_latency(input string what, input longint measured);
+    $display(
+        "latency: target %0d (%s), pair %0d cycles after the reference, read after 0 to 0 cycles, so %0d to %0d cycles from the read",
+        target, what, measured, measured, measured);
+    if (measured < 0)
+      tb_error($sformatf(
+               "latency: target %0d, the pair rose %0d cycles before %s", target, -measured, what));
+    else if (measured > longint'(PAIR_LIMIT))
+      tb_error($sformatf("latency: target %0d, pair %0d cycles after %s", target, measured, what));
+  endfunction
+
+  // Cycle of the last beat of every sensor line, by SOF number and line
+  longint unsigned line_end[int unsigned];
+
+  always @(posedge h.clk) begin
+    if (h.rst_n === 1'b1 && h.s_axis_tvalid === 1'b1 && h.s_axis_tlast === 1'b1)
+      line_end[(h.s_axis_tuser?h.sof_count+1 : h.sof_count)*4096+h.beat_line] = h.cycle;
+  end
+
+  // A plane burst of frame 2 is closed, and so granted, at the earliest when
+  // the last pair of its colour row has left the colour unit: row r of Y, or
+  // row 2r + 1 for UV row r
+  function automatic longint burst_closed(input int unsigned index);
+    int unsigned row;
+    int unsigned key;
+    for (int uv = 0; uv < 2; uv++) begin
+      if (!in_plane(issue_address[index], uv[0])) continue;
+      row = int'((issue_address[index] - h.scoreboard.plane_base(1, uv[0])) /
+                 h.scoreboard.plane_stride(1, uv[0]));
+      key = 2 * 4096 + h.param("color_rows") + (uv == 0 ? row : 2 * row + 1);
+      if (line_end.exists(key)) return longint'(line_end[key]) + h.param("close_transit");
+    end
+    return -1;
+  endfunction
+
+  // Whether an address lies in the Y (0) or UV (1) plane of frame 2
+  function automatic bit in_plane(input logic [39:0] addr, input bit uv);
+    logic [39:0] base;
+    base = h.scoreboard.plane_base(1, uv);
+    return addr >= base && addr < base + 40'(h.scoreboard.plane_rows(
+        1, uv
+    ) * h.scoreboard.plane_stride(
+        1, uv
+    ));
+  endfunction
+
+  // The earliest port event after which the flipped entry can be read: its
+  // own response for the response order queue, and its grant for the W
+  // order queue. A burst queue entry is read no earlier than the grant of
+  // the entry ahead of it, the plane's last burst shown before the rise. A
+  // grant waits for the address taken two bursts before it, because the AW
+  // slice holds two, and for the closing of the burst's own data.
+  task automatic queue_latency(input longint unsigned armed, input int unsigned flipped);
+    longint rise;
+    longint reference;
+    int ahead;
+    rise = h.first_rise_after(armed);
+    if (rise < 0) begin
+      tb_error($sformatf("latency: target %0d, the fault pair never rose", target));
+      return;
+    end
+    $display("latency: burst %0d is the first issued after the arming", flipped);
+    case (target)
+      RESPONSE_ORDER_QUEUE: begin
+        if (flipped >= response_taken.size()) begin
+          tb_error($sformatf("latency: burst %0d was never answered", flipped));
+          return;
+        end
+        print_latency("response of the first burst issued after the arming",
+                      rise - longint'(response_taken[flipped]));
+      end
+      W_ORDER_QUEUE: begin
+        if (flipped >= issue_address.size()) begin
+          tb_error($sformatf("latency: burst %0d was never issued", flipped));
+          return;
+        end
+        reference = longint'(armed);
+        if (flipped >= SLICE_DEPTH && longint'(issue_taken[flipped-SLICE_DEPTH]) + 1 > reference)
+          reference = longint'(issue_taken[flipped-SLICE_DEPTH]) + 1;
+        if (burst_closed(flipped) > reference) reference = burst_closed(flipped);
+        $display("latency: burst %0d at %h, its entry read at the earliest at cycle %0d", flipped,
+                 issue_address[flipped], reference);
+        print_latency("the earliest read of the flipped entry", rise - reference);
+      end
+      default: begin
+        ahead = -1;
+        foreach (issue_shown[index])
+        if (longint'(issue_shown[index]) <= rise && in_plane(
+                issue_address[index], target == UV_BURST_QUEUE
+            ))
+          ahead = index;
+        if (ahead < int'(SLICE_DEPTH)) begin
+          tb_error($sformatf("latency: target %0d, no burst of the plane ahead of the flip", target
+                   ));
+          return;
+        end
+        if (!reference_seen) begin
+          tb_error("latency: the sensor beat that closes the flipped burst was never sent");
+          return;
+        end
+        reference = longint'(issue_taken[ahead-SLICE_DEPTH]) + 1;
+        $display(
+            "latency: burst %0d at %h is the plane's last before the rise, granted at the earliest at cycle %0d",
+            ahead, issue_address[ahead], reference);
+        if (longint'(reference_cycle) + h.param("close_transit") > reference) begin
+          reference = longint'(reference_cycle) + h.param("close_transit");
+          $display("latency: the flipped burst closes at the earliest at cycle %0d", reference);
+        end
+        print_latency("the earliest read of the flipped entry", rise - reference);
+      end
+    endcase
+  endtask
+
+  // Bursts other than records shown after the rise can only be those that
+  // waited in the AW slice
+  task automatic check_late_bursts(input longint unsigned armed);
+    longint rise;
+    int unsigned late;
+    rise = h.first_rise_after(armed);
+    if (rise < 0) return;
+    late = 0;
+    foreach (issue_shown[index])
+      if (longint'(issue_shown[index]) > rise && issue_beats[index] != RECORD_BEATS) late++;
+    $display("watch: %0d data bursts shown after the pair rose", late);
+    if (late > SLICE_DEPTH)
+      tb_error($sformatf(
+               "%0d data bursts shown after the pair rose, at most %0d can wait in the AW slice",
+               late,
+               SLICE_DEPTH
+               ));
+  endtask
+
+  // Frames after the flip, each sent once the one before is recorded
+  task automatic run_frames_after(input int unsigned first, input int unsigned frames,
+                                  input bit raised);
+    for (int unsigned index = first; index < frames; index++) begin
+      h.send(index);
+      h.wait_records(index + 1, RECORD_LIMIT);
+      if (raised && index == first) h.wait_pair_clear(2000);
+    end
+  endtask
+
+  task automatic check_recovered(input longint unsigned armed);
+    h.wait_status(STATUS_RECOVERING, 1'b0, 100);
+    h.check_faults_exactly(32'd1 << FLT_ECC_DATA_BIT, "after the recovery");
+    h.clear_faults();
+    h.check_no_faults("after the clear");
+    if (h.rises_after(armed) != 1)
+      tb_error($sformatf("the fault pair rose %0d times after the flip", h.rises_after(armed)));
+  endtask
+
+  task automatic check_one_correction(input logic [31:0] start_count);
+    logic [31:0] after;
+    h.apb.read(REG_CORR_COUNT, after);
+    $display("corrected: CORR_COUNT %0d before, %0d after", start_count, after);
+    if (after - start_count != 1)
+      tb_error($sformatf("CORR_COUNT rose by %0d for one corrected entry", after - start_count));
+    h.check_no_faults("after a corrected flip");
+    if (h.rise_cycles.size() != 0) tb_error("the fault pair rose for a corrected flip");
+  endtask
+
+  // Targets 15 to 18: a flip in frame 2 in flight, or with frames 2 and 3
+  // held in the DMA
+  task automatic test_inject_queue();
+    logic [31:0] corrected_before;
+    longint unsigned armed;
+    int unsigned hold_count;
+    int unsigned flipped;
+    int unsigned arm_line;
+    int unsigned release_line;
+    int unsigned recorded;
+    bit held;
+    bit raised;
+    held = h.param("held") != 0;
+    raised = h.param("raises") != 0;
+    arm_line = h.param("arm_line");
+    release_line = h.param("release_line");
+    h.set_bus_load();
+    h.sensor.line_blank = h.param("line_blank");
+    moved_block_base = 40'(h.param("moved_stats_lo"));
+    if (h.params.exists("close_sof")) begin
+      reference_sof  = h.param("close_sof");
+      reference_line = h.param("close_line");
+      reference_pair = h.param("close_pair");
+    end
+    h.bring_up(0);
+    h.send(0);
+    h.wait_records(1, RECORD_LIMIT);
+    move_block(1'b1);
+    h.apb.read(REG_CORR_COUNT, corrected_before);
+    h.rise_cycles.delete();
+
+    if (held) begin
+      // Frame 2 fills the DMA, frame 3 is granted behind it, and the flip is
+      // armed before frame 3's first burst closes
+      hold_bus();
+      hold_count = issue_taken.size();
+      fork
+        begin
+          h.send(1);
+          h.send(2);
+        end
+        begin
+          wait (h.sof_count == 2 && h.beat_line == h.sensor.height);
+          move_block(1'b0);
+          wait (h.sof_count == 3);
+          wait_granted(3);
+          arm();
+          armed = h.cycle;
+          wait (h.sof_count == 3 && h.beat_line == release_line);
+          if (h.scoreboard.records != 1)
+            tb_error($sformatf("%0d records while the bus was held", h.scoreboard.records));
+          release_bus();
+        end
+      join
+      flipped  = hold_count + SLICE_DEPTH;
+      recorded = 3;
+    end else begin
+      fork
+        h.send(1);
+        begin
+          wait (h.sof_count == 2 && h.beat_line == arm_line);
+          h.wait_cycles(h.param("arm_delay"));
+          arm();
+          armed = h.cycle;
+        end
+      join
+      flipped  = first_shown_after(armed);
+      recorded = 2;
+    end
+    h.wait_records(recorded, RECORD_LIMIT);
+    check_applied();
+    if (!held) move_block(1'b0);
+
+    if (raised) begin
+      queue_latency(armed, flipped);
+      check_late_bursts(armed);
+      h.check_fault(FLT_ECC_DATA_BIT);
+      run_frames_after(recorded, h.param("frames"), 1'b1);
+      check_recovered(armed);
+    end else begin
+      run_frames_after(recorded, h.param("frames"), 1'b0);
+      check_one_correction(corrected_before);
+    end
+    h.check_bursts_complete("at the end");
+  endtask
+
+  // A histogram word is read when the word 32 ahead of it has left the
+  // statistics FIFO, so at the earliest when that word was taken on W
+  task automatic readout_latency(input longint unsigned armed);
+    longint rise;
+    int unsigned word;
+    int unsigned ahead;
+    word  = h.param("hist_word");
+    ahead = word - STATS_FIFO_WORDS;
+    rise  = h.first_rise_after(armed);
+    if (rise < 0) begin
+      tb_error("latency: target 19, the fault pair never rose");
+      return;
+    end
+    $display("watch: %0d words of the block written, bin %0d is in block word %0d",
+             block_word_taken.num(), h.param("hist_bin"), word);
+    if (!block_word_taken.exists(ahead)) begin
+      tb_error($sformatf("latency: block word %0d, 32 ahead of the bin, was never written", ahead));
+      return;
+    end
+    print_latency($sformatf("block word %0d taken on W", ahead),
+                  rise - longint'(block_word_taken[ahead]));
+  endtask
+
+  // Target 19: a bin of frame 2 found at its next update or at the readout
+  task automatic test_inject_histogram();
+    longint unsigned armed;
+    bit readout;
+    readout = h.param("readout") != 0;
+    h.set_bus_load();
+    h.sensor.line_blank = h.param("line_blank");
+    moved_block_base = 40'(h.param("moved_stats_lo"));
+    h.bring_up(0);
+    h.send(0);
+    h.wait_records(1, RECORD_LIMIT);
+    move_block(1'b1);
+    h.rise_cycles.delete();
+    if (!readout) begin
+      reference_sof  = 2;
+      reference_line = h.param("ref_line");
+      reference_pair = h.param("ref_pair");
+    end
+
+    // The first pixel of frame 2 takes the flip
+    arm();
+    armed = h.cycle;
+    h.send(1);
+    h.wait_records(2, RECORD_LIMIT);
+    check_applied();
+    move_block(1'b0);
+    if (readout) readout_latency(armed);
+    else
+      report_latency(reference_cycle, armed, $sformatf(
+                     "update of bin %0d by frame 1 line %0d pair %0d",
+                     h.param(
+                         "hist_bin"
+                     ),
+                     reference_line,
+                     reference_pair
+                     ));
+    check_late_bursts(armed);
+    h.check_fault(FLT_ECC_DATA_BIT);
+    run_frames_after(2, 4, 1'b1);
+    check_recovered(armed);
+    h.check_bursts_complete("at the end");
+  endtask
+
   // Targets 0 to 2: a flip in a staging word of the next set
   task automatic test_inject_staging();
     logic [15:0] word;
@@ -481,11 +897,13 @@ module klt_campaign_tb;
     $display("inject: word %h rewritten with %h at cycle %0d", word, value, written);
     check_applied();
 
+    // The scrubber must have found the word within the specification's bound
+    // from the write, so nothing depends on where it happened to be
     if (!double_flip) begin
-      h.wait_cycles(2 * walk + 200);
+      h.wait_until(written + walk);
       h.apb.read(REG_CORR_COUNT, corrected_after);
-      $display("corrected: CORR_COUNT %0d before, %0d after the scrubber passes", corrected_before,
-               corrected_after);
+      $display("corrected: CORR_COUNT %0d before, %0d %0d cycles after the write",
+               corrected_before, corrected_after, walk);
       if (corrected_after - corrected_before != 1)
         tb_error($sformatf(
                  "CORR_COUNT rose by %0d for one corrected staging word",
@@ -542,6 +960,8 @@ module klt_campaign_tb;
       target_kind = double_flip ? "double" : "single";
       $display("campaign: target %0d, %s flip", target, target_kind);
       if (target <= 2) test_inject_staging();
+      else if (target >= Y_BURST_QUEUE && target <= RESPONSE_ORDER_QUEUE) test_inject_queue();
+      else if (target == HISTOGRAM_BANK) test_inject_histogram();
       else test_inject_pipeline();
     end else begin
       case (h.test_name)

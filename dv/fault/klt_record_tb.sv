@@ -11,8 +11,9 @@ module klt_record_tb;
   localparam int unsigned APPLY_LIMIT = 2000;
   localparam int unsigned CORRECTED_OFFSET = 16;
   localparam int unsigned TARGETS = 15;
-  localparam int unsigned REGISTER_WALK = 124;
-  localparam int unsigned TABLE_WALK = 273;
+  localparam int unsigned FLT_COUNTER_BIT = 9;
+  localparam int unsigned COUNTER_TARGETS = 4;
+  localparam int unsigned BIT_FIELD_END = 256;
   localparam int unsigned STATS_BYTES = 4096;
 
   // Injection targets by name
@@ -239,6 +240,11 @@ module klt_record_tb;
     return 32'(arm_bit) | (32'(double_flip) << 1) | (32'(target) << 8) | (32'(bit_index) << 16);
   endfunction
 
+  function automatic logic [31:0] inject_counter(input bit arm_bit, input int unsigned target,
+                                                 input int unsigned bit_index);
+    return 32'(arm_bit) | (32'(KIND_COUNTER) << 1) | (32'(target) << 8) | (32'(bit_index) << 16);
+  endfunction
+
   task automatic arm(input int unsigned target, input bit double_flip,
                      input int unsigned bit_index);
     h.apb.write(REG_INJ_CTRL, inject_word(1'b1, double_flip, target, bit_index));
@@ -270,11 +276,24 @@ module klt_record_tb;
              h.beat_line);
   endtask
 
+  // Cycles from an APB write of a staging word to the scrubber's report, as
+  // the generator gives them from the interface specification
+  function automatic int unsigned scrub_found(input int unsigned target);
+    case (target)
+      WORKING: return h.param("register_found");
+      SHADING_STAGING: return h.param("shading_found");
+      default: return h.param("gamma_found");
+    endcase
+  endfunction
+
   // Rewrite one word with its own value, so that an armed flip lands in it
+  longint unsigned rewritten = 0;
+
   task automatic rewrite(input logic [15:0] addr);
     logic [31:0] value;
     h.apb.read(addr, value);
     h.apb.write(addr, value);
+    rewritten = h.cycle;
     $display("inject: word %h rewritten with %h at cycle %0d", addr, value, h.cycle);
   endtask
 
@@ -481,7 +500,7 @@ module klt_record_tb;
     arm(WORKING, 1'b0, single_bit);
     rewrite(REG_COLOR_CTRL);
     check_applied("at the APB write");
-    h.wait_cycles(2 * REGISTER_WALK + 200);
+    h.wait_until(rewritten + scrub_found(WORKING));
     read_corrected(corrected_now);
     $display("corrected: CORR_COUNT %0d between frames 1 and 2", corrected_now);
     if (corrected_now - corrected_start != 1)
@@ -681,12 +700,12 @@ module klt_record_tb;
         WORKING: begin
           rewrite(REG_COLOR_CTRL);
           check_applied("at the APB write");
-          h.wait_cycles(2 * REGISTER_WALK + 200);
+          h.wait_until(rewritten + scrub_found(target));
         end
         SHADING_STAGING, GAMMA_STAGING: begin
           rewrite(target == SHADING_STAGING ? REG_SHADING_WORD : REG_GAMMA_BASE);
           check_applied("at the APB write");
-          h.wait_cycles(2 * TABLE_WALK + 200);
+          h.wait_until(rewritten + scrub_found(target));
         end
         SHADING_ACTIVE, GAMMA_ACTIVE: begin
           h.commit();
@@ -737,6 +756,95 @@ module klt_record_tb;
   endtask
 
   // ------------------------------------------------------------------
+  // Counter upsets: BIT past the counter refused, the highest BIT applied
+
+  function automatic int unsigned counter_width(input int unsigned target);
+    return target < 2 ? h.param("frame_counter_bits") : h.param("line_counter_bits");
+  endfunction
+
+  task automatic test_counter_range();
+    logic [31:0] previous;
+    logic [31:0] value;
+    longint unsigned armed;
+    int unsigned refused;
+    int unsigned frame;
+    int unsigned upset_line;
+    upset_line = h.param("upset_line");
+    h.set_bus_load();
+    h.bring_up(0);
+
+    // Every BIT from the width of the counter to 255, with the block idle
+    refused = 0;
+    for (int unsigned target = 0; target < COUNTER_TARGETS; target++) begin
+      previous = inject_counter(1'b0, target, counter_width(target) - 1);
+      h.apb.write(REG_INJ_CTRL, previous);
+      for (
+          int unsigned bit_index = counter_width(target); bit_index < BIT_FIELD_END; bit_index++
+      ) begin
+        h.apb.expect_error(1'b1, REG_INJ_CTRL, inject_counter(1'b1, target, bit_index), 4'hF);
+        h.apb.read(REG_INJ_CTRL, value);
+        refused++;
+        if (value != previous)
+          tb_error($sformatf(
+                   "counter %0d, BIT %0d: INJ_CTRL reads %h after the refused write, expected %h",
+                   target,
+                   bit_index,
+                   value,
+                   previous
+                   ));
+      end
+      $display("range: counter %0d (%0d bits), BIT %0d to %0d refused", target, counter_width(
+               target), counter_width(target), BIT_FIELD_END - 1);
+    end
+    h.apb.write(REG_INJ_CTRL, 32'd0);
+    $display("range: %0d refused writes, %0d APB errors seen", refused, h.apb.errors_seen);
+
+    // Nothing may have been upset
+    h.send(0);
+    h.wait_records(1, RECORD_LIMIT);
+    h.check_no_faults("after the refused writes");
+
+    // The highest BIT of each counter in a frame in flight, then a clean frame
+    frame = 1;
+    for (int unsigned target = 0; target < COUNTER_TARGETS; target++) begin
+      fork
+        h.send(frame);
+        begin
+          wait (h.sof_count == frame + 1 && h.beat_line == upset_line);
+          value = inject_counter(1'b1, target, counter_width(target) - 1);
+          h.apb.write(REG_INJ_CTRL, value);
+          armed = h.cycle;
+          h.apb.read(REG_INJ_CTRL, previous);
+          $display("upset: counter %0d BIT %0d written at cycle %0d, INJ_CTRL reads %h", target,
+                   counter_width(target) - 1, armed, previous);
+          if (previous != value && previous != (value & ~32'd1))
+            tb_error($sformatf("INJ_CTRL reads %h after the write of %h", previous, value));
+        end
+      join
+      h.wait_records(frame + 1, RECORD_LIMIT);
+      h.apb.read(REG_INJ_CTRL, value);
+      if (value[0])
+        tb_error($sformatf("counter %0d: INJ_CTRL %h, the upset was not applied", target, value));
+      h.check_fault(FLT_COUNTER_BIT);
+      if (h.rises_after(armed) != 1)
+        tb_error($sformatf(
+                 "counter %0d: the fault pair rose %0d times", target, h.rises_after(armed)));
+      h.wait_status(STATUS_RECOVERING, 1'b0, 1000);
+      h.send(frame + 1);
+      h.wait_records(frame + 2, RECORD_LIMIT);
+      h.wait_pair_clear(2000);
+      h.check_faults_exactly(32'd1 << FLT_COUNTER_BIT, $sformatf(
+                             "after the upset of counter %0d", target));
+      h.clear_faults();
+      frame += 2;
+    end
+    h.apb.read(REG_FRAME_COUNT, value);
+    $display("range: FRAME_COUNT %0d after %0d frames", value, frame);
+    if (value != frame) tb_error($sformatf("FRAME_COUNT %0d after %0d frames", value, frame));
+    h.check_no_faults("at the end");
+  endtask
+
+  // ------------------------------------------------------------------
 
   initial begin
     h.watch_writes = 1;
@@ -746,6 +854,7 @@ module klt_record_tb;
       "fifo_double": test_fifo_double();
       "corrections": test_corrections();
       "inject_range": test_inject_range();
+      "counter_range": test_counter_range();
       default: $fatal(1, "unknown test %s", h.test_name);
     endcase
     h.end_test();

@@ -56,7 +56,14 @@ def images(count):
     return [campaign.dark_corner(top_vectors.raw_frame(first, index % 4)[0]) for index in range(count)]
 
 
+# Fault bit of a counter mismatch, and the sensor line of a counter upset
+FLT_COUNTER = 9
+UPSET_LINE = 6
+
+
 def write_params(directory, params):
+    params = dict(params, register_found=campaign.REGISTER_SCRUB_FOUND,
+                  shading_found=campaign.SHADING_SCRUB_FOUND, gamma_found=campaign.GAMMA_SCRUB_FOUND)
     with open(os.path.join(directory, "record.txt"), "w") as out:
         for key, value in params.items():
             out.write(f"{key} {int(value)}\n")
@@ -177,10 +184,36 @@ def inject_range(directory):
                                       "doubles": len(RANGE_DOUBLE_APPLIED)})
 
 
+def counter_range(directory):
+    """Refused counter upsets, then the highest BIT of each counter copy.
+
+    Frame 1 runs after the refused writes. Each counter is upset in the
+    frame after (2, 4, 6, 8), which the recovery aborts, and the next frame
+    runs clean.
+    """
+    first, _ = campaign.campaign_sets()
+    campaign.write_sets(directory, [first])
+    count = 1 + 2 * len(ecc.COUNTER_WIDTHS)
+    beats = campaign.write_frames(directory, images(count))
+    results = campaign.top.run([dict(campaign.segment_of(first),
+                                     beats=[beat for frame in beats for beat in frame])])
+    overrides = {}
+    for target in sorted(ecc.COUNTER_WIDTHS):
+        overrides[1 + 2 * target] = {"aborted": True,
+                                     "status": campaign.dma.ST_ABORTED | campaign.dma.ST_RECOVERY,
+                                     "faults": 1 << FLT_COUNTER, "corrected": 0}
+        print(f"  counter {target}: {ecc.COUNTER_WIDTHS[target]} bits, highest BIT "
+              f"{ecc.highest_counter_bit(target)}, upset in frame {2 + 2 * target}", flush=True)
+    campaign.write_results(directory, results, [campaign.decode(first)] * len(results), overrides)
+    write_params(directory, {"frame_counter_bits": ecc.COUNTER_WIDTHS[0],
+                             "line_counter_bits": ecc.COUNTER_WIDTHS[2], "upset_line": UPSET_LINE})
+
+
 def scenarios():
     tests = {f"fifo_double_{plane}": (lambda d, p=plane: fifo_double(d, p)) for plane in FIFO_TARGETS}
     tests["corrections"] = corrections
     tests["inject_range"] = inject_range
+    tests["counter_range"] = counter_range
     return tests
 
 

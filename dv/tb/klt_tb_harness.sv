@@ -725,6 +725,18 @@ module klt_tb_harness
       tb_error($sformatf("TEST_DROPPED is %0d, expected %0d", dropped, expected));
   endtask
 
+  // Every address taken must have had its beats and its response
+  task automatic check_bursts_complete(input string when);
+    $display("axi: %0d bursts, %0d beats and %0d responses %s", mem.aw_count, mem.w_count,
+             mem.b_count, when);
+    if (mem.address_q.size() != 0)
+      tb_error($sformatf("axi: %0d bursts still wait for beats %s", mem.address_q.size(), when));
+    if (mem.beat_q.size() != 0)
+      tb_error($sformatf("axi: %0d beats without an address %s", mem.beat_q.size(), when));
+    if (mem.outstanding != 0)
+      tb_error($sformatf("axi: %0d bursts still wait for a response %s", mem.outstanding, when));
+  endtask
+
   function automatic logic [39:0] last_plane_byte(input int unsigned slot, input bit uv);
     return scoreboard.plane_base(slot, uv) +
         40'((scoreboard.plane_rows(slot, uv) - 1) * scoreboard.plane_stride(slot, uv) +

@@ -6,7 +6,13 @@ FLT_ECC_DATA = 1 << 2
 
 # Stores read by the DMA; their corrections belong to the frame whose data
 # the word carries
-DMA_STORES = frozenset({"y_fifo", "uv_fifo", "stats_fifo", "w_order", "b_order", "zone_readout"})
+DMA_STORES = frozenset({
+    "y_fifo", "uv_fifo", "stats_fifo", "y_burst", "uv_burst", "w_order", "b_order", "zone_readout",
+})
+
+# DMA queues whose entries describe bursts; a double-bit error in one names
+# no frame
+QUEUE_STORES = frozenset({"y_burst", "uv_burst", "w_order", "b_order"})
 
 # Stores on the pixel and register side; their corrections belong to the
 # frame in the pixel units, or to the next frame granted
@@ -33,13 +39,26 @@ TARGETS = {
     12: ("uv_fifo", 72),
     13: ("zone_bank", 72),
     14: ("stats_fifo", 72),
+    15: ("y_burst", 49),
+    16: ("uv_burst", 49),
+    17: ("w_order", 16),
+    18: ("b_order", 11),
+    19: ("histogram", 34),
 }
+
+# Counter upset targets of INJ_CTRL kind 2: counter width in bits
+COUNTER_WIDTHS = {0: 32, 1: 32, 2: 12, 3: 12}
 
 
 def highest_bit(target, double):
     """Highest BIT that INJ_CTRL accepts for a target (BIT + 1 is flipped too when double)."""
     width = TARGETS[target][1]
     return width - 2 if double else width - 1
+
+
+def highest_counter_bit(target):
+    """Highest BIT that INJ_CTRL accepts for a counter upset of a target."""
+    return COUNTER_WIDTHS[target] - 1
 
 
 def owner(store, data_frame=None, pixel_frame=None, next_grant=None):
@@ -90,3 +109,37 @@ def dma_double(store):
         raise ValueError(f"{store} is not a DMA data FIFO")
     return {"aborted": True, "status": dma.ST_ABORTED | dma.ST_RECOVERY, "faults": FLT_ECC_DATA,
             "corrected": 0}
+
+
+def queue_double(held):
+    """Record fields of each frame held in the DMA when a queue entry fails its check.
+
+    held maps the frame count of every frame held in the DMA to True when its
+    record burst has already been issued. Every frame whose record burst is
+    still to come is aborted with the recovery bit and ECC_DATA. A frame whose
+    record was issued keeps it, with the same bits added while its beats are
+    still to be sent, which a port cannot order against the error, so it is
+    returned as None.
+    """
+    fields = {}
+    for frame, issued in held.items():
+        if issued:
+            fields[frame] = None
+        else:
+            fields[frame] = {"aborted": True, "status": dma.ST_ABORTED | dma.ST_RECOVERY,
+                             "faults": FLT_ECC_DATA}
+    return fields
+
+
+def histogram_flip(found_at):
+    """Record fields of the frame whose histogram bin failed a parity check.
+
+    A single flip fails a check as a double flip does. Found at an update, the
+    recovery aborts the frame and no block is written. Found at the readout,
+    the block stops at the bin's word and the record is marked as for a zone
+    word, so the block may be cut short.
+    """
+    if found_at not in ("update", "readout"):
+        raise ValueError(f"a histogram check is made at an update or at the readout, not {found_at}")
+    return {"aborted": True, "status": dma.ST_ABORTED | dma.ST_RECOVERY, "faults": FLT_ECC_DATA,
+            "partial_stats": found_at == "readout"}

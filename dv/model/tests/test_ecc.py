@@ -38,7 +38,18 @@ except ValueError:
 checker.check(ecc.highest_bit(0, False) == 38 and ecc.highest_bit(0, True) == 37, "working register")
 checker.check(ecc.highest_bit(7, False) == 95 and ecc.highest_bit(8, True) == 28, "pass-2 and chroma")
 checker.check(all(ecc.highest_bit(target, False) == 71 for target in (11, 12, 13, 14)), "DMA stores")
-checker.check(sorted(ecc.TARGETS) == list(range(15)), "every target listed")
+checker.check(ecc.highest_bit(15, False) == 48 and ecc.highest_bit(16, True) == 47, "burst queues")
+checker.check(ecc.highest_bit(17, False) == 15 and ecc.highest_bit(18, True) == 9, "order queues")
+checker.check(ecc.highest_bit(19, False) == 33, "histogram bin with its parity")
+checker.check(sorted(ecc.TARGETS) == list(range(20)), "every target listed")
+
+# Counter upsets reach bit 31 of a frame counter and bit 11 of a line counter
+checker.check([ecc.highest_counter_bit(target) for target in range(4)] == [31, 31, 11, 11],
+              "counter widths")
+
+# Queue corrections follow the burst's frame
+checker.check(ecc.owner("y_burst", data_frame=3, pixel_frame=4) == 3, "Y burst queue entry of frame 3")
+checker.check(ecc.owner("b_order", data_frame=2, pixel_frame=3) == 2, "response order entry of frame 2")
 
 # A double-bit error in a DMA FIFO word marks its frame
 fields = ecc.dma_double("uv_fifo")
@@ -49,5 +60,20 @@ try:
     checker.check(False, "an order FIFO carries no data")
 except ValueError:
     checker.check(True, "an order FIFO carries no data")
+
+# A damaged queue entry aborts every frame whose record burst is still to come
+fields = ecc.queue_double({2: False, 3: False})
+checker.check(all(fields[frame]["status"] == dma.ST_ABORTED | dma.ST_RECOVERY
+                  and fields[frame]["faults"] == 1 << 2 for frame in (2, 3)), "both held frames aborted")
+checker.check(ecc.queue_double({2: True, 3: False})[2] is None, "an issued record is kept")
+
+# A histogram bin fails its check at the update or at the readout
+checker.check(not ecc.histogram_flip("update")["partial_stats"], "no block after an update error")
+checker.check(ecc.histogram_flip("readout")["partial_stats"], "block cut short at the readout")
+try:
+    ecc.histogram_flip("scrub")
+    checker.check(False, "a histogram check outside the update and readout refused")
+except ValueError:
+    checker.check(True, "a histogram check outside the update and readout refused")
 
 checker.finish()
