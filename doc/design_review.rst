@@ -302,13 +302,19 @@ the word.
        burst length, source or frame tag untrusted, and a correction in the
        record burst's own entries came after the record was fixed.
      - high
-     - An error in a queue entry is charged to the frame named by the
-       entry's slot field, which is aborted as for SLVERR. A correction in
-       the response-order entry of a record burst counts in the next
-       frame's record, and an error there marks no record, because the
-       record is already written. A double flip that changes the slot field
-       itself is listed in :doc:`known_issues`.
-     - ``dma_ecc_owner``, ``dma_ecc_split``
+     - An entry that fails its check names no frame, so every frame held in
+       the DMA whose record burst has not been issued is aborted with the
+       recovery bit and ``ECC_DATA``. The W engine and the response side
+       take the source, length and slot of every issued burst from a
+       ledger with its own parity, so each issued burst still gets exactly
+       its beats. A correction in the response-order entry of a record
+       burst counts in the next frame's record, and an error there leaves
+       that record as written and aborts the frames behind it. The four
+       queues are injection targets.
+     - ``dma_queue_y_burst``, ``dma_queue_uv_burst``,
+       ``dma_queue_w_order``, ``dma_queue_b_order``, ``dma_ecc_owner``,
+       ``dma_ecc_split``, ``campaign_inject_15`` to ``_18`` (single and
+       double, in flight and with two frames held), the DMA proofs
    * - 29
      - A correction in the statistics readout reached the frame in flight
        through the fault collector and the owning frame's record through

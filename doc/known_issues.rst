@@ -67,17 +67,13 @@ Weaknesses
   from a port-visible reference (worst 5 cycles after the latest documented
   read, for the chroma row).
 * The injection campaign cannot place the scrubber from the ports, so for a
-  working-register flip it bounds the latency only to 119 cycles after the
-  APB write, and for the colour-difference pass-2 buffer to 30 cycles,
-  because the depth of pass 1 is not documented to the cycle.
+  working-register or table staging flip it bounds the latency only by the
+  scrub lap of the interface specification plus the pair's 16 cycles, and
+  for the colour-difference pass-2 buffer to 30 cycles, because the depth of
+  pass 1 is not documented to the cycle.
 * The register block registers its address decode in the APB setup phase,
   so a master that skips the setup phase would get the decode of the
   previous address. APB4 always has a setup phase.
-* The injection campaign gives the register scrubber 124 cycles a lap
-  (``staging_walk``), but a lap now takes at least 248 cycles, so
-  ``campaign_inject_00_double`` passes only because of where the scrubber
-  happens to be. The table scrubbers take 273 cycles a lap for shading and
-  256 for gamma, inside the 273 that the campaign gives them.
 * ``tb_regs`` and the fault testbench reach the register RAM contents by
   the generate path of the RAM wrapper's macro
   (``g_macros.g_row[0].g_column[0].u_macro.mem``), kept in one macro at the
@@ -89,8 +85,6 @@ Weaknesses
   handshakes change at the edge and are not covered.
 * A stage pass write-back that meets a host read, where the pass must read
   a slot again, is checked in one case only.
-* A counter upset (``KIND`` 2) of a line counter copy uses ``BIT[3:0]``, so a
-  value of 12 to 15 flips nothing, and the register block accepts it.
 * The frame in flight is lost with an abort. Only the frame behind the
   second SOF after a fault is checked bit-exact.
 * The pipeline takes a frame only after the previous one has drained, and
@@ -102,28 +96,25 @@ Weaknesses
   the minimum blanking of the interface specification. None of them limits
   the 4400x2250 timing (elastic-buffer peak 45 of 1,024 pairs, ``make
   perf``).
-* The histogram banks are held in flops without ECC, the stated exception
-  of the architecture, because a read-modify-write of two data-dependent
-  bins every cycle cannot be served by a single-port RAM.
+* The histogram banks are held in flops, the stated exception of the
+  architecture, because a read-modify-write of two data-dependent bins every
+  cycle cannot be served by a single-port RAM. Each bin carries two parity
+  bits instead of SECDED, so every flip is found and none is corrected: a
+  single upset in a bin costs the frame through a recovery. The parity and
+  its injection grew the statistics unit from 98,151 to 141,653 cells
+  (``make size U=stats``).
 * Zone words are not scrubbed, so a zone word with a double-bit error
   reports it at every read until the bank is written again.
-* A double-bit error in a burst queue, W order or response order entry is
-  given to the frame named by the entry's slot field as read. A double flip
-  in that field marks the other frame, so the record of the damaged frame
-  can come out without the aborted bit, and one in the source or length
-  field sends a wrong burst on W before the recovery. The fault is raised
-  and the recovery follows in every case, but this is a known case of a
-  record that can describe a damaged frame as good, so release 1.0 is not
-  claimed while it stands. Aborting every frame in the DMA on such an error
-  and finishing the bursts from a copy of their length outside the queue
-  would close it. The unit tests flip only check bits of these entries.
-* The response-order entry of a record burst is read after that record has
-  been written. Its correction is counted in the next frame's record, and
-  its double-bit error marks no record, although the recovery follows.
-* No injection target reaches the burst queues or the W order and response
-  order queues, so only the DMA unit testbench flips their entries (by
-  forcing the queues' ``inject`` ports), and the injection campaign does
-  not cover them.
+* After a W order entry that fails its check is skipped for a burst that
+  was dropped and never issued, the later bursts of the aborted frames may
+  carry data shifted by that burst's words, with exact beat counts. Those
+  frames' records are aborted, so no record describes that data as good.
+* A queue entry that fails its check between the two beats of a record
+  leaves beat 0 (with the status word) as sent and adds ``ECC_DATA`` to
+  beat 1, as the interface specification allows. That frame's planes and
+  block were all written and answered before its record was issued.
+* The parity of the DMA's issued burst ledger is not an injection target,
+  so no simulation takes its error path. The DMA proofs leave its flag free.
 * A flip that lands in a
   line buffer just before a flush, or in a shading grid word on a row that
   the frame never reaches, is never read through the pixel path.
@@ -132,9 +123,10 @@ Weaknesses
   short-block job counts statistics and record beats on W, and it runs at
   16x2 frames with fixed addresses, so a full 256-word block and the page
   cuts of a free base are checked by simulation and the concurrent checks
-  only. The W engine's beat counts start at the W order queue's output, so
-  the queue itself is covered by the FIFO checks and the SECDED proofs, the
-  latter only at 32 and 56 data bits.
+  only. The W engine's beat counts are taken as it starts each burst, from
+  the W order entry or from the ledger, so the queues themselves are covered
+  by the FIFO checks and the SECDED proofs, the latter only at 32 and 56
+  data bits.
 * The gate-level run cannot measure the elastic-buffer peak, because the
   flat netlist has no ``u_ingress.held`` and the occupancy is not visible at
   the ports, so it prints the peak as not measured, as seen on the netlist
