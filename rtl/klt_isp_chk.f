@@ -23,3 +23,5 @@ rtl/regs/klt_regs_chk.sv
 rtl/regs/klt_regs_bind.sv
 rtl/safety/klt_safety_chk.sv
 rtl/safety/klt_safety_bind.sv
+rtl/klt_isp_chk.sv
+rtl/klt_isp_bind.sv

@@ -20,4 +20,8 @@ module klt_fifo_chk (
   assert property (@(posedge clk) disable iff (rst) !(pop && empty))
   else $error("FIFO pop while empty");
 
+  // Every instance filled at least once
+  c_full :
+  cover property (@(posedge clk) disable iff (rst) full);
+
 endmodule

@@ -236,4 +236,28 @@ module klt_ingress_chk
   ))
   else $error("TEST_DROPPED fell");
 
+  // Malformation kinds at the buffer head
+  c_early_sof :
+  cover property (@(posedge clk) disable iff (rst || restart) head_early_sof);
+  c_line_long :
+  cover property (@(posedge clk) disable iff (rst || restart)
+      head_judged && !head_half && pixels_before >= width);
+  c_lane0_beat :
+  cover property (@(posedge clk) disable iff (rst || restart) head_judged && head_half);
+  c_short_eol :
+  cover property (@(posedge clk) disable iff (rst || restart)
+      head_judged && !head_half && head_eol && pixels_before < width &&
+      pixels_before + WIDTH_W'(2) != width);
+
+  // Beats past the last line wait for SOF and are dropped silently
+  c_stray_beat :
+  cover property (@(posedge clk) disable iff (rst || restart)
+      head_leave && !head_sof && !frame_active_q && !test_running);
+
+  // Elastic buffer at its limit, then past it
+  c_buffer_full :
+  cover property (@(posedge clk) disable iff (rst) held == FULL);
+  c_overflow :
+  cover property (@(posedge clk) disable iff (rst) overflow);
+
 endmodule

@@ -23,7 +23,18 @@ module klt_regs_chk
     input cfg_t cfg_out,
     input logic shd_valid,
     input logic gam_valid,
-    input logic table_idle
+    input logic table_idle,
+    input logic host_write_walked,
+    input logic write_back_stalled,
+    input logic host_meets_pass,
+    input logic pass_waits_step,
+    input logic grant_meets_scrub,
+    input logic repair_meets_scrub,
+    input logic host_meets_table_scrub,
+    input logic host_write_table_scrubbed,
+    input logic host_waits_table_pass,
+    input logic repair_during_commit,
+    input logic commit_during_repair
 );
 
   // Transfers only inside an access, and none after a reset edge
@@ -71,5 +82,29 @@ module klt_regs_chk
 
   // Table ports are driven only by a pass
   assert property (@(posedge clk) disable iff (rst) (shd_valid || gam_valid) |-> !table_idle);
+
+  // Requests that meet on one word or port
+  c_host_write_walked :
+  cover property (@(posedge clk) disable iff (rst) host_write_walked);
+  c_write_back_stalled :
+  cover property (@(posedge clk) disable iff (rst) write_back_stalled);
+  c_host_meets_pass :
+  cover property (@(posedge clk) disable iff (rst) host_meets_pass);
+  c_pass_waits_step :
+  cover property (@(posedge clk) disable iff (rst) pass_waits_step);
+  c_grant_meets_scrub :
+  cover property (@(posedge clk) disable iff (rst) grant_meets_scrub);
+  c_repair_meets_scrub :
+  cover property (@(posedge clk) disable iff (rst) repair_meets_scrub);
+  c_host_meets_table_scrub :
+  cover property (@(posedge clk) disable iff (rst) host_meets_table_scrub);
+  c_host_write_table_scrubbed :
+  cover property (@(posedge clk) disable iff (rst) host_write_table_scrubbed);
+  c_host_waits_table_pass :
+  cover property (@(posedge clk) disable iff (rst) host_waits_table_pass);
+  c_repair_during_commit :
+  cover property (@(posedge clk) disable iff (rst) repair_during_commit);
+  c_commit_during_repair :
+  cover property (@(posedge clk) disable iff (rst) commit_during_repair);
 
 endmodule

@@ -29,7 +29,17 @@ module klt_safety_chk
     input logic               test_start,
     input logic               desc_test,
     input logic               end_frame,
-    input logic               status_push
+    input logic               status_push,
+    input logic [        1:0] run_state,
+    input logic               recovery_start,
+    input logic               repair_done,
+    input logic [FAULT_W-1:0] fault_clear,
+    input logic [        4:0] irq_set,
+    input logic [        4:0] irq_clear,
+    input logic               pipe_corrected,
+    input logic               counter_inject,
+    input logic [        7:0] inj_target,
+    input logic               forced_timeout
 );
 
   // Rails differ out of reset and show fault in reset
@@ -108,5 +118,65 @@ module klt_safety_chk
   a_wdg_only :
   assert property (@(posedge clk) disable iff (rst) wdg_fault |-> wdg_early || wdg_late)
   else $error("watchdog fault without a missed window");
+
+  localparam int unsigned FAULT_BITS = FLT_TEST_FRAME + 1;
+  localparam logic [1:0] STATE_STOPPED = 2'd0;
+  localparam logic [1:0] STATE_RUNNING = 2'd1;
+  localparam logic [1:0] STATE_STOPPING = 2'd2;
+
+  // Every fault status bit raised
+  for (genvar index = 0; index < FAULT_BITS; index++) begin : g_fault
+    c_fault_raised :
+    cover property (@(posedge clk) disable iff (rst) detect[index]);
+  end
+
+  // Counter upsets of every copy, and a forced timeout
+  for (genvar target = 0; target < 4; target++) begin : g_counter
+    c_counter_upset :
+    cover property (@(posedge clk) disable iff (rst) counter_inject && inj_target == 8'(target));
+  end
+
+  c_forced_timeout :
+  cover property (@(posedge clk) disable iff (rst) forced_timeout);
+
+  // Watchdog serviced early, late and in its window
+  c_wdg_early :
+  cover property (@(posedge clk) disable iff (rst) wdg_early);
+  c_wdg_late :
+  cover property (@(posedge clk) disable iff (rst) wdg_late);
+  c_wdg_inside :
+  cover property (@(posedge clk) disable iff (rst)
+      wdg_enable && wdg_service && wdg_count_q >= wdg_open);
+
+  // Keep the run state at the start of each recovery
+  logic [1:0] recovery_from_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) recovery_from_q <= STATE_STOPPED;
+    else if (recovery_start) recovery_from_q <= run_state;
+  end
+
+  // Recovery started from each run state and ended
+  c_recovery_stopped :
+  cover property (@(posedge clk) disable iff (rst)
+      recovering && repair_done && recovery_from_q == STATE_STOPPED);
+  c_recovery_running :
+  cover property (@(posedge clk) disable iff (rst)
+      recovering && repair_done && recovery_from_q == STATE_RUNNING);
+  c_recovery_stopping :
+  cover property (@(posedge clk) disable iff (rst)
+      recovering && repair_done && recovery_from_q == STATE_STOPPING);
+
+  // Requests that meet in one cycle
+  c_fault_clear_meets_fault :
+  cover property (@(posedge clk) disable iff (rst) |(fault_clear & detect));
+  c_irq_clear_meets_set :
+  cover property (@(posedge clk) disable iff (rst) |(irq_clear & irq_set));
+  c_two_faults :
+  cover property (@(posedge clk) disable iff (rst) $countones(detect) > 1);
+  c_correction_at_grant :
+  cover property (@(posedge clk) disable iff (rst) pipe_corrected && grant);
+  c_correction_at_frame_end :
+  cover property (@(posedge clk) disable iff (rst) pipe_corrected && end_frame);
 
 endmodule
