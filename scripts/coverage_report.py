@@ -96,16 +96,121 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
+CHECKER_RE = re.compile(r"^u_\w+_chk$")
+HARNESS_RE = re.compile(r"^\w+\.h\.dut(\.|$)")
+
+
+def split_scope(path, label, hierarchy):
+    # Name a cover point by its file and generate scope, and its instance by
+    # the scope of the checker, with the top-level harness shown as klt_isp
+    text = hierarchy.replace("__BRA__", "[").replace("__KET__", "]").replace("__DOT__", ".")
+    parts = text.split(".")
+    marks = [index for index, part in enumerate(parts) if CHECKER_RE.match(part)]
+    if marks:
+        inner = parts[marks[-1] + 1:]
+        outer = ".".join(parts[:marks[-1]])
+    else:
+        inner = [label]
+        outer = ".".join(parts[:-1])
+    if not inner or inner[-1] != label:
+        inner = [label]
+    outer = HARNESS_RE.sub(lambda match: "klt_isp" + match.group(1), outer)
+    return f"{path}:{'.'.join(inner)}", outer
+
+
+def cover_points(hits, sources):
+    # Sum each point over its tests, and keep the counts per instance
+    points = defaultdict(int)
+    per_instance = defaultdict(lambda: defaultdict(int))
+    for (path, label, hierarchy), count in hits.items():
+        if path not in sources and not path.startswith("dv/"):
+            continue
+        name, scope = split_scope(path, label, hierarchy)
+        points[name] += count
+        per_instance[name][scope] += count
+    return points, per_instance
+
+
+def read_cover_exclusions(path):
+    # One point, or point@instance, and its reason on each line
+    entries = {}
+    if not os.path.isfile(path):
+        return entries
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.strip()
+            if not line or line.startswith("#"):
+                continue
+            match = re.match(r"^(\S+)\s+(\S.*)$", line)
+            if not match:
+                sys.exit(f"FAIL: {path}:{number}: unparsed cover exclusion '{line}'")
+            entries[match.group(1)] = {"reason": match.group(2), "where": number, "used": False}
+    return entries
+
+
+def cover_report(points, per_instance, entries):
+    lines = []
+    merged = [name for name in points if any("*" in scope for scope in per_instance[name])]
+    if merged:
+        lines.append("FAIL: cover points merged over instances, so the model was built "
+                     "without --coverage-per-instance")
+    missed = []
+    for name in sorted(points):
+        count = points[name]
+        entry = entries.get(name)
+        if entry:
+            entry["used"] = True
+        state = f"hit {count}" if count else "MISSED"
+        if not count and entry:
+            state = f"excluded: {entry['reason']}"
+        elif not count:
+            missed.append(name)
+        lines.append(f"  {name} {state}")
+
+        # List the instances inside the block of a point bound to several
+        instances = sorted(scope for scope in per_instance[name] if scope.startswith("klt_isp."))
+        if len(instances) > 1:
+            for scope in instances:
+                hit = per_instance[name][scope]
+                key = f"{name}@{scope}"
+                inside = entries.get(key)
+                if inside:
+                    inside["used"] = True
+                text = f"hit {hit}" if hit else "MISSED"
+                if not hit and inside:
+                    text = f"excluded: {inside['reason']}"
+                elif not hit:
+                    missed.append(key)
+                lines.append(f"      {scope} {text}")
+    hit = sum(1 for count in points.values() if count)
+    header = [f"cover points: {hit} hit, {len(points) - hit} missed, {len(points)} in all"]
+    for name, entry in sorted(entries.items()):
+        point, _, scope = name.partition("@")
+        count = per_instance.get(point, {}).get(scope, 0) if scope else points.get(point, 0)
+        if not entry["used"]:
+            lines.append(f"FAIL: cover exclusion on line {entry['where']} matches no point ({name})")
+        elif count:
+            lines.append(f"FAIL: cover exclusion on line {entry['where']} names a point that "
+                         f"was hit ({name}); remove it")
+    for name in missed:
+        lines.append(f"FAIL: cover point {name} was not hit")
+    return header + lines
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", action="append", default=[])
     parser.add_argument("--inventory", required=True)
     parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--cover-exclusions")
     parser.add_argument("--design", required=True)
     parser.add_argument("--checkers", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--target", type=float, required=True)
     options = parser.parse_args()
+    if options.cover_exclusions is None:
+        options.cover_exclusions = os.path.join(os.path.dirname(options.exclusions),
+                                                "cover_exclusions.txt")
     failed = False
 
     design = set(read_list(options.design))
@@ -149,9 +254,12 @@ def main():
     # Sum each point over its instances and parameter sets
     counts = defaultdict(int)
     spans = {}
+    cover_hits = defaultdict(int)
     for fields, count in read_data(merged):
         path = os.path.normpath(fields["f"])
         kind = fields.get("page", "").split("/")[0]
+        if kind == "v_user":
+            cover_hits[(path, fields.get("o", ""), fields.get("h", ""))] += count
         key = (kind, path, int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
         counts[key] += count
         spans[key] = span_lines(fields)
@@ -159,13 +267,10 @@ def main():
     # Count design lines and branches outside the exclusions
     line_state = {}
     branches = defaultdict(lambda: [0, 0])
-    user = []
     missed_branches = []
     for key, count in counts.items():
         kind, path, line, _, comment = key
         if kind == "v_user":
-            if path in design or path in checkers or path.startswith("dv/"):
-                user.append((path, line, comment, count))
             continue
         if path not in design:
             continue
@@ -229,13 +334,12 @@ def main():
                       f"{percent(line_hit, line_total):>7.1f} {branch_hit:>7}/{branch_total:<7} "
                       f"{percent(branch_hit, branch_total):>8.1f}")
 
-    # List the cover points of the testbenches and checkers
+    # List the cover points of the testbenches and checkers, per instance
+    points, per_instance = cover_points(cover_hits, design | checkers)
+    cover_entries = read_cover_exclusions(options.cover_exclusions)
     report.append("")
-    report.append(f"cover points: {sum(1 for p in user if p[3])} hit, "
-                  f"{sum(1 for p in user if not p[3])} missed")
-    for path, line, comment, count in sorted(user):
-        state = f"hit {count}" if count else "MISSED"
-        report.append(f"  {path}:{line} {comment} {state}")
+    report += cover_report(points, per_instance, cover_entries)
+    failed |= any(line.startswith("FAIL") for line in report)
 
     # Name the files below the target
     report.append("")
