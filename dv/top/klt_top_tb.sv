@@ -10,6 +10,7 @@ module klt_top_tb;
   localparam int unsigned FULL_RATE_FRAME_BLANK = 90;
   localparam int unsigned STATS_BYTES = 4096;
   localparam int unsigned EB_PAIRS = 1024;
+  localparam int unsigned STATUS_LOCKED_BIT = 4;
 
 `ifdef KLT_TB_FULL_FRAME
   parameter int unsigned MAX_PIXELS = 3840 * 2160;
@@ -175,6 +176,115 @@ module klt_top_tb;
     h.start();
     h.send(0);
     h.wait_records(1, 400000);
+  endtask
+
+  // A one-cycle reset that meets a sensor beat, outstanding bursts and the
+  // setup phase of an APB read, which then completes after the reset
+  task automatic test_reset_access();
+    int unsigned bursts;
+    logic [31:0] value;
+    bit hit;
+    h.set_bus_load();
+    h.bring_up(0);
+    h.send(0);
+    h.wait_records(1, 400000);
+
+    bursts = h.mem.aw_count;
+    hit = 0;
+    fork
+      h.send(0);
+      begin
+        wait (h.mem.aw_count >= bursts + 6);
+
+        // Pulse reset in a cycle with a beat valid and a burst outstanding
+        while (!hit) begin
+          @(negedge h.clk);
+          hit = h.s_axis_tvalid === 1'b1 && h.mem.outstanding > 0;
+        end
+        $display("reset: pulsed at cycle %0d with %0d bursts outstanding", h.cycle,
+                 h.mem.outstanding);
+        fork
+          h.apb.read(REG_ID, value);
+          begin
+            @(negedge h.clk);
+            h.rst_n <= 1'b0;
+            @(negedge h.clk);
+            h.rst_n <= 1'b1;
+          end
+        join
+        if (value !== ID_VALUE)
+          tb_error($sformatf("reset: ID read through the reset returned %h", value));
+        $display("reset: ID read held through the reset returned %h", value);
+        h.scoreboard.restart();
+        bursts = h.mem.aw_count;
+      end
+    join
+
+    // Bring the block up again without a new reset and check the next frame
+    h.apb.read_check(REG_FRAME_COUNT, 32'd0, 32'hFFFF_FFFF);
+    h.wait_status(STATUS_INIT_BUSY, 1'b0, 20000);
+    h.load_registers(0);
+    h.commit();
+    if (h.mem.aw_count != bursts) tb_error("reset: memory written after reset before start");
+    h.start();
+    h.send(0);
+    h.wait_records(1, 400000);
+  endtask
+
+  // Host requests that meet in one write, a commit behind a frame in flight
+  // and a write refused by the lock
+  task automatic test_requests_meet();
+    logic [31:0] status;
+    h.set_bus_load();
+    h.reset_block(16);
+    h.wait_status(STATUS_INIT_BUSY, 1'b0, 20000);
+    h.load_registers(0);
+    h.apb.write(REG_IRQ_ENABLE, 32'h1F);
+
+    // COMMIT with START before any commit is refused as a whole
+    h.apb.expect_error(1'b1, REG_CTRL, (32'd1 << CTRL_COMMIT) | (32'd1 << CTRL_START), 4'hF);
+    h.read_status(status);
+    if (status[STATUS_BUSY] || status[STATUS_RUNNING])
+      tb_error($sformatf("meet: refused COMMIT and START took effect, STATUS %h", status));
+    $display("meet: COMMIT with START refused before the first commit");
+
+    // After a commit both act, the commit first
+    h.commit();
+    h.apb.write(REG_CTRL, (32'd1 << CTRL_COMMIT) | (32'd1 << CTRL_START));
+    h.wait_status(STATUS_BUSY, 1'b0, 200000);
+    h.apb.read_check(REG_STATUS, 32'd1 << STATUS_RUNNING, 32'd1 << STATUS_RUNNING);
+    $display("meet: COMMIT with START accepted");
+
+    // A commit written during a frame waits for its drain
+    fork
+      h.send(0);
+      begin
+        h.wait_status(STATUS_FRAME_ACTIVE, 1'b1, 200000);
+        h.apb.write(REG_CTRL, 32'd1 << CTRL_COMMIT);
+        $display("meet: commit requested with a frame in flight");
+      end
+    join
+    h.wait_records(1, 400000);
+    h.wait_status(STATUS_BUSY, 1'b0, 200000);
+
+    // STOP wins over START and over TEST in one write
+    h.apb.write(REG_CTRL, (32'd1 << CTRL_START) | (32'd1 << CTRL_STOP));
+    h.wait_status(STATUS_RUNNING, 1'b0, 2000);
+    h.apb.write(REG_CTRL, (32'd1 << CTRL_TEST) | (32'd1 << CTRL_STOP));
+    h.apb.read_check(REG_STATUS, 32'd0, (32'd1 << STATUS_RUNNING) | (32'd1 << STATUS_TEST_PENDING));
+    $display("meet: STOP won over START and over TEST");
+
+    // Lock the set, then a write to a locked register is refused
+    h.apb.write(16'h718, 32'd1);
+    h.commit();
+    h.apb.read_check(REG_STATUS, 32'd1 << STATUS_LOCKED_BIT, 32'd1 << STATUS_LOCKED_BIT);
+    h.apb.expect_error(1'b1, 16'h100, 32'h0010_0040, 4'hF);
+    $display("meet: write to FRAME_SIZE refused by the lock");
+
+    // The block still runs with the locked set
+    h.start();
+    for (int unsigned frame = 1; frame < 6; frame++) h.send(frame);
+    h.wait_records(6, 400000);
   endtask
 
   // A line one pixel short followed at once by SOF
@@ -520,6 +630,8 @@ module klt_top_tb;
       "back_to_back_commit": test_back_to_back_commit();
       "minimum_blanking": test_minimum_blanking();
       "reset_midframe": test_reset_midframe();
+      "reset_access": test_reset_access();
+      "requests_meet": test_requests_meet();
       "short_line_sof": test_short_line_sof();
       "slverr_last_burst": test_slverr_last_burst();
       "staging_rewrite": test_staging_rewrite();

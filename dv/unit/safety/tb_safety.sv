@@ -640,20 +640,60 @@ module tb_safety;
     @(negedge clk);
     inj_arm = 1'b0;
 
-    // Line counter upset
-    $display("test: line counter upset");
-    mark = repair_count;
+    // Line counter upsets in each copy
+    for (int unsigned target = 2; target < 4; target++) begin
+      $display("test: line counter upset in copy %0d", target - 2);
+      mark = repair_count;
+      @(negedge clk);
+      inj_arm = 1'b1;
+      inj_kind = 2'd2;
+      inj_target = 8'(target);
+      inj_bit = 8'd2;
+      wait_cycles(5);
+      check(repair_count == mark + 1, "line counter upset not detected");
+      while (ctl.recovering) @(posedge clk);
+      clean_frame();
+      clean_frame();
+      check(repair_count == mark + 1, "line mismatch repeated");
+    end
+
+    // A recovery while stopping ends in stopped
+    begin
+      bit granted;
+      $display("test: recovery while stopping");
+      offer_frame(granted);
+      check(granted, "frame before the stop not granted");
+      pulse(stop);
+      check(ctl.running, "stop with a frame in flight did not wait for it");
+      mark = repair_count;
+      report_fault(FLT_ECC_DATA);
+      wait_cycles(5);
+      check(repair_count == mark + 1, "recovery while stopping not started");
+      while (ctl.recovering) @(posedge clk);
+      wait_cycles(3);
+      check(!ctl.running, "recovery with a stop pending did not end in stopped");
+      pulse(start);
+      clean_frame();
+    end
+
+    // An interrupt clear in the cycle of a new fault leaves the bit set
+    $display("test: interrupt clear meets a new fault");
     @(negedge clk);
-    inj_arm = 1'b1;
-    inj_kind = 2'd2;
-    inj_target = 8'd3;
-    inj_bit = 8'd2;
-    wait_cycles(5);
-    check(repair_count == mark + 1, "line counter upset not detected");
-    while (ctl.recovering) @(posedge clk);
-    clean_frame();
-    clean_frame();
-    check(repair_count == mark + 1, "line mismatch repeated");
+    unit_fault[3][FLT_ECC_BACKUP] = 1'b1;
+    @(negedge clk);
+    unit_fault[3] = '0;
+    irq_clear = 5'b00100;
+    @(negedge clk);
+    irq_clear = '0;
+    wait_cycles(2);
+    check(ctl.irq_status[2], "interrupt clear won over a new fault");
+    @(negedge clk);
+    irq_clear   = 5'b00100;
+    fault_clear = FAULT_W'(1) << FLT_ECC_BACKUP;
+    @(negedge clk);
+    irq_clear   = '0;
+    fault_clear = '0;
+    wait_cycles(3);
 
     // Progress timeout by a mid-line stall, and forced
     $display("test: progress timeout");
