@@ -11,8 +11,9 @@ branches.
 What is counted
 ---------------
 
-Each testbench is compiled with ``--coverage-line`` and ``--coverage-user``.
-Verilator then counts three kinds of point:
+Each testbench is compiled with ``--coverage-line``, ``--coverage-user``
+and ``--coverage-per-instance``. Verilator then counts three kinds of
+point:
 
 =========  ===========================================================================
 kind       what Verilator counts
@@ -21,7 +22,8 @@ line       each block of statements: the body of a process, of every ``if``,
            ``else if`` and ``else`` arm and of every ``case`` item. A source
            line is covered when every block that contains it ran at least once
 branch     both arms of every ``if`` and of every ``?:`` operator
-cover      every ``cover property`` in a testbench or a bound checker
+cover      every ``cover property`` in a testbench or a bound checker, once
+           for each instance of the checker and each pass of a generate loop
 =========  ===========================================================================
 
 Note that Verilator gives ``case`` items line points only, so a ``case``
@@ -76,9 +78,9 @@ file                           contents
 =============================  ===============================================
 
 The target exits with an error if the total misses 90% for lines or for
-branches, if a testbench does not build, if a generator or a test fails, or
-if an exclusion cannot be read, no longer holds its text or matches no
-point. Every failure is printed by name at the end. A test that passes in
+branches, if a cover point is not hit and not excluded, if a testbench does
+not build, if a generator or a test fails, or if an exclusion cannot be
+read, no longer holds its text or matches no point. Every failure is printed by name at the end. A test that passes in
 the simulator and fails in Verilator is a failure of the coverage run,
 never a skip.
 
@@ -120,6 +122,151 @@ taken arm of an ``if`` whose body is a ``return``. A small function with
 zero for that arm. Those arms are therefore not measured at all, and their
 lines are left out rather than counted as missed.
 
+Cover points
+------------
+
+The conditions of the test plan are written as ``cover property``
+statements in the bound checkers, so every test that runs a checker counts
+them, in the simulator as well as in Verilator. A point is named by its
+checker file and its label, with the generate scope in front of the label
+where a loop writes one point per target, phase or fault bit (for example
+``rtl/klt_isp_chk.sv:g_target[11].c_inj_double``). The report prints every
+point with its count summed over the tests and over the instances of its
+checker. For a checker bound to several instances inside the block, such as
+the FIFO checker, it also prints the count of each instance, with the
+top-level harness shown as ``klt_isp``. The instances of a unit testbench
+count towards the point but are not listed.
+
+A point that no test hits fails ``make coverage``, and so does an instance
+of the FIFO checker inside the block that no test fills, unless it is listed
+in ``dv/coverage/cover_exclusions.txt`` with its reason. Each line of that
+file holds a point, or a point and an instance joined by ``@``, and the
+reason. An exclusion that matches no point fails the run, and so does one
+whose point was hit, so you must delete an exclusion once a test reaches its
+point. The report also fails if the models were built without
+``--coverage-per-instance``, because the points of a generate loop and of
+the instances of a checker are then merged into one.
+
+Most points are boolean conditions on the checker's inputs. A few need a
+little state in the checker. The safety checker keeps the run state at the
+start of each recovery, so that a recovery is counted by the state it
+started from when it ends. The block checker counts the bursts between
+address and response, and keeps whether a pending commit met a frame in
+flight before it started.
+
+The points of the design's own checkers are listed below. Where a loop
+writes one point per index, the row stands for every index, and the test
+column names a test for each. The points marked "simulator only" moved to
+the block checker after the last Verilator run, and the test that should
+hit them was run in the simulator alone.
+The DMA and statistics checkers add their own points, which the report lists
+in the same way.
+
+==============================  ====================  ========================================  ========================================
+point                           checker               condition                                 test that hits it
+==============================  ====================  ========================================  ========================================
+``c_early_sof``                 ``klt_ingress_chk``   SOF at the buffer head inside a granted   ingress_checks_seed2
+                                                      frame (too few lines or pixels)
+``c_line_long``                 ``klt_ingress_chk``   beat after W pixels of its line (line     ingress_checks_seed2
+                                                      too long)
+``c_lane0_beat``                ``klt_ingress_chk``   lane-0-only beat (line one pixel short)   ingress_random_init
+``c_short_eol``                 ``klt_ingress_chk``   end of line before W pixels (line too     ingress_checks
+                                                      short)
+``c_stray_beat``                ``klt_ingress_chk``   beat past the last line, dropped while    ingress_random_init
+                                                      waiting for SOF (too many lines)
+``c_buffer_full``               ``klt_ingress_chk``   elastic buffer holds 1,024 pairs          ingress_random_init
+``c_overflow``                  ``klt_ingress_chk``   beat refused by the full elastic buffer   ingress_random_init
+``c_full``                      ``klt_fifo_chk``      FIFO full, counted per instance           common_fifo, review_stats_readout_flush
+``g_fault[i].c_fault_raised``   ``klt_safety_chk``    ``FAULT_STATUS`` bit i raised, i from 0   safety_rand_init (0, 1, 6 to 9, 11),
+                                                      to 11                                     record_inject_range (2),
+                                                                                                fault_shadow_double (3, 10),
+                                                                                                campaign_inject_02_double (4),
+                                                                                                top_slverr_last_burst (5)
+g_counter[i].c_counter_upset    ``klt_safety_chk``    counter upset of copy i (frame A, frame   safety_rand_init (0, 1, 3),
+                                                      B, line A, line B)                        safety_directed (2)
+``c_forced_timeout``            ``klt_safety_chk``    forced timeout applied                    safety_rand_init
+``c_wdg_early``                 ``klt_safety_chk``    watchdog serviced before ``WDG_OPEN``     safety_rand_init
+``c_wdg_late``                  ``klt_safety_chk``    watchdog not serviced by ``WDG_CLOSE``    safety_rand_init
+``c_wdg_inside``                ``klt_safety_chk``    watchdog serviced inside its window       safety_rand_init
+``c_recovery_stopped``          ``klt_safety_chk``    recovery started while stopped, and       safety_rand_init
+                                                      ended
+``c_recovery_running``          ``klt_safety_chk``    recovery started while running, and       safety_rand_init
+                                                      ended
+``c_recovery_stopping``         ``klt_safety_chk``    recovery started while stopping, and      safety_directed
+                                                      ended
+``c_fault_clear_meets_fault``   ``klt_safety_chk``    ``FAULT_STATUS`` clear in the cycle of a  safety_rand_init
+                                                      new fault on that bit
+``c_irq_clear_meets_set``       ``klt_safety_chk``    ``IRQ_STATUS`` clear in the cycle of a    safety_directed
+                                                      new event on that bit
+``c_two_faults``                ``klt_safety_chk``    two faults in one cycle                   fault_shadow_double
+``c_start_with_stop``           ``klt_isp_chk``       ``START`` and ``STOP`` in one write       top_requests_meet (simulator only)
+``c_test_with_stop``            ``klt_isp_chk``       ``TEST`` and ``STOP`` in one write        top_requests_meet (simulator only)
+``c_correction_at_grant``       ``klt_safety_chk``    correction outside the DMA in the cycle   record_corrections
+                                                      of a grant
+``c_correction_at_frame_end``   ``klt_safety_chk``    correction outside the DMA in the cycle   safety_rand_init
+                                                      of a frame end
+``c_host_write_walked``         ``klt_regs_chk``      APB write on a working word that the      review_test_commit_hold
+                                                      scrubber has read and not written back
+``c_write_back_stalled``        ``klt_regs_chk``      APB access in the cycle of a scrub or     regs_scrub_laps
+                                                      pass write-back
+``c_host_meets_pass``           ``klt_regs_chk``      APB access during a commit pass on the    regs_random
+                                                      working RAM
+``c_pass_waits_step``           ``klt_regs_chk``      commit or repair requested during a       regs_random
+                                                      scrub step
+``c_grant_meets_scrub``         ``klt_regs_chk``      grant shadow load meets a scrub write of  not hit
+                                                      a shadow word
+``c_repair_meets_scrub``        ``klt_regs_chk``      recovery repair meets a scrub write of a  fault_shadow_double
+                                                      shadow word
+``c_host_meets_table_scrub``    ``klt_regs_chk``      APB table access meets the table          regs_scrub_laps
+                                                      scrubber
+c_host_write_table_scrubbed     ``klt_regs_chk``      APB table write on the word being         regs_scrub_laps
+                                                      scrubbed
+``c_host_waits_table_pass``     ``klt_regs_chk``      APB table access waits for a table pass   regs_random
+``c_repair_during_commit``      ``klt_regs_chk``      recovery repair requested during a        not hit
+                                                      commit
+``c_commit_during_repair``      ``klt_regs_chk``      commit pending during a repair            not hit
+``g_target[t].c_inj_single``    ``klt_isp_chk``       single flip applied in injection target   campaign_inject_NN_single and
+                                                      t, t from 0 to 19                         review_inject_rearm for 0 to 10,
+                                                                                                record_inject_range for 11 to 14,
+                                                                                                campaign_inject_NN_single_held for 15
+                                                                                                to 18, campaign_inject_19_single_update
+``g_target[t].c_inj_double``    ``klt_isp_chk``       double flip applied in injection target   campaign_inject_NN_double for 0 to 10,
+                                                      t, t from 0 to 19
+                                                                                                record_inject_range for 11 to 14,
+                                                                                                campaign_inject_NN_double_held for 15
+                                                                                                to 18; 19 not hit
+``g_phase[p].c_phase_nv12``     ``klt_isp_chk``       frame granted in NV12 with Bayer phase p  record_inject_range (0),
+                                                                                                review_stats_abort_upset (1),
+                                                                                                fault_locked_double (2),
+                                                                                                top_slverr_last_burst (3)
+``g_phase[p].c_phase_p010``     ``klt_isp_chk``       frame granted in P010 with Bayer phase p  top_frames_p010 (0, 2),
+                                                                                                campaign_kat_ramp (1),
+                                                                                                review_stats_readout_flush (3)
+``c_commit_at_once``            ``klt_isp_chk``       commit taken with no frame in flight      record_inject_range
+``c_commit_after_drain``        ``klt_isp_chk``       commit taken after the drain of the       review_test_commit_hold
+                                                      frame in flight
+``c_commit_cancelled``          ``klt_isp_chk``       commit cancelled by a staging double-bit  fault_staging_ecc
+                                                      error
+``c_lock_refused``              ``klt_isp_chk``       write to a locked register refused        top_requests_meet
+``c_start_refused``             ``klt_isp_chk``       ``START`` refused before the first        campaign_kat_request_rules
+                                                      commit
+``c_commit_with_start``         ``klt_isp_chk``       ``COMMIT`` and ``START`` in one write,    top_requests_meet
+                                                      accepted
+c_commit_with_start_refused     ``klt_isp_chk``       ``COMMIT`` and ``START`` in one write     top_requests_meet
+                                                      before the first commit, refused
+``c_inj_write_meets_apply``     ``klt_isp_chk``       ``INJ_CTRL`` write completes in the       not hit
+                                                      cycle of an applied flip
+``c_reset_sensor_beat``         ``klt_isp_chk``       ``rst_n`` asserted while a sensor beat    top_reset_midframe
+                                                      is valid
+``c_reset_apb_access``          ``klt_isp_chk``       ``rst_n`` asserted during an APB access   top_reset_access
+``c_reset_burst_outstanding``   ``klt_isp_chk``       ``rst_n`` asserted with a burst           top_reset_midframe
+                                                      outstanding on AXI
+``c_sensor_after_reset``        ``klt_isp_chk``       sensor beat in the first cycle after      top_reset_midframe
+                                                      reset
+``c_apb_after_reset``           ``klt_isp_chk``       APB access in the first cycle after       top_slverr_last_burst
+                                                      reset
+==============================  ====================  ========================================  ========================================
+
 Results
 -------
 
@@ -153,7 +300,20 @@ manager, and the saturation arms of the 32-bit counters, which no test runs
 long enough to reach. ``build/cov/missed.txt`` lists every missed point by
 file and line.
 
-All five cover points in the design's checkers were hit (the five cases of
-green reconstruction in ``klt_green_chk``). The other testbenches keep
-their cover tallies in the testbench itself and fail the test when one is
-missed, so they show up as test results here, not as cover points.
+The cover points were measured on part of the test set, not by a full
+``make coverage``: the unit tests of the input checker, the safety manager,
+the register block and the FIFO, and the top-level, fault, campaign, review
+and record tests. These points were not hit:
+
+* the double flip of injection target 19 (the histogram bank), whose tests
+  were not yet complete in the statistics unit;
+* ``c_full`` in the data FIFOs and burst queues of both DMA planes and in
+  the W order queue, which the DMA's own checker also counts;
+* ``c_grant_meets_scrub``, ``c_repair_during_commit``,
+  ``c_commit_during_repair`` and ``c_inj_write_meets_apply``, for which no
+  test yet aims at the cycle;
+* ``c_start_with_stop`` and ``c_test_with_stop``, which were only run in the
+  simulator (see `Cover points`_).
+
+``c_full`` of the elastic buffer's FIFO is excluded, because that FIFO
+never fills (see `Cover points`_).

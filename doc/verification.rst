@@ -50,6 +50,11 @@ ecc           ``record_counts(events, frames)``   least and most corrections of 
 ecc           ``dma_double(store)``               record fields of a frame whose DMA FIFO word took a
                                                   double-bit error
 ecc           ``highest_bit(target, double)``     highest ``INJ_CTRL.BIT`` accepted for a target
+ecc           ``highest_counter_bit(target)``     highest ``BIT`` accepted for a counter upset
+ecc           ``queue_double(held)``              record fields of the frames held in the DMA when a
+                                                  queue entry takes a double-bit error
+ecc           ``histogram_flip(found_at)``        record fields of a frame whose histogram bin fails
+                                                  its parity check at an update or at the readout
 ============  ==================================  ==================================================
 
 ``green`` and ``cdiff`` also have ``run_float``, the floating-point form of
@@ -109,8 +114,9 @@ The model leaves out everything that depends on timing. It has no elastic
 buffer overflow, stopped state, commit, ECC error, recovery or progress
 timeout, and the corrected-error count of every record is 0. The ``ecc``
 module adds the rules for the records that a generator needs around an
-upset: which record counts a correction, and how a frame whose DMA FIFO word
-took a double-bit error is recorded. An aborted
+upset: which record counts a correction, and how a frame is recorded whose
+DMA FIFO word, DMA queue entry or histogram bin took an error that cannot be
+corrected. An aborted
 frame gets its record fields (count, status, fault flags and geometry) but
 no CRCs and no plane writes, because how much of it reached memory depends
 on when the abort came. A segment ``{"test": True}`` of ``top.run`` is a
@@ -289,7 +295,9 @@ A testbench that sets ``h.watch_writes`` also gets the harness's watch of
 the write channel. The harness pairs the W beats with their addresses,
 keeps the cycles in which each address and beat was first shown and taken,
 stores every record by its frame number, and hands each paired burst to
-the testbench through ``h.written_q`` and the event ``h.written``. The
+the testbench through ``h.written_q`` and the event ``h.written``.
+``h.check_bursts_complete`` fails a test in which an address taken on AW
+still waits for a beat or a response, or a beat for its address. The
 event fires in the cycle of the last beat, so a testbench can copy a field
 that it checks itself into the expected record (``h.patch_record``) before
 the response reaches the scoreboard. One build serves every test of a testbench. You choose
@@ -340,8 +348,8 @@ klt_tb_safety_mon  Watches the fault pair as the safety controller does. It
                    counts the cycles from a detection to the first edge at
                    which the pair shows fault. A detection that has not
                    reached the pair after 100,000 cycles is an error. After
-                   ``expect_low``, which a single-flip campaign test calls
-                   when it arms the flip, the pair must show (0, 1) in every
+                   ``expect_low``, which a campaign test calls when it
+                   arms a flip that raises no fault, the pair must show (0, 1) in every
                    cycle to the end of the test, and no detection is timed.
 klt_tb_scoreboard  Takes every answered burst from the memory model and
                    checks the planes, statistics blocks, records and CRCs of
@@ -857,13 +865,221 @@ You run the list with ``make test T=fault_``. The fault tests depend on the
 hierarchical paths in the table above, so a change of those names in the
 RTL must be followed in the testbench.
 
+Test frame and injection campaign
+---------------------------------
+
+The campaign testbench, ``dv/fault/klt_campaign_tb.sv``, runs the
+known-answer test frame and one injection into every store that
+``INJ_CTRL`` reaches. It uses the shared harness and sees the block only at
+its ports. ``dv/fault/campaign_vectors.py`` writes the vectors into
+``build/campaign/vectors`` from the model, with the ``ecc`` rules for the
+records of a faulted frame. The frames are 64x16 images of the project's set
+with 160 idle cycles after each line, so that every unit has finished its
+row before the next line arrives, and with a dark top-left corner, so that
+gamma entry 0 is read by the first pair. Statistics are on. The frame that
+takes a flip in a DMA store, a DMA queue or a statistics bank writes its
+block at a base of its own, so that a block cut short stands apart from the
+others.
+
+Test frame tests
+~~~~~~~~~~~~~~~~
+
+Each test frame set holds the model's CRCs of its own test frame in the
+``EXPECT`` registers, so a record is checked against the model and against
+the block's own comparison at once.
+
+===========================  ================================================
+test                         stimulus and checks
+===========================  ================================================
+campaign_kat_startup         START and TEST in one write. The test frame comes
+                             first with its status bits, then two sensor
+                             frames, with no fault and ``TEST_DROPPED`` 0.
+campaign_kat_wrong_expect    ``EXPECT_Y`` one bit off. The record has status
+                             bit 6, ``TEST_FRAME`` is raised and the pair
+                             rises, and the next clean frame clears the pair.
+campaign_kat_streaming       TEST in line 4 of a streamed frame. The test frame
+                             replaces the next sensor frame, whose 512 beats
+                             are counted in ``TEST_DROPPED``, and sensor frames
+                             resume at the SOF after it.
+campaign_kat_bars, _ramp,    A sensor frame, then the test frame of each
+_lfsr, _checker              pattern, in several sizes, phases, formats and
+                             statistics settings.
+campaign_kat_request_rules   TEST before any commit ends in PSLVERR, STOP
+                             cancels a pending request, and no test frame
+                             follows the next START.
+===========================  ================================================
+
+Injection tests
+~~~~~~~~~~~~~~~
+
+Each injection test runs a clean frame 1 and arms the flip (bit 0, and bit 1
+for a double flip) in frame 2. A flip that raises no fault holds the fault
+pair low from the arming to the end of the test. A flip that raises one must
+abort the frames the interface specification names, with the recovery bit
+and the fault bit of the target in their records. The frame behind the
+second SOF after the fault must then match the model with no reset, the
+pair must rise exactly once and clear after the next clean frame, and
+``FAULT_STATUS`` must hold that one fault bit.
+
+================================  =================================================
+test                              stimulus and checks
+================================  =================================================
+campaign_inject_NN_single,        Targets 3 to 14. The flip is armed in the line
+campaign_inject_NN_double         blanking just before the target's first word of
+                                  the next row is written (the active tables at the
+                                  next commit, the statistics stores before the
+                                  readout). A single flip must be counted in
+                                  ``CORR_COUNT`` and in frame 2's record. A double
+                                  flip aborts frame 2, and frames 3 and 4 must
+                                  match the model.
+campaign_inject_00_*,             Targets 0 to 2. A word of the next set is
+campaign_inject_01_*,             rewritten with its own value behind the arming.
+campaign_inject_02_*              A single flip must be counted exactly once by the
+                                  scrubber's bound (see below) and the set committed.
+                                  A double flip must raise ``ECC_STAGING`` within the
+                                  bound and cancel the next commit, and a clean
+                                  commit must bring the set in after the word is
+                                  rewritten.
+campaign_inject_05_single_long    A green line-buffer flip, then 120,000 idle
+                                  cycles and one more frame, so that the pair is
+                                  checked low well past the monitor's detection
+                                  limit.
+campaign_inject_NN_single,        Targets 15 to 18 with frame 2 in flight. The flip
+campaign_inject_NN_double         is armed 120 cycles into the blanking after line
+                                  11 and lands in the next burst closed for the
+                                  plane (15, 16) or issued (17, 18). A single flip
+                                  must be counted once, in frame 2's record. A
+                                  double flip aborts frame 2, and frames 3 and 4
+                                  must match the model.
+campaign_inject_NN_single_held,   Targets 15 to 18 with two frames held in the DMA.
+campaign_inject_NN_double_held    The bus is held from the grant of frame 2, so
+                                  that all of frame 2 waits in the DMA, and frame 3
+                                  is sent behind it. Once frame 3 is granted the
+                                  flip is armed, and the bus is released at line 12
+                                  of frame 3. A burst queue flip lands in the first
+                                  burst of frame 3 and must be counted in frame 3's
+                                  record, an order queue flip in the first burst
+                                  issued after the release, which is one of frame
+                                  2. A double flip must abort both frames, and
+                                  frames 4 and 5 must match the model.
+campaign_inject_19_*_update       The histogram bank. The flip is armed with the
+                                  block idle, so it lands in the bin of frame 2's
+                                  first pixel. The frame's top-left block is dark,
+                                  so that bin 0 holds 240 pixels and the second
+                                  pair updates it again. A single and a double flip
+                                  must each abort frame 2, and no block may be
+                                  written for it.
+campaign_inject_19_*_readout      As above, with the first pair of frame 2 at full
+                                  scale, so that both of its pixels fall in bin 251,
+                                  which no other pixel reaches. The bin is found
+                                  only at the readout, and the block of frame 2 may
+                                  be cut short.
+================================  =================================================
+
+Every test of targets 15 to 19 also checks at its end that every address
+taken on AW got exactly ``AWLEN + 1`` beats and a response
+(``check_bursts_complete`` of the harness), on top of the memory model's
+checks of ``wlast`` and of every burst. After the pair rises, at most two
+bursts other than records may still be shown on AW, because the DMA
+specification's AW slice holds two granted bursts. Nothing else of an
+aborted frame may follow.
+
+Bounds
+~~~~~~
+
+The pair must rise within 16 cycles of the detection. The detection is
+inside the block, so each test bounds it from the earliest port event
+after which the flipped word can be read, and prints the figure in the
+form that ``campaign_vectors.py --summary`` reads from the logs. A pair
+that rises before that reference fails the test as well, because the
+reference is then no bound. A grant into the AW slice is bounded from
+below by the address taken two bursts earlier, since the slice holds two
+granted bursts (see :doc:`dma`).
+
+=======================  ========================================================
+store                    reference for the pair latency
+=======================  ========================================================
+pipeline stores (3 to    the sensor beat that carries the word's pixels, plus
+14)                      the documented transit of each unit up to the read,
+                         16 cycles for a stage that no document times
+working register and     the completing cycle of the APB write, plus the bound of
+table staging (0 to 2)   the interface specification's "Scrub laps" for a write
+                         that is the only access to the RAM: 249 cycles for the
+                         register scrubber, 274 for shading and 257 for gamma
+response order queue     the response of the first burst shown on AW after the
+(18)                     arming (in flight), or of the third burst taken after
+                         the bus was held (held), because the two ahead of it
+                         were granted into the AW slice before the arming
+W order queue (17)       the earliest grant of that same burst: the latest of the
+                         arming, one cycle after the address taken two bursts
+                         before it, and the closing of its data (the last beat
+                         of its colour row's sensor line plus the documented
+                         transit through the colour unit)
+burst queues (15, 16)    the later of the earliest grant of the plane's last burst
+                         shown ahead of the rise, which is the entry ahead of the
+                         flipped one, and the closing of the flipped burst's data
+histogram bin, update    colour row 0, pair 1 (sensor line 9), plus the documented
+                         transit to the colour unit and the 5 cycles to the
+                         histogram counters
+histogram bin, readout   block word 222 taken on W, because the DMA reads block
+                         word 254 only once the word 32 ahead of it has left the
+                         32-word statistics FIFO
+=======================  ========================================================
+
+The single flips of targets 0 to 2 read ``CORR_COUNT`` as soon as the same
+bound has passed after the write, so a test fails when the scrubber has not
+found the word by then. The testbench makes no access to a configuration
+register or a table in that time. The three figures are the constants
+``REGISTER_SCRUB_FOUND``, ``SHADING_SCRUB_FOUND`` and ``GAMMA_SCRUB_FOUND``
+of ``campaign_vectors.py``, which the record generator also passes on.
+
+Results
+~~~~~~~
+
+Every test of the list was run at its listed seed, three at a time, on
+the working tree as it stood when this section was written (with the queue
+and histogram changes of the DMA and statistics units in place), and all 59
+pass. The testbench was also read by Verilator 5.052 with ``--lint-only
+--timing``, which it passed with width warnings only. The table names the tests without their
+``campaign_inject_`` prefix.
+
+=====================================  ==================  =========  ======
+fault pair latency, bound from the     tests               measured   target
+ports
+=====================================  ==================  =========  ======
+Y burst queue, in flight and held      15_double(_held)    9, 12      16
+UV burst queue, in flight and held     16_double(_held)    9, 3       16
+W order queue, in flight and held      17_double(_held)    12, 5      16
+response order queue, in flight and    18_double(_held)    3, 3       16
+held
+histogram bin at its update            19_single_update,   5 to 10    16
+                                       19_double_update
+histogram bin at the readout           19_single_readout,  4, 5       16
+                                       19_double_readout
+working register, from the APB write   00_double           87         265
+shading staging, from the APB write    01_double           124        290
+gamma staging, from the APB write      02_double           187        273
+=====================================  ==================  =========  ======
+
+The staging targets are bounded by the scrubber's figure plus 16 cycles,
+counted from the write. For the histogram update the figure is given from
+the earliest and the latest documented arrival of the second pair at the
+counters. No test showed a data burst on AW after the pair rose, and every
+address taken got its beats and its response. A readout error ended the
+block of frame 2 after 3,840 of its 4,096 bytes, at the burst boundary
+ahead of the flipped bin.
+
+You run the list with ``make test T=campaign_``. An injection test of
+targets 15 to 19 took 15 s alone and 36 to 86 s on the loaded machine,
+as the older injection tests did.
+
 Record attribution tests
 ------------------------
 
 A third top-level testbench, ``dv/fault/klt_record_tb.sv``, checks which
 record counts each corrected error and which frame a double-bit error in a
 DMA FIFO belongs to, and that ``INJ_CTRL`` refuses a ``BIT`` past the
-codeword of its target. It uses the shared harness and sees the block only
+codeword of its target or past the width of a counter. It uses the shared harness and sees the block only
 at its ports. Flips are armed through ``INJ_CTRL``. To keep a frame's words
 in the DMA while later frames run, the testbench sets the ready drop rate of
 the memory model to 100%, which holds ``awready`` and ``wready`` low, and
@@ -890,7 +1106,9 @@ copies a count that is only bounded into the expected record, so that the
 scoreboard compares every other byte exactly. Every test also checks that
 the counts of all records add up to the rise of ``CORR_COUNT``.
 ``record_model_ecc`` runs ``dv/model/tests/test_ecc.py``, the self-test of
-the ``ecc`` rules.
+the ``ecc`` rules. The generator also passes on the scrubbers' bounds of the
+campaign generator, and a test that rewrites a staging word reads
+``CORR_COUNT`` as soon as the bound has passed after the write.
 
 Tests
 ~~~~~
@@ -945,6 +1163,19 @@ record_inject_range         For every target and kinds 0 and 1, with the
                             and 11 to 14, each of which must abort its frame
                             with the recovery bit and ``ECC_DATA`` and be
                             followed by a clean frame.
+record_counter_range        For each of the four counter targets, with the
+                            block idle: an armed counter upset (``KIND`` 2)
+                            with every ``BIT`` from the counter's width (32
+                            for the frame counter copies, 12 for the line
+                            counter copies) to 255 must end in PSLVERR and
+                            leave ``INJ_CTRL`` as it was, 936 writes in all.
+                            A frame then must raise no fault. Next, the
+                            highest accepted ``BIT`` of each counter (31 or
+                            11) is armed in line 6 of a frame. It must be
+                            applied, raise ``COUNTER`` and the pair once,
+                            abort the frame with the recovery bit and
+                            ``COUNTER``, and the next frame must match the
+                            model. ``FRAME_COUNT`` must end at 9.
 ==========================  =================================================
 
 The pair latency of a DMA FIFO word is bounded from the ports. A plane FIFO
@@ -957,10 +1188,11 @@ before that burst is shown on AW. Each bound must be at most 16 cycles.
 Results
 ~~~~~~~
 
-The list was run with ``JOBS=2 make test T=record`` on the design as it
-stood when this section was written, in 34 to 69 s.
-``record_fifo_double_stats`` and ``record_model_ecc`` pass. The other four
-fail and are marked ``known`` (see :doc:`known_issues`).
+The list was run with ``make test``, three tests at a time, on the working
+tree as it stood when this section was written, in 47 to 84 s on a loaded
+machine. All seven tests pass, ``record_counter_range`` included. The
+counter upsets are not timed, because the comparison of the counters is
+internal to the safety manager.
 
 ========================================  =========  ======
 fault pair latency, bound from the ports  measured   target
@@ -1024,3 +1256,56 @@ interfaces, the safety manager and ``formal/klt_safety_hookup.sv``) from
 one list, ``formal/klt_safety_hookup.f``, and add their own harness. The
 list is read by path from the repository root, so you must start SymbiYosys
 there, as ``make formal`` does.
+
+Coverage
+--------
+
+Line, branch and cover-point coverage is measured by ``make coverage`` and
+described in :doc:`coverage`. The conditions that this plan asks the tests
+to reach are written as ``cover property`` statements in the bound
+checkers, one for each condition or one for each pass of a generate loop.
+The simulator counts them with every test, and the coverage run fails when
+one of them is not hit and not excluded with a reason.
+
+==========================  ==================================================
+checker                     conditions
+==========================  ==================================================
+input checker               each kind of malformed frame (early SOF, line too
+                            long, a lane-0-only beat, end of line short), a
+                            beat past the last line, the elastic buffer full
+                            and an overflow
+FIFO checker                every FIFO full, counted per instance
+safety manager              every ``FAULT_STATUS`` bit raised, a counter
+                            upset of each copy, a forced timeout, the
+                            watchdog serviced early, late and inside its
+                            window, a recovery from each run state, and the
+                            requests that meet in one cycle at the fault
+                            collector, the sequencer and the correction count
+register block              the requests that meet at the working RAM, the
+                            shadow set and the table RAMs, and a repair and a
+                            commit that meet
+whole block                 a single and a double flip applied in each
+                            injection target, each Bayer phase granted in
+                            NV12 and in P010, a commit taken at once, after a
+                            drain and cancelled, a write refused by the lock,
+                            ``START`` refused before the first commit,
+                            ``COMMIT`` with ``START`` in one write, an
+                            ``INJ_CTRL`` write that meets an applied flip, and
+                            a reset that meets a sensor beat, an APB access or
+                            an outstanding burst, with an access right after
+                            it
+DMA and statistics          the points of their own checkers
+==========================  ==================================================
+
+The test ``top_reset_access`` pulses ``rst_n`` for one cycle while a sensor
+beat is valid, bursts are outstanding and an APB read of ``ID`` is in its
+setup phase. The read must complete after the reset with the ID value, the
+block must write nothing until it is started again, and the next frame must
+match the model.
+
+The test ``top_requests_meet`` writes ``COMMIT`` with ``START`` before the
+first commit (refused as a whole) and after it (both act), requests a commit
+while a frame is in flight, writes ``START`` and ``TEST`` each together
+with ``STOP``, and commits ``LOCK``, after which a write to ``FRAME_SIZE``
+must end in PSLVERR. The frames sent around these steps must match the
+model.
