@@ -213,7 +213,7 @@ g_counter[i].c_counter_upset    ``klt_safety_chk``    counter upset of copy i (f
                                                       working RAM
 ``c_pass_waits_step``           ``klt_regs_chk``      commit or repair requested during a       regs_random
                                                       scrub step
-``c_grant_meets_scrub``         ``klt_regs_chk``      grant shadow load meets a scrub write of  not hit
+``c_grant_meets_scrub``         ``klt_regs_chk``      grant shadow load meets a scrub write of  regs_requests_meet
                                                       a shadow word
 ``c_repair_meets_scrub``        ``klt_regs_chk``      recovery repair meets a scrub write of a  fault_shadow_double
                                                       shadow word
@@ -222,9 +222,12 @@ g_counter[i].c_counter_upset    ``klt_safety_chk``    counter upset of copy i (f
 c_host_write_table_scrubbed     ``klt_regs_chk``      APB table write on the word being         regs_scrub_laps
                                                       scrubbed
 ``c_host_waits_table_pass``     ``klt_regs_chk``      APB table access waits for a table pass   regs_random
-``c_repair_during_commit``      ``klt_regs_chk``      recovery repair requested during a        not hit
-                                                      commit
-``c_commit_during_repair``      ``klt_regs_chk``      commit pending during a repair            not hit
+``c_repair_during_commit``      ``klt_regs_chk``      recovery repair requested during the      regs_requests_meet
+                                                      stage or apply pass of a commit
+``c_commit_during_repair``      ``klt_regs_chk``      commit pending during a repair            regs_requests_meet
+``c_inj_write_meets_apply``     ``klt_regs_chk``      ``INJ_CTRL`` write completes in the       regs_directed (unit acknowledge),
+                                                      cycle of an applied flip                  regs_requests_meet (safety manager
+                                                                                                acknowledge)
 ``g_target[t].c_inj_single``    ``klt_isp_chk``       single flip applied in injection target   campaign_inject_NN_single and
                                                       t, t from 0 to 19                         review_inject_rearm for 0 to 10,
                                                                                                 record_inject_range for 11 to 14,
@@ -254,8 +257,6 @@ c_host_write_table_scrubbed     ``klt_regs_chk``      APB table write on the wor
                                                       accepted
 c_commit_with_start_refused     ``klt_isp_chk``       ``COMMIT`` and ``START`` in one write     top_requests_meet
                                                       before the first commit, refused
-``c_inj_write_meets_apply``     ``klt_isp_chk``       ``INJ_CTRL`` write completes in the       not hit
-                                                      cycle of an applied flip
 ``c_reset_sensor_beat``         ``klt_isp_chk``       ``rst_n`` asserted while a sensor beat    top_reset_midframe
                                                       is valid
 ``c_reset_apb_access``          ``klt_isp_chk``       ``rst_n`` asserted during an APB access   top_reset_access

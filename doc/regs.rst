@@ -643,6 +643,20 @@ regs_shadow_window   a double-bit error in the ``WDG_OPEN`` shadow word between
                      word holds the error, and the grant brings the whole new
                      set; then a single-bit error in the same word, corrected
                      in place and counted once (``+suite=shadow_window``)
+regs_requests_meet   requests that meet in one cycle
+                     (``+suite=requests_meet``): a grant in the write-back
+                     step of a scrub that found a single-bit and a double-bit
+                     error in the CCM shadow word, after which the shadow
+                     holds the new set in full; a recovery repair requested
+                     in the stage pass and in the apply pass of a commit,
+                     which starts after the commit ends and rewrites the
+                     upset ``WDG_OPEN`` shadow word with the new committed
+                     value; ``COMMIT`` written during a repair, which sets
+                     ``BUSY`` and starts its stage pass after the repair
+                     ends; an ``INJ_CTRL`` write completing in the cycle of
+                     the safety manager's acknowledge of a counter upset,
+                     which is stored and stays armed until its own
+                     acknowledge
 ===================  ==========================================================
 
 Every test runs with the register block checker bound. The last run of

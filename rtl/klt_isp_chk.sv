@@ -31,7 +31,6 @@ module klt_isp_chk
 );
 
   localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = APB_ADDR_W'('h004);
-  localparam logic [APB_ADDR_W-1:0] ADDR_INJ_CTRL = APB_ADDR_W'('h030);
   localparam int unsigned CTRL_START = 0;
   localparam int unsigned CTRL_STOP = 1;
   localparam int unsigned CTRL_COMMIT = 2;
@@ -126,9 +125,6 @@ module klt_isp_chk
   c_test_with_stop :
   cover property (@(posedge clk) disable iff (rst)
       ctrl_write && pwdata[CTRL_TEST] && pwdata[CTRL_STOP] && !pslverr);
-  c_inj_write_meets_apply :
-  cover property (@(posedge clk) disable iff (rst)
-      write_done && paddr == ADDR_INJ_CTRL && !pslverr && applied);
 
   // Reset in the middle of traffic, and traffic right after it
   c_reset_sensor_beat :

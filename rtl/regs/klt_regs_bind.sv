@@ -5,6 +5,8 @@ bind klt_regs klt_regs_chk u_regs_chk (
     .rst(rst),
     .psel(psel),
     .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
     .pready(pready),
     .pslverr(pslverr),
     .busy(busy_q),
@@ -39,5 +41,6 @@ bind klt_regs klt_regs_chk u_regs_chk (
                                 u_gamma.host_addr == u_gamma.scrub_addr_q)),
     .host_waits_table_pass(u_apb.access && u_apb.table_access && u_apb.wait_state),
     .repair_during_commit(ctl.repair && (state_q == CMT_STAGE || state_q == CMT_APPLY)),
-    .commit_during_repair(busy_q && state_q == CMT_REPAIR)
+    .commit_during_repair(busy_q && state_q == CMT_REPAIR),
+    .inj_applied((ctl.inj_arm && ctl.inj_done) || u_apb.regs_inj_done || (inj.arm && inj_done))
 );

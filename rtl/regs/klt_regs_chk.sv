@@ -8,6 +8,8 @@ module klt_regs_chk
     input logic rst,
     input logic psel,
     input logic penable,
+    input logic pwrite,
+    input logic [APB_ADDR_W-1:0] paddr,
     input logic pready,
     input logic pslverr,
     input logic busy,
@@ -34,7 +36,8 @@ module klt_regs_chk
     input logic host_write_table_scrubbed,
     input logic host_waits_table_pass,
     input logic repair_during_commit,
-    input logic commit_during_repair
+    input logic commit_during_repair,
+    input logic inj_applied
 );
 
   // Transfers only inside an access, and none after a reset edge
@@ -106,5 +109,13 @@ module klt_regs_chk
   cover property (@(posedge clk) disable iff (rst) repair_during_commit);
   c_commit_during_repair :
   cover property (@(posedge clk) disable iff (rst) commit_during_repair);
+
+  // An accepted INJ_CTRL write completes while an applied flip clears ARM
+  logic inj_write_done;
+  assign inj_write_done = psel && penable && pready && pwrite && !pslverr &&
+      {paddr[APB_ADDR_W-1:2], 2'b00} == ADDR_INJ_CTRL;
+
+  c_inj_write_meets_apply :
+  cover property (@(posedge clk) disable iff (rst) inj_write_done && inj_applied);
 
 endmodule

@@ -98,7 +98,8 @@ module tb_regs;
   assign ctl.commit_allow = commit_allow;
   assign ctl.grant = grant;
   assign ctl.repair = repair;
-  assign ctl.inj_done = 1'b0;
+  logic safety_done = 1'b0;
+  assign ctl.inj_done = safety_done;
   assign ctl.running = 1'b0;
   assign ctl.recovering = 1'b0;
   assign ctl.frame_active = 1'b0;
@@ -416,6 +417,7 @@ module tb_regs;
   localparam logic [2:0] FILE_STAGE = 3'd2;
   localparam logic [2:0] FILE_APPLY = 3'd3;
   localparam logic [2:0] FILE_RESTORE = 3'd4;
+  localparam logic [2:0] FILE_REPAIR = 3'd5;
   localparam logic [1:0] STEP_READ = 2'd0;
   localparam logic [1:0] STEP_DECODE = 2'd1;
   localparam logic [1:0] STEP_WRITE = 2'd2;
@@ -1136,6 +1138,258 @@ module tb_regs;
     check(data[4], "LOCKED not set by set D");
   endtask
 
+  // Raise the grant in the write-back step of a scrub that found an upset
+  // CCM shadow word between a commit and its grant
+  task automatic grant_scrub_case(input bit double_flip, input int unsigned old_set,
+                                  input int unsigned new_set);
+    int unsigned slot;
+    int unsigned start_cycle, corrected_mark, cycles;
+    logic [REG_CODE_W-1:0] mask;
+
+    slot = slot_of(16'h400);
+    mask = double_flip ? 39'h4_0100 : 39'h100;
+    write_set(new_set);
+    commit(cycles);
+    compare_cfg(cfg, spec_cfg(old_set), "old set after the commit");
+
+    // Upset the word at the start of a lap, ahead of the scrubber
+    start_cycle = cycle;
+    do begin
+      @(negedge clk);
+      if (cycle - start_cycle > 5000) $fatal(1, "register scrubber never reached slot 0");
+    end while (!(dut.u_file.mode_q == FILE_IDLE && dut.u_file.walk_q == '0));
+    check(dut.u_file.shadow_code[slot] != dut.u_file.reserve[slot],
+          "CCM shadow word already holds the new set before the grant");
+    mark_faults();
+    corrected_mark = corrected_count;
+    flip_shadow(slot, mask);
+
+    // Grant in the write-back step of that slot
+    wait_file(FILE_IDLE, STEP_WRITE, slot);
+    grant = 1'b1;
+    #0.1;
+    check(dut.file_grant && dut.u_file.complete && dut.u_file.shad_write,
+          "grant did not meet the scrub write of the shadow word");
+    @(negedge clk);
+    grant = 1'b0;
+
+    check(dut.u_file.shadow_code[slot] == dut.u_file.reserve[slot],
+          "scrub write stored over the grant load");
+    compare_cfg(cfg, spec_cfg(new_set), "new set after a grant that met a scrub write");
+    check(sets_agree(), "shadow, backup and reserve differ after the grant");
+    wait_cycles(4);
+    check(!fault.fault[FLT_ECC_CONFIG], "ECC_CONFIG still reported after the grant load");
+    $display("  %0d corrections counted", corrected_count - corrected_mark);
+    if (double_flip) begin
+      check(new_faults() == FAULT_W'(1) << FLT_ECC_CONFIG, $sformatf(
+            "faults %h from a double-bit shadow upset", new_faults()));
+      check(corrected_count == corrected_mark, "double-bit shadow upset counted as a correction");
+    end else begin
+      check(new_faults() == '0, $sformatf("faults %h from a single-bit shadow upset", new_faults()
+            ));
+      check(corrected_count - corrected_mark <= 1, $sformatf(
+            "%0d corrections counted for one word", corrected_count - corrected_mark));
+    end
+  endtask
+
+  // Request a recovery repair inside a pass of a commit, with a double-bit
+  // error in the WDG_OPEN shadow word that only the repair rewrites
+  task automatic repair_commit_case(input logic [2:0] pass, input int unsigned old_set,
+                                    input int unsigned new_set);
+    int unsigned slot;
+    int unsigned start_cycle, done_cycle, repair_start, repair_end;
+    int unsigned done_mark, failed_mark, repair_mark;
+    cfg_t mixed_cfg;
+
+    slot = slot_of(16'h704);
+    mixed_cfg = spec_cfg(old_set);
+    mixed_cfg.safety.wdg_open = spec_cfg(new_set).safety.wdg_open;
+    write_set(new_set);
+    done_mark   = commit_done_count;
+    failed_mark = commit_failed_count;
+    repair_mark = repair_done_count;
+    mark_faults();
+    write_ok(ADDR_CTRL, 32'h4);
+
+    // Upset the shadow word and request the repair inside the pass
+    start_cycle = cycle;
+    do begin
+      @(negedge clk);
+      if (cycle - start_cycle > 2000) $fatal(1, "commit never reached pass %0d", pass);
+    end while (dut.u_file.mode_q != pass);
+    flip_shadow(slot, 39'h2_0008);
+    @(negedge clk);
+    repair = 1'b1;
+    check(dut.u_file.mode_q == pass && commit_done_count == done_mark,
+          "repair not requested inside the commit pass");
+    @(negedge clk);
+    repair = 1'b0;
+
+    // Watch the commit end and the repair run
+    done_cycle = 0;
+    repair_start = 0;
+    repair_end = 0;
+    while (repair_end == 0) begin
+      @(negedge clk);
+      if (cycle - start_cycle > 4000) $fatal(1, "repair requested during a commit never ended");
+      if (ctl.commit_done) done_cycle = cycle;
+      if (dut.u_file.mode_q == FILE_REPAIR && repair_start == 0) repair_start = cycle;
+      if (ctl.repair_done) repair_end = cycle;
+    end
+    wait_cycles(4);
+    $display("  commit ended at %0d, repair ran from %0d to %0d", done_cycle - start_cycle,
+             repair_start - start_cycle, repair_end - start_cycle);
+    check(
+        done_cycle != 0 && commit_done_count == done_mark + 1 && commit_failed_count == failed_mark,
+        "commit did not complete once");
+    check(repair_start > done_cycle, "repair started before the commit ended");
+    check(repair_done_count == repair_mark + 1, "repair did not end once");
+    check(repair_end - repair_start <= REPAIR_LIMIT, $sformatf(
+          "repair took %0d cycles", repair_end - repair_start));
+
+    // The repair ran on the new committed set, and the grant brings the rest
+    check(dut.u_file.shadow_code[slot] == dut.u_file.reserve[slot],
+          "WDG_OPEN shadow word not rewritten from the reserve");
+    compare_cfg(cfg, mixed_cfg, "repair after the commit");
+    check(!fault.fault[FLT_ECC_CONFIG], "ECC_CONFIG still reported after the repair");
+    check(new_faults() == FAULT_W'(1) << FLT_ECC_CONFIG, $sformatf(
+          "faults %h from a double-bit shadow upset", new_faults()));
+    pulse_grant();
+    compare_cfg(cfg, spec_cfg(new_set), "new set after its grant");
+    check(sets_agree(), "shadow, backup and reserve differ after the grant");
+  endtask
+
+  // Write COMMIT while a recovery repair runs
+  task automatic commit_repair_case(input int unsigned old_set, input int unsigned new_set);
+    int unsigned start_cycle, done_cycle, stage_start, repair_end;
+    int unsigned done_mark, failed_mark, repair_mark;
+    logic [31:0] data;
+
+    write_set(new_set);
+    done_mark   = commit_done_count;
+    failed_mark = commit_failed_count;
+    repair_mark = repair_done_count;
+    @(negedge clk);
+    repair = 1'b1;
+    @(negedge clk);
+    repair = 1'b0;
+    start_cycle = cycle;
+    do begin
+      @(negedge clk);
+      if (cycle - start_cycle > 100) $fatal(1, "recovery repair never started");
+    end while (dut.u_file.mode_q != FILE_REPAIR);
+
+    // Commit inside the repair, with the sequencer allowing it
+    check(commit_allow, "sequencer holds the commit");
+    write_ok(ADDR_CTRL, 32'h4);
+    read(ADDR_STATUS, data);
+    check(data[1], "BUSY not set by a COMMIT written during a repair");
+    check(repair_done_count == repair_mark, "repair ended before the COMMIT write");
+    compare_cfg(cfg, spec_cfg(old_set), "old set while the commit waits");
+
+    // Watch the repair end and the commit run
+    done_cycle  = 0;
+    stage_start = 0;
+    repair_end  = 0;
+    while (done_cycle == 0) begin
+      @(negedge clk);
+      if (cycle - start_cycle > 4000) $fatal(1, "commit pending during a repair never ended");
+      if (ctl.repair_done) repair_end = cycle;
+      if (dut.u_file.mode_q == FILE_STAGE && stage_start == 0) stage_start = cycle;
+      if (ctl.commit_done || ctl.commit_failed) done_cycle = cycle;
+    end
+    wait_cycles(4);
+    $display("  repair ended at %0d, commit ran from %0d to %0d", repair_end - start_cycle,
+             stage_start - start_cycle, done_cycle - start_cycle);
+    check(repair_end != 0 && repair_done_count == repair_mark + 1, "repair did not end once");
+    check(stage_start > repair_end, "commit started before the repair ended");
+    check(commit_done_count == done_mark + 1 && commit_failed_count == failed_mark,
+          "commit did not complete once");
+    check(done_cycle - stage_start <= COMMIT_LIMIT, $sformatf(
+          "commit took %0d cycles", done_cycle - stage_start));
+    compare_cfg(cfg, spec_cfg(old_set), "old set before the grant");
+    pulse_grant();
+    compare_cfg(cfg, spec_cfg(new_set), "new set after its grant");
+    check(sets_agree(), "shadow, backup and reserve differ after the grant");
+  endtask
+
+  // Complete an INJ_CTRL write in the cycle of the safety manager's acknowledge
+  task automatic inj_safety_case();
+    logic [31:0] first, second;
+
+    first  = {8'd0, 8'd5, 8'd0, 5'd0, 2'd2, 1'b1};
+    second = {8'd0, 8'd9, 8'd2, 5'd0, 2'd2, 1'b1};
+    write_ok(ADDR_INJ_CTRL, first);
+    @(negedge clk);
+    check(ctl.inj_arm && ctl.inj_target == 8'd0 && ctl.inj_bit == 8'd5, "counter upset not armed");
+    fork
+      write_ok(ADDR_INJ_CTRL, second);
+      begin
+        // Acknowledge in the completing cycle of the APB write
+        @(negedge clk);
+        @(negedge clk);
+        @(negedge clk);
+        safety_done = 1'b1;
+        #0.1;
+        check(pready && pwrite && penable && ctl.inj_arm && ctl.inj_bit == 8'd5,
+              "first request not acknowledged in the completing cycle");
+        @(negedge clk);
+        safety_done = 1'b0;
+      end
+    join
+
+    // The write is stored and its request stays armed until its own acknowledge
+    @(negedge clk);
+    check(ctl.inj_arm && ctl.inj_kind == 2'd2 && ctl.inj_target == 8'd2 && ctl.inj_bit == 8'd9,
+          "written request not armed after it met the acknowledge");
+    read_expect(ADDR_INJ_CTRL, second);
+    check(ctl.inj_arm, "written request lost before its acknowledge");
+    @(negedge clk);
+    safety_done = 1'b1;
+    @(negedge clk);
+    safety_done = 1'b0;
+    check(!ctl.inj_arm, "ARM still set after the second acknowledge");
+    read_expect(ADDR_INJ_CTRL, {second[31:1], 1'b0});
+  endtask
+
+  // Requests that meet in one cycle: a grant and a shadow scrub write, a
+  // repair and a commit in either order, an INJ_CTRL write and an acknowledge
+  task automatic requests_meet_test();
+    int unsigned cycles;
+    int unsigned lock_index;
+    ready_drops = 1'b0;
+    build_map();
+
+    // Draw set A and its inverse B, both unlocked
+    lock_index = CFG_WORDS;
+    for (int unsigned index = 0; index < CFG_WORDS; index++) begin
+      if (map_offset[index] == 16'h718) lock_index = index;
+      set_value[0][index] = $urandom;
+      set_value[1][index] = ~set_value[0][index];
+    end
+    set_value[0][lock_index] = 32'h0;
+    set_value[1][lock_index] = 32'h0;
+
+    $display("test: commit and grant set A");
+    write_set(0);
+    commit(cycles);
+    pulse_grant();
+    compare_cfg(cfg, spec_cfg(0), "set A after its grant");
+
+    $display("test: grant meets the scrub write of a single-bit shadow upset");
+    grant_scrub_case(1'b0, 0, 1);
+    $display("test: grant meets the scrub write of a double-bit shadow upset");
+    grant_scrub_case(1'b1, 1, 0);
+    $display("test: recovery repair requested during the stage pass");
+    repair_commit_case(FILE_STAGE, 0, 1);
+    $display("test: recovery repair requested during the apply pass");
+    repair_commit_case(FILE_APPLY, 1, 0);
+    $display("test: commit pending during a recovery repair");
+    commit_repair_case(0, 1);
+    $display("test: INJ_CTRL write in the cycle of the safety manager's acknowledge");
+    inj_safety_case();
+  endtask
+
   // Every BIT past the codeword of the queue and histogram targets, and past
   // the width of each counter copy, refused with INJ_CTRL unchanged
   task automatic inj_range_test();
@@ -1349,6 +1603,7 @@ module tb_regs;
         "inj_range": inj_range_test();
         "table_count": table_count_test();
         "shadow_window": shadow_window_test();
+        "requests_meet": requests_meet_test();
         default: $fatal(1, "unknown suite %s", suite);
       endcase
       check(path_errors == 0, $sformatf(
