@@ -51,10 +51,15 @@ module klt_cdiff_estimate
   // Register the thresholds next to their multiplies and compares. The
   // committed set reaches this unit through the shadow decoders and a wide
   // fan-out, and it changes only at a grant, long before the first pair.
+  // Each estimate loads its copy only while no pair enters it, so that
+  // synthesis cannot merge the copies of the three estimates into one
+  // register that drives all six ratio multiplies.
   cdiff_cfg_t cfg_q;
 
   always_ff @(posedge clk) begin
-    cfg_q <= cfg;
+    if (!in_valid) begin
+      cfg_q <= cfg;
+    end
   end
 
   // Form products, sums and threshold tests
