@@ -568,43 +568,96 @@ order queue, at 64x16 frames or at 16x2 frames, whose statistics block
 starts within the bound. Descriptors, aborts, statuses, statistics banks,
 read errors and corrections, resets and bus handshakes are free, and so are
 the ECC flags of every FIFO and queue and the ledger's parity flag, so a
-double-bit error may abort any frame, or every held frame, in any cycle. The data check runs as four parallel tasks, one for
-each plane and format, at 64x16 frames. A 256-word block reaches W only past
-these depths, so a second job, ``formal/dma_beats_block.sby``, builds the
-DMA with a 2-word statistics block (the ``BLOCK_WORDS`` parameter, which
-only the proof changes), 4-word plane and statistics FIFOs, 2-entry burst
-queues and a 4-entry W order queue, at 16x2 frames with fixed addresses.
-Its block starts one word before a 16-word boundary and is cut into two
-bursts.
+double-bit error may abort any frame, or every held frame, in any cycle.
+The data check runs as four parallel tasks, one for each plane and format,
+at 64x16 frames. A 256-word block reaches W only past these depths, so a
+second job, ``formal/dma_beats_block.sby``, builds the DMA with a 2-word
+statistics block (the ``BLOCK_WORDS`` parameter, which only the proof
+changes), 4-word plane and statistics FIFOs, 2-entry burst queues and a
+4-entry W order queue, at 16x2 frames with fixed addresses. Its block
+starts one word before a 16-word boundary and is cut into two bursts.
 
-============  =====  ==========================================================
-task          depth  property
-============  =====  ==========================================================
-count         30     the words pushed into each of the three FIFOs equal the
-                     words sent on W, the words dropped for aborted frames,
-                     cleared from a stopped block or popped in a drain, and
-                     the words still held; the beats that the W engine takes
-                     from each source never exceed the beats of the bursts it
-                     has started, from the W order entry or the ledger, and
-                     equal them between bursts; the bursts sent on AW are
-                     owed their ``AWLEN + 1`` beats and one ``wlast``, no
-                     beat or ``wlast`` is loaded without one owed, and none
-                     is owed once the W engine is idle with no sent burst
-                     left to start; the ledger names every intact W order
-                     entry of a sent burst, with its source and length;
-                     every W beat loaded is sent exactly once (bounded)
-data_*        20     with every input beat numbered, a chosen word of the
-                     task's plane leaves on W unchanged and in its place
-                     (bounded)
-reach         30     a statistics burst of a clean 16x2 frame is granted
-                     (cover, so the count task sees the statistics requester)
-block count   33     the count properties with the 2-word block, where the
-                     statistics beats and the record beats are counted
-                     (bounded)
-block reach   33     a statistics beat (first at step 32) and a record beat
-                     (first at step 14, of a frame aborted early) are loaded
-                     on W and a record is answered (cover)
-============  =====  ==========================================================
+The harness holds four property groups, and a task picks groups with the
+defines ``CHECK_WORDS``, ``CHECK_TAKEN``, ``CHECK_OWED`` and
+``CHECK_LEDGER``. A task that defines none of them checks all four, as the
+data tasks do. Each group runs in its own task because one solver run over
+all of them is far slower than the runs of the groups side by side. The
+burst beat and ledger groups relate the W order queue, through its check
+bits, to the ledger and to AW, and the time of each bounded step roughly
+doubles from step 18 on. They run in a third job,
+``formal/dma_beats_burst.sby``, with the sizes of the other two but to
+depths 24 and 27, three fewer steps than the count tasks, so that the job
+ends within minutes.
+
+=============  =====  =======  ===================================================
+task           depth  engine   property
+=============  =====  =======  ===================================================
+count          30     bmc3     the words pushed into each of the three FIFOs
+                               equal the words sent on W, the words dropped for
+                               aborted frames, cleared from a stopped block or
+                               popped in a drain, and the words still held; the
+                               beats that the W engine takes from each source
+                               never exceed the beats of the bursts it has
+                               started, from the W order entry or the ledger,
+                               and equal them between bursts; every W beat
+                               loaded is sent exactly once (bounded)
+data_*         20     bmc3     every group of the harness, and with every input
+                               beat numbered, a chosen word of the task's plane
+                               leaves on W unchanged and in its place (bounded)
+reach          30     btormc   a statistics burst of a clean 16x2 frame is
+                               granted (cover, so the count task sees the
+                               statistics requester)
+block words    33     bmc3     the word counts of the count task with the 2-word
+                               block, whose statistics words are counted
+                               (bounded)
+block taken    33     bmc3     the beats taken against the bursts started, for
+                               the four sources, the record included (bounded)
+block reach    33     btormc   a statistics beat (first at step 32) and a record
+                               beat (first at step 14, of a frame aborted early)
+                               are loaded on W and a record is answered (cover)
+owed,          24,    bmc3     the bursts sent on AW are owed their ``AWLEN + 1``
+block_owed     27              beats and one ``wlast``, no beat or ``wlast`` is
+                               loaded without one owed, and none is owed once
+                               the W engine is idle with no sent burst left to
+                               start (bounded)
+ledger,        24,    bmc3     the ledger names every intact W order entry of a
+block_ledger   27              sent burst, with its source and length (bounded)
+=============  =====  =======  ===================================================
+
+The engines are the ABC bounded model checker (bmc3) and btormc. The wall
+times below were measured with every task of a job running at once, while
+other jobs loaded the machine's eight cores (a load average of 10 to 20).
+
+=====================  ===============================  =====================
+job and task           before                           after
+=====================  ===============================  =====================
+dma_beats count        at step 25 of 30 after 62 min    192 s, pass
+dma_beats data_*       30 to 54 min each, pass          108 to 213 s, pass
+dma_beats reach        28 min, pass                     219 s, pass
+dma_beats job          over 62 min                      220 s, pass
+block words, taken     at step 28 of 33 after 31 min    223 s and 234 s, pass
+                       (one count task)
+block reach            17 min, pass                     541 s, pass
+dma_beats_block job    over 31 min                      541 s, pass
+owed, ledger           in the count task above          at steps 23 and 24 of
+                                                        30 after 6 min
+block_owed,            in the block count task above    at step 27 of 33 after
+block_ledger                                            6 min
+dma_beats_burst job,   \-                               184 s, pass
+depths 24 and 27
+=====================  ===============================  =====================
+
+At depths 30 and 33 the burst job did not finish within the 2,400 s that
+each proof job is given, so its two groups are bounded at 24 and 27 steps,
+which are stated in the table. Their depth grows only with an unbounded
+proof, which needs invariants that tie every W order entry, through its
+check bits, to its ledger entry, and these have not been written. The ABC
+property-directed prover, btormc and the SMT bounded engine with yices or
+bitwuzla were tried on the two groups, and none of them decided the groups
+sooner than bmc3. The data tasks check both groups to depth 20 at 64x16
+frames. The before column comes from runs of the same design with every
+group in one count task and the data and main reach tasks on the SMT
+engine with yices.
 
 The same conservation rules run as concurrent assertions in every
 simulation through ``klt_dma_chk``.

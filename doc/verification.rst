@@ -1232,7 +1232,7 @@ regs_atomic        the pipeline sees the whole old or the     k-induction at dep
 safety_recovery    recovery returns to run within a bound     k-induction at depth 20,        2 s
                    (9 cycles plus the repair)                 repair answered within 8
                                                               cycles (assumed)
-dma_beats          the DMA loses and duplicates no beats of   bounded: depth 30 (count) and   8 min
+dma_beats          the DMA loses and duplicates no beats of   bounded: depth 30 (count) and   4 min
                    the planes and the statistics block        20 (data, four parallel tasks
                    (count), and a chosen word leaves on W     by plane and format), 64-pixel
                    unchanged and in its place (data)          and 16x2 frames, small FIFOs,
@@ -1241,6 +1241,10 @@ dma_beats_block    the same counts with a 2-word statistics   bounded: depth 33,
                    block, where statistics beats (from step   at fixed addresses, smaller
                    32) and record beats (from step 14) reach  FIFOs, free ECC flags; cover
                    W within the bound                         of both beats
+dma_beats_burst    every burst sent on AW gets its AWLEN + 1  bounded: depth 24 with the      3 min
+                   beats and one WLAST, and the DMA's ledger  sizes of dma_beats, depth 27
+                   names every intact W order entry of a      with those of dma_beats_block
+                   sent burst
 ingress_malformed  every malformed frame is flagged at its    k-induction at depth 20,        11 s
                    deciding beat, and no well-formed frame    64-pixel lines, 2 to 4 lines
                    is

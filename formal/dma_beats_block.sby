@@ -3,18 +3,18 @@
 # frames and fixed addresses, so that statistics and record beats reach W
 # within the bound. The ECC flags of every FIFO and queue and the ledger's
 # parity flag are free.
-#   count  depth 33: words pushed into each of the three FIFOs equal words
-#          sent on W, dropped, cleared or drained and still held; the beats
-#          that the W engine takes from each of the four sources, the record
-#          included, never exceed the beats of the bursts it has started and
-#          equal them between bursts; every burst sent on AW gets its
-#          AWLEN + 1 beats and one WLAST; the ledger agrees with every
-#          intact W order entry of a sent burst; every loaded W beat is sent
-#          exactly once
+#   words  bounded, depth 33: words pushed into each of the three FIFOs
+#          equal words sent on W, dropped, cleared or drained and still
+#          held; every loaded W beat is sent exactly once
+#   taken  bounded, depth 33: the beats that the W engine takes from each
+#          of the four sources, the record included, never exceed the beats
+#          of the bursts it has started and equal them between bursts
 #   reach  cover, depth 33: a statistics beat and a record beat are loaded
 #          on W and a record is answered within the bound
+# The burst beats and the ledger are checked to depth 33 in dma_beats_burst.
 [tasks]
-count
+words count
+taken count
 reach
 
 [options]
@@ -28,7 +28,8 @@ count: abc bmc3
 reach: btor btormc
 
 [script]
-count: read_slang -D SMALL_BLOCK --top dma_beats_formal klt_pkg.sv klt_secded_pkg.sv klt_pix_if.sv klt_frame_if.sv klt_fault_if.sv klt_desc_if.sv klt_stats_if.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_1r1w.sv klt_fifo.sv klt_skid.sv klt_crc32.sv klt_inj_mask.sv klt_dma_pkg.sv klt_dma_intake.sv klt_dma_plane.sv klt_dma_stats.sv klt_dma_ledger.sv klt_dma_issue.sv klt_dma_write.sv klt_dma_record.sv klt_dma_slots.sv klt_dma.sv dma_beats_formal.sv
+words: read_slang -D SMALL_BLOCK -D CHECK_WORDS --top dma_beats_formal klt_pkg.sv klt_secded_pkg.sv klt_pix_if.sv klt_frame_if.sv klt_fault_if.sv klt_desc_if.sv klt_stats_if.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_1r1w.sv klt_fifo.sv klt_skid.sv klt_crc32.sv klt_inj_mask.sv klt_dma_pkg.sv klt_dma_intake.sv klt_dma_plane.sv klt_dma_stats.sv klt_dma_ledger.sv klt_dma_issue.sv klt_dma_write.sv klt_dma_record.sv klt_dma_slots.sv klt_dma.sv dma_beats_formal.sv
+taken: read_slang -D SMALL_BLOCK -D CHECK_TAKEN --top dma_beats_formal klt_pkg.sv klt_secded_pkg.sv klt_pix_if.sv klt_frame_if.sv klt_fault_if.sv klt_desc_if.sv klt_stats_if.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_1r1w.sv klt_fifo.sv klt_skid.sv klt_crc32.sv klt_inj_mask.sv klt_dma_pkg.sv klt_dma_intake.sv klt_dma_plane.sv klt_dma_stats.sv klt_dma_ledger.sv klt_dma_issue.sv klt_dma_write.sv klt_dma_record.sv klt_dma_slots.sv klt_dma.sv dma_beats_formal.sv
 reach: read_slang -D SMALL_BLOCK -D REACH_STATS --top dma_beats_formal klt_pkg.sv klt_secded_pkg.sv klt_pix_if.sv klt_frame_if.sv klt_fault_if.sv klt_desc_if.sv klt_stats_if.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_1r1w.sv klt_fifo.sv klt_skid.sv klt_crc32.sv klt_inj_mask.sv klt_dma_pkg.sv klt_dma_intake.sv klt_dma_plane.sv klt_dma_stats.sv klt_dma_ledger.sv klt_dma_issue.sv klt_dma_write.sv klt_dma_record.sv klt_dma_slots.sv klt_dma.sv dma_beats_formal.sv
 prep -top dma_beats_formal
 flatten

@@ -1,5 +1,19 @@
 // DMA beat conservation harness
 
+// Check every property group unless a task picks some
+`ifndef CHECK_WORDS
+`ifndef CHECK_TAKEN
+`ifndef CHECK_OWED
+`ifndef CHECK_LEDGER
+`define CHECK_WORDS
+`define CHECK_TAKEN
+`define CHECK_OWED
+`define CHECK_LEDGER
+`endif
+`endif
+`endif
+`endif
+
 module dma_beats_formal
   import klt_pkg::*;
 (
@@ -375,30 +389,38 @@ module dma_beats_formal
   // Properties
   always_ff @(posedge clk) begin
     if (started && !rst) begin
+`ifdef CHECK_WORDS
       for (int source = 0; source < SOURCES; source++) begin
         assert (pushed[source] == sent[source] + dropped[source]
                 + COUNT_W'(u_dma.data_count[source]));
       end
       assert (loaded == accepted + COUNT_W'(wvalid));
-      // Every burst sent on AW gets its AWLEN + 1 beats and one WLAST,
-      // and the ledger agrees with every intact W order entry of a sent burst
-      if (u_dma.beat_send) assert (beats_owed != '0);
-      if (last_loaded) assert (lasts_owed != '0);
-      if (!u_dma.burst_active && u_dma.u_ledger.w_pending == '0) begin
-        assert (beats_owed == '0);
-        assert (lasts_owed == '0);
-      end
-      if (u_dma.order_pop && !u_dma.u_write.head_broken && !u_dma.u_write.head_discard) begin
-        assert (u_dma.ledger_sent);
-        assert (u_dma.ledger_w_len == u_dma.u_write.head_len);
-        assert (u_dma.ledger_w_source == u_dma.u_write.head_source);
-      end
+`endif
+`ifdef CHECK_TAKEN
       for (int source = 0; source < REQUESTERS; source++) begin
         assert (taken[source] <= ordered[source]);
         if (!u_dma.burst_active) begin
           assert (taken[source] == ordered[source]);
         end
       end
+`endif
+`ifdef CHECK_OWED
+      // Every burst sent on AW gets its AWLEN + 1 beats and one WLAST
+      if (u_dma.beat_send) assert (beats_owed != '0);
+      if (last_loaded) assert (lasts_owed != '0);
+      if (!u_dma.burst_active && u_dma.u_ledger.w_pending == '0) begin
+        assert (beats_owed == '0);
+        assert (lasts_owed == '0);
+      end
+`endif
+`ifdef CHECK_LEDGER
+      // The ledger agrees with every intact W order entry of a sent burst
+      if (u_dma.order_pop && !u_dma.u_write.head_broken && !u_dma.u_write.head_discard) begin
+        assert (u_dma.ledger_sent);
+        assert (u_dma.ledger_w_len == u_dma.u_write.head_len);
+        assert (u_dma.ledger_w_source == u_dma.u_write.head_source);
+      end
+`endif
 `ifdef WATCH_DATA
       if (watch_check) begin
         assert (watch_taken);
