@@ -117,26 +117,40 @@ multiplies, front-end compare tree, a register slice on AW and registered
 colour fault outputs). The second column is the first run on the design
 with the statistics unit and the test frame. The third is the last run
 before the arrays moved into the area-chosen RAM macros, after two more
-fixes described below. The fourth is the run on this tree, with eight
-threads, after the two RTL fixes and with the buffering described below.
+fixes described below. The fourth is the run after the arrays moved into
+the macros, with eight threads, after the two RTL fixes and with the
+buffering described below. The fifth is the run on this tree, which adds
+the DMA's issued burst ledger and the parity of the histogram bins, after
+one more fix described below.
 
-===================================  ==================  ==================  ==================  ===================
-figure                               first run           statistics added    before the macros   this tree
-===================================  ==================  ==================  ==================  ===================
-cells                                401,582             519,306             519,086             398,826
-registers                            85,801              115,101             115,195             75,723
-area                                 323,342 um2         368,532 um2         368,534 um2         210,078 um2
-worst setup slack (ideal clock)      -361.5 ps           -141.7 ps           +78.5 ps            +39.3 ps
-total negative slack (ideal clock)   -280,464 ps         -660.8 ps           0 ps                0 ps
-worst setup slack (layout estimate)  -231 ps             +3 ps               +5 ps               +14 ps
-failing endpoints                    4,061 in 13 groups  12 in 6 groups      none                none
-run time                             92 to 114 s         94 s (2 threads)    74 s (4 threads)    115 s (8 threads)
-===================================  ==================  ==================  ==================  ===================
+===================================  ==================  ==================  ==================  ===================  ===================
+figure                               first run           statistics added    before the macros   macros               this tree
+===================================  ==================  ==================  ==================  ===================  ===================
+cells                                401,582             519,306             519,086             398,826              431,647
+registers                            85,801              115,101             115,195             75,723               77,225
+area                                 323,342 um2         368,532 um2         368,534 um2         210,078 um2          214,835 um2
+worst setup slack (ideal clock)      -361.5 ps           -141.7 ps           +78.5 ps            +39.3 ps             +67.2 ps
+total negative slack (ideal clock)   -280,464 ps         -660.8 ps           0 ps                0 ps                 0 ps
+worst setup slack (layout estimate)  -231 ps             +3 ps               +5 ps               +14 ps               +57 ps
+failing endpoints                    4,061 in 13 groups  12 in 6 groups      none                none                 none
+run time                             92 to 114 s         94 s (2 threads)    74 s (4 threads)    115 s (8 threads)    280 s (8 threads)
+===================================  ==================  ==================  ==================  ===================  ===================
 
-The run on this tree meets the clock. Its worst endpoints run from
-``pwdata`` into the double-error flags of the shadow set (+39.3 ps) and from
-the record slot of the DMA's write channel to ``m_axi_wdata`` (+70.6 ps). No
-output port is reached from an input port without a register.
+The run on this tree meets the clock. Its worst endpoints run from a row
+select of a shading backup bank of the register block to the row selects of
+another bank (+67.2 ps). No output port is reached from an input port
+without a register.
+
+The first run on this tree missed by 249.5 ps at 16 endpoints, all in the
+colour-difference unit, from the registered thresholds ``cfg_q`` of the
+estimate into the ratio multiplies (``s1_product_a`` and ``s1_product_b``).
+Each of the three estimates (one in pass 1, two in pass 2) registered the
+same committed thresholds, and synthesis merged the three copies into one
+register that drove all six multiplies. Each estimate now loads its copy
+only in cycles in which no pair enters it, which gives the same thresholds
+for every pair, because they change only at a grant, and keeps the copies
+apart. The colour-difference tests pass on the change, and the unit was laid
+out again (see Routed results).
 
 The first runs on this tree, before synthesis buffered nets of many loads,
 missed by up to 926.8 ps:
@@ -372,42 +386,40 @@ synthesis of the whole block.
 Routed results
 --------------
 
-These figures come from ``make pnr`` on this tree, one unit a run with four
-threads (``PNR_UNITS=<unit> make pnr``). The front end and the shading unit
-were laid out again after the change to the curve (``klt_pwl``), and the
-register block after the change to its scrub walk, both described under
-Measured results. The DMA and the safety manager were laid out after their
-last RTL change. The other five units read none of the files that changed
-since their runs. Slacks are in picoseconds against
-the 3.0 ns clock, setup at WC and hold at BC. Cells count logic cells and RAM
+These figures come from ``make pnr`` on this tree, with four threads a
+unit. Every unit was laid out from its final RTL: ingress, front end,
+shading, green, colour and the safety manager in one run of seven units,
+then the DMA, the statistics unit and the register block in one run of
+three, and the colour-difference unit alone after the change to its
+thresholds (see Measured results). Slacks are in picoseconds against the
+3.0 ns clock, setup at WC and hold at BC. Cells count logic cells and RAM
 macros, and the macro column counts the RAM macros alone. The run time is
 that of the layout, without the equivalence check.
 
 =========  =======  ======  ========  =======  ===  ========  ===========  ========
 unit       cells    macros  setup WC  hold BC  DRC  unrouted  equivalence  run time
 =========  =======  ======  ========  =======  ===  ========  ===========  ========
-ingress    5,255    6       +623.5    +16.4    0    0         proved       112 s
-frontend   19,095   75      +459.3    +22.2    0    0         proved       233 s
-shading    42,876   80      +321.5    +22.0    0    0         proved       320 s
-green      15,574   7       +494.2    +29.0    0    0         proved       163 s
-cdiff      55,607   114     +312.8    +24.7    0    0         proved       233 s
-color      26,038   25      +556.0    +16.7    0    0         proved       130 s
-stats      103,829  10      +270.2    +11.6    0    0         proved       385 s
-dma        64,188   12      +545.0    +13.3    0    0         proved       402 s
-regs       124,370  166     +394.0    +15.5    0    0         proved       503 s
-safety     3,910    0       +656.8    +2.7     0    0         proved       83 s
+ingress    5,255    6       +623.5    +16.4    0    0         proved       90 s
+frontend   19,095   75      +459.3    +22.2    0    0         proved       258 s
+shading    42,876   80      +321.5    +22.0    0    0         proved       445 s
+green      15,574   7       +494.2    +29.0    0    0         proved       253 s
+cdiff      54,960   114     +255.4    +17.5    0    0         proved       286 s
+color      26,038   25      +556.0    +16.7    0    0         proved       277 s
+stats      137,690  10      +206.9    +15.6    0    0         proved       541 s
+dma        63,714   12      +509.7    +13.2    0    0         proved       785 s
+regs       128,441  166     +321.3    +5.5     0    0         proved       760 s
+safety     3,910    0       +656.8    +2.7     0    0         proved       118 s
 =========  =======  ======  ========  =======  ===  ========  ===========  ========
 
-All ten units pass. Two units were laid out at a time, on a machine that
-other jobs shared, so the run times are longer than those of a unit alone
-(the green unit took 60 s alone in an earlier run, with the same figures).
-The equivalence proofs took 2 s (safety manager) to 91 s (register block).
+All ten units pass. The runs shared the machine with simulation and proof
+jobs, so their run times are longer than those of a unit alone. The
+equivalence proofs took 5 s (ingress) to 271 s (statistics unit).
 
-The register block now has 124,370 cells, against 327,262 before its sets
-moved into RAM. Its worst hold path at BC ends at the output ``cfg_out``,
-and its worst setup path at WC ends at the double-error flags of the shadow
-set. The ingress and the DMA no longer place ``fakeregfile_128x64``, and
-both route with no violation.
+The statistics unit grew from 103,829 to 137,690 cells with the parity of
+its histogram bins, and the DMA from 64,188 to 63,714 cells with its ledger
+and the drain after a failed queue entry (synthesis draws the unit anew, so
+the two do not add up). The register block has 128,441 cells, against
+327,262 before its sets moved into RAM.
 
 Paths from an input port to an output port
 ------------------------------------------
@@ -429,12 +441,13 @@ shading    15          7       +503.9    +53.3    ``inj``, ``rst`` and the table
                                                   ``tbl_table_ready`` to ``tbl_ready``
 green      12          4       +582.3    +48.9    ``inj``, ``out_ready`` to ``inj_done``,
                                                   ``rst`` to ``in_ready`` and ``out_valid``
-cdiff      11          3       +312.8    +60.7    ``inj`` to ``inj_done``, ``rst`` to
+cdiff      11          3       +255.4    +66.8    ``inj`` to ``inj_done``, ``rst`` to
                                                   ``in_ready`` and ``out_valid``
 color      13          5       +598.1    +65.4    ``inj``, the table handshake and both
                                                   ``out_ready`` to ``inj_done``
-stats      37          3       +270.2    +56.3    ``cfg``, ``geom`` and ``inj`` to ``inj_done``
-dma        16          5       +545.0    +28.9    ``inj`` and ``stats.rd_error`` to
+stats      38          4       +206.9    +75.6    ``cfg``, ``geom``, ``inj`` and
+                                                  ``frame.flush`` to ``inj_done``
+dma        16          5       +509.7    +34.0    ``inj`` and ``stats.rd_error`` to
                                                   ``inj_done``, ``desc.desc_valid`` and
                                                   ``desc.status_tag`` to
                                                   ``desc.status_ready``, ``rst`` to
