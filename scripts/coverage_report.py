@@ -98,6 +98,10 @@ def percent(hit, total):
 
 CHECKER_RE = re.compile(r"^u_\w+_chk$")
 HARNESS_RE = re.compile(r"^\w+\.h\.dut(\.|$)")
+# A unit testbench that names its unit as the block does counts for that
+# instance of the block
+UNIT_TB_RE = re.compile(r"^tb_\w+\.(u_(?:ingress|frontend|shading|green|cdiff|color|stats|dma|"
+                        r"regs|safety))(\.|$)")
 
 
 def split_scope(path, label, hierarchy):
@@ -115,6 +119,7 @@ def split_scope(path, label, hierarchy):
     if not inner or inner[-1] != label:
         inner = [label]
     outer = HARNESS_RE.sub(lambda match: "klt_isp" + match.group(1), outer)
+    outer = UNIT_TB_RE.sub(lambda match: "klt_isp." + match.group(1) + match.group(2), outer)
     return f"{path}:{'.'.join(inner)}", outer
 
 
