@@ -10,11 +10,11 @@ on one 333 MHz clock. Every line buffer, FIFO, table and configuration
 register carries SECDED, faults are reported on a dual-rail pair, and the
 block recovers at frame level without a reset.
 
-Every feature of the requirements' three releases is built on this tree,
-and every figure below was measured on it. Every check of a release passes,
-but release 1.0 is not claimed yet: a double-bit error in one entry of the
-DMA's burst or order queues can still leave the record of the damaged frame
-without its aborted bit (see `doc/known_issues.rst`).
+This is release 1.0. It holds every feature of the requirements' three
+releases, listed below, and every figure below was measured on this tree.
+The misses and weaknesses that remain are in `doc/known_issues.rst`; none of
+them is a known data corruption, hang or record that describes a damaged
+frame as good.
 
 ```
  s_axis ──> ingress ──> frontend ──> shading ──> green ──> cdiff ──┬──> color ──> dma ──> m_axi
@@ -53,7 +53,9 @@ without its aborted bit (see `doc/known_issues.rst`).
   range, 4:2:0 chroma.
 * Statistics: a 16x12 grid of zone sums of R, G and B with clipped-pixel
   counts and a 256-bin luma histogram, at two pixels per clock without
-  stalling the stream, in two banks that the DMA writes out per frame.
+  stalling the stream, in two banks that the DMA writes out per frame. Zone
+  words carry SECDED and every histogram bin two parity bits, checked at
+  each update and at the readout.
 * DMA: NV12 or P010 per frame, zlib-compatible CRC-32 of each plane and of
   the statistics block, a hardware check of a test frame's CRCs against
   expected values, bursts
@@ -62,7 +64,10 @@ without its aborted bit (see `doc/known_issues.rst`).
   record per frame, issued after every earlier response, with a clean abort
   on SLVERR or DECERR and a response timeout. Every corrected error is
   counted once, in the record of the frame whose data it was, and a
-  double-bit error in a DMA FIFO aborts the frame that owns the word.
+  double-bit error in a DMA FIFO aborts the frame that owns the word. A
+  damaged burst, W order or response order queue entry aborts every frame
+  held in the DMA, and every burst already issued still gets exactly its
+  beats, taken from a checked ledger of the issued bursts.
 * Registers: APB4 with registered read data, response and control
   outputs; working and backup sets in SECDED single-port RAM, reserve and
   shadow sets in flops, an all-or-nothing commit at a frame boundary, table
@@ -77,10 +82,11 @@ without its aborted bit (see `doc/known_issues.rst`).
   reset, a fault collector with masks to the dual-rail pair and to the
   interrupt, a window watchdog, a frame-progress timeout, triple frame
   counters with a majority vote, duplicated line counters, and fault
-  injection into every SECDED-protected store (registers, table staging and
-  active copies, the elastic buffer, every line buffer, the chroma row, the
-  DMA FIFOs and the statistics banks), the counters and the timeouts. An
-  injection armed past the target's codeword ends in PSLVERR.
+  injection into every checked store (registers, table staging and active
+  copies, the elastic buffer, every line buffer, the chroma row, the DMA
+  FIFOs and queues, and the statistics zone and histogram banks), the
+  counters and the timeouts. An injection armed past the target's codeword
+  or past the counter's width ends in PSLVERR.
 
 ## Running the checks
 
@@ -124,17 +130,17 @@ requirements' figures.
 | pixel pairs per clock | 1, with at most 2 bubble cycles a line in each unit and 41 cycles at the start of a frame in shading | 1 | `make test` (unit tests) |
 | fixed-point against floating-point demosaic, CPSNR | -0.001 dB on average, -0.009 dB worst image | within 0.1 dB | `make cpsnr` |
 | demosaic CPSNR on the synthetic set (average) | BI 18.99 dB, ECI 24.94 dB, this design 33.97 dB | none | `make cpsnr` |
-| uncorrectable error to fault pair | 2 cycles from a line-buffer decoder report; at most 5 cycles after the latest documented read of the flipped word over every injection target; 2 cycles after the word ahead of a flipped Y or UV FIFO word leaves on W | 16 | `make test` (`fault_linebuf_double`, `campaign_inject_*_double`, `record_fifo_double_*`) |
+| uncorrectable error to fault pair | 2 cycles from a line-buffer decoder report; at most 5 cycles after the latest documented read of the flipped word over every injection target; 2 cycles after the word ahead of a flipped Y or UV FIFO word leaves on W; at most 12 cycles for a DMA queue entry and 10 for a histogram bin, each after the earliest port event at which the entry or bin can be read | 16 | `make test` (`fault_linebuf_double`, `campaign_inject_*`, `record_fifo_double_*`) |
 | SLVERR to fault pair | 3 cycles | 16 | `make test` (`top_fault_latency`) |
-| second SOF after a single fault bit-exact, no reset | a single and a double flip in each of the 15 injection targets, and a double flip in the Y, UV and statistics FIFOs of a frame that has left the pixel units, recovery without reset | bit-exact | `make test` (`campaign_inject_*`, `record_fifo_double_*`) |
+| second SOF after a single fault bit-exact, no reset | a single and a double flip in each of the 20 injection targets (the DMA queues also with two frames held in the DMA), and a double flip in the Y, UV and statistics FIFOs of a frame that has left the pixel units, recovery without reset | bit-exact | `make test` (`campaign_inject_*`, `record_fifo_double_*`) |
 | corrections counted once, in the owning frame's record | records add up to `CORR_COUNT`, each correction in the record that the interface specification names | exact | `make test` (`record_corrections`, `dma_ecc_split`) |
 | commit, both table passes | 793 cycles | none (elastic buffer budget) | `make test` (`regs_directed`) |
 | proofs | 9 of 9 pass | all pass | `make formal` |
 | mutants | 30 drawn: 27 killed, 1 proved equivalent by eqy, 2 waived with reasons | all killed or proved equivalent, at most two waived | `make mutants` |
 | line and branch coverage of the RTL | 99.6% of lines, 98.8% of branches, every cover point hit (5 of 5) | 90% | `make coverage` |
 | register block size, synthesized alone without timing | 88,228 cells and 14,201 registers with 166 RAM macros, against 249,183 cells and 56,868 registers before its sets moved into RAM | none | `make size U=regs` |
-| worst setup slack, slow corner, 3.0 ns | +39.3 ps (+14 ps by the layout estimate), 398,826 cells, no port-to-port path | no negative slack | `make synth` |
-| routed units, setup at WC and hold at BC, 3.0 ns | 10 of 10 units pass with every net routed, no DRC violation, positive slack at both corners (worst +270.2 ps setup, +2.7 ps hold) and each routed netlist proved equal to its RTL | all pass | `make pnr` |
+| worst setup slack, slow corner, 3.0 ns | +67.2 ps (+57 ps by the layout estimate), 431,647 cells, no port-to-port path | no negative slack | `make synth` |
+| routed units, setup at WC and hold at BC, 3.0 ns | 10 of 10 units pass with every net routed, no DRC violation, positive slack at both corners (worst +206.9 ps setup, +2.7 ps hold) and each routed netlist proved equal to its RTL | all pass | `make pnr` |
 | gate-level top-level test and reset from X | pass, every control output known in reset and after it | pass | `make gatesim` |
 
 ## Layout
