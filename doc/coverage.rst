@@ -271,50 +271,42 @@ c_commit_with_start_refused     ``klt_isp_chk``       ``COMMIT`` and ``START`` i
 Results
 -------
 
-These figures were measured by ``make coverage`` on the 168 listed tests
-that are expected to pass and that run in Verilator, all of which passed
-(the top-level, fault, campaign, review and record tests among them). The
-run, inside a clean ``.ci/run``, took 903 seconds on 8 cores, 446 of them in
-the builds.
+These figures were measured by ``make coverage`` inside a clean
+``.ci/run`` on the 209 listed tests that are expected to pass and that run
+in Verilator, all of which passed (the top-level, fault, campaign, review
+and record tests among them). Coverage took 1,958 seconds on 8 cores beside
+the other stages of ``make check``.
 
 =========  ===============  ========  ===============  ==========
 unit       lines            line %    branches         branch %
 =========  ===============  ========  ===============  ==========
-cdiff      221 of 221       100.0     175 of 176       99.4
+cdiff      220 of 220       100.0     177 of 178       99.4
 color      127 of 127       100.0     71 of 72         98.6
 common     651 of 651       100.0     183 of 184       99.5
-dma        248 of 249       99.6      207 of 210       98.6
+dma        271 of 272       99.6      257 of 260       98.8
 frontend   97 of 97         100.0     72 of 72         100.0
 green      132 of 132       100.0     78 of 78         100.0
 ingress    116 of 119       97.5      68 of 68         100.0
-regs       465 of 466       99.8      232 of 236       98.3
-safety     61 of 65         93.8      71 of 76         93.4
+regs       462 of 463       99.8      232 of 236       98.3
+safety     62 of 65         95.4      71 of 76         93.4
 shading    136 of 136       100.0     112 of 112       100.0
-stats      139 of 139       100.0     91 of 92         98.9
-total      2393 of 2402     99.6      1360 of 1376     98.8
+stats      160 of 160       100.0     95 of 96         99.0
+total      2434 of 2442     99.7      1416 of 1432     98.9
 =========  ===============  ========  ===============  ==========
 
 ``rtl/klt_isp.sv`` holds only instances and has no points of its own.
-Among the points that were missed are the start request taken while the
-block is stopping and two of the counter upset targets in the safety
-manager, and the saturation arms of the 32-bit counters, which no test runs
-long enough to reach. ``build/cov/missed.txt`` lists every missed point by
-file and line.
+Among the points that were missed are two of the counter upset targets in
+the safety manager and the saturation arms of the 32-bit counters, which no
+test runs long enough to reach. ``build/cov/missed.txt`` lists every missed
+point by file and line.
 
-The cover points were measured on part of the test set, not by a full
-``make coverage``: the unit tests of the input checker, the safety manager,
-the register block and the FIFO, and the top-level, fault, campaign, review
-and record tests. These points were not hit:
-
-* the double flip of injection target 19 (the histogram bank), whose tests
-  were not yet complete in the statistics unit;
-* ``c_full`` in the data FIFOs and burst queues of both DMA planes and in
-  the W order queue, which the DMA's own checker also counts;
-* ``c_grant_meets_scrub``, ``c_repair_during_commit``,
-  ``c_commit_during_repair`` and ``c_inj_write_meets_apply``, for which no
-  test yet aims at the cycle;
-* ``c_start_with_stop`` and ``c_test_with_stop``, which were only run in the
-  simulator (see `Cover points`_).
+Every one of the 154 cover points was hit in the same run. A point of the
+FIFO checker, which is bound to every FIFO, is also counted per instance of
+the block, and each instance inside ``klt_isp`` was filled by some test. A
+unit testbench that names its unit as the block does (``tb_dma`` holds
+``u_dma``, for example) counts for that instance of the block, so the DMA's
+plane FIFOs, burst queues and W order queue are counted full from
+``dma_fill``.
 
 ``c_full`` of the elastic buffer's FIFO is excluded, because that FIFO
 never fills (see `Cover points`_).

@@ -45,16 +45,15 @@ Targets
   pending, held at most 797 pairs in the 1,024-pair buffer
   (``top_wide_short_line_commit``).
 
-* ``make check`` took 36 to 38 minutes in clean ``.ci/run`` runs on 8
-  cores, above the half-hour aim, while its stages ran one after another.
-  Coverage took about 15 minutes of that (its builds 7), and the tests, the
-  proofs (bounded by the two DMA jobs) and the mutants about 8, 8 and 6. The
-  stages now run side by side, as Tool bindings describes in its section
-  Continuous-integration run, and the generators and the mutants run in
-  parallel. The new schedule has not been timed on a quiet machine. Its
-  only run so far shared the 8 cores with other work at a load average of
-  40 to 95, which stretched its wall times three to fifteen times, so they
-  do not predict a CI run.
+* ``make check`` took 33 minutes 44 seconds in a clean ``.ci/run`` on 8
+  cores, above the half-hour aim. It took 36 to 38 minutes while its stages
+  ran one after another. They now run side by side (see Tool bindings,
+  Continuous-integration run): lint 701 s, tests 671 s, proofs 1,018 s and
+  mutants 373 s all ended inside the 1,958 s of coverage. The run is bound by
+  its processor time, about 20,300 s in all, of which coverage takes 13,900 s
+  (its five builds of the whole design about 18 minutes each while the tests
+  share the cores, and the 209 runs of models built without optimization).
+  Cutting it further needs less work in coverage, not a new schedule.
 
 Weaknesses
 ----------

@@ -97,7 +97,7 @@ in `tools/` (see `tools/README.rst`).
 
 | command | what it does |
 |---|---|
-| `make check` | the continuous-integration set: `lint`, `test`, `elab`, `formal`, `cpsnr`, `mutants` and `coverage`; `.ci/run` runs this |
+| `make check` | the continuous-integration set: `lint`, `test`, `elab`, `formal`, `cpsnr`, `mutants` and `coverage`, side by side (`scripts/check.sh`); `.ci/run` runs this, in 33 min 44 s on a clean clone on 8 cores, above the half-hour aim (see `doc/known_issues.rst`) |
 | `make lint` | Verilator `-Wall` and slang on the shipped design, waivers with reasons in `rtl/lint_waivers.vlt`, and a Verible format check of every tracked SystemVerilog file |
 | `make test` | every unit and top-level test of `dv/lists/*.tests` in the simulator, assertions on; `make test T=regex` runs a subset |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
@@ -124,7 +124,7 @@ requirements' figures.
 
 | figure | measured | target | make target |
 |---|---|---|---|
-| unit, model, top-level, fault, campaign, review and record tests | 184 of 185 pass; `top_sustained_minimum_blanking` fails as listed, below the specification's minimum blanking | all pass | `make test` |
+| unit, model, top-level, fault, campaign, review and record tests | 226 of 227 pass; `top_sustained_minimum_blanking` fails as listed, below the specification's minimum blanking | all pass | `make test` |
 | full rate, 3840x2160 in 4400x2250 timing, AWREADY and WREADY low on 25% of cycles, BRESP 300 cycles after the last beat, statistics on, a commit between the frames | no input overflow and record CRCs equal to the model's, in P010 and in NV12; elastic buffer peak 45 of 1,024 pairs, Y FIFO 27 and UV FIFO 26 of 256 words (P010), 16 of 16 bursts outstanding | no input overflow | `make perf` |
 | line one pixel short followed at once by SOF, 3840 wide, commit pending | only the malformed frame lost, elastic buffer peak 797 of 1,024 pairs | no overflow | `make test` (`top_wide_short_line_commit`) |
 | pixel pairs per clock | 1, with at most 2 bubble cycles a line in each unit and 41 cycles at the start of a frame in shading | 1 | `make test` (unit tests) |
@@ -135,9 +135,9 @@ requirements' figures.
 | second SOF after a single fault bit-exact, no reset | a single and a double flip in each of the 20 injection targets (the DMA queues also with two frames held in the DMA), and a double flip in the Y, UV and statistics FIFOs of a frame that has left the pixel units, recovery without reset | bit-exact | `make test` (`campaign_inject_*`, `record_fifo_double_*`) |
 | corrections counted once, in the owning frame's record | records add up to `CORR_COUNT`, each correction in the record that the interface specification names | exact | `make test` (`record_corrections`, `dma_ecc_split`) |
 | commit, both table passes | 793 cycles | none (elastic buffer budget) | `make test` (`regs_directed`) |
-| proofs | 9 of 9 pass | all pass | `make formal` |
+| proofs | 10 of 10 pass, the DMA's bounded at the depths its document states | all pass | `make formal` |
 | mutants | 30 drawn: 27 killed, 1 proved equivalent by eqy, 2 waived with reasons | all killed or proved equivalent, at most two waived | `make mutants` |
-| line and branch coverage of the RTL | 99.6% of lines, 98.8% of branches, every cover point hit (5 of 5) | 90% | `make coverage` |
+| line and branch coverage of the RTL | 99.7% of lines, 98.9% of branches, every cover point hit (154 of 154, counted per instance where a checker is bound several times, one FIFO instance excluded with its reason) | 90% | `make coverage` |
 | register block size, synthesized alone without timing | 88,228 cells and 14,201 registers with 166 RAM macros, against 249,183 cells and 56,868 registers before its sets moved into RAM | none | `make size U=regs` |
 | worst setup slack, slow corner, 3.0 ns | +67.2 ps (+57 ps by the layout estimate), 431,647 cells, no port-to-port path | no negative slack | `make synth` |
 | routed units, setup at WC and hold at BC, 3.0 ns | 10 of 10 units pass with every net routed, no DRC violation, positive slack at both corners (worst +206.9 ps setup, +2.7 ps hold) and each routed netlist proved equal to its RTL | all pass | `make pnr` |
