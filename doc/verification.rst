@@ -1036,10 +1036,8 @@ of ``campaign_vectors.py``, which the record generator also passes on.
 Results
 ~~~~~~~
 
-Every test of the list was run at its listed seed, three at a time, on
-the working tree as it stood when this section was written (with the queue
-and histogram changes of the DMA and statistics units in place), and all 59
-pass. The testbench was also read by Verilator 5.052 with ``--lint-only
+Every test of the list was run at its listed seed, and all 59 pass, also in
+the ``make check`` of this tree. The testbench was also read by Verilator 5.052 with ``--lint-only
 --timing``, which it passed with width warnings only. The table names the tests without their
 ``campaign_inject_`` prefix.
 
@@ -1286,16 +1284,16 @@ safety manager              every ``FAULT_STATUS`` bit raised, a counter
                             requests that meet in one cycle at the fault
                             collector, the sequencer and the correction count
 register block              the requests that meet at the working RAM, the
-                            shadow set and the table RAMs, and a repair and a
-                            commit that meet
+                            shadow set and the table RAMs, a repair and a
+                            commit that meet, and an ``INJ_CTRL`` write that
+                            meets an applied flip
 whole block                 a single and a double flip applied in each
                             injection target, each Bayer phase granted in
                             NV12 and in P010, a commit taken at once, after a
                             drain and cancelled, a write refused by the lock,
                             ``START`` refused before the first commit,
                             ``COMMIT`` with ``START`` in one write, an
-                            ``INJ_CTRL`` write that meets an applied flip, and
-                            a reset that meets a sensor beat, an APB access or
+                            and a reset that meets a sensor beat, an APB access or
                             an outstanding burst, with an access right after
                             it
 DMA and statistics          the points of their own checkers
