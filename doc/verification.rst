@@ -1292,8 +1292,8 @@ whole block                 a single and a double flip applied in each
                             NV12 and in P010, a commit taken at once, after a
                             drain and cancelled, a write refused by the lock,
                             ``START`` refused before the first commit,
-                            ``COMMIT`` with ``START`` in one write, an
-                            and a reset that meets a sensor beat, an APB access or
+                            ``COMMIT`` with ``START`` in one write, and a
+                            reset that meets a sensor beat, an APB access or
                             an outstanding burst, with an access right after
                             it
 DMA and statistics          the points of their own checkers
