@@ -697,7 +697,8 @@ UV FIFO peak                      26 of 256    20 of 256
 statistics FIFO peak              32 of 32     32 of 32
 ================================  ===========  ===========
 
-``make perf`` took 448 s on a machine shared with other runs, both runs
+``make perf`` took 703 s on this tree, on a machine shared with synthesis
+and the layout, both runs
 side by side after the vectors. The plane FIFOs stay below 11% of their
 depth. The statistics FIFO does fill up, and its reader then waits for
 room, which :doc:`dma` allows.

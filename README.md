@@ -105,7 +105,7 @@ in `tools/` (see `tools/README.rst`).
 | `make mutants` | the drawn one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each applied to a copy and run against its test |
 | `make cpsnr` | the CPSNR table of the demosaic on the synthetic image set |
 | `make coverage` | line and branch coverage with Verilator |
-| `make perf` | two full-rate 3840x2160 frames in 4400x2250 timing, in P010 and in NV12 (outside CI, 448 s on 8 cores beside other runs) |
+| `make perf` | two full-rate 3840x2160 frames in 4400x2250 timing, in P010 and in NV12 (outside CI, 703 s on 8 cores beside other runs) |
 | `make synth` | full-size synthesis and timing at the slow corner (outside CI) |
 | `make pnr` | place and route of each unit on ASAP7 at the slow and fast corners, and an equivalence check of each routed netlist against its RTL (outside CI) |
 | `make size U=unit` | cells, registers and RAM macros by module of one unit, synthesized without timing (outside CI) |
