@@ -278,9 +278,13 @@ four gamma banks one ``fakeram7_256x32`` each, and the 16 shading banks ten
 ``fakeram7_64x21`` each. The reserve and shadow sets stay in flops inside
 ``klt_regs_file``. The later change to the scrub walk (see Measured
 results) brings ``klt_regs_file`` to 54,193 cells and 12,721 registers, and
-the block to 88,228 cells and 14,201 registers.
+the block to 88,228 cells and 14,201 registers. The counter upset range
+check and the table correction count of this tree bring the block to 87,821
+cells.
 
-Every unit on this tree (``make size U=<unit>``):
+Every unit on this tree (``make size U=<unit>``; the ingress, front end,
+shading, green, colour and safety figures come from runs on sources that
+have not changed since):
 
 =========  =======  =========  ======
 unit       cells    registers  macros
@@ -289,13 +293,13 @@ ingress    3,828    736        6
 frontend   13,302   1,625      75
 shading    37,706   6,358      80
 green      14,103   2,813      7
-cdiff      50,168   10,356     114
+cdiff      50,591   10,356     114
 color      23,083   3,432      25
-stats      98,151   21,759     10
-dma        61,771   14,070     12
-regs       88,228   14,201     166
+stats      141,653  22,794     10
+dma        63,483   14,341     12
+regs       87,821   14,201     166
 safety     2,858    437        0
-total      393,198  75,787     495
+total      438,428  77,093     495
 =========  =======  =========  ======
 
 Running the layout

@@ -138,7 +138,7 @@ requirements' figures.
 | proofs | 10 of 10 pass, the DMA's bounded at the depths its document states | all pass | `make formal` |
 | mutants | 30 drawn: 27 killed, 1 proved equivalent by eqy, 2 waived with reasons | all killed or proved equivalent, at most two waived | `make mutants` |
 | line and branch coverage of the RTL | 99.7% of lines, 98.9% of branches, every cover point hit (154 of 154, counted per instance where a checker is bound several times, one FIFO instance excluded with its reason) | 90% | `make coverage` |
-| register block size, synthesized alone without timing | 88,228 cells and 14,201 registers with 166 RAM macros, against 249,183 cells and 56,868 registers before its sets moved into RAM | none | `make size U=regs` |
+| register block size, synthesized alone without timing | 87,821 cells and 14,201 registers with 166 RAM macros, against 249,183 cells and 56,868 registers before its sets moved into RAM | none | `make size U=regs` |
 | worst setup slack, slow corner, 3.0 ns | +67.2 ps (+57 ps by the layout estimate), 431,647 cells, no port-to-port path | no negative slack | `make synth` |
 | routed units, setup at WC and hold at BC, 3.0 ns | 10 of 10 units pass with every net routed, no DRC violation, positive slack at both corners (worst +206.9 ps setup, +2.7 ps hold) and each routed netlist proved equal to its RTL | all pass | `make pnr` |
 | gate-level top-level test and reset from X | pass, every control output known in reset and after it | pass | `make gatesim` |
