@@ -274,7 +274,7 @@ Results
 These figures were measured by ``make coverage`` inside a clean
 ``.ci/run`` on the 209 listed tests that are expected to pass and that run
 in Verilator, all of which passed (the top-level, fault, campaign, review
-and record tests among them). Coverage took 1,958 seconds on 8 cores beside
+and record tests among them). Coverage took 1,795 seconds on 8 cores beside
 the other stages of ``make check``.
 
 =========  ===============  ========  ===============  ==========

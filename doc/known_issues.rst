@@ -45,14 +45,15 @@ Targets
   pending, held at most 797 pairs in the 1,024-pair buffer
   (``top_wide_short_line_commit``).
 
-* ``make check`` took 33 minutes 44 seconds in a clean ``.ci/run`` on 8
-  cores, above the half-hour aim. It took 36 to 38 minutes while its stages
-  ran one after another. They now run side by side (see Tool bindings,
-  Continuous-integration run): lint 701 s, tests 671 s, proofs 1,018 s and
-  mutants 373 s all ended inside the 1,958 s of coverage. The run is bound by
-  its processor time, about 20,300 s in all, of which coverage takes 13,900 s
-  (its five builds of the whole design about 18 minutes each while the tests
-  share the cores, and the 209 runs of models built without optimization).
+* ``make check`` took 31 minutes 4 seconds in the last clean ``.ci/run`` on
+  8 cores (33 minutes 44 seconds in the one before), above the half-hour
+  aim. It took 36 to 38 minutes while its stages ran one after another. They
+  now run side by side (see Tool bindings, Continuous-integration run): lint
+  578 s, tests 570 s, proofs 979 s and mutants 420 s all ended inside the
+  1,795 s of coverage. The run is bound by its processor time, about
+  19,600 s in all, of which coverage takes 13,500 s (its five builds of the
+  whole design while the tests share the cores, and the 209 runs of models
+  built without optimization).
   Cutting it further needs less work in coverage, not a new schedule.
 
 Weaknesses

@@ -97,7 +97,7 @@ in `tools/` (see `tools/README.rst`).
 
 | command | what it does |
 |---|---|
-| `make check` | the continuous-integration set: `lint`, `test`, `elab`, `formal`, `cpsnr`, `mutants` and `coverage`, side by side (`scripts/check.sh`); `.ci/run` runs this, in 33 min 44 s on a clean clone on 8 cores, above the half-hour aim (see `doc/known_issues.rst`) |
+| `make check` | the continuous-integration set: `lint`, `test`, `elab`, `formal`, `cpsnr`, `mutants` and `coverage`, side by side (`scripts/check.sh`); `.ci/run` runs this, in 31 min 4 s on a clean clone on 8 cores, above the half-hour aim (see `doc/known_issues.rst`) |
 | `make lint` | Verilator `-Wall` and slang on the shipped design, waivers with reasons in `rtl/lint_waivers.vlt`, and a Verible format check of every tracked SystemVerilog file |
 | `make test` | every unit and top-level test of `dv/lists/*.tests` in the simulator, assertions on; `make test T=regex` runs a subset |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
