@@ -413,6 +413,21 @@ module klt_campaign_tb;
                ));
   endtask
 
+  // Send frame 2 and arm the flip a set delay into one of its lines
+  task automatic send_and_arm(input int unsigned arm_line, output longint unsigned armed);
+    longint unsigned armed_at;
+    fork
+      h.send(1);
+      begin
+        wait (h.sof_count == 2 && h.beat_line == arm_line);
+        h.wait_cycles(h.param("arm_delay"));
+        arm();
+        armed_at = h.cycle;
+      end
+    join
+    armed = armed_at;
+  endtask
+
   // Targets 3 to 14: a flip in frame 1, recovery, frames 2 and 3
   task automatic test_inject_pipeline();
     logic [31:0] corrected_before;
@@ -449,15 +464,7 @@ module klt_campaign_tb;
       // Read the line ahead of the wait. Verilator waits on a function call
       // inside && as on a temporary, which never changes.
       arm_line = h.param("arm_line");
-      fork
-        h.send(1);
-        begin
-          wait (h.sof_count == 2 && h.beat_line == arm_line);
-          h.wait_cycles(h.param("arm_delay"));
-          arm();
-          armed = h.cycle;
-        end
-      join
+      send_and_arm(arm_line, armed);
     end
     h.wait_records(2, RECORD_LIMIT);
     check_applied();
@@ -773,15 +780,7 @@ module klt_campaign_tb;
       flipped  = hold_count + SLICE_DEPTH;
       recorded = 3;
     end else begin
-      fork
-        h.send(1);
-        begin
-          wait (h.sof_count == 2 && h.beat_line == arm_line);
-          h.wait_cycles(h.param("arm_delay"));
-          arm();
-          armed = h.cycle;
-        end
-      join
+      send_and_arm(arm_line, armed);
       flipped  = first_shown_after(armed);
       recorded = 2;
     end
