@@ -56,6 +56,8 @@ s_axis_tdata        in     32     pixel 0 (left) in [11:0], pixel 1 in [27:16]
 s_axis_tkeep        in     4      bytes kept; [1:0] lane 0, [3:2] lane 1
 s_axis_tuser        in     1      start of frame on the first beat of a frame
 s_axis_tlast        in     1      end of line on the last beat of a line
+s_axis_tdest        in     2      exposure index of the beat, 0 the longest (see
+                                  `Staggered exposures`_)
 m_axi_awid          out    4      always 0
 m_axi_awaddr        out    40     burst start address, 16-byte aligned
 m_axi_awlen         out    8      beats minus one, 0 to 15
@@ -144,6 +146,93 @@ four), because the DMA holds the descriptors of two frames and writes a
 4,096-byte block for each. With this blanking the
 pipeline drain and a pending commit fit in the elastic buffer at every width.
 Shorter blanking is allowed but may overflow the buffer.
+
+Staggered exposures
+~~~~~~~~~~~~~~~~~~~
+
+A staggered HDR sensor reads out two or three exposures of one frame,
+interleaved line by line, and the block merges them into one linear frame
+before the front end (see :doc:`hdr`). ``HDR_CTRL.EXPOSURES`` sets the
+exposure count ``E`` of the frame (1, 2 or 3, where 0 counts as 1).
+``s_axis_tdest`` carries the exposure index of each beat, 0 for the longest
+exposure and ``E - 1`` for the shortest, which is called the last exposure.
+With ``E`` = 1 every beat must carry index 0 and the stream is the one
+described above.
+
+Each exposure is a complete frame of ``H`` lines of ``W`` pixels with its
+own SOF on its first beat and ``tlast`` on the last beat of each line, and
+every line rule above applies to each exposure on its own. Lines of
+different exposures are never interleaved inside a line. A frame starts with
+the SOF of exposure 0, the SOFs of the other exposures follow in index order,
+and the frame ends when the last exposure's line ``H - 1`` ends. While the
+checker waits for the start of a frame (after reset, a start, a frame end, a
+frame abort or a recovery) every beat is dropped silently up to the first SOF
+with index 0, whatever ``E`` is, so one malformed sensor frame gives exactly
+one aborted record.
+
+Lines of the longer exposures are held in the stagger store until the last
+exposure has used them. Line ``N`` of the last exposure is merged with lines
+``2 floor(N/2)`` and ``2 floor(N/2) + 1`` of every longer exposure (the rows
+of its 2x2 quad), so it may start only after both have ended. The store keeps
+the even and the odd rows of each longer exposure in two pools of words, one
+word a pixel pair, filled in arrival order and reused circularly. A pool
+holds ``P`` words: 32,768 with two exposures and 16,384 with three. Word
+column ``c`` of row ``r`` of a longer exposure has the index ``n = floor(r/2)
+x W/2 + c`` in its pool, and a word stays in use until the last exposure has
+passed the same column of the odd row of that quad. These stagger rules are
+checked per word, in stream order at the buffer output, with ``Q`` the number
+of words of odd rows that the last exposure has passed in the frame so far:
+
+* a beat of a longer exposure with pool index ``n`` is malformed when ``n >=
+  P + Q``, because it would overwrite a word that the last exposure still has
+  to read;
+* the first beat of line ``N`` of the last exposure is malformed unless every
+  longer exposure has ended at least ``2 floor(N/2) + 2`` lines.
+
+A sensor that sends each line of a longer exposure ``D`` line slots ahead of
+the same line of the last exposure, the longer line first within a slot,
+meets both rules when ``1 <= D <= 2 (floor(P / (W/2)) - 1)``. The offset of
+0 always breaks the second rule. Exposure 1 of a three-exposure frame is
+bound by the same limits against exposure 2.
+
+=====  =======  =============  ==============  ===============
+width  words a  most lines     most lines      pool words
+       row      ahead, E = 2   ahead, E = 3    (E = 2, E = 3)
+=====  =======  =============  ==============  ===============
+64     32       2,046          1,022           32,768, 16,384
+640    320      202            100             32,768, 16,384
+1280   640      100            48              32,768, 16,384
+1920   960      66             32              32,768, 16,384
+2560   1280     48             22              32,768, 16,384
+3840   1920     32             14              32,768, 16,384
+=====  =======  =============  ==============  ===============
+
+With ``E`` greater than 1 these are also malformations, each detected at
+its beat:
+
+================================================  =========================
+malformation                                      outcome
+================================================  =========================
+an exposure index of ``E`` or more (with ``E``    as any malformed beat
+= 1, any index but 0)
+an index that differs from the previous beat's    as any malformed beat
+when that beat had no ``tlast``
+a SOF with index 0 before the last exposure's     it starts the next frame,
+line ``H - 1`` has ended                          as an early SOF does
+a SOF with index ``e > 0`` before the SOF of      as any malformed beat
+exposure ``e - 1``, or a second SOF of exposure
+``e`` in the frame
+a beat without SOF of an exposure whose SOF has   as any malformed beat
+not come, or of an exposure that has ended ``H``
+lines
+a beat that breaks a stagger rule                 as any malformed beat
+================================================  =========================
+
+A malformed frame is aborted as described below, and the checker then drops
+beats up to the next SOF with index 0. The minimum idle cycles after each
+line and between frames given above hold for every line of every exposure,
+and the gap between frames is counted from the last beat of the last
+exposure.
 
 Memory output
 -------------
@@ -264,8 +353,9 @@ offset  content (32-bit little-endian words)
         frame's grant and its end, and ``ECC_DATA`` after a
         double-bit error in one of its words in the DMA or in
         a DMA queue entry while it was held in the DMA
-0x18    width [11:0] and height [27:16] of the committed
-        geometry of the frame, also when it was malformed
+0x18    width [11:0], height [27:16] and exposure count
+        [29:28] (1, 2 or 3) of the committed configuration of
+        the frame, also when it was malformed
 0x1C    CRC-32 of the statistics block when status bit 4 is
         set, otherwise 0
 ======  ==========================================================
@@ -399,7 +489,7 @@ no effect:
   for ``KIND`` 1) at or above the codeword width of that target;
 * a write to ``INJ_CTRL`` with ``ARM`` set, ``KIND`` 2, a ``TARGET`` from 0
   to 3 and a ``BIT`` at or above the width of that counter copy (32 for
-  ``TARGET`` 0 and 1, 12 for 2 and 3).
+  ``TARGET`` 0 and 1, 12 for 2 to 9).
 
 Reads of write-only registers return 0 without error.
 
@@ -490,6 +580,21 @@ offset  name             fields                                        reset
 0x430   COLOR_CTRL       [0] gamma enable, [1] full range              0x2
 0x500   STATS_ZONE       [7:0] zone width, [15:8] zone height          0x0101
 0x504   STATS_CLIP       [13:0] clip level                             0x3FFF
+0x800   HDR_CTRL (L)     [1:0] EXPOSURES, exposure count E (0 counts   0x1
+                         as 1)
+0x804   HDR_SAT          [11:0] saturation level of exposure 0,        0x0FFF_0FFF
+                         [27:16] of exposure 1
+0x808   HDR_RATIO1       [16:0] exposure ratio of exposure 1 to        0x100
+                         exposure 0 (8 fraction bits)
+0x80C   HDR_RATIO2       [16:0] exposure ratio of exposure 2 to        0x100
+                         exposure 0 (8 fraction bits)
+0x810   HDR_BLEND[s]     at 0x810 + 8s, s = 0, 1: [11:0] low,          0x0C00_0800
+                         [27:16] high threshold of step s
+0x814   HDR_SLOPE[s]     at 0x814 + 8s: [16:0] slope of step s         0x40
+0x820   HDR_BLACK[e]     at 0x820 + 8e, e = 0..2: [11:0] black level   0
+                         of phase 0, [27:16] of phase 1
+0x824   HDR_BLACK_B[e]   at 0x824 + 8e: [11:0] black level of phase    0
+                         2, [27:16] of phase 3
 0x600   Y_BASE_LO        [31:4] address bits [31:4]                    0
 0x604   Y_BASE_HI        [7:0] address bits [39:32]                    0
 0x608   UV_BASE_LO       as Y_BASE_LO                                  0
@@ -776,6 +881,16 @@ pattern  name        value
 3        checker     0xFFF when ``((x >> 3) xor (y >> 3))`` is odd, else 0
 =======  ==========  ==========================================================
 
+With ``E`` greater than 1 the test frame is a staggered frame of ``E``
+exposures, so the start-up check covers the merge. Pixel ``(x, y)`` of
+exposure ``e`` has the value of pixel ``((x - e) mod W, y)`` of the pattern
+above, so each exposure is the pattern shifted right by its index. The
+generator sends its lines in slots ``t = 0, 1, ...``: in slot ``t`` it sends
+line ``t - 2e`` of each exposure ``e`` in index order, where that line
+exists, each line followed by 16 idle cycles. Each exposure is therefore two
+lines behind the one before, and the frame passes the stagger rules at every
+width. The merge uses the committed HDR registers.
+
 Fault injection
 ~~~~~~~~~~~~~~~
 
@@ -820,20 +935,32 @@ target  store                                       codeword   double flip raise
 18      DMA response order queue                    11         ECC_DATA
 19      statistics histogram bank (parity)          34         ECC_DATA, also for
                                                                a single flip
+20      DMA issued burst ledger                     20         ECC_DATA
+21      statistics histogram RAM bank               72         ECC_DATA
+22      stagger store bank 0                        32         ECC_DATA
+23      stagger store bank 1                        32         ECC_DATA
+24      stagger store bank 2                        32         ECC_DATA
+25      stagger store bank 3                        32         ECC_DATA
 ======  ==========================================  =========  ==================
 
 The next word written into a burst queue is the entry of the next burst
 closed for that plane, and into the W order and response order queues the
 entry of the next burst issued, of any source. The next word written into
 the histogram bank is the bin updated by the next pixel that enters the
-histogram. Because the bins carry parity and not SECDED, a single flip
+histogram. The next word written into a stagger store bank is the next pixel
+pair of a longer exposure that the merge unit stores there (see :doc:`hdr`
+for which bank holds which rows), and every beat of the last exposure that
+merges with the word reads it again, so a single flip there is corrected and
+counted at each of those reads. Because the bins carry parity and not SECDED, a single flip
 there is found and not corrected, and it raises ``ECC_DATA`` as a double
 flip does.
 
 ``KIND`` 2 and 3 (counter upsets and forced timeouts) are described in the
 safety manager's specification. A counter upset flips bit ``BIT`` of a
-frame counter copy (``TARGET`` 0 and 1, 32 bits) or of a line counter copy
-(``TARGET`` 2 and 3, 12 bits). A write that arms a counter upset of one of
+frame counter copy (``TARGET`` 0 and 1, 32 bits), of a line counter copy
+(``TARGET`` 2 and 3, 12 bits) or of a copy of an exposure line counter of
+the merge unit (``TARGET`` 4 + e for copy A and 7 + e for copy B of
+exposure e, 12 bits). A write that arms a counter upset of one of
 these targets with ``BIT`` at or past the width of its counter ends in
 PSLVERR and has no effect, as a flip beyond the codeword does. The register
 block checks no ``TARGET`` that is not listed for a kind and no ``BIT`` of a
@@ -890,7 +1017,7 @@ Unit specifications
 The arithmetic of each unit, its latency and its limits are given in:
 
 * :doc:`common` (shared modules)
-* :doc:`ingress`, :doc:`frontend`, :doc:`shading`
+* :doc:`ingress`, :doc:`hdr`, :doc:`frontend`, :doc:`shading`
 * :doc:`demosaic` (green and colour-difference reconstruction)
 * :doc:`color`, :doc:`stats`, :doc:`dma`
 * :doc:`regs`, :doc:`safety`

@@ -89,7 +89,35 @@ package klt_pkg;
     TEST_CHECKER = 2'd3
   } test_pattern_e;
 
-  typedef struct packed {test_pattern_e test_pattern;} ingress_cfg_t;
+  typedef struct packed {
+    test_pattern_e test_pattern;
+    logic [1:0]    exposures;
+  } ingress_cfg_t;
+
+  // -- hdr section --
+  localparam int unsigned MAX_EXPOSURES = 3;
+  localparam int unsigned EXP_W = 2;
+  localparam int unsigned HDR_STEPS = 2;
+  localparam int unsigned HDR_RATIO_W = 17;
+  localparam int unsigned HDR_RATIO_FRAC = 8;
+  localparam int unsigned HDR_SLOPE_W = 17;
+  localparam int unsigned HDR_SLOPE_SHIFT = 4;
+  localparam int unsigned HDR_WEIGHT_FRAC = 12;
+  localparam int unsigned STORE_BANKS = 4;
+  localparam int unsigned STORE_WORDS = 16384;
+  localparam int unsigned STORE_ADDR_W = 14;
+  localparam int unsigned STORE_DATA_W = 2 * RAW_W;
+
+  // Exposure 0 is the longest; step s blends exposure s (longer) with the shorter input
+  typedef struct packed {
+    logic [1:0]                                exposures;
+    logic [MAX_EXPOSURES-1:0][3:0][RAW_W-1:0]  black;
+    logic [HDR_STEPS-1:0][HDR_RATIO_W-1:0]     ratio;
+    logic [HDR_STEPS-1:0][RAW_W-1:0]           low;
+    logic [HDR_STEPS-1:0][RAW_W-1:0]           high;
+    logic [HDR_STEPS-1:0][HDR_SLOPE_W-1:0]     slope;
+    logic [HDR_STEPS-1:0][RAW_W-1:0]           saturation;
+  } hdr_cfg_t;
 
   // -- frontend section --
   typedef struct packed {
@@ -99,6 +127,7 @@ package klt_pkg;
     logic [3:0][LIN_W-1:0]                 black;
     logic                                  dpc_enable;
     logic [LIN_W-1:0]                      dpc_threshold;
+    logic                                  linear_input;
   } frontend_cfg_t;
 
   // -- shading section --
@@ -214,6 +243,7 @@ package klt_pkg;
     logic [31:0]           expect_crc_y;
     logic [31:0]           expect_crc_uv;
     logic [31:0]           expect_crc_stats;
+    logic [1:0]            exposures;
   } dma_cfg_t;
 
   // Record status bits
@@ -242,6 +272,7 @@ package klt_pkg;
   typedef struct packed {
     geom_cfg_t     geom;
     ingress_cfg_t  ingress;
+    hdr_cfg_t      hdr;
     frontend_cfg_t frontend;
     shading_cfg_t  shading;
     green_cfg_t    green;
@@ -276,7 +307,13 @@ package klt_pkg;
     INJ_DMA_UV_BURST = 8'd16,
     INJ_DMA_W_ORDER  = 8'd17,
     INJ_DMA_B_ORDER  = 8'd18,
-    INJ_STATS_HIST   = 8'd19
+    INJ_STATS_HIST   = 8'd19,
+    INJ_DMA_LEDGER   = 8'd20,
+    INJ_HIST_RAM     = 8'd21,
+    INJ_STORE_BANK0  = 8'd22,
+    INJ_STORE_BANK1  = 8'd23,
+    INJ_STORE_BANK2  = 8'd24,
+    INJ_STORE_BANK3  = 8'd25
   } inj_target_e;
 
   typedef struct packed {

@@ -47,8 +47,8 @@ package klt_regs_pkg;
   localparam int unsigned GAM_CODE_W = GAM_DATA_W + RAM_CHECK_W;
 
   // Codeword widths of the injection targets
-  localparam int unsigned INJ_TARGETS = 20;
-  localparam int unsigned ELASTIC_CODE_W = 2 * RAW_W + 3 + RAM_CHECK_W;
+  localparam int unsigned INJ_TARGETS = 26;
+  localparam int unsigned ELASTIC_CODE_W = 2 * RAW_W + 3 + EXP_W + RAM_CHECK_W;
   localparam int unsigned FRONTEND_CODE_W = 2 * LIN_W + RAM_CHECK_W;
   localparam int unsigned GREEN_CODE_W = 2 * PIX_W + RAM_CHECK_W;
   localparam int unsigned CDIFF1_CODE_W = 2 * CD_P1_PIX_W + RAM_CHECK_W;
@@ -66,6 +66,10 @@ package klt_regs_pkg;
   localparam int unsigned DMA_B_ORDER_CODE_W = DMA_B_ORDER_ENTRY_W + RAM_CHECK_W;
   localparam int unsigned HIST_PARITY_W = 2;
   localparam int unsigned HIST_CODE_W = STATS_SUM_W + HIST_PARITY_W;
+  localparam int unsigned DMA_LEDGER_ENTRY_W = 12;
+  localparam int unsigned DMA_LEDGER_CODE_W = DMA_LEDGER_ENTRY_W + RAM_CHECK_W;
+  localparam int unsigned HIST_RAM_CODE_W = 2 * STATS_SUM_W + RAM_CHECK_W;
+  localparam int unsigned STORE_CODE_W = STORE_DATA_W + RAM_CHECK_W;
 
   // Counter upset targets and the widths of their counter copies
   localparam int unsigned INJ_FRAME_COUNTER_W = 32;
@@ -74,6 +78,9 @@ package klt_regs_pkg;
   localparam logic [INJ_TARGET_W-1:0] INJ_FRAME_COUNTER_B = 8'd1;
   localparam logic [INJ_TARGET_W-1:0] INJ_LINE_COUNTER_A = 8'd2;
   localparam logic [INJ_TARGET_W-1:0] INJ_LINE_COUNTER_B = 8'd3;
+  localparam logic [INJ_TARGET_W-1:0] INJ_EXP_COUNTER_A = 8'd4;
+  localparam logic [INJ_TARGET_W-1:0] INJ_EXP_COUNTER_B = 8'd7;
+  localparam logic [INJ_TARGET_W-1:0] INJ_EXP_COUNTER_END = 8'd10;
 
   // Unlisted targets take any bit
   function automatic int unsigned inj_code_width(logic [INJ_TARGET_W-1:0] target);
@@ -93,6 +100,9 @@ package klt_regs_pkg;
       INJ_DMA_W_ORDER: return DMA_W_ORDER_CODE_W;
       INJ_DMA_B_ORDER: return DMA_B_ORDER_CODE_W;
       INJ_STATS_HIST: return HIST_CODE_W;
+      INJ_DMA_LEDGER: return DMA_LEDGER_CODE_W;
+      INJ_HIST_RAM: return HIST_RAM_CODE_W;
+      INJ_STORE_BANK0, INJ_STORE_BANK1, INJ_STORE_BANK2, INJ_STORE_BANK3: return STORE_CODE_W;
       default: return 256;
     endcase
   endfunction
@@ -102,7 +112,10 @@ package klt_regs_pkg;
     case (target)
       INJ_FRAME_COUNTER_A, INJ_FRAME_COUNTER_B: return INJ_FRAME_COUNTER_W;
       INJ_LINE_COUNTER_A, INJ_LINE_COUNTER_B: return INJ_LINE_COUNTER_W;
-      default: return 256;
+      default: begin
+        if (target >= INJ_EXP_COUNTER_A && target < INJ_EXP_COUNTER_END) return INJ_LINE_COUNTER_W;
+        return 256;
+      end
     endcase
   endfunction
 
