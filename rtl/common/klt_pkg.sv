@@ -110,13 +110,13 @@ package klt_pkg;
 
   // Exposure 0 is the longest; step s blends exposure s (longer) with the shorter input
   typedef struct packed {
-    logic [1:0]                                exposures;
-    logic [MAX_EXPOSURES-1:0][3:0][RAW_W-1:0]  black;
-    logic [HDR_STEPS-1:0][HDR_RATIO_W-1:0]     ratio;
-    logic [HDR_STEPS-1:0][RAW_W-1:0]           low;
-    logic [HDR_STEPS-1:0][RAW_W-1:0]           high;
-    logic [HDR_STEPS-1:0][HDR_SLOPE_W-1:0]     slope;
-    logic [HDR_STEPS-1:0][RAW_W-1:0]           saturation;
+    logic [1:0]                               exposures;
+    logic [MAX_EXPOSURES-1:0][3:0][RAW_W-1:0] black;
+    logic [HDR_STEPS-1:0][HDR_RATIO_W-1:0]    ratio;
+    logic [HDR_STEPS-1:0][RAW_W-1:0]          low;
+    logic [HDR_STEPS-1:0][RAW_W-1:0]          high;
+    logic [HDR_STEPS-1:0][HDR_SLOPE_W-1:0]    slope;
+    logic [HDR_STEPS-1:0][RAW_W-1:0]          saturation;
   } hdr_cfg_t;
 
   // -- frontend section --
