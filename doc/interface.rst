@@ -441,7 +441,7 @@ tables alike, and for accesses that end in PSLVERR.
 An access waits, with ``pready`` low, in these cases:
 
 * a configuration register access while the hardware pass after reset writes
-  the register RAMs, which takes the first 124 cycles after reset;
+  the register RAMs, which takes the first 138 cycles after reset;
 * a table access while the block owns the table RAMs: during the hardware
   pass after reset (``STATUS.INIT_BUSY``), during a commit (reads only,
   because writes end in PSLVERR at once), during the repair pass of a
@@ -488,7 +488,7 @@ no effect:
   listed in `Fault injection`_ and a last flipped bit (``BIT``, or ``BIT + 1``
   for ``KIND`` 1) at or above the codeword width of that target;
 * a write to ``INJ_CTRL`` with ``ARM`` set, ``KIND`` 2, a ``TARGET`` from 0
-  to 3 and a ``BIT`` at or above the width of that counter copy (32 for
+  to 9 and a ``BIT`` at or above the width of that counter copy (32 for
   ``TARGET`` 0 and 1, 12 for 2 to 9).
 
 Reads of write-only registers return 0 without error.
@@ -580,21 +580,6 @@ offset  name             fields                                        reset
 0x430   COLOR_CTRL       [0] gamma enable, [1] full range              0x2
 0x500   STATS_ZONE       [7:0] zone width, [15:8] zone height          0x0101
 0x504   STATS_CLIP       [13:0] clip level                             0x3FFF
-0x800   HDR_CTRL (L)     [1:0] EXPOSURES, exposure count E (0 counts   0x1
-                         as 1)
-0x804   HDR_SAT          [11:0] saturation level of exposure 0,        0x0FFF_0FFF
-                         [27:16] of exposure 1
-0x808   HDR_RATIO1       [16:0] exposure ratio of exposure 1 to        0x100
-                         exposure 0 (8 fraction bits)
-0x80C   HDR_RATIO2       [16:0] exposure ratio of exposure 2 to        0x100
-                         exposure 0 (8 fraction bits)
-0x810   HDR_BLEND[s]     at 0x810 + 8s, s = 0, 1: [11:0] low,          0x0C00_0800
-                         [27:16] high threshold of step s
-0x814   HDR_SLOPE[s]     at 0x814 + 8s: [16:0] slope of step s         0x40
-0x820   HDR_BLACK[e]     at 0x820 + 8e, e = 0..2: [11:0] black level   0
-                         of phase 0, [27:16] of phase 1
-0x824   HDR_BLACK_B[e]   at 0x824 + 8e: [11:0] black level of phase    0
-                         2, [27:16] of phase 3
 0x600   Y_BASE_LO        [31:4] address bits [31:4]                    0
 0x604   Y_BASE_HI        [7:0] address bits [39:32]                    0
 0x608   UV_BASE_LO       as Y_BASE_LO                                  0
@@ -620,6 +605,21 @@ offset  name             fields                                        reset
 0x714   FAULT_IRQ_MASK   [15:0] fault bits kept off IRQ_STATUS.FAULT   0
         (L)
 0x718   LOCK (L)         [0] lock                                      0
+0x800   HDR_CTRL (L)     [1:0] EXPOSURES, exposure count E (0 counts   0x1
+                         as 1)
+0x804   HDR_SAT          [11:0] saturation level of exposure 0,        0x0FFF_0FFF
+                         [27:16] of exposure 1
+0x808   HDR_RATIO1       [16:0] exposure ratio of exposure 1 to        0x100
+                         exposure 0 (8 fraction bits)
+0x80C   HDR_RATIO2       [16:0] exposure ratio of exposure 2 to        0x100
+                         exposure 0 (8 fraction bits)
+0x810   HDR_BLEND[s]     at 0x810 + 8s, s = 0, 1: [11:0] low,          0x0C00_0800
+                         [27:16] high threshold of step s
+0x814   HDR_SLOPE[s]     at 0x814 + 8s: [16:0] slope of step s         0x40
+0x820   HDR_BLACK[e]     at 0x820 + 8e, e = 0..2: [11:0] black level   0
+                         of phase 0, [27:16] of phase 1
+0x824   HDR_BLACK_B[e]   at 0x824 + 8e: [11:0] black level of phase    0
+                         2, [27:16] of phase 3
 ======  ===============  ============================================  ===========
 
 The reset curves are the identity: decompanding knee 0 is (x 0, y 0, slope
@@ -730,7 +730,7 @@ word to the next.
 scrubber       stores it walks             lap, no   lap, most  L, no     L
                                            traffic   traffic    traffic
 =============  ==========================  ========  =========  ========  ====
-register       slots 0 to 123 of the       248       372        249       373
+register       slots 0 to 137 of the       276       414        277       415
                working, backup, reserve
                and shadow sets
 shading table  8 staging and 8 backup      273       819        274       818
@@ -751,7 +751,7 @@ The register scrubber stops during the stage and apply passes of a commit,
 and a recovery repair replaces it with a repair walk over every slot. Both
 read every working word, so a commit or repair that starts before the word
 is found finds it itself, at the latest by its own end. The walk then starts
-again at slot 123 after a commit, and at slot 0 after a repair or a cancelled
+again at slot 137 after a commit, and at slot 0 after a repair or a cancelled
 commit.
 
 The table scrubbers stop while a commit, a recovery repair or a restore pass
@@ -917,7 +917,7 @@ target  store                                       codeword   double flip raise
 0       working register (next APB write)           39         ECC_STAGING
 1       shading grid staging (next APB write)       38         ECC_STAGING
 2       gamma LUT staging (next APB write)          32         ECC_STAGING
-3       elastic buffer                              35         ECC_DATA
+3       elastic buffer                              37         ECC_DATA
 4       front-end line buffer                       48         ECC_DATA
 5       green line buffer                           36         ECC_DATA
 6       colour-difference pass-1 line buffer        64         ECC_DATA

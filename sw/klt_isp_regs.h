@@ -67,10 +67,15 @@
 #define KLT_INJ_DMA_W_ORDER     17u
 #define KLT_INJ_DMA_B_ORDER     18u
 #define KLT_INJ_STATS_HIST      19u
+#define KLT_INJ_DMA_LEDGER      20u
+#define KLT_INJ_HIST_RAM        21u
+#define KLT_INJ_STORE_BANK(b)   (22u + (b))
 #define KLT_INJ_FRAME_A         0u
 #define KLT_INJ_FRAME_B         1u
 #define KLT_INJ_LINE_A          2u
 #define KLT_INJ_LINE_B          3u
+#define KLT_INJ_EXP_LINE_A(e)   (4u + (e))
+#define KLT_INJ_EXP_LINE_B(e)   (7u + (e))
 
 /* Fault status bits */
 #define KLT_FAULT_EB_OVERFLOW   (1u << 0)
@@ -149,6 +154,20 @@
 #define KLT_PAIR_MASK           0x710u
 #define KLT_FAULT_IRQ_MASK      0x714u
 #define KLT_LOCK                0x718u
+#define KLT_HDR_CTRL            0x800u
+#define KLT_HDR_EXPOSURES(n)    ((uint32_t)(n) & 0x3u)
+#define KLT_HDR_SAT             0x804u
+#define KLT_HDR_SAT_VALUE(first, second) (((uint32_t)(first) & 0xFFFu) | (((uint32_t)(second) & 0xFFFu) << 16))
+#define KLT_HDR_RATIO1          0x808u
+#define KLT_HDR_RATIO2          0x80Cu
+#define KLT_HDR_RATIO_MASK      0x1FFFFu
+#define KLT_HDR_BLEND(s)        (0x810u + 8u * (s))
+#define KLT_HDR_BLEND_VALUE(low, high) (((uint32_t)(low) & 0xFFFu) | (((uint32_t)(high) & 0xFFFu) << 16))
+#define KLT_HDR_SLOPE(s)        (0x814u + 8u * (s))
+#define KLT_HDR_SLOPE_MASK      0x1FFFFu
+#define KLT_HDR_BLACK(e)        (0x820u + 8u * (e))
+#define KLT_HDR_BLACK_B(e)      (0x824u + 8u * (e))
+#define KLT_HDR_BLACK_VALUE(first, second) (((uint32_t)(first) & 0xFFFu) | (((uint32_t)(second) & 0xFFFu) << 16))
 
 /* Tables */
 #define KLT_SHD_GRID(c, w)      (0x4000u + 4u * (576u * (c) + (w)))
@@ -166,6 +185,7 @@
 #define KLT_META_STATS          (1u << 4)
 #define KLT_META_TEST_FRAME     (1u << 5)
 #define KLT_META_TEST_FAIL      (1u << 6)
+#define KLT_META_EXPOSURES(size) (((uint32_t)(size) >> 28) & 0x3u)
 
 struct klt_meta_record {
   uint32_t frame_count;

@@ -32,8 +32,7 @@ module klt_fault_tb;
   // Upsets in the block's storage
 
   `define LB_RAM(slot) h.dut.u_green.u_linebuf.g_slot[slot].u_ram
-  `define WORK_MEM h.dut.u_regs.u_file.u_working.g_macros.g_row[0].g_column[0].u_macro.mem
-  `define BACK_MEM h.dut.u_regs.u_file.u_backup.g_macros.g_row[0].g_column[0].u_macro.mem
+  `define REG_MEM(ram, r, c) h.dut.u_regs.u_file.ram.g_macros.g_row[r].g_column[c].u_macro.mem
   `define LB_MEM(slot) `LB_RAM(slot).g_macros.g_row[0].g_column[0].u_macro.mem
 
   // Find a green line-buffer slot that reads at the coming edge; call
@@ -121,11 +120,79 @@ module klt_fault_tb;
     SET_SHADOW
   } reg_set_e;
 
+  // The register RAMs are tiled as rows of 64 words by two columns of 21 bits
+  function automatic logic [REG_CODE_W-1:0] reg_ram_word(input reg_set_e set,
+                                                         input int unsigned slot);
+    int unsigned address;
+    address = slot % 64;
+    case ({
+      set == SET_BACKUP, 2'(slot / 64)
+    })
+      3'b000:
+      return REG_CODE_W'({
+        `REG_MEM(u_working, 0, 1) [address], `REG_MEM(u_working, 0, 0) [address]
+      });
+      3'b001:
+      return REG_CODE_W'({
+        `REG_MEM(u_working, 1, 1) [address], `REG_MEM(u_working, 1, 0) [address]
+      });
+      3'b010:
+      return REG_CODE_W'({
+        `REG_MEM(u_working, 2, 1) [address], `REG_MEM(u_working, 2, 0) [address]
+      });
+      3'b100:
+      return REG_CODE_W'({`REG_MEM(u_backup, 0, 1) [address], `REG_MEM(u_backup, 0, 0) [address]});
+      3'b101:
+      return REG_CODE_W'({`REG_MEM(u_backup, 1, 1) [address], `REG_MEM(u_backup, 1, 0) [address]});
+      3'b110:
+      return REG_CODE_W'({`REG_MEM(u_backup, 2, 1) [address], `REG_MEM(u_backup, 2, 0) [address]});
+      default: $fatal(1, "slot %0d lies outside the register RAMs", slot);
+    endcase
+    return '0;
+  endfunction
+
+  task automatic flip_ram_word(input reg_set_e set, input int unsigned slot,
+                               input logic [REG_CODE_W-1:0] mask);
+    logic [20:0] low, high;
+    int unsigned address;
+    address = slot % 64;
+    low = mask[20:0];
+    high = 21'(mask >> 21);
+    case ({
+      set == SET_BACKUP, 2'(slot / 64)
+    })
+      3'b000: begin
+        `REG_MEM(u_working, 0, 0) [address] ^= low;
+        `REG_MEM(u_working, 0, 1) [address] ^= high;
+      end
+      3'b001: begin
+        `REG_MEM(u_working, 1, 0) [address] ^= low;
+        `REG_MEM(u_working, 1, 1) [address] ^= high;
+      end
+      3'b010: begin
+        `REG_MEM(u_working, 2, 0) [address] ^= low;
+        `REG_MEM(u_working, 2, 1) [address] ^= high;
+      end
+      3'b100: begin
+        `REG_MEM(u_backup, 0, 0) [address] ^= low;
+        `REG_MEM(u_backup, 0, 1) [address] ^= high;
+      end
+      3'b101: begin
+        `REG_MEM(u_backup, 1, 0) [address] ^= low;
+        `REG_MEM(u_backup, 1, 1) [address] ^= high;
+      end
+      3'b110: begin
+        `REG_MEM(u_backup, 2, 0) [address] ^= low;
+        `REG_MEM(u_backup, 2, 1) [address] ^= high;
+      end
+      default: $fatal(1, "slot %0d lies outside the register RAMs", slot);
+    endcase
+  endtask
+
   task automatic flip_register(input reg_set_e set, input int unsigned slot,
                                input logic [REG_CODE_W-1:0] mask);
     case (set)
-      SET_WORKING: `WORK_MEM[slot] = `WORK_MEM[slot] ^ mask;
-      SET_BACKUP: `BACK_MEM[slot] = `BACK_MEM[slot] ^ mask;
+      SET_WORKING, SET_BACKUP: flip_ram_word(set, slot, mask);
       SET_SHADOW:
       h.dut.u_regs.u_file.shadow_code[slot] = h.dut.u_regs.u_file.shadow_code[slot] ^ mask;
       default: h.dut.u_regs.u_file.reserve[slot] = h.dut.u_regs.u_file.reserve[slot] ^ mask;
@@ -287,13 +354,15 @@ module klt_fault_tb;
           do @(negedge h.clk); while (h.dut.u_regs.ctl.repair_done !== 1'b1);
         end
         @(negedge h.clk);
-        if (h.dut.u_regs.u_file.shadow_code[slot] !== `BACK_MEM[slot])
+        if (h.dut.u_regs.u_file.shadow_code[slot] !== reg_ram_word(SET_BACKUP, slot))
           tb_error($sformatf(
                    "shadow slot %0d is %h after the %s, backup %h",
                    slot,
                    h.dut.u_regs.u_file.shadow_code[slot],
                    shadow_upset ? "first repair cycle" : "repair",
-                   `BACK_MEM[slot]
+                   reg_ram_word(
+                       SET_BACKUP, slot
+                   )
                    ));
         else $display("upset: shadow slot %0d repaired at cycle %0d", slot, h.cycle);
       end
@@ -302,14 +371,19 @@ module klt_fault_tb;
     h.send(3);
     h.wait_records(4, 400000);
     h.check_fault(FLT_ECC_CONFIG_BIT);
-    if (h.dut.u_regs.u_file.shadow_code[slot] !== `BACK_MEM[slot] ||
-        h.dut.u_regs.u_file.reserve[slot] !== `BACK_MEM[slot])
+    if (h.dut.u_regs.u_file.shadow_code[slot] !== reg_ram_word(
+            SET_BACKUP, slot
+        ) || h.dut.u_regs.u_file.reserve[slot] !== reg_ram_word(
+            SET_BACKUP, slot
+        ))
       tb_error($sformatf(
                "slot %0d not repaired: shadow %h reserve %h backup %h",
                slot,
                h.dut.u_regs.u_file.shadow_code[slot],
                h.dut.u_regs.u_file.reserve[slot],
-               `BACK_MEM[slot]
+               reg_ram_word(
+                   SET_BACKUP, slot
+               )
                ));
     h.wait_pair(1'b0, 2000);
   endtask
@@ -395,10 +469,12 @@ module klt_fault_tb;
       end
     join
     h.wait_records(2, 400000);
-    if (`WORK_MEM[slot] !== h.dut.u_regs.u_file.reserve[slot])
+    if (reg_ram_word(SET_WORKING, slot) !== h.dut.u_regs.u_file.reserve[slot])
       tb_error($sformatf(
                "locked working word %h not repaired from the reserve %h",
-               `WORK_MEM[slot],
+               reg_ram_word(
+                   SET_WORKING, slot
+               ),
                h.dut.u_regs.u_file.reserve[slot]
                ));
     h.apb.read_check(REG_PAIR_MASK, 32'd0, 32'hFFFF_FFFF);
@@ -429,10 +505,12 @@ module klt_fault_tb;
     flip_register(SET_BACKUP, slot, REG_CODE_W'(3));
     repeat (400) @(posedge h.clk);
     h.check_fault(FLT_ECC_BACKUP_BIT);
-    if (`BACK_MEM[slot] !== h.dut.u_regs.u_file.reserve[slot])
+    if (reg_ram_word(SET_BACKUP, slot) !== h.dut.u_regs.u_file.reserve[slot])
       tb_error($sformatf(
                "backup word %h not rewritten from the reserve %h",
-               `BACK_MEM[slot],
+               reg_ram_word(
+                   SET_BACKUP, slot
+               ),
                h.dut.u_regs.u_file.reserve[slot]
                ));
     if (h.fault_p !== 1'b1) tb_error("fault pair not at fault after ECC_BACKUP");

@@ -407,6 +407,20 @@ module klt_regs
   assign fault.fault = fault_q;
   assign fault.corrected = corrected_q;
 
+  // HDR slots
+  localparam int unsigned HDR_CTRL_SLOT = slot_of(16'h800);
+  localparam int unsigned HDR_SAT_SLOT = slot_of(16'h804);
+  localparam int unsigned HDR_RATIO_SLOT = slot_of(16'h808);
+  localparam int unsigned HDR_BLEND_SLOT = slot_of(16'h810);
+  localparam int unsigned HDR_BLACK_SLOT = slot_of(16'h820);
+
+  logic [1:0] exposures_field;
+  logic [1:0] exposures;
+
+  // Count an EXPOSURES field of 0 as one exposure
+  assign exposures_field = shadow[HDR_CTRL_SLOT][1:0];
+  assign exposures = {exposures_field[1], exposures_field[0] || !exposures_field[1]};
+
   // Unpack the shadow set
   always_comb begin
     cfg_out = '0;
@@ -414,6 +428,22 @@ module klt_regs
     cfg_out.geom.height = shadow[slot_of(16'h100)][27:16];
     cfg_out.geom.bayer = bayer_e'(shadow[slot_of(16'h104)][1:0]);
     cfg_out.ingress.test_pattern = test_pattern_e'(shadow[slot_of(16'h108)][1:0]);
+    cfg_out.ingress.exposures = exposures;
+    cfg_out.hdr.exposures = exposures;
+    cfg_out.hdr.saturation[0] = shadow[HDR_SAT_SLOT][11:0];
+    cfg_out.hdr.saturation[1] = shadow[HDR_SAT_SLOT][27:16];
+    for (int unsigned step = 0; step < HDR_STEPS; step++) begin
+      cfg_out.hdr.ratio[step] = shadow[HDR_RATIO_SLOT+step][HDR_RATIO_W-1:0];
+      cfg_out.hdr.low[step]   = shadow[HDR_BLEND_SLOT+2*step][11:0];
+      cfg_out.hdr.high[step]  = shadow[HDR_BLEND_SLOT+2*step][27:16];
+      cfg_out.hdr.slope[step] = shadow[HDR_BLEND_SLOT+2*step+1][HDR_SLOPE_W-1:0];
+    end
+    for (int unsigned exposure = 0; exposure < MAX_EXPOSURES; exposure++) begin
+      cfg_out.hdr.black[exposure][0] = shadow[HDR_BLACK_SLOT+2*exposure][11:0];
+      cfg_out.hdr.black[exposure][1] = shadow[HDR_BLACK_SLOT+2*exposure][27:16];
+      cfg_out.hdr.black[exposure][2] = shadow[HDR_BLACK_SLOT+2*exposure+1][11:0];
+      cfg_out.hdr.black[exposure][3] = shadow[HDR_BLACK_SLOT+2*exposure+1][27:16];
+    end
     for (int unsigned knee = 0; knee < PWL_KNEES; knee++) begin
       cfg_out.frontend.dec_x[knee] = shadow[3+2*knee][11:0];
       cfg_out.frontend.dec_slope[knee] = shadow[3+2*knee][31:16];
@@ -428,6 +458,7 @@ module klt_regs
     end
     cfg_out.frontend.dpc_enable = shadow[slot_of(16'h1A0)][31];
     cfg_out.frontend.dpc_threshold = shadow[slot_of(16'h1A0)][19:0];
+    cfg_out.frontend.linear_input = exposures_field[1];
     cfg_out.shading.enable = shadow[slot_of(16'h200)][0];
     cfg_out.shading.cell_w = shadow[slot_of(16'h204)][7:0];
     cfg_out.shading.step_x = shadow[slot_of(16'h204)][31:16];
@@ -464,6 +495,7 @@ module klt_regs
     cfg_out.dma.expect_crc_y = shadow[slot_of(16'h630)];
     cfg_out.dma.expect_crc_uv = shadow[slot_of(16'h634)];
     cfg_out.dma.expect_crc_stats = shadow[slot_of(16'h638)];
+    cfg_out.dma.exposures = exposures;
     cfg_out.safety.wdg_enable = shadow[slot_of(16'h700)][0];
     cfg_out.safety.wdg_open = shadow[slot_of(16'h704)][23:0];
     cfg_out.safety.wdg_close = shadow[slot_of(16'h708)][23:0];

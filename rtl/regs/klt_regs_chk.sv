@@ -80,6 +80,13 @@ module klt_regs_chk
       scrub_write
   ) || upsets_only);
 
+  // Every unit sees one exposure count, never 0
+  assert property (@(posedge clk) disable iff (rst)
+                   cfg_out.hdr.exposures != 2'd0 &&
+                   cfg_out.ingress.exposures == cfg_out.hdr.exposures &&
+                   cfg_out.dma.exposures == cfg_out.hdr.exposures &&
+                   cfg_out.frontend.linear_input == (cfg_out.hdr.exposures > 2'd1));
+
   // A grant never loads a half-copied set
   assert property (@(posedge clk) disable iff (rst) grant_load |-> !pass_busy);
 

@@ -3,8 +3,8 @@
 package klt_regs_pkg;
   import klt_pkg::*;
 
-  localparam int unsigned CFG_WORDS = 124;
-  localparam int unsigned SLOT_W = 7;
+  localparam int unsigned CFG_WORDS = 138;
+  localparam int unsigned SLOT_W = 8;
 
   // Direct register offsets
   localparam logic [APB_ADDR_W-1:0] ADDR_ID = 16'h000;
@@ -111,7 +111,7 @@ package klt_regs_pkg;
   function automatic int unsigned inj_counter_width(logic [INJ_TARGET_W-1:0] target);
     case (target)
       INJ_FRAME_COUNTER_A, INJ_FRAME_COUNTER_B: return INJ_FRAME_COUNTER_W;
-      INJ_LINE_COUNTER_A, INJ_LINE_COUNTER_B: return INJ_LINE_COUNTER_W;
+      INJ_LINE_COUNTER_A, INJ_LINE_COUNTER_B:   return INJ_LINE_COUNTER_W;
       default: begin
         if (target >= INJ_EXP_COUNTER_A && target < INJ_EXP_COUNTER_END) return INJ_LINE_COUNTER_W;
         return 256;
@@ -132,7 +132,8 @@ package klt_regs_pkg;
     if (slot < 100) return 16'h400 + 16'(4 * (slot - 87));
     if (slot < 102) return 16'h500 + 16'(4 * (slot - 100));
     if (slot < 117) return 16'h600 + 16'(4 * (slot - 102));
-    return 16'h700 + 16'(4 * (slot - 117));
+    if (slot < 124) return 16'h700 + 16'(4 * (slot - 117));
+    return 16'h800 + 16'(4 * (slot - 124));
   endfunction
 
   // Slot of a byte offset (constant use only)
@@ -153,6 +154,7 @@ package klt_regs_pkg;
     if (offset >= 16'h210 && offset < 16'h220) return 32'h0000_FFFF;
     if (offset >= 16'h400 && offset < 16'h424) return 32'h0000_FFFF;
     if (offset >= 16'h424 && offset < 16'h430) return 32'h0000_7FFF;
+    if (offset >= 16'h820 && offset < 16'h838) return 32'h0FFF_0FFF;
     case (offset)
       16'h100: return 32'h0FFF_0FFF;
       16'h104: return 32'h0000_0003;
@@ -175,6 +177,9 @@ package klt_regs_pkg;
       16'h700, 16'h718: return 32'h0000_0001;
       16'h704, 16'h708, 16'h70C: return 32'h00FF_FFFF;
       16'h710, 16'h714: return 32'h0000_FFFF;
+      16'h800: return 32'h0000_0003;
+      16'h804, 16'h810, 16'h818: return 32'h0FFF_0FFF;
+      16'h808, 16'h80C, 16'h814, 16'h81C: return 32'h0001_FFFF;
       default: return 32'h0;
     endcase
   endfunction
@@ -211,6 +216,11 @@ package klt_regs_pkg;
       16'h34C: return 32'(CD_DE_RESET);
       16'h62C: return 32'h0000_FFFF;
       16'h708: return 32'h00FF_FFFF;
+      16'h800: return 32'h0000_0001;
+      16'h804: return 32'h0FFF_0FFF;
+      16'h808, 16'h80C: return 32'h0000_0100;
+      16'h810, 16'h818: return 32'h0C00_0800;
+      16'h814, 16'h81C: return 32'h0000_0040;
       default: return 32'h0;
     endcase
   endfunction
@@ -220,7 +230,7 @@ package klt_regs_pkg;
     logic [APB_ADDR_W-1:0] offset;
     offset = slot_offset(slot);
     return offset == 16'h100 || (offset >= 16'h62C && offset <= 16'h638) ||
-        (offset >= 16'h700 && offset <= 16'h718);
+        (offset >= 16'h700 && offset <= 16'h718) || offset == 16'h800;
   endfunction
 
   // Lockable slots as a vector

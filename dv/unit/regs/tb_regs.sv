@@ -1,8 +1,7 @@
 // Register block unit testbench
 
 // RAM contents, by the path of the RAM wrapper's macro
-`define WORK_MEM dut.u_file.u_working.g_macros.g_row[0].g_column[0].u_macro.mem
-`define BACK_MEM dut.u_file.u_backup.g_macros.g_row[0].g_column[0].u_macro.mem
+`define REG_MEM(ram, r, c) dut.u_file.ram.g_macros.g_row[r].g_column[c].u_macro.mem
 `define SHD_MEM(b, c, r) dut.u_shading.g_bank[b].c.g_macros.g_row[r].g_column[0].u_macro.mem
 `define GAM_MEM(bank, copy) dut.u_gamma.g_bank[bank].copy.g_macros.g_row[0].g_column[0].u_macro.mem
 
@@ -299,13 +298,72 @@ module tb_regs;
     grant = 1'b0;
   endtask
 
-  // Hierarchical views of the stored sets
+  // Hierarchical views of the stored sets. The register RAMs are tiled as
+  // rows of 64 words by two columns of 21 bits.
+  localparam int unsigned REG_MACRO_WORDS = 64;
+  localparam int unsigned REG_MACRO_W = 21;
+  localparam int unsigned REG_MACRO_ROWS = 3;
+
+  function automatic logic [2*REG_MACRO_W-1:0] reg_ram_word(bit backup, int unsigned slot);
+    int unsigned address;
+    address = slot % REG_MACRO_WORDS;
+    case ({
+      backup, 2'(slot / REG_MACRO_WORDS)
+    })
+      3'b000:  return {`REG_MEM(u_working, 0, 1) [address], `REG_MEM(u_working, 0, 0) [address]};
+      3'b001:  return {`REG_MEM(u_working, 1, 1) [address], `REG_MEM(u_working, 1, 0) [address]};
+      3'b010:  return {`REG_MEM(u_working, 2, 1) [address], `REG_MEM(u_working, 2, 0) [address]};
+      3'b100:  return {`REG_MEM(u_backup, 0, 1) [address], `REG_MEM(u_backup, 0, 0) [address]};
+      3'b101:  return {`REG_MEM(u_backup, 1, 1) [address], `REG_MEM(u_backup, 1, 0) [address]};
+      3'b110:  return {`REG_MEM(u_backup, 2, 1) [address], `REG_MEM(u_backup, 2, 0) [address]};
+      default: $fatal(1, "slot %0d lies outside the register RAMs", slot);
+    endcase
+    return '0;
+  endfunction
+
+  task automatic reg_ram_flip(bit backup, int unsigned slot, logic [REG_CODE_W-1:0] mask);
+    logic [REG_MACRO_W-1:0] low, high;
+    int unsigned address;
+    address = slot % REG_MACRO_WORDS;
+    low = mask[REG_MACRO_W-1:0];
+    high = REG_MACRO_W'(mask >> REG_MACRO_W);
+    case ({
+      backup, 2'(slot / REG_MACRO_WORDS)
+    })
+      3'b000: begin
+        `REG_MEM(u_working, 0, 0) [address] ^= low;
+        `REG_MEM(u_working, 0, 1) [address] ^= high;
+      end
+      3'b001: begin
+        `REG_MEM(u_working, 1, 0) [address] ^= low;
+        `REG_MEM(u_working, 1, 1) [address] ^= high;
+      end
+      3'b010: begin
+        `REG_MEM(u_working, 2, 0) [address] ^= low;
+        `REG_MEM(u_working, 2, 1) [address] ^= high;
+      end
+      3'b100: begin
+        `REG_MEM(u_backup, 0, 0) [address] ^= low;
+        `REG_MEM(u_backup, 0, 1) [address] ^= high;
+      end
+      3'b101: begin
+        `REG_MEM(u_backup, 1, 0) [address] ^= low;
+        `REG_MEM(u_backup, 1, 1) [address] ^= high;
+      end
+      3'b110: begin
+        `REG_MEM(u_backup, 2, 0) [address] ^= low;
+        `REG_MEM(u_backup, 2, 1) [address] ^= high;
+      end
+      default: $fatal(1, "slot %0d lies outside the register RAMs", slot);
+    endcase
+  endtask
+
   function automatic logic [REG_CODE_W-1:0] work_code(int unsigned slot);
-    return `WORK_MEM[slot];
+    return REG_CODE_W'(reg_ram_word(1'b0, slot));
   endfunction
 
   function automatic logic [REG_CODE_W-1:0] back_code(int unsigned slot);
-    return `BACK_MEM[slot];
+    return REG_CODE_W'(reg_ram_word(1'b1, slot));
   endfunction
 
   function automatic bit sets_agree();
@@ -317,11 +375,11 @@ module tb_regs;
   endfunction
 
   task automatic flip_working(int unsigned slot, logic [REG_CODE_W-1:0] mask);
-    `WORK_MEM[slot] = `WORK_MEM[slot] ^ mask;
+    reg_ram_flip(1'b0, slot, mask);
   endtask
 
   task automatic flip_backup(int unsigned slot, logic [REG_CODE_W-1:0] mask);
-    `BACK_MEM[slot] = `BACK_MEM[slot] ^ mask;
+    reg_ram_flip(1'b1, slot, mask);
   endtask
 
   // Upset a reserve word; the checker sees the upset itself as a write, so it pauses
@@ -412,6 +470,176 @@ module tb_regs;
     return shd_active[word][2*channel];
   endfunction
 
+  // HDR registers from the register map, in address order from 0x800
+  localparam int unsigned HDR_WORDS = 14;
+  localparam logic [31:0] HDR_RESET[HDR_WORDS] = '{
+      32'h0000_0001,
+      32'h0FFF_0FFF,
+      32'h0000_0100,
+      32'h0000_0100,
+      32'h0C00_0800,
+      32'h0000_0040,
+      32'h0C00_0800,
+      32'h0000_0040,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0
+  };
+  localparam logic [31:0] HDR_MASK[HDR_WORDS] = '{
+      32'h0000_0003,
+      32'h0FFF_0FFF,
+      32'h0001_FFFF,
+      32'h0001_FFFF,
+      32'h0FFF_0FFF,
+      32'h0001_FFFF,
+      32'h0FFF_0FFF,
+      32'h0001_FFFF,
+      32'h0FFF_0FFF,
+      32'h0FFF_0FFF,
+      32'h0FFF_0FFF,
+      32'h0FFF_0FFF,
+      32'h0FFF_0FFF,
+      32'h0FFF_0FFF
+  };
+
+  function automatic logic [15:0] hdr_offset(int unsigned index);
+    return 16'(16'h800 + 4 * index);
+  endfunction
+
+  // Check the HDR view of cfg_out against the register words
+  task automatic check_hdr(input logic [31:0] words[HDR_WORDS], input string label);
+    logic [1:0] exposures;
+    exposures = (words[0][1:0] == 2'd0) ? 2'd1 : words[0][1:0];
+    check(
+        cfg.hdr.exposures == exposures && cfg.ingress.exposures == exposures &&
+              cfg.dma.exposures == exposures && cfg.frontend.linear_input == (exposures > 2'd1),
+        $sformatf(
+        "%s: exposures %0d, %0d, %0d and linear input %0d from EXPOSURES %0d",
+        label,
+        cfg.hdr.exposures,
+        cfg.ingress.exposures,
+        cfg.dma.exposures,
+        cfg.frontend.linear_input,
+        words[0][1:0]
+        ));
+    check(cfg.hdr.saturation[0] == words[1][11:0] && cfg.hdr.saturation[1] == words[1][27:16],
+          $sformatf("%s: saturation %h", label, cfg.hdr.saturation));
+    check(cfg.hdr.ratio[0] == words[2][16:0] && cfg.hdr.ratio[1] == words[3][16:0], $sformatf(
+          "%s: ratios %h", label, cfg.hdr.ratio));
+    for (int unsigned step = 0; step < 2; step++) begin
+      check(
+          cfg.hdr.low[step] == words[4+2*step][11:0] &&
+              cfg.hdr.high[step] == words[4+2*step][27:16] &&
+              cfg.hdr.slope[step] == words[5+2*step][16:0],
+          $sformatf("%s: blend step %0d", label, step));
+    end
+    for (int unsigned exposure = 0; exposure < 3; exposure++) begin
+      check(
+          cfg.hdr.black[exposure][0] == words[8+2*exposure][11:0] &&
+              cfg.hdr.black[exposure][1] == words[8+2*exposure][27:16] &&
+              cfg.hdr.black[exposure][2] == words[9+2*exposure][11:0] &&
+              cfg.hdr.black[exposure][3] == words[9+2*exposure][27:16],
+          $sformatf("%s: black levels of exposure %0d", label, exposure));
+    end
+  endtask
+
+  // Read the reset value and the mask of every HDR register
+  task automatic hdr_masks_test();
+    logic [31:0] data;
+    bit error;
+    int unsigned waits;
+    $display("test: HDR register masks and reset values");
+    check_hdr(HDR_RESET, "reset");
+    for (int unsigned index = 0; index < HDR_WORDS; index++) begin
+      read_expect(hdr_offset(index), HDR_RESET[index]);
+      write_ok(hdr_offset(index), 32'hFFFF_FFFF);
+      read_expect(hdr_offset(index), HDR_MASK[index]);
+      write_ok(hdr_offset(index), 32'h0);
+      read_expect(hdr_offset(index), 32'h0);
+      write_ok(hdr_offset(index), HDR_RESET[index]);
+    end
+    write_err(16'h0838, 32'h1);
+    apb(1'b0, 16'h0838, 0, 4'h0, data, error, waits);
+    check(error && data == 0, "read past the last HDR register");
+  endtask
+
+  // Commit every EXPOSURES value; 0 must act as one exposure
+  task automatic exposure_count_test(inout logic [31:0] words[HDR_WORDS]);
+    int unsigned cycles;
+    cfg_t cfg_before;
+    $display("test: exposure count through commit and grant");
+    for (int unsigned count = 0; count < 4; count++) begin
+      words[0] = count;
+      write_ok(16'h0800, words[0]);
+      read_expect(16'h0800, words[0]);
+      cfg_before = cfg;
+      commit(cycles);
+      check(cfg == cfg_before, "exposure count changed before the grant");
+      pulse_grant();
+      check_hdr(words, $sformatf("EXPOSURES %0d", count));
+      $display("  EXPOSURES %0d: exposures %0d, linear input %0d", count, cfg.hdr.exposures,
+               cfg.frontend.linear_input);
+    end
+    check(sets_agree(), "shadow, backup and reserve differ after the exposure commits");
+  endtask
+
+  // The HDR registers alone: reset view, masks, commit, the exposure count and the lock
+  task automatic hdr_test();
+    logic [31:0] words[HDR_WORDS];
+    int unsigned cycles;
+    cfg_t cfg_before;
+    ready_drops = 1'b0;
+    hdr_masks_test();
+
+    $display("test: HDR registers through commit and grant");
+    for (int unsigned index = 0; index < HDR_WORDS; index++) begin
+      words[index] = $urandom & HDR_MASK[index];
+      write_ok(hdr_offset(index), $urandom | ~HDR_MASK[index]);
+      write_ok(hdr_offset(index), words[index]);
+      read_expect(hdr_offset(index), words[index]);
+    end
+    cfg_before = cfg;
+    commit(cycles);
+    check(cfg == cfg_before, "cfg_out changed before the grant");
+    check_hdr(HDR_RESET, "reset view before the grant");
+    pulse_grant();
+    check_hdr(words, "HDR registers after the grant");
+    check(sets_agree(), "shadow, backup and reserve differ after the grant");
+    exposure_count_test(words);
+
+    $display("test: lock of HDR_CTRL");
+    write_ok(16'h0718, 32'h1);
+    write_ok(16'h0800, 32'h2);
+    words[0] = 32'h2;
+    commit(cycles);
+    write_err(16'h0800, 32'h1);
+    pulse_grant();
+    check_hdr(words, "HDR registers after the locking grant");
+    write_err(16'h0800, 32'h1);
+    read_expect(16'h0800, 32'h2);
+    write_ok(16'h0804, 32'h0123_0456);
+    read_expect(16'h0804, 32'h0123_0456);
+    words[1] = 32'h0123_0456;
+
+    // A double-bit error in the locked word is repaired from the reserve, so it
+    // is reported once and the next commit keeps the committed count
+    mark_faults();
+    flip_working(slot_of(16'h800), 39'h60_0000_0000);
+    wait_cycles(SCRUB_LAP);
+    check(new_faults() == FAULT_W'(1) << FLT_ECC_STAGING, $sformatf(
+          "faults %h from a locked HDR_CTRL upset", new_faults()));
+    read_expect(16'h0800, 32'h2);
+    mark_faults();
+    wait_cycles(SCRUB_LAP);
+    check(new_faults() == '0, "locked HDR_CTRL upset reported again after its repair");
+    commit(cycles);
+    pulse_grant();
+    check_hdr(words, "HDR registers after the locked commit");
+  endtask
+
   // Walk states of the register file
   localparam logic [2:0] FILE_IDLE = 3'd1;
   localparam logic [2:0] FILE_STAGE = 3'd2;
@@ -423,11 +651,11 @@ module tb_regs;
   localparam logic [1:0] STEP_WRITE = 2'd2;
 
   // Codeword widths of the injection targets, from the interface specification
-  localparam int unsigned INJ_WIDTHS[20] = '{
+  localparam int unsigned INJ_WIDTHS[INJ_TARGETS] = '{
       39,
       38,
       32,
-      35,
+      37,
       48,
       36,
       64,
@@ -443,7 +671,13 @@ module tb_regs;
       49,
       16,
       11,
-      34
+      34,
+      20,
+      72,
+      32,
+      32,
+      32,
+      32
   };
 
   // Wait between edges until the register file shows a mode, a step and a slot
@@ -487,10 +721,10 @@ module tb_regs;
   endtask
 
   // Scrub laps and detection bounds, from the interface specification
-  localparam int unsigned REG_LAP_QUIET = 248;
-  localparam int unsigned REG_LAP_BUSY = 372;
-  localparam int unsigned REG_FOUND_QUIET = 249;
-  localparam int unsigned REG_FOUND_BUSY = 373;
+  localparam int unsigned REG_LAP_QUIET = 276;
+  localparam int unsigned REG_LAP_BUSY = 414;
+  localparam int unsigned REG_FOUND_QUIET = 277;
+  localparam int unsigned REG_FOUND_BUSY = 415;
   localparam int unsigned SHD_LAP_QUIET = 273;
   localparam int unsigned SHD_LAP_BUSY = 819;
   localparam int unsigned SHD_FOUND_QUIET = 274;
@@ -787,6 +1021,7 @@ module tb_regs;
     offsets.push_back(16'h504);
     for (int unsigned index = 0; index < 15; index++) offsets.push_back(16'(16'h600 + 4 * index));
     for (int unsigned index = 0; index < 7; index++) offsets.push_back(16'(16'h700 + 4 * index));
+    for (int unsigned index = 0; index < 14; index++) offsets.push_back(16'(16'h800 + 4 * index));
     if (offsets.size() != CFG_WORDS) begin
       $fatal(1, "register map lists %0d words, expected %0d", offsets.size(), CFG_WORDS);
     end
@@ -817,6 +1052,35 @@ module tb_regs;
     expected.geom.bayer = bayer_e'(word[1:0]);
     word = set_word(set, 16'h108);
     expected.ingress.test_pattern = test_pattern_e'(word[1:0]);
+
+    // HDR merge; an EXPOSURES field of 0 means one exposure
+    word = set_word(set, 16'h800);
+    expected.hdr.exposures = (word[1:0] == 2'd0) ? 2'd1 : word[1:0];
+    expected.ingress.exposures = expected.hdr.exposures;
+    expected.dma.exposures = expected.hdr.exposures;
+    expected.frontend.linear_input = expected.hdr.exposures > 2'd1;
+    word = set_word(set, 16'h804);
+    expected.hdr.saturation[0] = word[11:0];
+    expected.hdr.saturation[1] = word[27:16];
+    word = set_word(set, 16'h808);
+    expected.hdr.ratio[0] = word[16:0];
+    word = set_word(set, 16'h80C);
+    expected.hdr.ratio[1] = word[16:0];
+    for (int unsigned step = 0; step < 2; step++) begin
+      word = set_word(set, 16'(16'h810 + 8 * step));
+      expected.hdr.low[step] = word[11:0];
+      expected.hdr.high[step] = word[27:16];
+      word = set_word(set, 16'(16'h814 + 8 * step));
+      expected.hdr.slope[step] = word[16:0];
+    end
+    for (int unsigned exposure = 0; exposure < 3; exposure++) begin
+      word = set_word(set, 16'(16'h820 + 8 * exposure));
+      expected.hdr.black[exposure][0] = word[11:0];
+      expected.hdr.black[exposure][1] = word[27:16];
+      word = set_word(set, 16'(16'h824 + 8 * exposure));
+      expected.hdr.black[exposure][2] = word[11:0];
+      expected.hdr.black[exposure][3] = word[27:16];
+    end
 
     // Curves
     for (int unsigned knee = 0; knee < PWL_KNEES; knee++) begin
@@ -936,7 +1200,9 @@ module tb_regs;
     check(seen.geom == expected.geom, $sformatf(
           "%s: geometry %h, expected %h", label, seen.geom, expected.geom));
     check(seen.ingress == expected.ingress, $sformatf(
-          "%s: test pattern %h, expected %h", label, seen.ingress, expected.ingress));
+          "%s: ingress %h, expected %h", label, seen.ingress, expected.ingress));
+    check(seen.hdr == expected.hdr, $sformatf(
+          "%s: HDR merge %h, expected %h", label, seen.hdr, expected.hdr));
     check(seen.frontend == expected.frontend, $sformatf(
           "%s: front end %h, expected %h", label, seen.frontend, expected.frontend));
     check(seen.shading == expected.shading, $sformatf(
@@ -1399,11 +1665,11 @@ module tb_regs;
     int unsigned waits;
     int unsigned refused;
     logic [31:0] data;
-    int unsigned counter_widths[4] = '{32, 32, 12, 12};
+    int unsigned counter_widths[10] = '{32, 32, 12, 12, 12, 12, 12, 12, 12, 12};
     idle_value = {8'd5, 8'd7, 5'd0, 2'd1, 1'b0};
 
-    $display("test: INJ_CTRL range of targets 15 to 19");
-    for (int unsigned target = 15; target < 20; target++) begin
+    $display("test: INJ_CTRL range of targets 15 to %0d", INJ_TARGETS - 1);
+    for (int unsigned target = 15; target < INJ_TARGETS; target++) begin
       for (int unsigned kind = 0; kind < 2; kind++) begin
         int unsigned last;
         last = INJ_WIDTHS[target] - 1 - kind;
@@ -1424,7 +1690,7 @@ module tb_regs;
     end
 
     $display("test: INJ_CTRL range of counter upsets");
-    for (int unsigned target = 0; target < 4; target++) begin
+    for (int unsigned target = 0; target < 10; target++) begin
       int unsigned last;
       last = counter_widths[target] - 1;
       request = {8'(last), 8'(target), 5'd0, 2'd2, 1'b1};
@@ -1453,13 +1719,13 @@ module tb_regs;
 
     // Counter upsets of other targets and forced timeouts keep any BIT
     $display("test: INJ_CTRL ranges that are not checked");
-    write_ok(ADDR_INJ_CTRL, {8'd255, 8'd4, 5'd0, 2'd2, 1'b1});
+    write_ok(ADDR_INJ_CTRL, {8'd255, 8'd10, 5'd0, 2'd2, 1'b1});
     write_ok(ADDR_INJ_CTRL, {8'd255, 8'd200, 5'd0, 2'd2, 1'b1});
-    for (int unsigned target = 0; target < 4; target++) begin
+    for (int unsigned target = 0; target < 10; target++) begin
       write_ok(ADDR_INJ_CTRL, {8'd255, 8'(target), 5'd0, 2'd3, 1'b1});
     end
-    write_ok(ADDR_INJ_CTRL, {8'd255, 8'd20, 5'd0, 2'd1, 1'b1});
-    write_ok(ADDR_INJ_CTRL, {8'd255, 8'd19, 5'd0, 2'd2, 1'b0});
+    write_ok(ADDR_INJ_CTRL, {8'd255, 8'(INJ_TARGETS), 5'd0, 2'd1, 1'b1});
+    write_ok(ADDR_INJ_CTRL, {8'd255, 8'd25, 5'd0, 2'd2, 1'b0});
     write_ok(ADDR_INJ_CTRL, 32'h0);
   endtask
 
@@ -1528,11 +1794,21 @@ module tb_regs;
     int unsigned random_steps;
     int unsigned reads_in_pass;
     int unsigned slot_size, slot_bayer, slot_ccm, slot_lock, slot_ybase;
+    logic [31:0] hdr_words[HDR_WORDS];
     string suite;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("tb_regs: seed %0d", seed);
+
+    // Stop when the RAM wrapper tiles the register sets other than the views above assume
+    if (dut.u_file.u_working.MACRO_DEPTH != REG_MACRO_WORDS ||
+        dut.u_file.u_working.MACRO_WIDTH != REG_MACRO_W ||
+        dut.u_file.u_working.ROWS != REG_MACRO_ROWS || dut.u_file.u_working.COLUMNS != 2) begin
+      $fatal(1, "register RAMs tiled as %0d x %0d macros of %0d x %0d", dut.u_file.u_working.ROWS,
+             dut.u_file.u_working.COLUMNS, dut.u_file.u_working.MACRO_DEPTH,
+             dut.u_file.u_working.MACRO_WIDTH);
+    end
     slot_size = slot_of(16'h100);
     slot_bayer = slot_of(16'h104);
     slot_ccm = slot_of(16'h400);
@@ -1604,6 +1880,7 @@ module tb_regs;
         "table_count": table_count_test();
         "shadow_window": shadow_window_test();
         "requests_meet": requests_meet_test();
+        "hdr": hdr_test();
         default: $fatal(1, "unknown suite %s", suite);
       endcase
       check(path_errors == 0, $sformatf(
@@ -1668,6 +1945,8 @@ module tb_regs;
       read_expect(16'(16'h0630 + 4 * index), 32'h0);
     end
     read_expect(ADDR_TEST_DROPPED, 32'd11);
+
+    hdr_masks_test();
     read(ADDR_STATUS, data);
     check(data[9:8] == 2'b00, $sformatf("test bits of STATUS %h", data));
     test_pending = 1'b1;
@@ -1695,6 +1974,11 @@ module tb_regs;
     read_expect(16'h0634, 32'h0123_4567);
     write_ok(16'(GAM_BASE + 4 * 100), 32'h0055_5AAA);
     write_ok(shd_offset(3, 10), 32'h0ABC_0DEF);
+    for (int unsigned index = 0; index < HDR_WORDS; index++) begin
+      hdr_words[index] = $urandom & HDR_MASK[index];
+      if (index == 0) hdr_words[index] = 32'h3;
+      write_ok(hdr_offset(index), hdr_words[index]);
+    end
     cfg_before = cfg;
     commit(cycles);
     $display("  commit took %0d cycles", cycles);
@@ -1721,7 +2005,10 @@ module tb_regs;
     check(cfg.frontend.dec_slope[0] == 16'h0100 && cfg.shading.cmp_slope[3] == 16'h0040,
           "curve resets");
     check(cfg.green.ratio == GRN_RATIO_RESET && cfg.cdiff.t2 == 20'h2000, "demosaic resets");
+    check_hdr(hdr_words, "HDR registers after grant");
     check(sets_agree(), "shadow, backup and reserve differ after the grant");
+
+    exposure_count_test(hdr_words);
 
     // Test frame requests once a commit has completed
     $display("test: test frame request");
@@ -1851,8 +2138,10 @@ module tb_regs;
     flip_gamma(1'b0, 300, 32'h10);
     flip_gamma(1'b1, 301, 32'h800);
     flip_shading(1'b1, 0, 100, 39'h2);
+    flip_working(slot_of(16'h834), 39'h10_0000_0000);
+    flip_backup(slot_of(16'h828), 39'h8_0000);
     wait_cycles(2 * SHD_WORDS + SCRUB_LAP + 20);
-    check(corrected_count - corrected_mark >= 7, $sformatf(
+    check(corrected_count - corrected_mark >= 9, $sformatf(
           "only %0d corrections seen", corrected_count - corrected_mark));
     check(new_faults() == '0, $sformatf("faults %h from single-bit errors", new_faults()));
     check(sets_agree(), "sets differ after single-bit scrub");
@@ -1912,12 +2201,18 @@ module tb_regs;
       write_err(16'(16'h0630 + 4 * index), 32'h5);
     end
     read_expect(16'h0638, 32'h89AB_CDEF);
+    write_err(16'h0800, 32'h1);
+    read_expect(16'h0800, 32'h3);
+    write_ok(16'h0804, 32'h0123_0456);
+    read_expect(16'h0804, 32'h0123_0456);
     write_ok(16'h0104, 32'h2);
     mark_faults();
     flip_working(slot_size, 39'h30);
+    flip_working(slot_of(16'h800), 39'h60_0000_0000);
     wait_cycles(SCRUB_LAP);
     check(new_faults() [FLT_ECC_STAGING], "locked working upset not reported");
     read_expect(16'h0100, 32'h0040_00A0);
+    read_expect(16'h0800, 32'h3);
     mark_faults();
     wait_cycles(2 * SCRUB_LAP);
     check(new_faults() == '0, "locked working upset reported again after its repair");
@@ -2242,7 +2537,7 @@ module tb_regs;
 
     // BIT of an armed flip at the last accepted value and one past it
     $display("test: INJ_CTRL bit range");
-    for (int unsigned target = 0; target < 20; target++) begin
+    for (int unsigned target = 0; target < INJ_TARGETS; target++) begin
       for (int unsigned kind = 0; kind < 2; kind++) begin
         logic [31:0] request;
         int unsigned last;
@@ -2255,10 +2550,15 @@ module tb_regs;
         read_expect(ADDR_INJ_CTRL, 32'h0);
       end
     end
-    write_ok(ADDR_INJ_CTRL, {8'd255, 8'd20, 5'd0, 2'd1, 1'b1});
+    write_ok(ADDR_INJ_CTRL, {8'd255, 8'(INJ_TARGETS), 5'd0, 2'd1, 1'b1});
     write_ok(ADDR_INJ_CTRL, {8'd31, 8'd0, 5'd0, 2'd2, 1'b1});
     write_ok(ADDR_INJ_CTRL, 32'h0);
     write_err(ADDR_INJ_CTRL, {8'd32, 8'd0, 5'd0, 2'd2, 1'b1});
+    for (int unsigned target = 4; target < 10; target++) begin
+      write_ok(ADDR_INJ_CTRL, {8'd11, 8'(target), 5'd0, 2'd2, 1'b1});
+      write_ok(ADDR_INJ_CTRL, 32'h0);
+      write_err(ADDR_INJ_CTRL, {8'd12, 8'(target), 5'd0, 2'd2, 1'b1});
+    end
     write_ok(ADDR_INJ_CTRL, {8'd255, 8'd0, 5'd0, 2'd3, 1'b1});
     write_ok(ADDR_INJ_CTRL, 32'h0);
 
