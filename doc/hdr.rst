@@ -78,7 +78,8 @@ Every lane is merged on its own, except for the quad level. For the pixel
      m[s] = a[s] + (((v[s+1] - a[s]) x w[s] + 2048) >>> 12)
 
 6. Clip bound. A sample at or above its saturation level (``HDR_SAT``) is a
-   lower bound of the scene, so when ``s[s] >= sat[s]``::
+   lower bound of the scene, so when the raw sample of exposure ``s`` at the
+   pixel is at or above ``sat[s]``::
 
      m[s] = max(m[s], v[s])
 

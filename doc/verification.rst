@@ -126,6 +126,42 @@ CRCs with the ``EXPECT`` registers for status bit 6. The statistics block is
 computed for every frame and written when ``DMA_CTRL.STATS`` is set, and
 record word 0x1C holds its CRC-32.
 
+Staggered HDR input
+~~~~~~~~~~~~~~~~~~~
+
+``hdr.merge`` takes the ``E`` raw exposures of one frame as ``(H, W)``
+arrays and ``cfg["hdr"]``, and returns the 20-bit merged frame of
+:doc:`hdr`, step by step as written there: black level per exposure and
+phase, ratio with rounding and the clamp at 2\ :sup:`20` - 1, the quad
+level over the 2x2 quad of the longer exposure, the blend weight, the signed
+blend with its arithmetic shift, and the clip bound. With ``E`` = 1 it
+returns the frame unchanged. ``regs.decode`` reads the 14 HDR registers
+into ``cfg["hdr"]`` (``exposures``, ``black[e][phase]``, ``ratio``,
+``low``, ``high``, ``slope`` and ``saturation``, each step's own), counts
+an ``EXPOSURES`` field of 0 as 1, copies ``E`` into the ingress and DMA
+sections and sets ``cfg["frontend"]["linear_input"]`` when ``E`` is
+above 1. ``regs.hdr_writes`` gives the register writes of a setting, with
+each slope rounded from its thresholds as a host would compute it.
+
+``ingress.Beat`` carries ``tdest`` as ``dest`` (0 by default), and
+``ingress.split`` takes the exposure count. It waits for a SOF with index
+0 at every ``E``, applies the line rules to each exposure on its own and
+checks every malformation of the input specification in stream order: an
+index of ``E`` or more, an index change inside a line, exposure SOFs out of
+order or repeated, beats of an exposure that has not started or has
+ended, and both stagger rules with the pool sizes of 32,768 and 16,384
+words. A malformed frame names its reason and the index of the beat that
+showed it. ``ingress.staggered_lines`` interleaves the lines of ``E``
+images with a delay in line slots for each exposure, and
+``ingress.most_lines_ahead`` gives the largest offset that the rules allow.
+
+``top.run`` merges each staggered frame before the front end, whose model
+then takes the merged value as its linear input and runs only defect
+correction. Record word 0x18 holds the exposure count in [29:28], so every
+record of a single-exposure frame now has bit 28 set and nothing else of
+it changes. A test frame with ``E`` above 1 is the pattern shifted right by
+``e`` in exposure ``e`` and merged with the committed HDR registers.
+
 Synthetic image set
 -------------------
 
@@ -168,6 +204,24 @@ archive with its truth, the four mosaics and the four companded mosaics.
 The default size is 256 x 192, and ``--width`` and ``--height`` change it.
 A 64 x 32 set is kept in ``dv/tests/cases``, and the test ``model_cases``
 checks that the generator still writes it byte for byte.
+
+HDR scenes
+~~~~~~~~~~
+
+``dv/gen/klt_hdr_scenes.py`` draws five radiance maps that span 2\ :sup:`-10`
+to 2\ :sup:`6` of the level that nearly fills exposure 0, a range of
+2\ :sup:`16`: a zone plate whose brightness sweeps the whole range, fences
+of pitch 2.5 to 8 pixels getting brighter to the right, hard-edged patches
+of saturated colour at levels from deep shadow to highlight, log-normal
+noise, and a dim ramp with a lamp that pulses during exposure 0 only. Each
+map is mosaiced by ``cfa.mosaic`` and exposed ``E`` times, with exposure
+ratios of 32 (two exposures) or 8 and 64 (three), a black level of about 64
+that differs by exposure and phase, shot and read noise, rounding and
+clipping at 4095. The noise is seeded from the scene, the size, the
+exposure count and the Bayer phase. The 64 x 16 exposures of every scene
+with two and three exposures are kept in ``dv/tests/cases`` as
+``hdr_*.npz``, and ``model_hdr_cases`` checks them. The top-level
+generator draws its larger scenes at test time.
 
 CPSNR
 -----
@@ -265,6 +319,23 @@ model_top             records and CRCs of clean frames in NV12 and P010,
                       tables given as host words, and a change from RGGB
                       to GRBG between frames
 model_cpsnr_reduced   the CPSNR table and its target on the set at 64 x 48
+model_hdr             the HDR register decode (reset values, field widths,
+                      ``EXPOSURES`` of 0 to 3), one exposure passed through,
+                      hand-worked blends on both sides of 0, the clip bound,
+                      the ratio clamp, one bright pixel switching its whole
+                      quad, and the merge against a pixel-at-a-time form of
+                      the equations on random frames and settings with two
+                      and three exposures
+model_stagger         the pool limits of the input specification's table at
+                      every width, offsets of 1, mid-range and the limit
+                      accepted, one line past it and an offset of 0
+                      rejected, each exposure malformation followed by a
+                      good frame, beats of other exposures dropped while
+                      waiting, the merge in ``top.run`` and the exposure
+                      count in record word 0x18, and the staggered test
+                      frame accepted at every width
+model_hdr_cases       the HDR scene generator still writes the committed
+                      scenes byte for byte
 ====================  ======================================================
 
 Top-level testbench
@@ -325,7 +396,9 @@ klt_tb_sensor      Plays a frame file as the CSI-2 receiver, two pixels a
                    one pixel short (last beat with ``tkeep`` 4'b0011) or
                    short by whole beats, a line one beat long, no SOF, a
                    frame cut after a given line with the next SOF at once,
-                   and a stall in mid-line. It never
+                   and a stall in mid-line. ``send_stream`` plays a beat
+                   file instead, which sets ``tdest`` on each beat
+                   (see `HDR tests`_). Every other beat carries index 0. It never
                    waits for ``s_axis_tready``, but checks that it is low in
                    reset and high in every cycle after it.
 klt_tb_axi_mem     Sparse byte memory behind the AXI4 write port. It drops
@@ -653,6 +726,117 @@ the input grows by their number: a short line in the first frame after START
 its grant (``top_abort_early``) gave 42. The harness also builds in Verilator
 5.052 (with the options of ``make coverage``), and ``top_wide_p010`` passes
 there.
+
+HDR tests
+~~~~~~~~~
+
+``dv/top/gen_hdr_vectors.py`` runs as the ``gen`` step of
+``dv/lists/hdr_top.tests`` and writes one folder a test under
+``build/vectors/top_hdr``. Each test is a list of sends, either a sensor
+frame drawn from the HDR scenes or a test frame request. A sensor frame is
+sent staggered: the last exposure a chosen offset of line slots behind the
+longer ones, which share a slot in index order, 8 idle cycles after every
+line and twice the minimum frame gap of the interface specification after
+the frame. A send can be damaged before it is written, and the beat at
+which the model finds the malformation is marked, so the safety monitor
+times the fault pair from it. Every register set programs the scenes'
+exposure ratios and black levels, a blend band from 2,800 to 3,600 and a
+saturation level of 4,000, so the bright scenes have pixels in the band and
+clipped pixels. The generator prints both counts for every frame. The folder holds the files of ``gen_vectors.py`` except the
+frame files, and:
+
+====================  ======================================================
+file                  content
+====================  ======================================================
+sends.txt             one line a send: index, register set, records it
+                      completes, and 1 for a test frame
+stream_N.hex          the beats of send N, one hex word a line: [11:0] and
+                      [23:12] the pixels, [24] SOF, [25] ``tlast``, [26]
+                      lane 0 only, [28:27] ``tdest``, [29] marked, or with
+                      [31] set an idle run of [30:0] cycles
+params.txt            ``faults``, the expected ``FAULT_STATUS`` at the end
+====================  ======================================================
+
+The test procedure ``hdr_streams`` brings the block up with set 0 and plays
+the sends in order. Where the set changes it waits for the records so far,
+then loads and commits the new set. A test frame request writes
+``CTRL.TEST`` and waits for the test frame's record, which must have status
+bit 5 set and bit 6 clear. At the end every record must be in, every burst
+complete and ``FAULT_STATUS`` equal to the expected value. The scoreboard
+checks every record, plane and CRC as for the other top-level tests.
+
+=========================  ==================================================
+test                       stimulus and checks
+=========================  ==================================================
+top_hdr_e2_w64,            Three frames at 64 pixels wide with two or three
+top_hdr_e3_w64             exposures, the last exposure 1 line, half the
+                           limit and the limit behind (2,046 and 1,022
+                           lines). Each frame has 2 lines more than its
+                           offset, at least 16, so the last exposure meets
+                           the store's edge. Bit-exact against the model.
+top_hdr_e2_w3840,          The same at 3,840 pixels wide (limits of 32 and
+top_hdr_e3_w3840           14 lines), 16 to 34 lines a frame.
+top_hdr_past_limit_e2,     At 3,840 wide, a frame one line past the limit
+top_hdr_past_limit_e3      (36 and 18 lines, so that the overrun comes on
+                           line 34 or 16 of exposure 0), then one at an
+                           offset of 1. The first is aborted as malformed,
+                           with exactly one record, and the second is
+                           bit-exact.
+top_hdr_offset_zero_e2,    A good frame, one at an offset of 0, which breaks
+top_hdr_offset_zero_e3     the rule for the last exposure's first line, and
+                           a good frame.
+top_hdr_tdest_change       The second half of exposure 0's line 4 carries
+                           index 1.
+top_hdr_tdest_range_e2,    Exposure 0's line 5 carries index ``E``.
+top_hdr_tdest_range_e3
+top_hdr_tdest_single       With ``E`` = 1, line 5 carries index 1.
+top_hdr_sof_order          Three exposures, with exposure 2's first line sent
+                           before exposure 1's.
+top_hdr_early_sof_e2,      The last two lines of the last exposure are
+top_hdr_early_sof_e3       missing, so exposure 0's next SOF comes before
+                           the end of the frame and starts the next frame.
+top_hdr_short_line_sof     Two exposures at an offset of 2. Exposure 0's
+                           line 2 is one pixel short and followed at once by
+                           exposure 1's SOF. The frame is aborted, the rest
+                           of it is dropped and the next frame is bit-exact.
+top_hdr_midline_stall      A 10,000-cycle stall in the middle of stream line
+                           9 with ``PROGRESS`` at 4,000. The frame is
+                           aborted with the recovery bit and ``PROGRESS``,
+                           and the next two frames are bit-exact.
+top_hdr_exposure_changes   Four frames with 1, 2, 3 and 1 exposures, each
+                           after its own commit, in four Bayer phases.
+top_hdr_test_frame         A test frame with two exposures (ramp), a sensor
+                           frame, then a commit and a test frame with three
+                           (LFSR, GBRG) and a sensor frame. The ``EXPECT``
+                           registers hold the model's CRCs, and both test
+                           frames must pass their check.
+=========================  ==================================================
+
+Each malformed case is followed by a good frame of the same set, and
+``FAULT_STATUS`` must hold ``MALFORMED`` alone at the end (``PROGRESS``
+alone for the stall).
+``make test T=top_hdr_`` runs the list.
+
+All 19 tests pass at their listed seeds on the block with the merge unit in
+place. Every malformed frame gives exactly one aborted record, and the
+frame after it is bit-exact. The block finds each malformation at the beat
+at which the model finds it.
+
+=====================================  ==========================
+figure                                 measured
+=====================================  ==========================
+marked malformed beat to fault pair,   8 cycles
+two or three exposures
+the same, index 1 with one exposure    27 cycles
+(``top_hdr_tdest_single``)
+elastic buffer peak, 64 wide           31 of 1,024 pairs
+elastic buffer peak, 3,840 wide        45 of 1,024 pairs
+longest run (``top_hdr_e3_w3840``)     386,886 cycles, 429 s
+=====================================  ==========================
+
+The single-exposure figure is measured from the port, like
+``top_short_line_sof`` above, in the first frame after START, whose beats
+wait in the elastic buffer.
 
 Full-rate runs
 ~~~~~~~~~~~~~~
@@ -1005,7 +1189,7 @@ pipeline stores (3 to    the sensor beat that carries the word's pixels, plus
                          16 cycles for a stage that no document times
 working register and     the completing cycle of the APB write, plus the bound of
 table staging (0 to 2)   the interface specification's "Scrub laps" for a write
-                         that is the only access to the RAM: 249 cycles for the
+                         that is the only access to the RAM: 277 cycles for the
                          register scrubber, 274 for shading and 257 for gamma
 response order queue     the response of the first burst shown on AW after the
 (18)                     arming (in flight), or of the third burst taken after

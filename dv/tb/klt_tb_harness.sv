@@ -24,6 +24,7 @@ module klt_tb_harness
   logic [3:0] s_axis_tkeep;
   logic s_axis_tuser;
   logic s_axis_tlast;
+  logic [1:0] s_axis_tdest;
   logic sensor_mark;
 
   // Memory port
@@ -83,6 +84,7 @@ module klt_tb_harness
       .s_axis_tkeep (s_axis_tkeep),
       .s_axis_tuser (s_axis_tuser),
       .s_axis_tlast (s_axis_tlast),
+      .s_axis_tdest (s_axis_tdest),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
       .m_axi_awlen  (m_axi_awlen),
@@ -127,6 +129,7 @@ module klt_tb_harness
       .tkeep (s_axis_tkeep),
       .tuser (s_axis_tuser),
       .tlast (s_axis_tlast),
+      .tdest (s_axis_tdest),
       .mark  (sensor_mark)
   );
 

@@ -15,12 +15,16 @@ module klt_tb_sensor
     output logic [ 3:0] tkeep,
     output logic        tuser,
     output logic        tlast,
+    output logic [ 1:0] tdest,
     output logic        mark
 );
 
   logic [11:0] pixels[MAX_PIXELS];
   int unsigned width = 64;
   int unsigned height = 16;
+
+  // Exposure index of the beats that send_frame drives
+  logic [1:0] dest = 2'd0;
 
   // Timing knobs
   int unsigned line_blank = 8;
@@ -56,6 +60,7 @@ module klt_tb_sensor
     tkeep  = 4'b1111;
     tuser  = 1'b0;
     tlast  = 1'b0;
+    tdest  = 2'd0;
     mark   = 1'b0;
   end
 
@@ -127,6 +132,7 @@ module klt_tb_sensor
       tvalid = 1'b0;
       tuser  = 1'b0;
       tlast  = 1'b0;
+      tdest  = 2'd0;
       mark   = 1'b0;
     end
   end
@@ -141,6 +147,7 @@ module klt_tb_sensor
     tkeep  = lane0_only ? 4'b0011 : 4'b1111;
     tuser  = sof;
     tlast  = eol;
+    tdest  = dest;
     mark   = marked;
     @(posedge clk);
     busy = 0;
@@ -186,6 +193,34 @@ module klt_tb_sensor
     // Take the frame blanking in cycles where one is set
     if (frame_blank_cycles != 0) idle(frame_blank_cycles);
     else idle(frame_blank_lines * (width / 2 + line_blank));
+  endtask
+
+  // Send a beat stream file, one hex word a line: a beat when bit 31 is
+  // clear ([11:0] and [23:12] pixels, [24] SOF, [25] tlast, [26] lane 0
+  // only, [28:27] tdest, [29] mark), else [30:0] idle cycles
+  int unsigned stream_lines = 0;
+
+  task automatic send_stream(input string file);
+    int handle;
+    logic [31:0] word;
+    handle = $fopen(file, "r");
+    if (handle == 0) $fatal(1, "sensor: cannot open %s", file);
+    stream_lines = 0;
+    while ($fscanf(
+        handle, "%h\n", word
+    ) == 1) begin
+      if (word[31]) begin
+        idle(word[30:0]);
+        continue;
+      end
+      while (gap_percent != 0 && chance(random_state, gap_percent)) idle(1);
+      if (word[25]) stream_lines++;
+      dest = word[28:27];
+      beat(word[11:0], word[23:12], word[24], word[25], word[26], word[29]);
+    end
+    $fclose(handle);
+    dest = 2'd0;
+    frames_sent++;
   endtask
 
 endmodule

@@ -293,7 +293,7 @@ def record_bytes(fields):
         fields["crc_uv"],
         fields["corrected"],
         fields["faults"],
-        (fields["width"] & 0xFFF) | (fields["height"] & 0xFFF) << 16,
+        dma.geometry_word(fields["width"], fields["height"], fields.get("exposures", 1)),
         fields["crc_stats"],
     ]
     return np.array([word & 0xFFFF_FFFF for word in words], dtype="<u4").tobytes()

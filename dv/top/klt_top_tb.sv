@@ -11,6 +11,7 @@ module klt_top_tb;
   localparam int unsigned STATS_BYTES = 4096;
   localparam int unsigned EB_PAIRS = 1024;
   localparam int unsigned STATUS_LOCKED_BIT = 4;
+  localparam int unsigned HDR_RECORD_LIMIT = 4_000_000;
 
 `ifdef KLT_TB_FULL_FRAME
   parameter int unsigned MAX_PIXELS = 3840 * 2160;
@@ -623,6 +624,49 @@ module klt_top_tb;
     $display("figure: bursts %0d, beats %0d", h.mem.aw_count, h.mem.w_count);
   endtask
 
+  // Staggered streams and test frames from sends.txt, one send a line
+  // (index, register set, records, test frame), with a commit wherever the
+  // set changes
+  task automatic test_hdr_streams();
+    string path;
+    int file;
+    int unsigned index, set, frames, is_test, current, expected;
+    h.set_bus_load();
+    h.load_params("params.txt");
+    path = {h.vector_directory, "/sends.txt"};
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "cannot open %s", path);
+    current  = 0;
+    expected = 0;
+    h.bring_up(0);
+    while ($fscanf(
+        file, "%d %d %d %d\n", index, set, frames, is_test
+    ) == 4) begin
+      if (set != current) begin
+        h.wait_records(expected, HDR_RECORD_LIMIT);
+        h.load_registers(set);
+        h.commit();
+        current = set;
+      end
+      expected += frames;
+      if (is_test != 0) begin
+        h.apb.write(REG_CTRL, 32'd1 << CTRL_TEST);
+        $display("control: test frame of set %0d requested at cycle %0d", set, h.cycle);
+        h.wait_records(expected, HDR_RECORD_LIMIT);
+        h.check_test_record(1'b0);
+      end else begin
+        $display("sensor: stream %0d at cycle %0d", index, h.cycle);
+        h.sensor.send_stream($sformatf("%s/stream_%0d.hex", h.vector_directory, index));
+        $display("sensor: stream %0d sent, %0d lines, at cycle %0d", index, h.sensor.stream_lines,
+                 h.cycle);
+      end
+    end
+    $fclose(file);
+    h.wait_records(expected, HDR_RECORD_LIMIT);
+    h.check_bursts_complete("after the last record");
+    h.check_faults_exactly(32'(h.param("faults")), "after the last record");
+  endtask
+
   initial begin
     h.begin_test();
     case (h.test_name)
@@ -644,6 +688,7 @@ module klt_top_tb;
       "wide_frames": test_wide_frames();
       "wide_short_line_commit": test_wide_short_line_commit();
       "full_rate": test_full_rate();
+      "hdr_streams": test_hdr_streams();
       default: $fatal(1, "unknown test %s", h.test_name);
     endcase
     h.end_test();

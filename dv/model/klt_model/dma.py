@@ -52,7 +52,8 @@ def record_address(meta_base, frame_count):
     return meta_base + RECORD_BYTES * (frame_count % RECORD_SLOTS)
 
 
-def record_bytes(frame_count, status, crc_y, crc_uv, corrected, faults, width, height, crc_stats=0):
+def record_bytes(frame_count, status, crc_y, crc_uv, corrected, faults, width, height, crc_stats=0,
+                 exposures=1):
     words = [
         frame_count & 0xFFFF_FFFF,
         status,
@@ -60,10 +61,15 @@ def record_bytes(frame_count, status, crc_y, crc_uv, corrected, faults, width, h
         crc_uv,
         corrected & 0xFFFF_FFFF,
         faults,
-        (width & 0xFFF) | (height & 0xFFF) << 16,
+        geometry_word(width, height, exposures),
         crc_stats,
     ]
     return np.array(words, dtype="<u4").tobytes()
+
+
+def geometry_word(width, height, exposures=1):
+    """Record word 0x18: width, height and exposure count."""
+    return (width & 0xFFF) | (height & 0xFFF) << 16 | (exposures & 0x3) << 28
 
 
 def parse_record(data):
@@ -77,6 +83,7 @@ def parse_record(data):
         "faults": int(words[5]),
         "width": int(words[6] & 0xFFF),
         "height": int((words[6] >> 16) & 0xFFF),
+        "exposures": int((words[6] >> 28) & 0x3),
         "crc_stats": int(words[7]),
     }
 
@@ -123,7 +130,8 @@ def run(luma, chroma, cfg, frame_count, status=0, corrected=0, faults=0, geom=No
         if test_failed:
             status |= ST_TEST_FAIL
 
-    record = record_bytes(frame_count, status, crc_y, crc_uv, corrected, faults, width, height, crc_stats)
+    record = record_bytes(frame_count, status, crc_y, crc_uv, corrected, faults, width, height, crc_stats,
+                          cfg.get("exposures", 1))
     writes.append((record_address(cfg["meta_base"], frame_count), record))
     return {
         "writes": writes,

@@ -40,6 +40,12 @@ def defect_correct(plane, cfg):
 
 
 def run(raw, cfg, geom=None):
-    """20-bit linear frame from a 12-bit companded frame (H, W)."""
+    """20-bit linear frame from a 12-bit companded frame (H, W).
+
+    With linear_input set the frame already holds the merged, black-corrected
+    20-bit values, which only defect correction sees.
+    """
+    if cfg.get("linear_input"):
+        return defect_correct(np.asarray(raw, dtype=np.int64) & ((1 << LIN_W) - 1), cfg)
     raw = np.asarray(raw, dtype=np.int64) & 0xFFF
     return defect_correct(black_level(decompand(raw, cfg), cfg), cfg)

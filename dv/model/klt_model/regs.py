@@ -7,6 +7,8 @@ SHD_GRID = 33
 SHD_POINTS = SHD_GRID * SHD_GRID
 SHD_CHANNEL_WORDS = 576
 GAMMA_ENTRIES = 1024
+MAX_EXPOSURES = 3
+HDR_STEPS = 2
 
 # Reset values of the configuration registers that are not zero
 RESET = {
@@ -28,6 +30,24 @@ for _c in range(4):
     RESET[0x210 + 4 * _c] = 0x1000
 for _n in (0, 4, 8):
     RESET[0x400 + 4 * _n] = 0x1000
+
+# HDR registers: offset to writable bits, and their reset values
+HDR_CTRL = 0x800
+HDR_SAT = 0x804
+HDR_RATIO = (0x808, 0x80C)
+HDR_BLEND = (0x810, 0x818)
+HDR_SLOPE = (0x814, 0x81C)
+HDR_BLACK = (0x820, 0x828, 0x830)
+HDR_BLACK_B = (0x824, 0x82C, 0x834)
+HDR_MASK = {HDR_CTRL: 0x3, HDR_SAT: 0x0FFF_0FFF}
+HDR_MASK.update({offset: 0x1_FFFF for offset in HDR_RATIO + HDR_SLOPE})
+HDR_MASK.update({offset: 0x0FFF_0FFF for offset in HDR_BLEND + HDR_BLACK + HDR_BLACK_B})
+HDR_RESET = {offset: 0 for offset in HDR_MASK}
+HDR_RESET.update({HDR_CTRL: 0x1, HDR_SAT: 0x0FFF_0FFF})
+HDR_RESET.update({offset: 0x100 for offset in HDR_RATIO})
+HDR_RESET.update({offset: 0x0C00_0800 for offset in HDR_BLEND})
+HDR_RESET.update({offset: 0x40 for offset in HDR_SLOPE})
+RESET.update({offset: value for offset, value in HDR_RESET.items() if value})
 
 # Demosaic thresholds: R, T1, T2 and De of green, then of cdiff
 DEMOSAIC_RESET = {
@@ -74,7 +94,8 @@ def decode(regs):
         "height": field(size, 16, 12),
         "bayer": field(get(0x104), 0, 2),
     }
-    cfg["ingress"] = {"test_pattern": field(get(0x108), 0, 2)}
+    exposures = max(1, field(get(HDR_CTRL), 0, 2))
+    cfg["ingress"] = {"test_pattern": field(get(0x108), 0, 2), "exposures": exposures}
     dpc = get(0x1A0)
     cfg["frontend"] = {
         "dec_x": [field(get(0x110 + 8 * k), 0, 12) for k in range(PWL_KNEES)],
@@ -83,6 +104,7 @@ def decode(regs):
         "black": [field(get(0x190 + 4 * i), 0, 20) for i in range(4)],
         "dpc_enable": field(dpc, 31, 1),
         "dpc_threshold": field(dpc, 0, 20),
+        "linear_input": int(exposures > 1),
     }
     cell_x = get(0x204)
     cell_y = get(0x208)
@@ -131,7 +153,9 @@ def decode(regs):
         "expect_crc_y": get(0x630) & 0xFFFF_FFFF,
         "expect_crc_uv": get(0x634) & 0xFFFF_FFFF,
         "expect_crc_stats": get(0x638) & 0xFFFF_FFFF,
+        "exposures": exposures,
     }
+    cfg["hdr"] = decode_hdr(get, exposures)
     cfg["safety"] = {
         "wdg_enable": field(get(0x700), 0, 1),
         "wdg_open": field(get(0x704), 0, 24),
@@ -142,6 +166,41 @@ def decode(regs):
         "lock": field(get(0x718), 0, 1),
     }
     return cfg
+
+
+def decode_hdr(get, exposures):
+    """HDR settings: black[exposure][phase], and the ratio, thresholds, slope and saturation of each step."""
+    blend = [get(offset) for offset in HDR_BLEND]
+    black = []
+    for e in range(MAX_EXPOSURES):
+        pair_a, pair_b = get(HDR_BLACK[e]), get(HDR_BLACK_B[e])
+        black.append([field(pair_a, 0, 12), field(pair_a, 16, 12), field(pair_b, 0, 12), field(pair_b, 16, 12)])
+    return {
+        "exposures": exposures,
+        "black": black,
+        "ratio": [field(get(offset), 0, 17) for offset in HDR_RATIO],
+        "low": [field(word, 0, 12) for word in blend],
+        "high": [field(word, 16, 12) for word in blend],
+        "slope": [field(get(offset), 0, 17) for offset in HDR_SLOPE],
+        "saturation": [field(get(HDR_SAT), 16 * s, 12) for s in range(HDR_STEPS)],
+    }
+
+
+def hdr_writes(exposures, black=None, ratio=(0x100, 0x100), low=(0x800, 0x800), high=(0xC00, 0xC00),
+               saturation=(0xFFF, 0xFFF), slope=None):
+    """Register writes of an HDR setting; the slope defaults to round(65536 / (high - low))."""
+    black = black or [[0] * 4 for _ in range(MAX_EXPOSURES)]
+    if slope is None:
+        slope = [(65536 + (top - bottom) // 2) // (top - bottom) if top > bottom else 0 for bottom, top in zip(low, high)]
+    writes = {HDR_CTRL: exposures, HDR_SAT: saturation[0] | saturation[1] << 16}
+    for s in range(HDR_STEPS):
+        writes[HDR_RATIO[s]] = ratio[s]
+        writes[HDR_BLEND[s]] = low[s] | high[s] << 16
+        writes[HDR_SLOPE[s]] = min(slope[s], 0x1_FFFF)
+    for e in range(MAX_EXPOSURES):
+        writes[HDR_BLACK[e]] = black[e][0] | black[e][1] << 16
+        writes[HDR_BLACK_B[e]] = black[e][2] | black[e][3] << 16
+    return writes
 
 
 def shading_reset():

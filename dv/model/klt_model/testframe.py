@@ -14,6 +14,10 @@ LFSR_SEED = 0xACE1
 LFSR_FEEDBACK = 0xB400
 LFSR_PERIOD = 0xFFFF
 
+# Lines between the exposures of a staggered test frame
+STAGGER_LINES = 2
+LINE_IDLE = 16
+
 # Colours of the eight bars, left to right, as (R, G, B) presence
 BAR_COLOURS = (
     (1, 1, 1),
@@ -62,3 +66,13 @@ def pattern(kind, width, height, bayer):
     if kind == CHECKER:
         return np.where(((cols >> 3) ^ (rows >> 3)) & 1, FULL, 0)
     raise ValueError(f"no test pattern {kind}")
+
+
+def exposures(kind, width, height, bayer, count):
+    """The E exposures of a staggered test frame, exposure e shifted right by e."""
+    image = pattern(kind, width, height, bayer)
+    return [np.roll(image, exposure, axis=1) for exposure in range(count)]
+
+
+def delays(count):
+    return [STAGGER_LINES * exposure for exposure in range(count)]

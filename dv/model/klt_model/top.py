@@ -2,22 +2,33 @@
 
 import numpy as np
 
-from . import cdiff, color, dma, frontend, green, ingress, regs, shading, stats, testframe
+from . import cdiff, color, dma, frontend, green, hdr, ingress, regs, shading, stats, testframe
 
 FLT_MALFORMED = 1 << 1
 FIRST_FRAME_COUNT = 1
 
 
 def pipeline(raw, cfg, grid, lut):
-    """Luma, chroma, the statistics block and the intermediate planes of one well-formed 12-bit frame."""
+    """Luma, chroma, the statistics block and the intermediate planes of one well-formed 12-bit frame.
+
+    raw is the (H, W) frame, or the list of E exposures of a staggered frame.
+    """
     geom = cfg["geom"]
-    linear = frontend.run(raw, cfg["frontend"], geom)
+    if isinstance(raw, (list, tuple)):
+        exposures = [np.asarray(image, dtype=np.int64) for image in raw]
+        merged = hdr.merge(exposures, cfg["hdr"])
+    else:
+        exposures = [np.asarray(raw, dtype=np.int64)]
+        merged = exposures[0]
+    linear = frontend.run(merged, cfg["frontend"], geom)
     pixels = shading.run(linear, cfg["shading"], geom, grid)
     greens = green.run(pixels, cfg["green"], geom)
     rgb = cdiff.run(pixels, greens, cfg["cdiff"], geom)
     luma, chroma = color.run(rgb, cfg["color"], lut)
     return {
-        "raw": np.asarray(raw, dtype=np.int64),
+        "raw": exposures[0],
+        "exposures": exposures,
+        "merged": merged,
         "linear": linear,
         "pixels": pixels,
         "green": greens,
@@ -36,7 +47,7 @@ def run(segments, frame_count=FIRST_FRAME_COUNT):
     values), "shading" ((4, 33, 33) gains) and "gamma" (1,024 entries). A
     segment with "test" set holds no beats and stands for one known-answer
     test frame, generated from the committed geometry, Bayer phase and
-    TEST_FRAME pattern.
+    TEST_FRAME pattern, staggered when HDR_CTRL.EXPOSURES is above 1.
     Table words among the register writes (offsets from 0x4000) are written
     into the tables, and "shading" or "gamma" replaces a table whole. A
     segment's configuration is the committed set for every frame granted
@@ -72,14 +83,18 @@ def run(segments, frame_count=FIRST_FRAME_COUNT):
             if segment.get("beats"):
                 raise ValueError(f"test segment {index} holds sensor beats")
             kind = cfg["ingress"]["test_pattern"]
-            raw = testframe.pattern(kind, geom["width"], geom["height"], geom["bayer"])
-            frame = ingress.Frame(image=raw, lines=geom["height"])
+            count = cfg["ingress"]["exposures"]
+            raw = testframe.exposures(kind, geom["width"], geom["height"], geom["bayer"], count)
+            if count == 1:
+                frame = ingress.Frame(image=raw[0], lines=geom["height"])
+            else:
+                frame = ingress.Frame(exposures=raw, lines=geom["height"])
             results.append(_frame_result(frame, cfg, grid, lut, frame_count, test=True))
             frame_count += 1
             continue
 
         # Only the last segment may leave a frame open; that frame gets no record
-        frames = ingress.split(segment["beats"], geom["width"], geom["height"])
+        frames = ingress.split(segment["beats"], geom["width"], geom["height"], cfg["ingress"]["exposures"])
         if frames and frames[-1].incomplete:
             if index != len(segments) - 1:
                 raise ValueError(f"segment {index} ends inside a frame")
@@ -119,6 +134,7 @@ def _frame_result(frame, cfg, grid, lut, frame_count, test=False):
             "faults": FLT_MALFORMED,
             "width": geom["width"],
             "height": geom["height"],
+            "exposures": dma_cfg["exposures"],
             "crc_stats": 0,
         }
         return {
@@ -135,7 +151,7 @@ def _frame_result(frame, cfg, grid, lut, frame_count, test=False):
             "record_address": address,
         }
 
-    planes = pipeline(frame.image, cfg, grid, lut)
+    planes = pipeline(frame.image if frame.exposures is None else frame.exposures, cfg, grid, lut)
     out = dma.run(
         planes["luma"], planes["chroma"], dma_cfg, frame_count, geom=geom, stats=planes["stats"], test=test
     )

@@ -49,7 +49,7 @@ clean = ingress.beats_from_image(frame)
 # Register decode of the new fields
 print("register decode")
 cfg = regs.decode(regs.image({0x108: 0x6, 0x630: 0x1234_5678, 0x634: 0x9ABC_DEF0, 0x638: 0xFFFF_FFFF}))
-checker.check(cfg["ingress"] == {"test_pattern": 2}, "TEST_FRAME is the pattern in [1:0]")
+checker.check(cfg["ingress"]["test_pattern"] == 2, "TEST_FRAME is the pattern in [1:0]")
 dma_cfg = cfg["dma"]
 expected = (dma_cfg["expect_crc_y"], dma_cfg["expect_crc_uv"], dma_cfg["expect_crc_stats"])
 checker.check(expected == (0x1234_5678, 0x9ABC_DEF0, 0xFFFF_FFFF), "expected CRCs decoded")

@@ -1,0 +1,407 @@
+#!/usr/bin/env python3
+# Top-level HDR test vectors from the reference model
+
+import functools
+import os
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "model"))
+sys.path.insert(0, os.path.join(HERE, "..", "gen"))
+
+from klt_model import cfa, dma, hdr, ingress, regs, testframe, top  # noqa: E402
+import gen_vectors  # noqa: E402
+import klt_hdr_scenes as scenes  # noqa: E402
+import vector_tests  # noqa: E402
+
+LINE_IDLE = 8
+STALL_CYCLES = 10000
+PROGRESS_LIMIT = 4000
+FLT_PROGRESS = 1 << 8
+IDLE_FLAG = 1 << 31
+IDLE_MAX = (1 << 31) - 1
+
+# Merge settings: blend from 2,800 to 3,600 of the longer exposure, clip bound at 4,000
+BLEND_LOW = 2800
+BLEND_HIGH = 3600
+SATURATION = 4000
+
+
+def hdr_set(width, height, count, bayer=cfa.RGGB, p010=False, stats=None, test_pattern=None):
+    """Register writes of a frame geometry with the scenes' merge settings."""
+    entry = gen_vectors.register_set(width, height, bayer, p010=p010, stats=stats)
+    writes = regs.hdr_writes(count, black=[list(levels) for levels in scenes.BLACK],
+                             ratio=scenes.ratio_registers(max(count, 2)), low=(BLEND_LOW, BLEND_LOW),
+                             high=(BLEND_HIGH, BLEND_HIGH), saturation=(SATURATION, SATURATION))
+    entry["regs"].update(writes)
+    if test_pattern is not None:
+        entry["regs"][0x108] = test_pattern
+    return entry
+
+
+def stalled(entry):
+    entry["regs"][0x70C] = PROGRESS_LIMIT
+    return entry
+
+
+def frame_idle(width):
+    """Idle cycles after a frame: twice the minimum between frames."""
+    return 2 * (9 * (width // 2 + 3) + 200)
+
+
+def delays(count, offset):
+    """The last exposure offset line slots behind every longer one."""
+    return [0] * (count - 1) + [offset]
+
+
+def send(set_index, scene, offset, damage=None, stall=None):
+    """One sensor frame: a scene sent staggered at an offset, optionally damaged.
+
+    damage takes and returns the list of lines (lists of beats). stall is
+    (line, cycles): an idle run in the middle of that line of the stream.
+    """
+    return {"set": set_index, "scene": scene, "offset": offset, "damage": damage, "stall": stall}
+
+
+def test_request(set_index):
+    return {"set": set_index, "test": True}
+
+
+# ----------------------------------------------------------------------
+# Damage to a staggered frame's lines
+
+
+def lines_of(lines, exposure):
+    return [index for index, line in enumerate(lines) if line[0].dest == exposure]
+
+
+def short_line_then_sof(lines):
+    """A line of exposure 0 one pixel short, right before exposure 1's SOF."""
+    first = lines_of(lines, 1)[0]
+    line = lines[first - 1]
+    tail = line[-1]
+    lines[first - 1] = line[:-1] + [ingress.Beat(tail.pixel0, 0, ingress.KEEP_LANE0, False, True, tail.dest)]
+    lines[first - 1].append("no idle")
+    return lines
+
+
+def retagged(beats, dest):
+    return [ingress.Beat(beat.pixel0, beat.pixel1, beat.keep, beat.sof, beat.last, dest) for beat in beats]
+
+
+def tdest_change(lines):
+    """The second half of a line of exposure 0 carries exposure 1's index."""
+    index = lines_of(lines, 0)[4]
+    line = lines[index]
+    lines[index] = line[: len(line) // 2] + retagged(line[len(line) // 2 :], 1)
+    return lines
+
+
+def tdest_at_least(count):
+    def damage(lines):
+        index = lines_of(lines, 0)[5]
+        lines[index] = retagged(lines[index], count)
+        return lines
+    return damage
+
+
+def sof_order(lines):
+    """Exposure 2's first line moved ahead of exposure 1's."""
+    first_one = lines_of(lines, 1)[0]
+    first_two = lines_of(lines, 2)[0]
+    moved = lines.pop(first_two)
+    lines.insert(first_one, moved)
+    return lines
+
+
+def early_sof(lines):
+    """The frame ends two lines before the last exposure's line H - 1."""
+    return lines[:-2]
+
+
+# ----------------------------------------------------------------------
+# Tests
+
+
+def scenarios():
+    tests = {}
+
+    # Bit-exact frames at an offset of one line, mid-range and the store's limit
+    for count in (2, 3):
+        for width in (64, 3840):
+            limit = ingress.most_lines_ahead(count, width)
+            mid = limit // 2
+            sets, sends = [], []
+            for index, offset in enumerate((1, mid, limit)):
+                height = limit_height(count, width, offset)
+                sets.append(hdr_set(width, height, count, bayer=index % 4))
+                sends.append(send(index, scenes.SCENES[index + count - 2], offset))
+            tests[f"e{count}_w{width}"] = {"sets": sets, "sends": sends}
+
+    # One line past the limit and an offset of 0, each followed by a good frame
+    for count in (2, 3):
+        width = 3840
+        limit = ingress.most_lines_ahead(count, width)
+        height = limit_height(count, width, limit + 1)
+        tests[f"past_limit_e{count}"] = {
+            "sets": [hdr_set(width, height, count)],
+            "sends": [send(0, "fences", limit + 1), send(0, "edges", 1)],
+        }
+        tests[f"offset_zero_e{count}"] = {
+            "sets": [hdr_set(64, 16, count)],
+            "sends": [send(0, "zone_plate", 1), send(0, "noise", 0), send(0, "edges", 2)],
+        }
+
+    # Index and order malformations
+    tests["tdest_change"] = {
+        "sets": [hdr_set(64, 16, 2)],
+        "sends": [send(0, "edges", 2, damage=tdest_change), send(0, "noise", 2)],
+    }
+    for count in (2, 3):
+        tests[f"tdest_range_e{count}"] = {
+            "sets": [hdr_set(64, 16, count)],
+            "sends": [send(0, "noise", 2, damage=tdest_at_least(count)), send(0, "fences", 2)],
+        }
+    tests["tdest_single"] = {
+        "sets": [hdr_set(64, 16, 1)],
+        "sends": [send(0, "zone_plate", 0, damage=tdest_at_least(1)), send(0, "edges", 0)],
+    }
+    tests["sof_order"] = {
+        "sets": [hdr_set(64, 16, 3)],
+        "sends": [send(0, "edges", 3, damage=sof_order), send(0, "pulsed_light", 3)],
+    }
+    for count in (2, 3):
+        tests[f"early_sof_e{count}"] = {
+            "sets": [hdr_set(64, 16, count)],
+            "sends": [send(0, "fences", 2, damage=early_sof), send(0, "zone_plate", 2)],
+        }
+
+    # The requirements' corner cases in HDR mode
+    tests["short_line_sof"] = {
+        "sets": [hdr_set(64, 16, 2)],
+        "sends": [send(0, "noise", 2, damage=short_line_then_sof), send(0, "pulsed_light", 2)],
+    }
+    tests["midline_stall"] = {
+        "sets": [stalled(hdr_set(64, 16, 2))],
+        "sends": [send(0, "zone_plate", 2, stall=(9, STALL_CYCLES)), send(0, "edges", 2), send(0, "noise", 2)],
+    }
+
+    # Exposure count changes by commits between frames
+    tests["exposure_changes"] = {
+        "sets": [hdr_set(64, 16, count, bayer=index) for index, count in enumerate((1, 2, 3, 1))],
+        "sends": [send(index, scene, 2) for index, scene in enumerate(("edges", "pulsed_light", "noise", "fences"))],
+    }
+
+    # Test frames, their expected CRCs taken from the model
+    tests["test_frame"] = {
+        "sets": [hdr_set(64, 16, 2, test_pattern=testframe.RAMP),
+                 hdr_set(64, 16, 3, bayer=cfa.GBRG, test_pattern=testframe.LFSR)],
+        "sends": [test_request(0), send(0, "edges", 2), test_request(1), send(1, "noise", 2)],
+        "expect_crcs": True,
+    }
+    return tests
+
+
+def limit_height(count, width, offset):
+    """Fewest even lines, at least 16, that take the stagger store to the edge at this offset.
+
+    Within the limit the edge is met on the line at the offset; one line
+    past it the overrun comes on line 2 floor(P / (W/2)).
+    """
+    if offset <= ingress.most_lines_ahead(count, width):
+        needed = offset + 2
+    else:
+        needed = 2 * (ingress.POOL_WORDS[count] // (width // 2)) + 2
+    return max(16, needed + needed % 2)
+
+
+# ----------------------------------------------------------------------
+# Writing
+
+
+def scene_exposures(entry, scene):
+    cfg = regs.decode(regs.image(entry["regs"]))
+    geom = cfg["geom"]
+    count = cfg["ingress"]["exposures"]
+    return scenes.exposed(scene, geom["width"], geom["height"], max(count, 2), geom["bayer"])[:count], cfg
+
+
+def stream_of(entry, item):
+    """Lines of one send, each a list of beats with an optional trailing 'no idle'."""
+    images, cfg = scene_exposures(entry, item["scene"])
+    count = len(images)
+    if count == 1:
+        lines = ingress.line_beats(images[0])
+    else:
+        lines = ingress.staggered_lines(images, delays(count, item["offset"]))
+    lines = [list(line) for line in lines]
+    if item["damage"]:
+        lines = item["damage"](lines)
+    band, clipped = coverage(images, cfg)
+    print(f"  {item['scene']}: {band} pixels in the blend band, {clipped} at saturation")
+    return lines, cfg
+
+
+def coverage(images, cfg):
+    """Pixels of exposure 0 in the first blend band and pixels at or over the saturation level."""
+    hdr_cfg = cfg["hdr"]
+    if len(images) < 2:
+        return 0, 0
+    level = hdr.quad_level(hdr.black_corrected(images[0], hdr_cfg["black"][0]))
+    band = int(((level > hdr_cfg["low"][0]) & (level < hdr_cfg["high"][0])).sum())
+    clipped = int((images[0] >= hdr_cfg["saturation"][0]).sum())
+    return band, clipped
+
+
+def beats_only(lines):
+    return [beat for line in lines for beat in line if isinstance(beat, ingress.Beat)]
+
+
+def word_of(beat, marked):
+    return ((beat.pixel0 & 0xFFF) | (beat.pixel1 & 0xFFF) << 12 | int(beat.sof) << 24 | int(beat.last) << 25
+            | int(beat.keep == ingress.KEEP_LANE0) << 26 | (beat.dest & 0x3) << 27 | int(marked) << 29)
+
+
+def write_stream(path, lines, width, mark=-1, stall=None):
+    """Beat words with the idle runs after each line and after the frame."""
+    words = []
+    index = 0
+    for number, line in enumerate(lines):
+        beats = [beat for beat in line if isinstance(beat, ingress.Beat)]
+        for position, beat in enumerate(beats):
+            if stall and stall[0] == number and position == len(beats) // 2:
+                words.append(IDLE_FLAG | stall[1])
+            words.append(word_of(beat, index == mark))
+            index += 1
+        if "no idle" not in line:
+            words.append(IDLE_FLAG | LINE_IDLE)
+    words.append(IDLE_FLAG | frame_idle(width))
+    with open(path, "w") as out:
+        out.write("".join(f"{word:08x}\n" for word in words))
+    return index
+
+
+def write_sets(directory, sets):
+    offsets = sorted(set().union(*(entry["regs"] for entry in sets)))
+    for index, entry in enumerate(sets):
+        image = regs.image(entry["regs"])
+        with open(os.path.join(directory, f"regs_{index}.txt"), "w") as out:
+            for offset in offsets:
+                out.write(f"{offset:04x} {image.get(offset, 0):08x}\n")
+
+
+def model_segments(test, streams):
+    """Model segments: one a test frame, else the sends of one set run together."""
+    segments = []
+    for item, stream in zip(test["sends"], streams):
+        entry = test["sets"][item["set"]]
+        if item.get("test"):
+            segments.append({"test": True, "beats": [], "regs": entry["regs"], "set": item["set"]})
+        elif segments and segments[-1]["set"] == item["set"] and not segments[-1].get("test"):
+            segments[-1]["beats"].extend(stream)
+        else:
+            segments.append({"beats": list(stream), "regs": entry["regs"], "set": item["set"]})
+    return [{key: value for key, value in segment.items() if key != "set"} for segment in segments]
+
+
+def expect_test_crcs(test):
+    """Program each test-frame set's expected CRCs with the model's."""
+    for item in test["sends"]:
+        if item.get("test"):
+            entry = test["sets"][item["set"]]
+            result = top.run([{"test": True, "beats": [], "regs": entry["regs"]}])[0]
+            entry["regs"][0x630] = result["crc_y"]
+            entry["regs"][0x634] = result["crc_uv"]
+            print(f"  set {item['set']}: test frame CRCs {result['crc_y']:08x} {result['crc_uv']:08x}")
+
+
+def write_test(directory, test):
+    if test.get("expect_crcs"):
+        expect_test_crcs(test)
+    write_sets(directory, test["sets"])
+
+    # Streams and the frames that each send gives; a frame that ends early
+    # is counted with the send whose SOF ends it
+    streams, counts = [], []
+    run, run_set, counted = [], None, 0
+    with open(os.path.join(directory, "sends.txt"), "w") as listing:
+        for index, item in enumerate(test["sends"]):
+            entry = test["sets"][item["set"]]
+            cfg = regs.decode(regs.image(entry["regs"]))
+            if item.get("test"):
+                streams.append([])
+                counts.append(1)
+                run, run_set, counted = [], None, 0
+                listing.write(f"{index} {item['set']} 1 1\n")
+                print(f"  send {index}: test frame, E {cfg['ingress']['exposures']}")
+                continue
+            if item["set"] != run_set:
+                run, run_set, counted = [], item["set"], 0
+            lines, cfg = stream_of(entry, item)
+            beats = beats_only(lines)
+            geom = cfg["geom"]
+            start = len(run)
+            run.extend(beats)
+            frames = ingress.split(run, geom["width"], geom["height"], cfg["ingress"]["exposures"])
+            frames = [frame for frame in frames if not frame.incomplete]
+            marks = [frame.at - start for frame in frames if frame.malformed and frame.at >= start]
+            sent = write_stream(os.path.join(directory, f"stream_{index}.hex"), lines, geom["width"],
+                                marks[0] if marks else -1, item["stall"])
+            verdicts = [frame.malformed or "good" for frame in frames[counted:]]
+            counted = len(frames)
+            streams.append(beats)
+            counts.append(len(verdicts))
+            listing.write(f"{index} {item['set']} {len(verdicts)} 0\n")
+            print(f"  send {index}: {geom['width']}x{geom['height']} E {cfg['ingress']['exposures']} "
+                  f"offset {item['offset']}, {sent} beats, {' '.join(verdicts) or 'no frame yet'}", flush=True)
+
+    results = top.run(model_segments(test, streams))
+    if len(results) != sum(counts):
+        raise RuntimeError(f"model granted {len(results)} frames, the sends give {sum(counts)}")
+
+    # Expected records, planes and statistics blocks
+    set_of = [item["set"] for item, count in zip(test["sends"], counts) for _ in range(count)]
+    test_of = [bool(item.get("test")) for item, count in zip(test["sends"], counts) for _ in range(count)]
+    stalls = _stall_flags(test, counts)
+    faults = 0
+    with open(os.path.join(directory, "expect.txt"), "w") as listing:
+        for slot, result in enumerate(results):
+            cfg = regs.decode(regs.image(test["sets"][set_of[slot]]["regs"]))
+            fields = dict(result["record_fields"])
+            fields.setdefault("crc_stats", 0)
+            aborted = result["aborted"] or stalls[slot]
+            if stalls[slot]:
+                fields["status"] = dma.ST_ABORTED | dma.ST_RECOVERY
+                fields["faults"] |= FLT_PROGRESS
+                fields["crc_stats"] = 0
+            block = None
+            if cfg["dma"]["stats_enable"] and not aborted:
+                block = gen_vectors.statistics_block(result, cfg)
+            faults |= fields["faults"]
+            gen_vectors.write_expectation(directory, listing, slot, result, cfg, fields, aborted, block)
+            state = "aborted" if aborted else "good"
+            kind = "test frame" if test_of[slot] else "frame"
+            print(f"  {kind} {result['frame_count']}: E {fields['exposures']} {state} "
+                  f"{result['malformed'] or ''}".rstrip())
+
+
+    with open(os.path.join(directory, "params.txt"), "w") as out:
+        out.write(f"faults {faults}\n")
+
+
+def _stall_flags(test, counts):
+    flags = []
+    for item, count in zip(test["sends"], counts):
+        flags.extend([bool(item.get("stall"))] + [False] * (count - 1))
+    return flags
+
+
+def main():
+    parser = vector_tests.parser("write the top-level HDR test vectors")
+    args = parser.parse_args()
+    tests = {name: functools.partial(write_test, test=test) for name, test in scenarios().items()}
+    return vector_tests.write_tests(tests, args.outdir, args.only)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
