@@ -8,6 +8,13 @@ cell, and replaces defective pixels by comparing each sample with its eight
 same-colour neighbours in a 5x5 window. It takes and emits one pixel pair per
 clock.
 
+The unit receives its pairs from the HDR merge unit (see :doc:`hdr`) on
+20-bit lanes. With one exposure a lane holds the companded sample in bits
+[11:0]. With two or three exposures it holds the merged sample, which is
+already linear and black-corrected, so the unit skips decompanding and black
+level for it (``cfg.linear_input``, set by the register block when
+``HDR_CTRL.EXPOSURES`` is 2 or 3).
+
 Ports
 -----
 
@@ -19,7 +26,7 @@ rst       in     synchronous reset
 geom      in     committed geometry (``W``, ``H``)
 cfg       in     ``frontend_cfg_t``
 frame     \-     ``klt_frame_if.unit``
-in        in     ``klt_pix_if.snk``, 12-bit lanes
+in        in     ``klt_pix_if.snk``, 20-bit lanes
 out       out    ``klt_pix_if.src``, 20-bit lanes
 fault     out    ``klt_fault_if.src``
 inj       in     ``inj_req_t``, fault injection request
@@ -36,17 +43,27 @@ sample.
 Decompanding
 ~~~~~~~~~~~~
 
-The sample ``s`` (12 bits) is mapped by the common PWL evaluator
-(``klt_pwl``, specified with the common modules) with 12-bit input, 20-bit
-output and 8 slope fraction bits, using knees ``dec_x[k]``, ``dec_y[k]`` and
-``dec_slope[k]`` (registers ``DEC_KNEE_A`` and ``DEC_KNEE_B``). The result
-is ``d``.
+The sample ``s`` (bits [11:0] of the input lane) is mapped by the common PWL
+evaluator (``klt_pwl``, specified with the common modules) with 12-bit input,
+20-bit output and 8 slope fraction bits, using knees ``dec_x[k]``,
+``dec_y[k]`` and ``dec_slope[k]`` (registers ``DEC_KNEE_A`` and
+``DEC_KNEE_B``). The result is ``d``.
 
 Black level
 ~~~~~~~~~~~
 
 ``b = max(d - black[2 * (y mod 2) + (x mod 2)], 0)``. The index depends on
 the position only, not on the Bayer phase.
+
+Linear input
+~~~~~~~~~~~~
+
+With ``linear_input`` set, ``b`` is the whole 20-bit input lane, and the
+curve and the black levels are not used. With it clear, bits [19:12] of the
+lane are ignored. Both paths have the same latency, so the timing below holds
+for either setting.
+``linear_input`` comes from the committed set and must not change inside a
+frame, which the shadow registers ensure.
 
 Defect correction
 ~~~~~~~~~~~~~~~~~

@@ -6,9 +6,9 @@ go wrong, brings the block back after a fault and tells the host and the
 safety controller what happened. It holds the run-state sequencer, the frame
 abort and recovery control, the fault collector with the fault pair and the
 interrupt, the descriptor and status queues to the DMA, and the redundant
-frame and line counters. The host sees it through the direct registers of
-:doc:`interface`. Its configuration (masks and limits) comes from the
-committed safety registers over ``klt_ctl_if``.
+frame, line and exposure line counters. The host sees it through the direct
+registers of :doc:`interface`. Its configuration (masks and limits) comes
+from the committed safety registers over ``klt_ctl_if``.
 
 Run state
 ---------
@@ -201,9 +201,9 @@ In the cycle after the report the manager:
 * aborts the frame in flight, if any, at the DMA by tag and pushes its status
   record as aborted;
 * loads the majority of the three frame counters into all of them
-  (``seq.count_load`` with ``seq.count_value``, and both copies here), and
-  the majority of the two line counter copies and the primary line counter
-  into both copies.
+  (``seq.count_load`` with ``seq.count_value``, and both copies here), the
+  majority of the two line counter copies and the primary line counter into
+  both copies, and likewise for each exposure line counter.
 
 ``STATUS.RECOVERING`` stays high until the register block signals
 ``repair_done``. Recovery-class faults reported meanwhile are recorded in
@@ -279,6 +279,16 @@ and the value of ``seq.line_count`` one cycle earlier are compared in every
 cycle, and a difference raises ``COUNTER``. An upset in either copy or a
 jump of the primary by more than one line is detected.
 
+The merge unit counts the lines of each exposure that have entered it in the
+current frame (``lines.lines[e]``, see :doc:`hdr`). Each of these three
+counters is kept twice here, as copies A and B, and both copies follow it
+by the rule of the line counter copies above: on a change they advance by
+one, or clear when the new value is 0. Both copies and the counter's value
+one cycle earlier are compared in every cycle outside a recovery, and a
+difference raises ``COUNTER`` and starts a recovery. The merge unit clears
+its counters at the flush of that recovery, and the copies clear with them.
+With one exposure only the counter of exposure 0 moves.
+
 Watchdog, progress timeout and fault injection
 ----------------------------------------------
 
@@ -297,13 +307,19 @@ watchdog         With ``WDG_CTRL`` set, a counter counts cycles since the last
                  that cycle raises ``WATCHDOG``. Either fault restarts the
                  count.
 progress         With ``PROGRESS`` not 0, a counter counts cycles of a frame in
-                 flight, up to its ``frame_end``, in which ``seq.line_count``
-                 does not change. Reaching ``PROGRESS`` raises ``PROGRESS``
-                 (recovery). The drain after ``frame_end`` is not timed.
+                 flight, up to its ``frame_end``, in which neither
+                 ``seq.line_count`` nor any exposure line counter changes.
+                 Reaching ``PROGRESS`` raises ``PROGRESS`` (recovery). The
+                 drain after ``frame_end`` is not timed. The lines that the
+                 longer exposures send ahead of the last one count as
+                 progress, so the limit need only cover the longest gap
+                 between two lines of any exposure.
 injection        ``KIND`` 2 (counter upset) flips bit ``BIT`` of a stored
                  counter chosen by ``TARGET``: 0 frame copy A, 1 frame copy
-                 B, 2 line copy A, 3 line copy B. A frame copy holds 32 bits
-                 and a line copy 12. The register block refuses with PSLVERR
+                 B, 2 line copy A, 3 line copy B, 4 + e copy A and 7 + e
+                 copy B of the line counter of exposure e. A frame copy holds
+                 32 bits and a line or exposure copy 12. The register block
+                 refuses with PSLVERR
                  a counter upset whose ``BIT`` is at or past the width of its
                  copy, so every upset that arrives flips exactly one bit.
                  ``KIND`` 3 (forced timeout)
@@ -316,7 +332,7 @@ Injections of ``KIND`` 0 and 1 (bit flips) do not reach the safety manager.
 The register block applies them to its own staging words or sends them to
 the units that hold the target store, as listed in the interface
 specification's "Fault injection" table (see also :doc:`regs`). With
-``KIND`` 2, a ``TARGET`` above 3 changes no counter and is not acknowledged,
+``KIND`` 2, a ``TARGET`` above 9 changes no counter and is not acknowledged,
 so ``ARM`` stays set until you rewrite ``INJ_CTRL``.
 
 Ports
@@ -328,6 +344,8 @@ port            type                               function
 seq             klt_seq_if.ctrl                    gating of the ingress
 desc            klt_desc_if.ctrl                   descriptors, aborts, records
 ctl             klt_ctl_if.safety                  register block
+lines           klt_lines_if.mon                   exposure line counters of the
+                                                   merge unit
 flush           logic                              pulse to the pixel units
                                                    behind the ingress
 frame_done      logic                              pulse to the statistics unit
@@ -341,12 +359,15 @@ fault_n
 irq             logic                              level interrupt
 ==============  =================================  ==============================
 
-The parameters ``PIPE_UNITS`` and ``FAULT_UNITS`` set the widths (7 and 9
+The parameters ``PIPE_UNITS`` and ``FAULT_UNITS`` set the widths (8 and 10
 in ``klt_isp``, also the defaults). ``RECORDED_UNITS`` has one bit a unit of
 ``unit_corrected`` and defaults to bits 6 and 8, the DMA and the statistics
 unit in ``klt_isp``. ``unit_idle`` carries the ``frame.idle``
-of the pixel units from the ingress to the colour unit in bits 0 to 5 and
-that of the statistics unit in bit 6. The statistics unit holds its idle low
+of the pixel units from the ingress to the colour unit in bits 0 to 5, that
+of the statistics unit in bit 6 and that of the merge unit in bit 7. The
+merge unit also reports its faults and corrections in the last unit of
+``unit_fault`` and ``unit_corrected`` (9), so the older units keep their
+places. The statistics unit holds its idle low
 until the bank that the next frame will fill has been read out, so the grant
 waits for the readout. The DMA is left out on purpose. Its idle stays low
 until the record of a frame has been answered, and that record is queued only
@@ -381,12 +402,20 @@ ingress, the DMA, the pixel units and the register block. It checks:
   failed;
 * a counter upset in each copy (by injection): detected, outvoted and cleared
   by the recovery, and the next frame with the right count;
+* staggered frames of two and three exposures whose longer exposures run
+  ahead of the last one for longer than the progress limit: the exposure
+  counter copies follow the merge unit and no fault is raised, while a stall
+  of every exposure still raises ``PROGRESS``;
+* an upset in copy A and in copy B of each exposure line counter in the
+  middle of a staggered frame, and a jump of an exposure counter by two
+  lines: ``COUNTER``, recovery, an aborted record, both copies cleared with
+  the merge unit's counters, and two clean frames after it;
 * the watchdog serviced inside, before and after its window, and the
   progress timeout by a stall in the middle of a frame and by injection;
 * a commit pending when a frame is aborted: ``commit_allow`` rises once the
   units are idle and the next SOF waits 800 cycles for the commit hold;
-* a counter upset armed for a target that holds no counter: no effect and
-  ``ARM`` kept;
+* a counter upset armed for a target that holds no counter (10): no effect
+  and ``ARM`` kept;
 * ``frame_done`` exactly in the cycles in which a record without the aborted
   bit is pushed, and ``test_end`` exactly when the record of a test frame is
   pushed, after a normal end and after a bus error abort;
@@ -419,13 +448,15 @@ every simulation. It checks that a grant never meets a frame in flight or a
 recovery, and meets a commit hold only after a test start. It also checks
 that a test start never meets a grant, a frame in flight, a commit hold or a
 recovery, that a descriptor has ``desc_test`` set only after a test start,
-and that every frame end finds room for its record in the status queue, so
-no ``frame_done`` or ``test_end`` is lost.
+that every frame end finds room for its record in the status queue, so
+no ``frame_done`` or ``test_end`` is lost, and that an upset of a line or
+exposure counter copy is seen in the next cycle.
 
 ``formal/safety_watchdog.sby`` proves the watchdog window by k-induction at
 depth 20, for WDG_OPEN and WDG_CLOSE from 0 to 15 and over their full range.
 Both harnesses drive the safety manager through one shared environment,
 ``formal/klt_safety_hookup.sv``. It ties the commit reports, the interrupt
 controls and the corrected counts to 0, lets one unit report faults and
-leaves every other input free. Each harness sets the fault clear (never for
-the recovery proof, in every cycle for the watchdog proof).
+leaves every other input free, the exposure line counters included. Each
+harness sets the fault clear (never for the recovery proof, in every cycle
+for the watchdog proof).

@@ -3,48 +3,50 @@
 module klt_safety_hookup
   import klt_pkg::*;
 #(
-    parameter int unsigned PIPE_UNITS  = 7,
-    parameter int unsigned FAULT_UNITS = 9
+    parameter int unsigned PIPE_UNITS  = 8,
+    parameter int unsigned FAULT_UNITS = 10
 ) (
-    input  logic                         clk,
-    output logic                         rst,
+    input  logic                                          clk,
+    output logic                                          rst,
     // Pixel units, one of them reporting faults
-    input  logic        [PIPE_UNITS-1:0] unit_idle,
-    input  logic        [   FAULT_W-1:0] unit_fault,
+    input  logic        [   PIPE_UNITS-1:0]               unit_idle,
+    input  logic        [      FAULT_W-1:0]               unit_fault,
     // Ingress
-    input  logic                         sof_waiting,
-    input  logic                         frame_end,
-    input  logic                         frame_abort,
-    input  logic        [          31:0] frame_count,
-    input  logic        [  HEIGHT_W-1:0] line_count,
-    input  logic                         test_running,
-    input  logic        [          31:0] test_dropped,
+    input  logic                                          sof_waiting,
+    input  logic                                          frame_end,
+    input  logic                                          frame_abort,
+    input  logic        [             31:0]               frame_count,
+    input  logic        [     HEIGHT_W-1:0]               line_count,
+    input  logic                                          test_running,
+    input  logic        [             31:0]               test_dropped,
+    // Merge unit
+    input  logic        [MAX_EXPOSURES-1:0][HEIGHT_W-1:0] exposure_lines,
     // DMA
-    input  logic                         desc_ready,
-    input  logic                         status_ready,
-    input  logic                         done,
-    input  logic        [     TAG_W-1:0] done_tag,
-    input  logic                         done_aborted,
-    input  logic                         bus_error,
-    input  logic        [     TAG_W-1:0] error_tag,
+    input  logic                                          desc_ready,
+    input  logic                                          status_ready,
+    input  logic                                          done,
+    input  logic        [        TAG_W-1:0]               done_tag,
+    input  logic                                          done_aborted,
+    input  logic                                          bus_error,
+    input  logic        [        TAG_W-1:0]               error_tag,
     // Register block
-    input  logic                         start,
-    input  logic                         stop,
-    input  logic                         test_request,
-    input  logic                         hold,
-    input  logic                         repair_done,
-    input  logic                         wdg_service,
-    input  logic        [   FAULT_W-1:0] fault_clear,
-    input  safety_cfg_t                  safety_cfg,
-    input  logic                         inj_arm,
-    input  logic        [           1:0] inj_kind,
-    input  logic        [           7:0] inj_target,
-    input  logic        [           7:0] inj_bit,
+    input  logic                                          start,
+    input  logic                                          stop,
+    input  logic                                          test_request,
+    input  logic                                          hold,
+    input  logic                                          repair_done,
+    input  logic                                          wdg_service,
+    input  logic        [      FAULT_W-1:0]               fault_clear,
+    input  safety_cfg_t                                   safety_cfg,
+    input  logic                                          inj_arm,
+    input  logic        [              1:0]               inj_kind,
+    input  logic        [              7:0]               inj_target,
+    input  logic        [              7:0]               inj_bit,
     // Seen by the proofs
-    output logic                         repair,
-    output logic                         recovering,
-    output logic        [   FAULT_W-1:0] fault_status,
-    output logic        [          23:0] watchdog_count
+    output logic                                          repair,
+    output logic                                          recovering,
+    output logic        [      FAULT_W-1:0]               fault_status,
+    output logic        [             23:0]               watchdog_count
 );
 
   logic started = 1'b0;
@@ -53,6 +55,7 @@ module klt_safety_hookup
   klt_seq_if seq ();
   klt_desc_if desc ();
   klt_ctl_if ctl ();
+  klt_lines_if lines ();
 
   // Reset in the first cycle only
   assign rst = !started;
@@ -67,6 +70,9 @@ module klt_safety_hookup
   assign seq.line_count = line_count;
   assign seq.test_running = test_running;
   assign seq.test_dropped = test_dropped;
+
+  // Drive the merge unit side
+  assign lines.lines = exposure_lines;
 
   // Drive the DMA side
   assign desc.desc_ready = desc_ready;
@@ -106,6 +112,7 @@ module klt_safety_hookup
       .seq           (seq),
       .desc          (desc),
       .ctl           (ctl),
+      .lines         (lines),
       .flush         (flush),
       .unit_idle     (unit_idle),
       .unit_fault    ({((FAULT_UNITS - 1) * FAULT_W)'(0), unit_fault}),

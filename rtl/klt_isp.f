@@ -11,6 +11,7 @@ rtl/common/klt_stats_if.sv
 rtl/common/klt_ctl_if.sv
 -f rtl/common/common.f
 -f rtl/ingress/ingress.f
+-f rtl/hdr/hdr.f
 -f rtl/frontend/frontend.f
 -f rtl/shading/shading.f
 -f rtl/green/green.f

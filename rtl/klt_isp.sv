@@ -12,6 +12,7 @@ module klt_isp
     input  logic [           3:0] s_axis_tkeep,
     input  logic [           0:0] s_axis_tuser,
     input  logic                  s_axis_tlast,
+    input  logic [           1:0] s_axis_tdest,
     // Memory write master
     output logic [  AXI_ID_W-1:0] m_axi_awid,
     output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
@@ -48,9 +49,9 @@ module klt_isp
     output logic                  fault_n
 );
 
-  localparam int unsigned PIPE_UNITS = 7;
-  localparam int unsigned FAULT_UNITS = 9;
-  localparam int unsigned INJ_UNITS = 8;
+  localparam int unsigned PIPE_UNITS = 8;
+  localparam int unsigned FAULT_UNITS = 10;
+  localparam int unsigned INJ_UNITS = 9;
 
   logic rst;
   cfg_t cfg;
@@ -64,7 +65,8 @@ module klt_isp
   logic inj_done;
 
   // Streams between units
-  klt_pix_if #(.LANE_W(RAW_W)) raw_pix ();
+  klt_exp_if raw_pix ();
+  klt_pix_if #(.LANE_W(LIN_W)) hdr_pix ();
   klt_pix_if #(.LANE_W(LIN_W)) lin_pix ();
   klt_pix_if #(.LANE_W(PIX_W)) shd_pix ();
   klt_pix_if #(.LANE_W(2 * PIX_W)) grn_pix ();
@@ -74,6 +76,7 @@ module klt_isp
 
   // Control links
   klt_frame_if ingress_frame ();
+  klt_frame_if hdr_frame ();
   klt_frame_if frontend_frame ();
   klt_frame_if shading_frame ();
   klt_frame_if green_frame ();
@@ -82,6 +85,7 @@ module klt_isp
   klt_frame_if stats_frame ();
   klt_frame_if dma_frame ();
   klt_fault_if ingress_fault ();
+  klt_fault_if hdr_fault ();
   klt_fault_if frontend_fault ();
   klt_fault_if shading_fault ();
   klt_fault_if green_fault ();
@@ -94,6 +98,7 @@ module klt_isp
   klt_desc_if desc ();
   klt_stats_if stats ();
   klt_ctl_if ctl ();
+  klt_lines_if exposure_lines ();
   klt_tbl_if #(
       .LANES (SHD_BANKS),
       .ADDR_W(9),
@@ -114,6 +119,7 @@ module klt_isp
 
   // Frame control fan-out; the ingress and the DMA end frames through seq and desc
   assign ingress_frame.flush = 1'b0;
+  assign hdr_frame.flush = flush;
   assign frontend_frame.flush = flush;
   assign shading_frame.flush = flush;
   assign green_frame.flush = flush;
@@ -125,8 +131,10 @@ module klt_isp
   // Pixel units and statistics only. The DMA stays busy until the record of
   // the frame is written, and that record waits for the frame end, so its
   // idle must not hold the frame end or the grant. The statistics idle also
-  // says that the bank the next frame will fill has been read out.
+  // says that the bank the next frame will fill has been read out. The merge
+  // unit comes last, so the bits of the older units keep their places.
   assign unit_idle = {
+    hdr_frame.idle,
     stats_frame.idle,
     color_frame.idle,
     cdiff_frame.idle,
@@ -138,6 +146,7 @@ module klt_isp
 
   // Fault collection
   assign unit_fault = {
+    hdr_fault.fault,
     stats_fault.fault,
     regs_fault.fault,
     dma_fault.fault,
@@ -149,6 +158,7 @@ module klt_isp
     ingress_fault.fault
   };
   assign unit_corrected = {
+    hdr_fault.corrected,
     stats_fault.corrected,
     regs_fault.corrected,
     dma_fault.corrected,
@@ -174,6 +184,7 @@ module klt_isp
       .s_axis_tkeep (s_axis_tkeep),
       .s_axis_tuser (s_axis_tuser),
       .s_axis_tlast (s_axis_tlast),
+      .s_axis_tdest (s_axis_tdest),
       .seq          (seq),
       .frame        (ingress_frame),
       .out          (raw_pix),
@@ -182,13 +193,27 @@ module klt_isp
       .inj_done     (unit_inj_done[0])
   );
 
+  klt_hdr u_hdr (
+      .clk     (clk),
+      .rst     (rst),
+      .geom    (cfg.geom),
+      .cfg     (cfg.hdr),
+      .frame   (hdr_frame),
+      .in      (raw_pix),
+      .out     (hdr_pix),
+      .lines   (exposure_lines),
+      .fault   (hdr_fault),
+      .inj     (inj),
+      .inj_done(unit_inj_done[8])
+  );
+
   klt_frontend u_frontend (
       .clk  (clk),
       .rst  (rst),
       .geom (cfg.geom),
       .cfg  (cfg.frontend),
       .frame(frontend_frame),
-      .in   (raw_pix),
+      .in   (hdr_pix),
       .out  (lin_pix),
       .fault(frontend_fault),
       .inj  (inj),
@@ -328,6 +353,7 @@ module klt_isp
       .seq           (seq),
       .desc          (desc),
       .ctl           (ctl),
+      .lines         (exposure_lines),
       .flush         (flush),
       .unit_idle     (unit_idle),
       .unit_fault    (unit_fault),

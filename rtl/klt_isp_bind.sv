@@ -17,6 +17,7 @@ bind klt_isp klt_isp_chk u_isp_chk (
     .grant(seq.grant),
     .bayer(cfg.geom.bayer),
     .format(cfg.dma.format),
+    .exposures(cfg.hdr.exposures),
     .inj_arm(u_regs.u_apb.inj_arm_q),
     .inj_kind(u_regs.u_apb.inj_kind_q),
     .inj_target(u_regs.u_apb.inj_target_q),

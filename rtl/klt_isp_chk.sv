@@ -19,6 +19,7 @@ module klt_isp_chk
     input logic                    grant,
     input logic [             1:0] bayer,
     input logic                    format,
+    input logic [             1:0] exposures,
     input logic                    inj_arm,
     input logic [             1:0] inj_kind,
     input logic [INJ_TARGET_W-1:0] inj_target,
@@ -35,7 +36,7 @@ module klt_isp_chk
   localparam int unsigned CTRL_STOP = 1;
   localparam int unsigned CTRL_COMMIT = 2;
   localparam int unsigned CTRL_TEST = 3;
-  localparam int unsigned INJ_TARGETS = INJ_STATS_HIST + 1;
+  localparam int unsigned INJ_TARGETS = INJ_STORE_BANK3 + 1;
   localparam logic [1:0] KIND_SINGLE = 2'd0;
   localparam logic [1:0] KIND_DOUBLE = 2'd1;
 
@@ -83,6 +84,16 @@ module klt_isp_chk
     c_phase_p010 :
     cover property (@(posedge clk) disable iff (rst)
         grant_q && bayer == 2'(phase) && format == FMT_P010);
+  end
+
+  // Every exposure count of a granted frame
+  logic [1:0] exposure_count;
+
+  assign exposure_count = (exposures == 2'd0) ? 2'd1 : exposures;
+
+  for (genvar count = 1; count <= MAX_EXPOSURES; count++) begin : g_exposures
+    c_exposures :
+    cover property (@(posedge clk) disable iff (rst) grant_q && exposure_count == 2'(count));
   end
 
   // Commit taken at once, after a drain, and cancelled

@@ -47,6 +47,7 @@ module klt_gate_reset_tb;
       .s_axis_tkeep (4'd0),
       .s_axis_tuser (1'b0),
       .s_axis_tlast (1'b0),
+      .s_axis_tdest (2'd0),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
       .m_axi_awlen  (m_axi_awlen),

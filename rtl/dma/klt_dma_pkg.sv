@@ -32,6 +32,7 @@ package klt_dma_pkg;
     logic [31:0]           expect_crc_stats;
     logic [WIDTH_W-1:0]    width;
     logic [HEIGHT_W-1:0]   height;
+    logic [1:0]            exposures;
   } slot_cfg_t;
 
 endpackage

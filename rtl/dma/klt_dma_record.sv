@@ -170,7 +170,8 @@ module klt_dma_record
     end else begin
       record_beat = {
         status_word[beat_slot][REC_STATS] ? stats_crc : 32'b0,
-        4'b0,
+        2'b0,
+        slot_cfg[beat_slot].exposures,
         slot_cfg[beat_slot].height,
         4'b0,
         slot_cfg[beat_slot].width,

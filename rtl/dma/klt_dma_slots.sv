@@ -148,6 +148,7 @@ module klt_dma_slots
     taken_cfg.expect_crc_stats = cfg.expect_crc_stats;
     taken_cfg.width            = geom.width;
     taken_cfg.height           = geom.height;
+    taken_cfg.exposures        = cfg.exposures;
   end
 
   assign input_next = input_complete ? !input_ptr : input_ptr;

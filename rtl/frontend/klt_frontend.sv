@@ -18,7 +18,7 @@ module klt_frontend
   localparam int unsigned ROWS = 4;
   localparam int unsigned WORD_W = 2 * LIN_W;
   localparam int unsigned CODE_W = WORD_W + RAM_CHECK_W;
-  localparam int unsigned IN_W = 2 * RAW_W + 2;
+  localparam int unsigned IN_W = 2 * LIN_W + 2;
   localparam int unsigned NEIGHBOURS = 8;
   localparam int unsigned PWL_LATENCY = 5;
 
@@ -45,7 +45,7 @@ module klt_frontend
   logic skid_sof;
   logic skid_eol_unused;
   logic unused_bits;
-  logic [1:0][RAW_W-1:0] skid_data;
+  logic [1:0][LIN_W-1:0] skid_data;
   logic skid_reset;
 
   // Feed
@@ -66,6 +66,7 @@ module klt_frontend
   logic pwl_valid;
   slot_t pwl_slot;
   logic [1:0][LIN_W-1:0] pwl_data;
+  logic [PWL_LATENCY-1:0][1:0][LIN_W-1:0] linear_data;
   logic black_valid;
   slot_t black_slot;
   logic [1:0][LIN_W-1:0] black_data;
@@ -212,7 +213,7 @@ module klt_frontend
     ) u_pwl (
         .clk   (clk),
         .en    (en),
-        .x     (skid_data[lane]),
+        .x     (skid_data[lane][RAW_W-1:0]),
         .knee_x(cfg.dec_x),
         .knee_y(cfg.dec_y),
         .slope (cfg.dec_slope),
@@ -234,10 +235,17 @@ module klt_frontend
     end
   end
 
+  // Carry linear samples beside the curve
+  always_ff @(posedge clk) begin
+    if (en) begin
+      linear_data <= {linear_data[PWL_LATENCY-2:0], skid_data};
+    end
+  end
+
   assign pwl_valid = pwl_valids[PWL_LATENCY-1];
   assign pwl_slot  = pwl_slots[PWL_LATENCY-1];
 
-  // Subtract the black level of the site
+  // Subtract the black level of the site, or take the linear sample
   always_ff @(posedge clk) begin
     if (rst || frame.flush) begin
       black_valid <= 1'b0;
@@ -250,7 +258,9 @@ module klt_frontend
     if (en) begin
       black_slot <= pwl_slot;
       for (int lane = 0; lane < 2; lane++) begin
-        if (pwl_data[lane] > cfg.black[{pwl_slot.row_odd, lane[0]}]) begin
+        if (cfg.linear_input) begin
+          black_data[lane] <= linear_data[PWL_LATENCY-1][lane];
+        end else if (pwl_data[lane] > cfg.black[{pwl_slot.row_odd, lane[0]}]) begin
           black_data[lane] <= pwl_data[lane] - cfg.black[{pwl_slot.row_odd, lane[0]}];
         end else begin
           black_data[lane] <= '0;

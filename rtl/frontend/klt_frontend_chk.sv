@@ -17,7 +17,8 @@ module klt_frontend_chk
     input logic                en,
     input logic                lb_valid,
     input logic                cur_valid,
-    input logic                cur_last
+    input logic                cur_last,
+    input logic                linear_input
 );
 
   int unsigned frame_pairs;
@@ -57,5 +58,11 @@ module klt_frontend_chk
   a_row_gap :
   assert property (@(posedge clk) disable iff (rst || flush) en && lb_valid |-> !(cur_valid && cur_last))
   else $error("front-end row started before the last pair of the previous row left");
+
+  // Frames of both input kinds
+  c_companded_frame :
+  cover property (@(posedge clk) disable iff (rst) out_valid && out_ready && out_sof && !linear_input);
+  c_linear_frame :
+  cover property (@(posedge clk) disable iff (rst) out_valid && out_ready && out_sof && linear_input);
 
 endmodule

@@ -3,8 +3,8 @@
 module klt_safety
   import klt_pkg::*;
 #(
-    parameter int unsigned                   PIPE_UNITS     = 7,
-    parameter int unsigned                   FAULT_UNITS    = 9,
+    parameter int unsigned                   PIPE_UNITS     = 8,
+    parameter int unsigned                   FAULT_UNITS    = 10,
     // Units that count their own corrections in the frame records (the DMA
     // and the statistics readout in klt_isp)
     parameter logic        [FAULT_UNITS-1:0] RECORDED_UNITS = FAULT_UNITS'(9'b1_0100_0000)
@@ -14,6 +14,7 @@ module klt_safety
            klt_seq_if.ctrl                                  seq,
            klt_desc_if.ctrl                                 desc,
            klt_ctl_if.safety                                ctl,
+           klt_lines_if.mon                                 lines,
     output logic                                            flush,
     input  logic             [ PIPE_UNITS-1:0]              unit_idle,
     input  logic             [FAULT_UNITS-1:0][FAULT_W-1:0] unit_fault,
@@ -35,7 +36,9 @@ module klt_safety
   localparam int unsigned TAGS = 1 << TAG_W;
   localparam int unsigned INJ_COUNTER = 2;
   localparam int unsigned INJ_TIMEOUT = 3;
-  localparam logic [7:0] INJ_COUNTERS = 8'd4;
+  localparam logic [7:0] INJ_EXPOSURE_A = klt_regs_pkg::INJ_EXP_COUNTER_A;
+  localparam logic [7:0] INJ_EXPOSURE_B = klt_regs_pkg::INJ_EXP_COUNTER_B;
+  localparam logic [7:0] INJ_COUNTERS = klt_regs_pkg::INJ_EXP_COUNTER_END;
   localparam int unsigned STATUS_DEPTH = 2;
   localparam int unsigned IRQ_FRAME_DONE = 0;
   localparam int unsigned IRQ_FRAME_ABORTED = 1;
@@ -95,6 +98,10 @@ module klt_safety
   logic [HEIGHT_W-1:0] line_prev_q, line_a_q, line_b_q, line_vote;
   logic [HEIGHT_W-1:0] line_a_next, line_b_next;
   logic line_moved;
+  logic [MAX_EXPOSURES-1:0][HEIGHT_W-1:0] exposure_prev_q, exposure_a_q, exposure_b_q;
+  logic [MAX_EXPOSURES-1:0][HEIGHT_W-1:0] exposure_a_next, exposure_b_next, exposure_vote;
+  logic [MAX_EXPOSURES-1:0] exposure_moved;
+  logic exposure_mismatch;
   logic counter_mismatch;
 
   // Progress and watchdog
@@ -396,7 +403,28 @@ module klt_safety
         (line_b_next & seq.line_count);
     counter_mismatch = !recovering_q && !recovery_start &&
         (frame_a_q != frame_b_q || frame_a_q != seq.frame_count ||
-         line_a_q != line_b_q || line_a_q != line_prev_q);
+         line_a_q != line_b_q || line_a_q != line_prev_q || exposure_mismatch);
+  end
+
+  // Follow the exposure line counters of the merge unit
+  always_comb begin
+    exposure_mismatch = 1'b0;
+    for (int exposure = 0; exposure < MAX_EXPOSURES; exposure++) begin
+      exposure_moved[exposure]  = lines.lines[exposure] != exposure_prev_q[exposure];
+      exposure_a_next[exposure] = exposure_a_q[exposure];
+      exposure_b_next[exposure] = exposure_b_q[exposure];
+      if (exposure_moved[exposure]) begin
+        exposure_a_next[exposure] = (lines.lines[exposure] == '0) ? '0 :
+            exposure_a_q[exposure] + 1'b1;
+        exposure_b_next[exposure] = (lines.lines[exposure] == '0) ? '0 :
+            exposure_b_q[exposure] + 1'b1;
+      end
+      exposure_vote[exposure] = (exposure_a_next[exposure] & exposure_b_next[exposure]) |
+          (exposure_a_next[exposure] & lines.lines[exposure]) |
+          (exposure_b_next[exposure] & lines.lines[exposure]);
+      exposure_mismatch |= exposure_a_q[exposure] != exposure_b_q[exposure] ||
+          exposure_a_q[exposure] != exposure_prev_q[exposure];
+    end
   end
 
   logic counter_inject;
@@ -410,13 +438,19 @@ module klt_safety
       line_prev_q <= '0;
       line_a_q <= '0;
       line_b_q <= '0;
+      exposure_prev_q <= '0;
+      exposure_a_q <= '0;
+      exposure_b_q <= '0;
     end else begin
       line_prev_q <= seq.line_count;
+      exposure_prev_q <= lines.lines;
       if (recovery_start) begin
         frame_a_q <= frame_vote;
         frame_b_q <= frame_vote;
-        line_a_q  <= line_vote;
-        line_b_q  <= line_vote;
+        line_a_q <= line_vote;
+        line_b_q <= line_vote;
+        exposure_a_q <= exposure_vote;
+        exposure_b_q <= exposure_vote;
       end else begin
         if (grant) begin
           frame_a_q <= frame_a_q + 1'b1;
@@ -432,6 +466,18 @@ module klt_safety
             8'd3: line_b_q <= line_b_next ^ HEIGHT_W'(1 << ctl.inj_bit[3:0]);
             default: ;
           endcase
+        end
+
+        // Step the exposure copies, flipping an armed one
+        for (int exposure = 0; exposure < MAX_EXPOSURES; exposure++) begin
+          exposure_a_q[exposure] <= exposure_a_next[exposure];
+          exposure_b_q[exposure] <= exposure_b_next[exposure];
+          if (counter_inject && ctl.inj_target == INJ_EXPOSURE_A + 8'(exposure)) begin
+            exposure_a_q[exposure] <= exposure_a_next[exposure] ^ HEIGHT_W'(1 << ctl.inj_bit[3:0]);
+          end
+          if (counter_inject && ctl.inj_target == INJ_EXPOSURE_B + 8'(exposure)) begin
+            exposure_b_q[exposure] <= exposure_b_next[exposure] ^ HEIGHT_W'(1 << ctl.inj_bit[3:0]);
+          end
         end
       end
     end
@@ -452,7 +498,7 @@ module klt_safety
       progress_q <= '0;
       watchdog_q <= '0;
     end else begin
-      if (grant || progress_timeout || line_moved || !frame_active_q) begin
+      if (grant || progress_timeout || line_moved || |exposure_moved || !frame_active_q) begin
         progress_q <= '0;
       end else if (progress_q != '1) begin
         progress_q <= progress_q + 1'b1;

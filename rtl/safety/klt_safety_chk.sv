@@ -3,7 +3,8 @@
 module klt_safety_chk
   import klt_pkg::*;
 #(
-    parameter int unsigned RECOVERY_BOUND = 1330
+    parameter int unsigned RECOVERY_BOUND  = 1330,
+    parameter int unsigned COUNTER_TARGETS = 10
 ) (
     input logic               clk,
     input logic               rst,
@@ -39,7 +40,9 @@ module klt_safety_chk
     input logic               pipe_corrected,
     input logic               counter_inject,
     input logic [        7:0] inj_target,
-    input logic               forced_timeout
+    input logic               forced_timeout,
+    input logic               exposure_progress,
+    input logic               counter_mismatch
 );
 
   // Rails differ out of reset and show fault in reset
@@ -131,13 +134,24 @@ module klt_safety_chk
   end
 
   // Counter upsets of every copy, and a forced timeout
-  for (genvar target = 0; target < 4; target++) begin : g_counter
+  for (genvar target = 0; target < COUNTER_TARGETS; target++) begin : g_counter
     c_counter_upset :
     cover property (@(posedge clk) disable iff (rst) counter_inject && inj_target == 8'(target));
   end
 
   c_forced_timeout :
   cover property (@(posedge clk) disable iff (rst) forced_timeout);
+
+  // Progress seen only on a longer exposure
+  c_exposure_progress :
+  cover property (@(posedge clk) disable iff (rst) exposure_progress);
+
+  // An upset of a line or exposure counter copy is seen in the next cycle
+  a_upset_caught :
+  assert property (@(posedge clk) disable iff (rst)
+      counter_inject && inj_target >= 8'd2 && !recovering && !recovery_start |=>
+      counter_mismatch || recovery_start)
+  else $error("counter upset of target %0d not caught", $past(inj_target));
 
   // Watchdog serviced early, late and in its window
   c_wdg_early :

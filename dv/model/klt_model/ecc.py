@@ -27,7 +27,7 @@ TARGETS = {
     0: ("working", 39),
     1: ("table_staging", 38),
     2: ("table_staging", 32),
-    3: ("elastic", 35),
+    3: ("elastic", 37),
     4: ("frontend_row", 48),
     5: ("green_row", 36),
     6: ("cdiff1_row", 64),

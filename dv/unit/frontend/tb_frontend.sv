@@ -17,7 +17,7 @@ module tb_frontend;
   logic inj_done;
 
   klt_frame_if frame ();
-  klt_pix_if #(.LANE_W(RAW_W)) in ();
+  klt_pix_if #(.LANE_W(LIN_W)) in ();
   klt_pix_if #(.LANE_W(LIN_W)) out ();
   klt_fault_if fault ();
 
@@ -42,7 +42,7 @@ module tb_frontend;
   );
 
   klt_tb_stream #(
-      .IN_LANE_W (RAW_W),
+      .IN_LANE_W (LIN_W),
       .OUT_LANE_W(LIN_W),
       .MAX_PAIRS (MAX_FRAME)
   ) u_stream (
@@ -100,7 +100,8 @@ module tb_frontend;
     {geom, cfg} = case_cfg[0];
     u_stream.load({base, ".in"}, {base, ".out"}, int'(geom.width), int'(geom.height));
     pairs = u_stream.pairs;
-    $display("case %0d: %0dx%0d, cycle %0d", index, geom.width, geom.height, cycles);
+    $display("case %0d: %0dx%0d, %s input, cycle %0d", index, geom.width, geom.height,
+             cfg.linear_input ? "linear" : "companded", cycles);
   endtask
 
   task automatic wait_idle();

@@ -3,6 +3,8 @@ rtl/common/klt_fault_if.sv
 rtl/common/klt_seq_if.sv
 rtl/common/klt_desc_if.sv
 rtl/common/klt_ctl_if.sv
+rtl/common/klt_lines_if.sv
+rtl/regs/klt_regs_pkg.sv
 -f rtl/safety/safety.f
 dv/unit/safety/tb_safety.sv
 rtl/safety/klt_safety_chk.sv

@@ -4,8 +4,8 @@ module tb_safety;
   import klt_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
-  localparam int unsigned PIPE_UNITS = 7;
-  localparam int unsigned FAULT_UNITS = 9;
+  localparam int unsigned PIPE_UNITS = 8;
+  localparam int unsigned FAULT_UNITS = 10;
   localparam int unsigned PAIR_LIMIT = 16;
   localparam int unsigned RECOVERY_LIMIT = 1330;
   localparam int unsigned REPAIR_CYCLES = 40;
@@ -24,6 +24,7 @@ module tb_safety;
   klt_seq_if seq ();
   klt_desc_if desc ();
   klt_ctl_if ctl ();
+  klt_lines_if exposure_lines ();
 
   klt_safety #(
       .PIPE_UNITS (PIPE_UNITS),
@@ -34,6 +35,7 @@ module tb_safety;
       .seq           (seq),
       .desc          (desc),
       .ctl           (ctl),
+      .lines         (exposure_lines),
       .flush         (flush),
       .unit_idle     (unit_idle),
       .unit_fault    (unit_fault),
@@ -140,12 +142,21 @@ module tb_safety;
     end
   end
 
+  // Merge unit model: lines of each exposure, cleared at a flush
+  logic [MAX_EXPOSURES-1:0][HEIGHT_W-1:0] exposure_count = '0;
+
+  always @(posedge clk) begin
+    if (!rst && flush) exposure_count <= '0;
+  end
+
+  assign exposure_lines.lines = exposure_count;
+
   assign seq.sof_waiting = sof_waiting;
   assign seq.frame_start = 1'b0;
-  assign seq.frame_end   = frame_end;
+  assign seq.frame_end = frame_end;
   assign seq.frame_abort = frame_abort;
   assign seq.frame_count = primary_frames;
-  assign seq.line_count  = lines;
+  assign seq.line_count = lines;
 
   // Ingress model of the test frame source
   logic test_running = 1'b0;
@@ -347,6 +358,30 @@ module tb_safety;
       lines = lines + 1'b1;
     end
   endtask
+
+  // Run the lines of a granted staggered frame, each exposure two line slots
+  // behind the one before, with an optional stall in the first slot
+  task automatic run_staggered(input int unsigned exposures, input int unsigned stall = 0);
+    @(negedge clk);
+    unit_idle = '0;
+    lines = '0;
+    exposure_count = '0;
+    for (int unsigned slot = 0; slot < LINES + 2 * (exposures - 1); slot++) begin
+      if (slot == 0) repeat (stall) @(negedge clk);
+      for (int unsigned exposure = 0; exposure < exposures; exposure++) begin
+        if (slot >= 2 * exposure && slot - 2 * exposure < LINES) begin
+          repeat (LINE_CYCLES) @(negedge clk);
+          if (!dut.frame_active_q) return;
+          exposure_count[exposure] = exposure_count[exposure] + 1'b1;
+          if (exposure == exposures - 1) lines = lines + 1'b1;
+        end
+      end
+    end
+  endtask
+
+  function automatic bit exposure_copies_match();
+    return dut.exposure_a_q == exposure_count && dut.exposure_b_q == exposure_count;
+  endfunction
 
   // End the frame in the ingress and drain the units
   task automatic end_frame();
@@ -633,10 +668,10 @@ module tb_safety;
     @(negedge clk);
     inj_arm = 1'b1;
     inj_kind = 2'd2;
-    inj_target = 8'd4;
+    inj_target = 8'd10;
     inj_bit = 8'd1;
     wait_cycles(20);
-    check(inj_arm && repair_count == mark, "counter upset of target 4 applied or acknowledged");
+    check(inj_arm && repair_count == mark, "counter upset of target 10 applied or acknowledged");
     @(negedge clk);
     inj_arm = 1'b0;
 
@@ -656,6 +691,111 @@ module tb_safety;
       clean_frame();
       check(repair_count == mark + 1, "line mismatch repeated");
     end
+
+    // Exposure counters of a staggered frame follow the merge unit, and a line
+    // of any exposure counts as progress
+    for (int unsigned exposures = 2; exposures <= MAX_EXPOSURES; exposures++) begin
+      $display("test: staggered frame of %0d exposures", exposures);
+      safety_cfg.progress_limit = 24'(LINE_CYCLES + 20);
+      fault_clear = 16'hFFFF;
+      @(negedge clk);
+      fault_clear = '0;
+      mark = repair_count;
+      offer_frame(granted);
+      check(granted, "staggered frame not granted");
+      tag = dut.tag_q;
+      run_staggered(exposures);
+      wait_cycles(2);
+      check(exposure_copies_match(), "exposure counter copies differ from the merge unit");
+      end_frame();
+      wait_cycles(3);
+      check(repair_count == mark && !last_status_aborted && last_status_tag == tag,
+            "staggered frame aborted");
+      check(!ctl.fault_status[FLT_PROGRESS] && !ctl.fault_status[FLT_COUNTER], $sformatf(
+            "staggered frame raised faults %h", ctl.fault_status));
+      dma_done(tag, 1'b0);
+    end
+
+    $display("test: stall before the first line of a staggered frame");
+    mark = repair_count;
+    offer_frame(granted);
+    tag = dut.tag_q;
+    run_staggered(MAX_EXPOSURES, 300);
+    wait_cycles(2);
+    check(repair_count == mark + 1 && ctl.fault_status[FLT_PROGRESS],
+          "stall of every exposure not detected");
+    while (ctl.recovering) @(posedge clk);
+    unit_idle = '1;
+    dma_done(tag, 1'b1);
+    safety_cfg.progress_limit = '0;
+    fault_clear = 16'hFFFF;
+    @(negedge clk);
+    fault_clear = '0;
+    clean_frame();
+    clean_frame();
+    wait_cycles(3);
+    check(!fault_p, "pair not dropped after the staggered frames");
+
+    // Exposure counter upsets in each copy, in the middle of a frame
+    for (int unsigned target = 4; target < 10; target++) begin
+      $display("test: exposure %0d counter upset in copy %s", (target - 4) % 3,
+               target < 7 ? "A" : "B");
+      mark = repair_count;
+      offer_frame(granted);
+      tag = dut.tag_q;
+      fork
+        run_staggered(MAX_EXPOSURES);
+        begin
+          wait_cycles(10 * LINE_CYCLES + 5);
+          @(negedge clk);
+          inj_arm = 1'b1;
+          inj_kind = 2'd2;
+          inj_target = 8'(target);
+          inj_bit = 8'((3 * target) % HEIGHT_W);
+          wait_cycles(5);
+          check(repair_count == mark + 1 && ctl.fault_status[FLT_COUNTER] && !inj_arm,
+                "exposure counter upset not detected");
+          check(last_abort_tag == tag && last_status_aborted, "no abort record after the upset");
+        end
+      join
+      while (ctl.recovering) @(posedge clk);
+      check(exposure_count == '0 && exposure_copies_match(),
+            "exposure counter copies not cleared with the merge unit");
+      unit_idle = '1;
+      dma_done(tag, 1'b1);
+      clean_frame();
+      clean_frame();
+      wait_cycles(3);
+      check(repair_count == mark + 1, "exposure mismatch repeated");
+      check(!fault_p, "pair not dropped after an exposure counter upset");
+      fault_clear = 16'hFFFF;
+      @(negedge clk);
+      fault_clear = '0;
+    end
+
+    // A merge unit counter that skips a line
+    $display("test: exposure counter jump");
+    mark = repair_count;
+    offer_frame(granted);
+    tag = dut.tag_q;
+    fork
+      run_staggered(MAX_EXPOSURES);
+      begin
+        wait_cycles(5 * LINE_CYCLES + 5);
+        @(negedge clk);
+        exposure_count[1] = exposure_count[1] + 2'd2;
+        wait_cycles(4);
+        check(repair_count == mark + 1 && ctl.fault_status[FLT_COUNTER],
+              "exposure counter jump not detected");
+      end
+    join
+    while (ctl.recovering) @(posedge clk);
+    unit_idle = '1;
+    dma_done(tag, 1'b1);
+    clean_frame();
+    clean_frame();
+    wait_cycles(3);
+    check(repair_count == mark + 1 && !fault_p, "exposure counter jump not recovered");
 
     // A recovery while stopping ends in stopped
     begin
