@@ -12,7 +12,7 @@ module klt_frontend_pnr
     output logic                              in_ready,
     input  logic                              in_sof,
     input  logic                              in_eol,
-    input  logic             [1:0][RAW_W-1:0] in_data,
+    input  logic             [1:0][LIN_W-1:0] in_data,
     output logic                              out_valid,
     input  logic                              out_ready,
     output logic                              out_sof,
@@ -23,7 +23,7 @@ module klt_frontend_pnr
     output logic                              inj_done
 );
 
-  klt_pix_if #(.LANE_W(RAW_W)) in ();
+  klt_pix_if #(.LANE_W(LIN_W)) in ();
   klt_pix_if #(.LANE_W(LIN_W)) out ();
 
   assign in.valid = in_valid;

@@ -3,14 +3,15 @@
 module klt_safety_pnr
   import klt_pkg::*;
 #(
-    localparam int unsigned PIPE_UNITS  = 7,
-    localparam int unsigned FAULT_UNITS = 9
+    localparam int unsigned PIPE_UNITS  = 8,
+    localparam int unsigned FAULT_UNITS = 10
 ) (
     input  logic                                            clk,
     input  logic                                            rst,
            klt_seq_if.ctrl                                  seq,
            klt_desc_if.ctrl                                 desc,
            klt_ctl_if.safety                                ctl,
+           klt_lines_if.mon                                 lines,
     output logic                                            flush,
     output logic                                            frame_done,
     input  logic             [ PIPE_UNITS-1:0]              unit_idle,
@@ -30,6 +31,7 @@ module klt_safety_pnr
       .seq           (seq),
       .desc          (desc),
       .ctl           (ctl),
+      .lines         (lines),
       .flush         (flush),
       .frame_done    (frame_done),
       .unit_idle     (unit_idle),
