@@ -309,18 +309,22 @@ Every pixel of the frame, in a zone or not, adds one to the bin ``(54 R + 183
 G + 19 B) >> 14`` (the BT.709 luma weights in 8 fraction bits, then the top 8
 of the 14 luma bits).
 
-Each histogram bin is held with two parity bits, one over the even and one
-over the odd bits of its 32-bit count, because the bins are updated every
-cycle in flops, where a SECDED decoder per bin would not fit. The parity is
-checked every time a pixel updates the bin and when the DMA reads the bin
-out. Any failed check, a single flip included, is an uncorrectable error of
-the statistics data. Found while the frame is counted, it raises
-``ECC_DATA`` and starts a recovery, which aborts the frame. Found at the
-readout, it stops the block and marks the record as a double-bit error in a
-zone word does.
+The histogram of a frame is counted in one bank of flops, where each bin is
+held with two parity bits, one over the even and one over the odd bits of
+its 32-bit count, because the bins are updated every cycle and a SECDED
+decoder per bin would not fit. When the frame has been counted, the
+histogram moves into a RAM bank with SECDED, two bins to a codeword of 64
+data and 8 check bits as in a zone word, and the DMA reads it from there.
+The move waits until the block of the previous frame has been read out. The
+parity is checked every time a pixel updates a bin and when the bin moves.
+Any failed parity check, a single flip included, is an uncorrectable error
+found while the frame is counted. It raises ``ECC_DATA`` and starts a
+recovery, which aborts the frame. In the RAM bank a single-bit error is
+corrected and counted as in a zone word, and a double-bit error stops the
+block and marks the record as a double-bit error in a zone word does.
 
 The block of an aborted frame is not written, also when the frame is
-aborted after its last pixel has been counted. Reset clears both banks.
+aborted after its last pixel has been counted. Reset discards both banks.
 Status bit 4 of the record says that the block was written and every burst
 of it was answered OKAY, and word ``0x1C`` of the record then holds the
 CRC-32 of the block's 4,096 bytes.
@@ -376,8 +380,8 @@ store of the corrected word            record that counts it
 a DMA store: the Y, UV and statistics  the frame whose data or burst the word
 FIFOs, the burst queues, the W order   carries
 and response order queues, and the
-statistics zone bank as the DMA reads
-it out
+statistics zone bank and histogram
+RAM bank as the DMA reads them out
 any other store: the elastic buffer,   the frame in flight in the pixel units
 the line buffers, the chroma row, the  when the error is corrected, or, when no
 shadow registers, the active tables,   frame is in flight, the next frame
@@ -933,7 +937,7 @@ target  store                                       codeword   double flip raise
 16      DMA UV plane burst queue                    49         ECC_DATA
 17      DMA W order queue                           16         ECC_DATA
 18      DMA response order queue                    11         ECC_DATA
-19      statistics histogram bank (parity)          34         ECC_DATA, also for
+19      statistics histogram flop bank (parity)     34         ECC_DATA, also for
                                                                a single flip
 20      DMA issued burst ledger                     20         ECC_DATA
 21      statistics histogram RAM bank               72         ECC_DATA
@@ -946,8 +950,11 @@ target  store                                       codeword   double flip raise
 The next word written into a burst queue is the entry of the next burst
 closed for that plane, and into the W order and response order queues the
 entry of the next burst issued, of any source. The next word written into
-the histogram bank is the bin updated by the next pixel that enters the
-histogram. The next word written into a stagger store bank is the next pixel
+the histogram counting bank is the bin updated by the next pixel that enters
+the histogram. The next word written into the histogram RAM bank is the
+next word of a histogram move, and the flip goes into its first codeword
+(bits [71:0]). Armed while no move runs, it lands in word 0 (bins 0 and 1
+and their check bits), which the DMA reads as block word 192. The next word written into a stagger store bank is the next pixel
 pair of a longer exposure that the merge unit stores there (see :doc:`hdr`
 for which bank holds which rows), and every beat of the last exposure that
 merges with the word reads it again, so a single flip there is corrected and

@@ -77,8 +77,8 @@ of the macros are timed with their typical figures beside slow-corner cells.
 Cells that the platform keeps out of synthesis are not used, and every
 register keeps the polarity of its RTL value. Synthesis builds arrays of
 flops up to 8,192 bits, above its default of 4,096, because the reserve and
-shadow sets of the register block are flop arrays of 124 words of 39 bits
-(4,836 bits each).
+shadow sets of the register block are flop arrays of 138 words of 39 bits
+(5,382 bits each).
 
 Synthesis also builds what the layout would otherwise add before timing:
 buffer trees on every net of more than 24 loads (a fan-out limit of the
@@ -281,6 +281,38 @@ results) brings ``klt_regs_file`` to 54,193 cells and 12,721 registers, and
 the block to 88,228 cells and 14,201 registers. The counter upset range
 check and the table correction count of this tree bring the block to 87,821
 cells.
+
+Statistics unit size
+~~~~~~~~~~~~~~~~~~~~
+
+The statistics unit before and after its histogram moved from two banks of
+flops with an incrementer per bin into one counting bank with two
+read-modify-write ports and a RAM bank (``make size U=stats`` on each tree):
+
+===============  =========  =======  =========  ======  =========  =======  =========  ======
+module           before                                 after
+---------------  -------------------------------------  -------------------------------------
+\                instances  cells    registers  macros  instances  cells    registers  macros
+===============  =========  =======  =========  ======  =========  =======  =========  ======
+klt_stats_hist   1          120,728  18,068     0       1          46,685   9,231      0
+klt_stats_zone   1          18,801   4,438      0       1          18,812   4,438      0
+klt_secded_dec   2          590      0          0       4          1,197    0          0
+klt_stats        1          1,093    286        0       1          1,058    278        0
+klt_inj_mask     2          229      2          0       3          390      3          0
+klt_secded_enc   2          182      0          0       4          355      0          0
+klt_stats_pnr    1          20       0          0       1          20       0          0
+klt_ram_sp       2          10       0          10      3          17       0          17
+total                       141,653  22,794     10                 68,534   13,950     17
+===============  =========  =======  =========  ======  =========  =======  =========  ======
+
+The 8,704 flops of the counting bank and the two 256-to-1 read multiplexers
+of its ports hold most of ``klt_stats_hist``. The read of four bins a cycle
+for the move adds about 4,500 cells over a move through the two ports
+(63,951 cells in total), and halves the move to 64 cycles, which keeps the
+move inside the blanking that the interface specification requires. One
+bank with an incrementer per bin, the other choice, synthesizes to 80,512
+cells for ``klt_stats_hist`` alone without the RAM bank and its move. The
+seven new macros are the ``fakeram7_64x21`` tiles of the histogram RAM.
 
 Every unit on this tree (``make size U=<unit>``; the ingress, front end,
 shading, green, colour and safety figures come from runs on sources that

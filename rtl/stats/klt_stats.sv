@@ -27,10 +27,11 @@ module klt_stats
   localparam logic [INDEX_W-1:0] COLUMN_LIMIT = INDEX_W'(STATS_ZONES_X);
   localparam logic [INDEX_W-1:0] ROW_LIMIT = INDEX_W'(STATS_ZONES_Y);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     FRAME_IDLE,
     FRAME_RUN,
     FRAME_DRAIN,
+    FRAME_MOVE,
     FRAME_DONE
   } frame_state_e;
 
@@ -154,8 +155,16 @@ module klt_stats
   end
 
   // Track the frame
+  // The histogram moves into its RAM bank once the counting has drained and no
+  // bank holds the RAM, and the bank is complete when the move and the zone
+  // rows are both done.
   logic hist_busy;
+  logic hist_free;
+  logic move;
   logic zone_complete;
+
+  assign move = !frame.flush && state == FRAME_DRAIN && !valid1 && !start1 && !hist_busy &&
+      hist_free;
 
   always_ff @(posedge clk) begin
     if (rst || frame.flush) begin
@@ -173,7 +182,12 @@ module klt_stats
           end
         end
         FRAME_DRAIN: begin
-          if (!valid1 && !start1 && !hist_busy && zone_complete) begin
+          if (move) begin
+            state <= FRAME_MOVE;
+          end
+        end
+        FRAME_MOVE: begin
+          if (!hist_busy && zone_complete) begin
             state <= FRAME_DONE;
           end
         end
@@ -193,10 +207,8 @@ module klt_stats
   logic             confirm;
   logic             confirm_bank;
   logic [BANKS-1:0] discard;
-  logic [BANKS-1:0] clear_bank;
 
-  assign complete = !frame.flush && state == FRAME_DRAIN && !valid1 && !start1 && !hist_busy &&
-      zone_complete;
+  assign complete = !frame.flush && state == FRAME_MOVE && !hist_busy && zone_complete;
   assign release_bank = rd.release_bank && rd.bank_valid;
 
   always_comb begin
@@ -254,26 +266,13 @@ module klt_stats
     end
   end
 
-  // Clear a released histogram one cycle late, so that a read issued with the
-  // release still sees the counts. A flush clears the banks it discards.
-  logic released;
-  logic released_bank;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      released <= 1'b0;
-    end else begin
-      released <= release_bank;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    released_bank <= shown_bank;
-  end
-
+  // Free the histogram RAM once no bank holds its counts
   always_comb begin
+    hist_free = 1'b1;
     for (int bank = 0; bank < BANKS; bank++) begin
-      clear_bank[bank] = (released && released_bank == 1'(bank)) || discard[bank];
+      if (bank_state[bank] == BANK_COMPLETE || bank_state[bank] == BANK_SHOWN) begin
+        hist_free = 1'b0;
+      end
     end
   end
 
@@ -282,35 +281,36 @@ module klt_stats
   assign frame.idle = state == FRAME_IDLE && fill_free;
 
   // Count the luma histogram
-  logic                                    read_hist;
-  logic                                    hist_bank;
-  logic [HIST_WORD_W-1:0]                  hist_word;
-  logic [            3:0][STATS_SUM_W-1:0] hist_data;
-  logic                                    hist_broken;
-  logic                                    count_broken;
-  logic                                    hist_inj_done;
-  logic                                    zone_inj_done;
+  logic                        read_hist;
+  logic                        read_hist_word;
+  logic [3:0][STATS_SUM_W-1:0] hist_data;
+  logic [1:0]                  hist_corrected;
+  logic                        hist_broken;
+  logic                        count_broken;
+  logic                        hist_inj_done;
+  logic                        zone_inj_done;
+
+  assign read_hist_word = rd.rd_en && rd.rd_addr >= STATS_ADDR_W'(STATS_ZONES);
 
   klt_stats_hist #(
       .LANES   (LANES),
-      .CHANNELS(CHANNELS),
-      .BANKS   (BANKS)
+      .CHANNELS(CHANNELS)
   ) u_hist (
-      .clk          (clk),
-      .rst          (rst),
-      .flush        (frame.flush),
-      .in_valid     (valid1),
-      .in_rgb       (rgb1),
-      .fill_bank    (fill_bank),
-      .clear_bank   (clear_bank),
-      .read_bank    (hist_bank),
-      .read_word    (hist_word),
-      .read_data    (hist_data),
-      .read_broken  (hist_broken),
-      .update_broken(count_broken),
-      .inj          (inj),
-      .inj_done     (hist_inj_done),
-      .busy         (hist_busy)
+      .clk           (clk),
+      .rst           (rst),
+      .flush         (frame.flush),
+      .in_valid      (valid1),
+      .in_rgb        (rgb1),
+      .move          (move),
+      .read_en       (read_hist_word),
+      .read_word     (HIST_WORD_W'(rd.rd_addr - STATS_ADDR_W'(STATS_ZONES))),
+      .read_data     (hist_data),
+      .read_corrected(hist_corrected),
+      .read_broken   (hist_broken),
+      .update_broken (count_broken),
+      .inj           (inj),
+      .inj_done      (hist_inj_done),
+      .busy          (hist_busy)
   );
 
   // Sum the zones
@@ -367,24 +367,18 @@ module klt_stats
   end
 
   always_ff @(posedge clk) begin
-    if (rd.rd_en) begin
-      hist_bank <= shown_bank;
-      hist_word <= HIST_WORD_W'(rd.rd_addr - STATS_ADDR_W'(STATS_ZONES));
-    end
-  end
-
-  always_ff @(posedge clk) begin
     if (read_valid) begin
       rd.rd_data <= read_hist ? hist_data : zone_data;
     end
   end
 
   // Report errors with the read word, and a bin found broken while counting
-  logic zone_read;
-  logic read_broken;
+  // or at the move
+  logic       read_broken;
+  logic [1:0] read_corrected;
 
-  assign zone_read   = read_valid && !read_hist;
   assign read_broken = read_valid && (read_hist ? hist_broken : zone_broken);
+  assign read_corrected = !read_valid ? '0 : read_hist ? hist_corrected : zone_corrected;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -394,8 +388,8 @@ module klt_stats
       fault.fault     <= '0;
     end else begin
       rd.rd_error     <= read_broken;
-      rd.rd_corrected <= zone_read ? zone_corrected : '0;
-      fault.corrected <= zone_read ? CORR_W'(zone_corrected) : '0;
+      rd.rd_corrected <= read_corrected;
+      fault.corrected <= CORR_W'(read_corrected);
       fault.fault     <= read_broken || count_broken ? FAULT_W'(1 << FLT_ECC_DATA) : '0;
     end
   end

@@ -45,6 +45,14 @@ def alternating(height, width, first, second, rng, swap_lanes):
     return np.where(use_second[None, :, None], two, one)
 
 
+def few_bins(height, width, numbers, rng):
+    """Pixels drawn at random from a few bins, so that the two lanes and the
+    pairs in a row keep meeting in one bin."""
+    chosen = rng.choice(np.asarray(numbers), (height, width))
+    spread = rng.integers(-6, 7, (height, width, 3))
+    return np.clip(64 * chosen[..., None] + 8 + spread, 0, PIX_MAX)
+
+
 def lone_bins(height, width, background, marks, rng):
     """One bin everywhere but at the marked pixels, given as (pair, lane, bin)."""
     rgb = grey_of_bin(background, rng, (height, width))
@@ -141,6 +149,12 @@ def cases(rng):
             (grey_of_bin(123, rng, (16, 64)), 4, 2, PIX_MAX),
             (noise(16, 128, rng), 3, 5, 12000),
             (noise(16, 64, rng), 2, 2, 15000),
+        ],
+        "hazard": [
+            (few_bins(32, 128, [17, 18], rng), 4, 2, 9000),
+            (few_bins(16, 64, [0, 128, 255], rng), 3, 5, PIX_MAX),
+            (few_bins(32, 64, [60, 61, 62, 63], rng), 1, 1, 12000),
+            (few_bins(16, 128, [90], rng), 8, 2, 4000),
         ],
     }
 

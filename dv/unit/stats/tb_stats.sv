@@ -8,6 +8,8 @@ module tb_stats;
   localparam int unsigned WORD_W = 4 * STATS_SUM_W;
   localparam int unsigned QUIET_CYCLES = 64;
   localparam int unsigned BIN_SHIFT = 14;
+  localparam int unsigned MOVE_CHECK_CYCLES = 9;
+  localparam int unsigned MOVE_WRITE_CYCLES = 8;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -21,6 +23,8 @@ module tb_stats;
   int unsigned read_gap;
   int unsigned read_delay;
   int flush_frame;
+  int move_flush_frame;
+  int unsigned move_flush_delay;
   int reset_frame;
   int unsigned unread_mask;
   int unsigned expect_hold;
@@ -183,13 +187,15 @@ module tb_stats;
   longint unsigned inject_cycle;
   longint unsigned rehit_cycle;
   longint unsigned inj_done_cycle;
-  int unsigned hist_word_errors;
+  longint unsigned last_pair_cycle;
+  longint unsigned hist_last_cycle;
 
   always @(posedge clk) begin
     if (!rst && pix.valid && pix.ready) begin
       pair_taken = pix.sof ? 0 : pair_taken + 1;
       if (hist_watch && pair_taken == inject_pair) inject_cycle = cycle;
       if (hist_watch && rehit_pair >= 0 && pair_taken == rehit_pair) rehit_cycle = cycle;
+      if (pix.eol) last_pair_cycle = cycle;
     end
   end
 
@@ -340,25 +346,32 @@ module tb_stats;
     pipe_address = '0;
   endtask
 
-  // A broken histogram word comes back as stored: the flip on the counts
-  task automatic check_hist_word(input int unsigned address, input logic [WORD_W-1:0] want);
+  // A RAM word with a double flip comes back as stored: the flips on bins 0
+  // and 1 of the first codeword, none on its check bits
+  int unsigned ram_events;
+
+  task automatic check_ram_word(input int unsigned address, input logic [WORD_W-1:0] want);
     logic [WORD_W-1:0] flipped;
-    int unsigned base;
     flipped = want;
-    base = (hist_bin % 4) * STATS_SUM_W;
-    if (inject_bit < STATS_SUM_W) flipped[base+inject_bit] = !flipped[base+inject_bit];
-    if (inject == "double" && inject_bit + 1 < STATS_SUM_W)
-      flipped[base+inject_bit+1] = !flipped[base+inject_bit+1];
-    if (reading.frame_number != hist_frame || address != STATS_ZONES + hist_bin / 4) begin
-      $error("rd_error on word %0d of frame %0d, expected word %0d of frame %0d", address,
-             reading.frame_number, STATS_ZONES + hist_bin / 4, hist_frame);
-      errors_seen++;
-    end else if (rd.rd_data !== flipped) begin
+    if (inject_bit < 2 * STATS_SUM_W) flipped[inject_bit] = !flipped[inject_bit];
+    if (inject == "double" && inject_bit + 1 < 2 * STATS_SUM_W)
+      flipped[inject_bit+1] = !flipped[inject_bit+1];
+    if (rd.rd_error && rd.rd_data !== flipped) begin
       $error("broken word %0d: %h, expected %h", address, rd.rd_data, flipped);
       errors_seen++;
-    end else begin
-      hist_word_errors++;
     end
+  endtask
+
+  // Count the corrections and errors of the readout, which a RAM flip puts on
+  // the first histogram word of the armed frame only
+  task automatic note_ram_event(input int unsigned address);
+    if (reading.frame_number != inject_frame || address != STATS_ZONES) begin
+      $error(
+          "corrected %0d, rd_error %b on word %0d of frame %0d, expected on word %0d of frame %0d",
+          rd.rd_corrected, rd.rd_error, address, reading.frame_number, STATS_ZONES, inject_frame);
+      errors_seen++;
+    end
+    ram_events++;
   endtask
 
   task automatic check_read(input int unsigned address);
@@ -366,6 +379,7 @@ module tb_stats;
     want = reading.info.words[address];
     words_checked++;
     read_fixed += rd.rd_corrected;
+    if (inject_target == "ram" && (rd.rd_corrected != 0 || rd.rd_error)) note_ram_event(address);
     if (rd.rd_corrected > 1 || (rd.rd_corrected != 0 && (inject != "single" || uncorrectable))) begin
       $error("rd_corrected %0d on word %0d with a %s flip", rd.rd_corrected, address, inject);
       errors_seen++;
@@ -378,7 +392,7 @@ module tb_stats;
         $error("rd_error on word %0d without a double flip", address);
         errors_seen++;
       end
-      if (inject_target == "hist") check_hist_word(address, want);
+      if (inject_target == "ram") check_ram_word(address, want);
     end else if (rd.rd_data !== want) begin
       if (reading.loose) begin
         loose_mismatches++;
@@ -573,7 +587,8 @@ module tb_stats;
     CUT_NONE,
     CUT_FLUSH,
     CUT_RESET,
-    CUT_INJECT
+    CUT_INJECT,
+    CUT_MOVE
   } cut_e;
 
   task automatic send_frame(input int unsigned number, input cut_e cut, input logic at_once);
@@ -652,11 +667,24 @@ module tb_stats;
     pix.valid  = 1'b0;
     in_frame   = 1'b0;
     hist_watch = 1'b0;
+    if (cut == CUT_INJECT) hist_last_cycle = last_pair_cycle;
     if (stop_frame) begin
       frames_lost++;
       $display("[%0d] frame %0d cut by the recovery flush", cycle, number);
       return;
     end
+    // Flush while the histogram waits for the RAM or moves into it
+    if (cut == CUT_MOVE) begin
+      repeat (move_flush_delay) @(negedge clk);
+      cut_flush = 1'b1;
+      frames_lost++;
+      $display("[%0d] flush %0d cycles after the last pair of frame %0d", cycle, move_flush_delay,
+               number);
+      @(negedge clk);
+      cut_flush = 1'b0;
+      return;
+    end
+
     banks_expected.push_back('{frame_number: number, loose: 1'b0, info: info});
     frames_complete++;
     done_owed = 1'b1;
@@ -690,6 +718,8 @@ module tb_stats;
         wait_quiet();
       end else if (int'(number) == flush_frame) begin
         send_frame(number, CUT_FLUSH, 1'b0);
+      end else if (int'(number) == move_flush_frame) begin
+        send_frame(number, CUT_MOVE, 1'b0);
       end else if (int'(number) == reset_frame && number + 1 < frames.size()) begin
         send_frame(number, CUT_RESET, 1'b0);
         number++;
@@ -702,7 +732,8 @@ module tb_stats;
   endtask
 
   // A histogram flip raises exactly one ECC_DATA: at the next update of its
-  // bin, two cycles after that count is read, or else with rd_error on its word
+  // bin, two cycles after that count is read, or else at the move, which reads
+  // four bins a cycle from the sixth cycle after the last pair
   task automatic judge_hist();
     longint unsigned want_cycle;
     $display("histogram %s flip of bit %0d in bin %0d: %0d ECC_DATA, %0d rd_error, %0d corrected",
@@ -723,10 +754,36 @@ module tb_stats;
                data_fault_cycles[0], read_errors, want_cycle);
         errors_seen++;
       end
-    end else if (read_errors != 1 || hist_word_errors != 1 ||
-                 read_error_cycles[0] != data_fault_cycles[0]) begin
-      $error("%0d rd_error (%0d on the flipped word) at cycle %0d, ECC_DATA at %0d", read_errors,
-             hist_word_errors, read_errors != 0 ? read_error_cycles[0] : 0, data_fault_cycles[0]);
+    end else begin
+      want_cycle = hist_last_cycle + MOVE_CHECK_CYCLES + hist_bin / 4;
+      if (data_fault_cycles[0] != want_cycle || read_errors != 0) begin
+        $error("ECC_DATA at cycle %0d with %0d rd_error, expected at the move in cycle %0d",
+               data_fault_cycles[0], read_errors, want_cycle);
+        errors_seen++;
+      end
+    end
+  endtask
+
+  // A RAM flip lands in the first word that the armed frame moves, which a
+  // single flip leaves corrected and a double flip marks broken
+  task automatic judge_ram();
+    $display("RAM %s flip of bit %0d: %0d corrected, %0d ECC_DATA, %0d rd_error", inject,
+             inject_bit, corrected_total, data_faults, read_errors);
+    if (inj_done_count != 1 || inj_done_cycle != hist_last_cycle + MOVE_WRITE_CYCLES) begin
+      $error("%0d flips applied, at cycle %0d for the last pair taken at %0d", inj_done_count,
+             inj_done_cycle, hist_last_cycle);
+      errors_seen++;
+    end
+    if (inject == "single" &&
+        (corrected_total != 1 || read_fixed != 1 || data_faults != 0 || ram_events != 1)) begin
+      $error("single flip: %0d corrected, %0d with the words read, %0d ECC_DATA", corrected_total,
+             read_fixed, data_faults);
+      errors_seen++;
+    end
+    if (inject == "double" && (corrected_total != 0 || data_faults != 1 || read_errors != 1 ||
+                               ram_events != 1 || read_error_cycles[0] != data_fault_cycles[0])) begin
+      $error("double flip: %0d corrected, %0d ECC_DATA, %0d rd_error", corrected_total,
+             data_faults, read_errors);
       errors_seen++;
     end
   endtask
@@ -740,6 +797,8 @@ module tb_stats;
     if (!$value$plusargs("read_gap=%d", read_gap)) read_gap = 0;
     if (!$value$plusargs("read_delay=%d", read_delay)) read_delay = 0;
     if (!$value$plusargs("flush_frame=%d", flush_frame)) flush_frame = -1;
+    if (!$value$plusargs("move_flush_frame=%d", move_flush_frame)) move_flush_frame = -1;
+    if (!$value$plusargs("move_flush_delay=%d", move_flush_delay)) move_flush_delay = 60;
     if (!$value$plusargs("reset_frame=%d", reset_frame)) reset_frame = -1;
     if (!$value$plusargs("unread_mask=%h", unread_mask)) unread_mask = 0;
     if (!$value$plusargs("expect_hold=%d", expect_hold)) expect_hold = 0;
@@ -752,9 +811,14 @@ module tb_stats;
     if (!$value$plusargs("inject_expect=%s", inject_expect)) inject_expect = "none";
     if (!$value$plusargs("inject_bit=%d", inject_bit)) begin
       if (inject_target == "hist") inject_bit = $urandom_range(inject == "double" ? 32 : 33);
+      else if (inject_target == "ram") inject_bit = $urandom_range(inject == "double" ? 70 : 71);
       else inject_bit = $urandom_range(18);
     end
-    armed_target = inject_target == "hist" ? INJ_STATS_HIST : INJ_STATS_BANK;
+    case (inject_target)
+      "hist":  armed_target = INJ_STATS_HIST;
+      "ram":   armed_target = INJ_HIST_RAM;
+      default: armed_target = INJ_STATS_BANK;
+    endcase
     uncorrectable = inject == "double" || (inject == "single" && inject_target == "hist");
     trace = $test$plusargs("trace");
     $display("tb_stats: seed %0d in_gap %0d%% ready_drop %0d%% read_gap %0d%% read_delay %0d",
@@ -786,7 +850,9 @@ module tb_stats;
     inject_cycle = 0;
     rehit_cycle = 0;
     inj_done_cycle = 0;
-    hist_word_errors = 0;
+    ram_events = 0;
+    last_pair_cycle = 0;
+    hist_last_cycle = 0;
     geom = '0;
     cfg = '0;
     inj = '0;
@@ -826,6 +892,8 @@ module tb_stats;
     // Judge the injection
     if (inject != "none" && inject_target == "hist") begin
       judge_hist();
+    end else if (inject != "none" && inject_target == "ram") begin
+      judge_ram();
     end else if (inject == "single") begin
       $display("single flip: %0d corrections, %0d with the words read, %0d ECC_DATA",
                corrected_total, read_fixed, data_faults);
