@@ -3,10 +3,12 @@ Input checker
 
 The input checker (``klt_ingress``) takes the sensor stream, holds it in the
 1,024-pair elastic buffer and checks each frame in stream order at the buffer
-output before it enters the pipeline. It also gates frames for the
-sequencer, keeps the primary frame and line counters and generates the
-known-answer test frame (``klt_ingress_gen``). The sensor cannot be stalled,
-so ``s_axis_tready`` is high in every cycle out of reset and low in reset.
+output before it enters the pipeline. A frame holds one, two or three
+exposures, interleaved line by line, and the checker passes only beats that
+the merge unit can use. It also gates frames for the sequencer, keeps the
+primary frame and line counters and generates the known-answer test frame
+(``klt_ingress_gen``). The sensor cannot be stalled, so ``s_axis_tready`` is
+high in every cycle out of reset and low in reset.
 
 Ports
 -----
@@ -16,11 +18,14 @@ port                dir    function
 ==================  =====  =================================================
 clk, rst            in     clock and synchronous reset
 geom                in     committed geometry (``W``, ``H``, Bayer phase)
-cfg                 in     ``ingress_cfg_t``, pattern of the test frame
-s_axis_*            in     sensor stream, as in the interface specification
+cfg                 in     ``ingress_cfg_t``, pattern of the test frame and
+                           exposure count ``E`` (0 counts as 1)
+s_axis_*            in     sensor stream, as in the interface specification,
+                           ``s_axis_tdest`` the exposure index
 seq                 \-     ``klt_seq_if.ingress``
 frame               \-     ``klt_frame_if.unit``
-out                 out    ``klt_pix_if.src``, 12-bit lanes
+out                 out    ``klt_exp_if.src``, 12-bit lanes and the exposure
+                           index of each pair
 fault               out    ``klt_fault_if.src``
 inj                 in     ``inj_req_t``, injection request
 inj_done            out    pulse when a flip has been written into the buffer
@@ -31,14 +36,15 @@ Normal operation
 
 Every beat with ``s_axis_tvalid`` high is registered. A registered beat is
 pushed into the buffer when the input gate is open, and dropped otherwise.
-A buffer word holds both pixels, the SOF and end-of-line flags and a flag
-for a beat with only lane 0 kept (``tkeep`` of ``4'b0011``). Lane 1 of such a
-beat is stored as 0. Words are 27 bits with 8 SECDED check bits and are held
-in a ``klt_fifo`` of 1,024 entries. At that size the FIFO uses its paired
-organization (see the FIFO section of the common modules specification): two
-words share one word of a single-port RAM of 512 x 70 bits, built from six
-``fakeram7_256x32``, and the port alternates between writing and reading
-pairs, so one push and one pop can happen in every cycle. While a test frame
+A buffer word holds both pixels, the exposure index (``s_axis_tdest``), the
+SOF and end-of-line flags and a flag for a beat with only lane 0 kept
+(``tkeep`` of ``4'b0011``). Lane 1 of such a beat is stored as 0. Words are
+29 bits with 8 SECDED check bits and are held in a ``klt_fifo`` of 1,024
+entries. At that size the FIFO uses its paired organization (see the FIFO
+section of the common modules specification): two words share one word of a
+single-port RAM of 512 x 74 bits, built from six ``fakeram7_256x32``, and the
+port alternates between writing and reading pairs, so one push and one pop
+can happen in every cycle. While a test frame
 runs, the generator takes the place of the input register (see
 `Known-answer test frame`_).
 
@@ -52,21 +58,23 @@ low while an ungranted SOF is at the head. The 1,024 pairs held count the
 FIFO's entries, the two registers and the head, so the FIFO itself never
 fills.
 
-The input gate follows the sequencer:
+A frame SOF is a beat with SOF and exposure index 0. The SOF of a later
+exposure belongs to the frame in flight and never starts a frame. The input
+gate follows the sequencer, whatever ``E`` is:
 
 * After reset, after ``seq.restart`` and after ``frame.flush`` the gate is
   closed. While it is closed every beat is dropped without a fault.
-* While the gate is closed and ``seq.run`` is high, the first beat with SOF
-  opens it and is pushed.
+* While the gate is closed and ``seq.run`` is high, the first frame SOF opens
+  it and is pushed.
 * While the gate is open every beat is pushed. If ``seq.run`` is low when a
-  beat with SOF arrives, that beat is dropped and the gate closes, so the
-  frame in flight finishes and later frames are dropped.
+  frame SOF arrives, that beat is dropped and the gate closes, so the frame
+  in flight finishes and later frames are dropped.
 
 Grant
 ~~~~~
 
-A SOF at the buffer head waits for the grant. ``seq.sof_waiting`` is high
-while it waits. A ``seq.grant`` pulse while ``sof_waiting`` is high lets the
+A frame SOF at the buffer head waits for the grant. ``seq.sof_waiting`` is
+high while it waits. A ``seq.grant`` pulse while ``sof_waiting`` is high lets the
 SOF pass, and it leaves the head in the cycle after the grant if ``out`` is
 not stalled. A grant while ``sof_waiting`` is low lets nothing pass.
 
@@ -81,37 +89,94 @@ Frame checks
 ------------
 
 The checker counts the pixels of the current line (2 for a full beat, 1 for
-a lane-0-only beat) and the completed lines of the frame. For a beat at the
-head of a granted frame:
+a lane-0-only beat) and the completed lines of each exposure. Because the
+lines of different exposures are never interleaved, one pixel counter serves
+every exposure. At a frame SOF that passes, the checker takes the exposure
+count from ``cfg`` for the whole frame and clears the state of every
+exposure. For a beat at the head of a granted frame:
 
 =========================================  ===================================
 condition                                  outcome
 =========================================  ===================================
-SOF                                        malformed, and the beat stays at
+frame SOF                                  malformed, and the beat stays at
                                            the head as the SOF of the next
                                            frame
 pixels before the beat already W           malformed (line too long)
 a lane-0-only beat anywhere in a line      malformed (line too short)
 ``tlast`` and the line's pixel count,      malformed (line too short)
 this beat included, is not W
-``tlast`` and the count is W               end of line, and after line H
-                                           the frame ends
+any rule of the next table broken          malformed
+``tlast`` and the count is W               end of line of the beat's
+                                           exposure, and after line H of the
+                                           last exposure the frame ends
 otherwise                                  the beat passes
 =========================================  ===================================
 
-A passed beat goes to ``out`` with ``sof`` set on the first beat of the frame
-and ``eol`` set on a beat with ``tlast``. When line H ends,
-``seq.frame_end`` pulses for the beat and the checker waits for the next
-SOF. A beat that is not SOF while the checker waits for SOF is dropped
-silently.
+With one exposure only the index rule of the next table can fail, so a
+frame with ``E`` = 1 is checked as before, and any beat with an index other
+than 0 is malformed. Index ``e`` denotes the beat's exposure and ``E - 1``
+the last one.
+
+=========================================  ===================================
+rule                                       the beat is malformed when
+=========================================  ===================================
+index                                      ``e`` is ``E`` or more
+line                                       the line in progress has pixels
+                                           and belongs to another exposure
+SOF order                                  it has SOF and exposure ``e - 1``
+                                           has had none, or ``e`` has had one
+started and ended                          it has no SOF and ``e`` has had no
+                                           SOF or has ended H lines
+pool room                                  ``e`` is a longer exposure and the
+                                           room of the pool of its row is 0
+quad rows                                  it opens line ``N`` of the last
+                                           exposure and a longer exposure has
+                                           ended ``N | 1`` lines or fewer
+=========================================  ===================================
+
+The quad rule is the interface specification's ``2 floor(N/2) + 2`` lines,
+compared without an adder. The pool rule is the rule ``n >= P + Q`` of the
+same section, kept as a count of room. The pool index ``n`` of a beat equals
+the number of words its pool has received in the frame, so the checker
+holds ``P + Q - n`` for each pool instead of ``n`` and ``Q``. At the frame
+SOF every room is ``P`` (32,768 with two exposures, 16,384 with three). A
+passed beat of a longer exposure takes one from the room of its pool, and a
+passed beat in an odd row of the last exposure adds one to every room. A
+room never exceeds ``P``, because the quad rule keeps ``Q`` at or below every
+``n``, so each fits in 16 bits.
+
+The checker keeps this state for each exposure, cleared by every frame SOF
+that passes:
+
+================  ======  ======================================================
+state             bits    content
+================  ======  ======================================================
+``started[e]``    1       the SOF of exposure ``e`` has passed
+``lines[e]``      12      lines of exposure ``e`` ended in the frame
+``room[e][p]``    16      room of the pool of rows of parity ``p``, for the
+                          longer exposures 0 and 1 only
+================  ======  ======================================================
+
+Beside it the checker holds, for the frame, the pixel count of the line in
+progress (12 bits), the exposure of the last passed beat (2 bits) and the
+index of the last exposure (2 bits).
+
+A passed beat goes to ``out`` with its exposure index, ``sof`` set on the
+first beat of each exposure and ``eol`` set on a beat with ``tlast``. When
+line H of the last exposure ends, ``seq.frame_end`` pulses for the beat and
+the checker waits for the next frame SOF. The longer exposures have ended
+then, because the quad rule holds for line H - 1. A beat that is not a frame
+SOF while the checker waits is dropped silently, a SOF of exposure 1 or 2
+included.
 
 A malformed beat is never passed. On it ``seq.frame_abort`` and
 ``FLT_MALFORMED`` pulse for one cycle, and the checker drops beats from the
-buffer up to the next SOF, which then waits for its grant. An early SOF is
-therefore the start of the next frame, and a line one pixel short followed
-at once by SOF loses only the malformed frame. ``seq.drop`` puts the checker
-into the same dropping state when a frame is in flight and does nothing
-otherwise.
+buffer up to the next frame SOF, which then waits for its grant. An early
+frame SOF is therefore the start of the next frame, and a line one pixel
+short followed at once by SOF loses only the malformed frame. When the SOF
+that follows at once belongs to exposure 1, it is dropped with the rest of
+the frame. ``seq.drop`` puts the checker into the same dropping state when a
+frame is in flight and does nothing otherwise.
 
 Elastic buffer overflow
 -----------------------
@@ -130,9 +195,9 @@ Restart and flush
 
 ``seq.restart`` and ``frame.flush`` have the same effect. In one cycle the
 buffer is emptied, the read pipeline and the output register are cleared,
-the checker waits for SOF, a pending grant is forgotten and the gate closes.
-The frame counter keeps its value. The next frame is the first SOF that
-arrives at the input with ``seq.run`` high after the pulse. Both act in the
+the checker waits for a frame SOF, a pending grant is forgotten and the gate
+closes. The frame counter keeps its value. The next frame is the first frame
+SOF that arrives at the input with ``seq.run`` high after the pulse. Both act in the
 cycle in which they are high, ahead of a grant or a beat in that cycle.
 
 ``frame.idle`` is high when the checker is not inside a granted frame and
@@ -148,10 +213,13 @@ every ``seq.grant`` pulse, in the cycle after the pulse, so that it moves
 with the sequencer's own copies. A load and a grant in one cycle give
 ``count_value + 1``.
 
-``seq.line_count`` counts the lines completed since the SOF of the frame in
-flight. It returns to 0 when a SOF passes the checks and after a restart or
-flush, rises by one at each passed end of line and holds its value between
-frames, so it never moves by more than one line at a time.
+``seq.line_count`` is ``lines[E - 1]``, the lines of the last exposure
+completed since the frame SOF of the frame in flight. It returns to 0 when a
+frame SOF passes the checks and after a restart or flush, rises by one at
+each passed end of line of the last exposure and holds its value between
+frames, so it never moves by more than one line at a time. The index of the
+last exposure is taken at the frame SOF, so a new ``E`` at the grant does not
+move the count between frames.
 
 Known-answer test frame
 -----------------------
@@ -165,28 +233,47 @@ counter are kept. The input gate closes.
 
 The sequencer loads the committed set into the shadow registers at the pulse,
 and the new values reach ``geom`` and ``cfg`` one cycle later. The generator
-therefore latches ``geom`` and ``cfg.test_pattern`` in the cycle after the
-pulse and writes one frame of ``W`` x ``H`` pixels with the pattern given in
-the interface specification's "Known-answer test frame". With the pulse in
-cycle ``T``, the SOF beat is written in cycle ``T + 3``. Each line is ``W/2``
-beats in consecutive cycles, ``eol`` set on the last, followed by 16 idle
-cycles, and the frame ends with the last beat of line ``H``. Lane 0 holds
-the left pixel. The pixel values need no multiplier. The ramp adds
-constants per pair and per line, the bar index advances on a pair counter
-that is compared with ``W/16``, the LFSR steps twice per beat and the
-checker reads bit 2 of the pair index and bit 3 of the row. Test beats pass
-through the buffer, the grant and the frame checks exactly as sensor beats
-do.
+therefore latches ``geom``, ``cfg.test_pattern`` and ``cfg.exposures`` in the
+cycle after the pulse and writes one frame of ``E`` exposures of ``W`` x
+``H`` pixels with the pattern given in the interface specification's
+"Known-answer test frame". With the pulse in cycle ``T``, the SOF beat is
+written in cycle ``T + 3``. Each line is ``W/2`` beats in consecutive
+cycles, ``eol`` set on the last, followed by 16 idle cycles. Lane 0 holds the
+left pixel. The pixel values need no multiplier. The ramp adds constants per
+pair and per line, the bar index advances on a pair counter that is compared
+with ``W/16``, the LFSR steps twice per beat and the checker reads bit 2 of
+the pair index and bit 3 of the row. Test beats pass through the buffer, the
+grant and the frame checks exactly as sensor beats do.
+
+The generator steps through slots ``t = 0, 1, ...`` and in each slot sends
+line ``t - 2e`` of every exposure ``e`` in index order, where that line
+exists. A slot position without a line is skipped in the idle cycles after
+the previous line, so every line is still followed by exactly 16 idle
+cycles. The frame ends with line ``H`` of the last exposure, in slot ``H - 1
++ 2 (E - 1)``. With ``E`` = 1 this is the frame described above.
+
+Exposure ``e`` repeats the row of exposure 0 shifted right by ``e`` pixels.
+The generator forms the pair of exposure 0 at the same position and keeps
+the pair before it, so pair ``c`` of exposure 1 is lane 1 of pair ``c - 1``
+and lane 0 of pair ``c``, and pair ``c`` of exposure 2 is pair ``c - 1``.
+The pixels that wrap around into pair 0 are the last pair of the same row,
+and the LFSR of a row has to start from the state of that row. Both come
+from a history of the last four rows of exposure 0 (their first LFSR state
+and last pair, 40 bits a row), read two rows back for exposure 1 and four
+rows back for exposure 2. The ramp of row ``t - 2e`` starts at the ramp of
+slot ``t`` less ``262 e``.
 
 ``seq.test_running`` is high from the cycle after ``test_start`` until the
 test window ends. In the window every sensor beat is dropped without a fault
 and counted in ``seq.test_dropped``. The sequencer pulses ``seq.test_end``
 when the test frame has ended in the pipeline, that is when its status record
 is pushed, whether it was aborted or not. The window ends at the first sensor
-SOF that arrives on ``s_axis`` in or after the cycle of ``seq.test_end`` and
-after the last test beat has been written into the buffer. That SOF is not
-counted. As after a restart, it opens the gate when ``seq.run`` is high, and
-``test_running`` falls two cycles after it arrives. ``s_axis_tready`` stays
+frame SOF that arrives on ``s_axis`` in or after the cycle of
+``seq.test_end`` and after the last test beat has been written into the
+buffer. That SOF is not counted. As after a restart, it opens the gate when
+``seq.run`` is high, and ``test_running`` falls two cycles after it arrives.
+A SOF of a later exposure does not end the window and is counted as a
+dropped beat. ``s_axis_tready`` stays
 high throughout. Because the window lasts until the test frame has drained,
 the sensor frame that follows meets an idle pipeline and never waits at the
 buffer head for the drain, which at 3,840 pixels a line would overflow the
@@ -226,7 +313,8 @@ written before the grant.
 A late grant or a stalled pipeline is covered as well. The generator forms
 no beat while 1,023 or more pairs are held. A formed beat is written in the
 next cycle, so the count reaches at most 1,024, which is legal, and no test
-beat is lost. The hold only delays the frame and leaves its data unchanged.
+beat is lost. The hold only delays the frame and leaves its data unchanged,
+with any exposure count.
 
 Errors
 ------
@@ -241,7 +329,8 @@ unit. Each word is decoded and counted once, however long it waits.
 Fault injection
 ~~~~~~~~~~~~~~~
 
-The elastic buffer is injection target ``INJ_ELASTIC`` (3). While
+The elastic buffer is injection target ``INJ_ELASTIC`` (3), with a codeword
+of 37 bits. While
 ``inj.arm`` is high for this target, the flip from ``klt_inj_mask`` is XORed
 into the codeword at the encoder output on the next write into the buffer
 (sensor or test beat), and ``inj_done`` pulses in that cycle. Beats

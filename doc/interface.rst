@@ -845,7 +845,7 @@ sensor frame and gets its own frame count, descriptor and record, with
 status bit 5 set.
 
 Sensor beats that arrive from the start of the test frame until the first
-sensor SOF after the test frame has ended in the pipeline (its record queued
+sensor SOF with index 0 after the test frame has ended in the pipeline (its record queued
 for the DMA, whether or not it was aborted) are dropped without a fault and
 counted in ``TEST_DROPPED``. The beats that were in the elastic buffer at the
 start are discarded uncounted. Sensor frames resume at that SOF, which then

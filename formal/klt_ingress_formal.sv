@@ -11,6 +11,7 @@ module klt_ingress_formal
     input logic         [ 3:0] s_axis_tkeep,
     input logic         [ 0:0] s_axis_tuser,
     input logic                s_axis_tlast,
+    input logic         [ 1:0] s_axis_tdest,
     input logic                grant,
     input logic                out_ready,
     input logic         [ 2:0] height_pick,
@@ -38,7 +39,7 @@ module klt_ingress_formal
 
   klt_seq_if seq ();
   klt_frame_if frame ();
-  klt_pix_if #(.LANE_W(RAW_W)) out ();
+  klt_exp_if out ();
   klt_fault_if fault ();
 
   assign rst = !started;
@@ -67,6 +68,7 @@ module klt_ingress_formal
       .s_axis_tkeep (s_axis_tkeep),
       .s_axis_tuser (s_axis_tuser),
       .s_axis_tlast (s_axis_tlast),
+      .s_axis_tdest (s_axis_tdest),
       .seq          (seq),
       .frame        (frame),
       .out          (out),
@@ -96,10 +98,15 @@ module klt_ingress_formal
   assign geom.bayer  = bayer;
 
   // Judge every granted frame from the beats at the buffer head
+  localparam int unsigned WORDS_W = 8;
+  localparam int unsigned ROOM_W = 16;
+
   logic head_valid;
   logic head_sof;
   logic head_eol;
   logic head_half;
+  logic [EXP_W-1:0] head_exposure;
+  logic head_start;
   logic head_leave;
   logic early_sof;
   logic judged;
@@ -107,10 +114,22 @@ module klt_ingress_formal
   logic active_q;
   logic [INDEX_W-1:0] index_q;
   logic [INDEX_W-1:0] index;
+  logic [EXP_W-1:0] last;
+  logic [EXP_W-1:0] last_q;
+  logic [EXP_W-1:0] line_exposure_q;
   logic [WIDTH_W-1:0] pixels_q;
   logic [WIDTH_W-1:0] pixels_before;
-  logic [HEIGHT_W-1:0] lines_q;
+  logic [MAX_EXPOSURES-1:0] started_q;
+  logic [MAX_EXPOSURES-1:0][HEIGHT_W-1:0] lines_q;
   logic [HEIGHT_W-1:0] lines_before;
+  logic [MAX_EXPOSURES-2:0][1:0][WORDS_W-1:0] words_q;
+  logic [WORDS_W-1:0] freed_q;
+  logic [WORDS_W-1:0] word_index;
+  logic [ROOM_W-1:0] pool;
+  logic [ROOM_W-1:0] frame_pool;
+  logic line_bad;
+  logic rule_bad;
+  logic quad_bad;
   logic [INDEX_W-1:0] grants_q;
   logic [INDEX_W-1:0] grants_before_q;
   verdict_e verdict_q;
@@ -120,21 +139,58 @@ module klt_ingress_formal
   assign head_sof = u_ingress.head.sof;
   assign head_eol = u_ingress.head.eol;
   assign head_half = u_ingress.head.half;
+  assign head_exposure = u_ingress.head.exposure;
+  assign head_start = head_sof && head_exposure == '0;
   assign head_leave = u_ingress.en && head_valid;
 
-  // A SOF leaves the head only once granted, and an early one condemns the frame at once
-  assign early_sof = head_valid && head_sof && active_q;
-  assign judged = head_leave && (head_sof || active_q) && !early_sof;
-  assign index = head_sof ? grants_q - 1'b1 : index_q;
-  assign pixels_before = head_sof ? '0 : pixels_q;
-  assign lines_before = head_sof ? '0 : lines_q;
-  assign bad = head_half || pixels_before >= WIDTH_W'(WIDTH) ||
+  // A frame SOF leaves the head only once granted, and an early one condemns
+  // the frame at once. The stagger rules are judged from word counts, as the
+  // interface specification gives them.
+  assign early_sof = head_valid && head_start && active_q;
+  assign judged = head_leave && (head_start || active_q) && !early_sof;
+  assign index = head_start ? grants_q - 1'b1 : index_q;
+  assign last = head_start ? ((cfg.exposures == '0) ? '0 : cfg.exposures - 1'b1) : last_q;
+  assign pool = (last == EXP_W'(1)) ? ROOM_W'(2 * STORE_WORDS) : ROOM_W'(STORE_WORDS);
+  assign frame_pool = (last_q == EXP_W'(1)) ? ROOM_W'(2 * STORE_WORDS) : ROOM_W'(STORE_WORDS);
+  assign pixels_before = head_start ? '0 : pixels_q;
+  assign lines_before = (head_start || head_exposure > last) ? '0 : lines_q[head_exposure];
+  assign word_index = (head_start || head_exposure >= last) ? '0 :
+      words_q[head_exposure][lines_before[0]];
+  assign line_bad = head_half || pixels_before >= WIDTH_W'(WIDTH) ||
       (head_eol && pixels_before + WIDTH_W'(2) != WIDTH_W'(WIDTH));
+
+  always_comb begin
+    quad_bad = 1'b0;
+    for (int exposure = 0; exposure < MAX_EXPOSURES - 1; exposure++) begin
+      if (EXP_W'(exposure) < last && 32'(lines_q[exposure]) < 2 * (32'(lines_before) / 2) + 2) begin
+        quad_bad = 1'b1;
+      end
+    end
+    if (head_exposure != last || pixels_before != '0) quad_bad = 1'b0;
+  end
+
+  always_comb begin
+    rule_bad = 1'b0;
+    if (head_exposure > last) rule_bad = 1'b1;
+    else if (pixels_before != '0 && head_exposure != line_exposure_q) rule_bad = 1'b1;
+    else if (head_sof && (started_q[head_exposure] || !started_q[head_exposure-1'b1])) begin
+      rule_bad = 1'b1;
+    end else if (!head_sof && (!started_q[head_exposure] || lines_before == HEIGHT_W'(height_q))) begin
+      rule_bad = 1'b1;
+    end else if (head_exposure < last && 32'(word_index) >= 32'(pool) + 32'(freed_q)) begin
+      rule_bad = 1'b1;
+    end else if (last != '0) begin
+      rule_bad = quad_bad;
+    end
+  end
+
+  assign bad = line_bad || (!head_start && rule_bad);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       active_q  <= 1'b0;
       index_q   <= '0;
+      last_q    <= '0;
       pixels_q  <= '0;
       lines_q   <= '0;
       verdict_q <= PENDING;
@@ -147,18 +203,43 @@ module klt_ingress_formal
       if (bad) begin
         active_q <= 1'b0;
         if (index == INDEX_W'(watch_q)) verdict_q <= BAD;
-      end else if (head_eol) begin
-        pixels_q <= '0;
-        lines_q  <= lines_before + 1'b1;
-        if (lines_before + 1'b1 == HEIGHT_W'(height_q)) begin
-          active_q <= 1'b0;
-          if (index == INDEX_W'(watch_q)) verdict_q <= GOOD;
-        end
       end else begin
-        pixels_q <= pixels_before + WIDTH_W'(2);
-        lines_q  <= lines_before;
+        line_exposure_q <= head_exposure;
+        if (head_start) begin
+          last_q    <= last;
+          started_q <= MAX_EXPOSURES'(1);
+          lines_q   <= '0;
+          words_q   <= '0;
+          freed_q   <= '0;
+        end else if (head_sof) begin
+          started_q[head_exposure] <= 1'b1;
+        end
+        if (head_exposure < last) begin
+          words_q[head_exposure][lines_before[0]] <= word_index + 1'b1;
+        end else if (last != '0 && lines_before[0]) begin
+          freed_q <= (head_start ? '0 : freed_q) + 1'b1;
+        end
+        if (head_eol) begin
+          pixels_q <= '0;
+          lines_q[head_exposure] <= lines_before + 1'b1;
+          if (head_exposure == last && lines_before + 1'b1 == HEIGHT_W'(height_q)) begin
+            active_q <= 1'b0;
+            if (index == INDEX_W'(watch_q)) verdict_q <= GOOD;
+          end
+        end else begin
+          pixels_q <= pixels_before + WIDTH_W'(2);
+        end
       end
     end
+  end
+
+  // Change the exposure count only between frames
+  logic [EXP_W-1:0] exposures_q;
+
+  always_ff @(posedge clk) exposures_q <= cfg.exposures;
+
+  always_comb begin
+    if (!rst && active_q) assume (cfg.exposures == exposures_q);
   end
 
   // Number the granted frames
@@ -193,9 +274,41 @@ module klt_ingress_formal
   always_ff @(posedge clk) begin
     if (!rst) begin
       assert (active_q == in_frame);
-      assert (!u_ingress.granted || (u_ingress.state == '0 && head_valid && head_sof));
-      assert (!active_q || (pixels_q == u_ingress.pixels && lines_q == u_ingress.lines));
-      assert (!active_q || lines_q < HEIGHT_W'(height_q));
+      assert (!u_ingress.granted || (u_ingress.state == '0 && head_valid && head_start));
+      assert (!active_q || (last_q == u_ingress.last_q && last_q < EXP_W'(MAX_EXPOSURES)));
+      assert (!active_q || (pixels_q == u_ingress.pixels && line_exposure_q == u_ingress.line_exposure));
+      assert (!active_q || (pixels_q == '0 || line_exposure_q <= last_q));
+      assert (!active_q || (lines_q == u_ingress.lines && started_q[0]));
+      for (int exposure = 0; exposure < MAX_EXPOSURES; exposure++) begin
+        if (active_q && EXP_W'(exposure) <= last_q) begin
+          assert (started_q[exposure] == u_ingress.started[exposure]);
+          assert (lines_q[exposure] <= HEIGHT_W'(height_q));
+          assert (lines_q[exposure] == '0 || started_q[exposure]);
+        end
+        if (active_q && EXP_W'(exposure) > last_q) begin
+          assert (!started_q[exposure] && lines_q[exposure] == '0);
+        end
+      end
+      for (int exposure = 1; exposure < MAX_EXPOSURES; exposure++) begin
+        if (active_q && started_q[exposure]) assert (started_q[exposure-1]);
+      end
+      for (int exposure = 0; exposure < MAX_EXPOSURES - 1; exposure++) begin
+        for (int parity = 0; parity < 2; parity++) begin
+          if (active_q && EXP_W'(exposure) < last_q) begin
+            assert (u_ingress.room[exposure][parity] ==
+                    ROOM_W'(32'(frame_pool) - 32'(words_q[exposure][parity]) + 32'(freed_q)));
+            assert (32'(words_q[exposure][parity]) ==
+                    (32'(lines_q[exposure]) + 1 - parity) / 2 * (WIDTH / 2) +
+                    ((pixels_q != '0 && line_exposure_q == EXP_W'(exposure) &&
+                      lines_q[exposure][0] == parity[0]) ? 32'(pixels_q) / 2 : 0));
+          end
+        end
+      end
+      assert (!active_q || last_q == '0 || 32'(freed_q) ==
+              32'(lines_q[last_q]) / 2 * (WIDTH / 2) +
+              ((pixels_q != '0 && line_exposure_q == last_q && lines_q[last_q][0]) ?
+              32'(pixels_q) / 2 : 0));
+      assert (!active_q || lines_q[last_q] < HEIGHT_W'(height_q));
       assert (!active_q || index_q == grants_q - 1'b1);
       assert (!(active_q || u_ingress.granted) || grants_q != '0);
       assert (verdict_q == PENDING || grants_q > INDEX_W'(watch_q) + 1'b1 ||
@@ -211,5 +324,34 @@ module klt_ingress_formal
       assert ((watched_event && seq.frame_end) == judged_good);
     end
   end
+
+  // A beat with an index of E or more is flagged and never passed, at every E
+  logic index_bad_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      index_bad_q <= 1'b0;
+    end else begin
+      index_bad_q <= judged && !head_start && head_exposure > last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst) begin
+      if (index_bad_q) assert (fault.fault[FLT_MALFORMED]);
+      if (out.valid) assert (out.exposure <= last_q);
+    end
+  end
+
+`ifdef REACH
+  // Reach a quad, an SOF order and an index malformation of staggered frames
+  always_ff @(posedge clk) begin
+    if (!rst) begin
+      cover (judged && !head_start && last != '0 && quad_bad && !line_bad);
+      cover (judged && !head_start && last == 2'd2 && head_sof && !started_q[head_exposure-1'b1]);
+      cover (index_bad_q && last_q != '0);
+    end
+  end
+`endif
 
 endmodule

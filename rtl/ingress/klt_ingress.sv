@@ -13,18 +13,23 @@ module klt_ingress
     input  logic              [ 3:0] s_axis_tkeep,
     input  logic              [ 0:0] s_axis_tuser,
     input  logic                     s_axis_tlast,
+    input  logic              [ 1:0] s_axis_tdest,
            klt_seq_if.ingress        seq,
            klt_frame_if.unit         frame,
-           klt_pix_if.src            out,
+           klt_exp_if.src            out,
            klt_fault_if.src          fault,
     input  inj_req_t                 inj,
     output logic                     inj_done
 );
 
   localparam int unsigned COUNT_W = $clog2(EB_DEPTH + 1);
-  localparam int unsigned WORD_W = 2 * RAW_W + 3;
+  localparam int unsigned WORD_W = 2 * RAW_W + 3 + EXP_W;
   localparam int unsigned CODE_W = WORD_W + RAM_CHECK_W;
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(EB_DEPTH);
+  localparam int unsigned LONGER = MAX_EXPOSURES - 1;
+  localparam int unsigned ROOM_W = $clog2(2 * STORE_WORDS + 1);
+  localparam logic [ROOM_W-1:0] POOL_TWO = ROOM_W'(2 * STORE_WORDS);
+  localparam logic [ROOM_W-1:0] POOL_THREE = ROOM_W'(STORE_WORDS);
 
   typedef enum logic [1:0] {
     WAIT_SOF,
@@ -36,6 +41,7 @@ module klt_ingress
     logic                  sof;
     logic                  eol;
     logic                  half;
+    logic [EXP_W-1:0]      exposure;
     logic [1:0][RAW_W-1:0] data;
   } beat_t;
 
@@ -55,11 +61,13 @@ module klt_ingress
   logic gen_hold;
   logic gen_sof;
   logic gen_eol;
+  logic [EXP_W-1:0] gen_exposure;
   logic [1:0][RAW_W-1:0] gen_data;
   beat_t gen_beat;
   beat_t push_beat;
 
   // Gate and occupancy
+  logic in_start;
   logic gate_open;
   logic overflowed;
   logic restart;
@@ -98,14 +106,38 @@ module klt_ingress
   // Checker
   check_state_e state;
   logic granted;
+  logic head_start;
   logic head_blocked;
+  logic [EXP_W-1:0] exposure;
+  logic [EXP_W-1:0] config_last;
+  logic [EXP_W-1:0] last;
+  logic [EXP_W-1:0] last_q;
   logic [WIDTH_W-1:0] pixels;
   logic [WIDTH_W-1:0] pixels_before;
   logic [WIDTH_W-1:0] pixels_next;
-  logic [HEIGHT_W-1:0] lines;
+  logic line_open;
+  logic [EXP_W-1:0] line_exposure;
+  logic [MAX_EXPOSURES-1:0] started;
+  logic [MAX_EXPOSURES-1:0][HEIGHT_W-1:0] lines;
+  logic [MAX_EXPOSURES-1:0][HEIGHT_W-1:0] lines_base;
   logic [HEIGHT_W-1:0] lines_before;
+  logic [HEIGHT_W-1:0] quad_lines;
+  logic started_self;
+  logic started_prior;
+  logic parity;
+  logic [LONGER-1:0][1:0][ROOM_W-1:0] room;
+  logic [LONGER-1:0][1:0][ROOM_W-1:0] room_base;
+  logic [ROOM_W-1:0] room_self;
+  logic [ROOM_W-1:0] pool;
   logic line_long;
   logic line_bad;
+  logic index_bad;
+  logic switch_bad;
+  logic order_bad;
+  logic room_bad;
+  logic quad_bad;
+  logic quad_ready;
+  logic beat_bad;
   logic malformed;
   logic pass;
   logic frame_done;
@@ -115,6 +147,7 @@ module klt_ingress
   logic unused_inputs;
 
   assign unused_inputs = ^{s_axis_tdata[31:28], s_axis_tdata[15:12], buffer_full, stored};
+  assign config_last = (cfg.exposures == '0) ? '0 : cfg.exposures - 1'b1;
 
   assign s_axis_tready = !rst;
   assign restart = seq.restart || frame.flush;
@@ -133,6 +166,7 @@ module klt_ingress
     in_beat.sof <= s_axis_tuser[0];
     in_beat.eol <= s_axis_tlast;
     in_beat.half <= (s_axis_tkeep == 4'b0011);
+    in_beat.exposure <= s_axis_tdest;
     in_beat.data[0] <= s_axis_tdata[RAW_W-1:0];
     in_beat.data[1] <= (s_axis_tkeep == 4'b0011) ? '0 : s_axis_tdata[16+:RAW_W];
   end
@@ -142,26 +176,34 @@ module klt_ingress
   assign gen_hold = held >= FULL - 1'b1;
 
   klt_ingress_gen u_generator (
-      .clk    (clk),
-      .rst    (rst),
-      .start  (seq.test_start),
-      .stop   (restart),
-      .hold   (gen_hold),
-      .geom   (geom),
-      .pattern(cfg.test_pattern),
-      .busy   (gen_busy),
-      .valid  (gen_valid),
-      .sof    (gen_sof),
-      .eol    (gen_eol),
-      .data   (gen_data)
+      .clk      (clk),
+      .rst      (rst),
+      .start    (seq.test_start),
+      .stop     (restart),
+      .hold     (gen_hold),
+      .geom     (geom),
+      .pattern  (cfg.test_pattern),
+      .exposures(cfg.exposures),
+      .busy     (gen_busy),
+      .valid    (gen_valid),
+      .sof      (gen_sof),
+      .eol      (gen_eol),
+      .exposure (gen_exposure),
+      .data     (gen_data)
   );
 
-  assign gen_beat = '{sof: gen_sof, eol: gen_eol, half: 1'b0, data: gen_data};
+  assign gen_beat = '{
+          sof: gen_sof,
+          eol: gen_eol,
+          half: 1'b0,
+          exposure: gen_exposure,
+          data: gen_data
+      };
 
-  // Drop sensor beats from the test start to the first SOF after the test
-  // frame's end in the pipeline. Resuming earlier would leave the sensor SOF
-  // waiting at the head through the drain, which overflows a wide frame.
-  assign resume = testing && test_over && !gen_busy && in_beat.sof;
+  // Drop sensor beats from the test start to the first frame SOF after the
+  // test frame's end in the pipeline. Resuming earlier would leave the sensor
+  // SOF waiting at the head through the drain, which overflows a wide frame.
+  assign resume = testing && test_over && !gen_busy && in_beat.sof && in_beat.exposure == '0;
   assign sensor_valid = in_valid && (!testing || resume);
   assign test_drop = in_valid && testing && !resume;
 
@@ -191,16 +233,18 @@ module klt_ingress
   assign seq.test_running = testing;
   assign seq.test_dropped = dropped;
 
-  // Open the gate at a SOF while running
+  // Open the gate at a frame SOF while running
+  assign in_start = in_beat.sof && in_beat.exposure == '0;
+
   always_comb begin
     push_request = 1'b0;
     if (gen_valid) begin
       push_request = !empty;
     end else if (sensor_valid && !empty) begin
       if (gate_open) begin
-        push_request = !(in_beat.sof && !seq.run);
+        push_request = !(in_start && !seq.run);
       end else begin
-        push_request = in_beat.sof && seq.run && !overflowed;
+        push_request = in_start && seq.run && !overflowed;
       end
     end
   end
@@ -218,7 +262,7 @@ module klt_ingress
     end else if (seq.test_start) begin
       gate_open <= 1'b0;
     end else if (sensor_valid) begin
-      if (gate_open && in_beat.sof && !seq.run) begin
+      if (gate_open && in_start && !seq.run) begin
         gate_open <= 1'b0;
       end else if (push) begin
         gate_open <= 1'b1;
@@ -291,7 +335,8 @@ module klt_ingress
   // Advance the read pipeline unless the output or a waiting SOF holds it.
   // The two stages ahead of the head set the four cycles from push to head
   // that the test-frame and grant timing are built on.
-  assign head_blocked = head_valid && head.sof && !(state == WAIT_SOF && granted);
+  assign head_start = head.sof && head.exposure == '0;
+  assign head_blocked = head_valid && head_start && !(state == WAIT_SOF && granted);
   assign out_free = !out_valid || out.ready;
   assign en = out_free && !head_blocked;
 
@@ -319,25 +364,73 @@ module klt_ingress
     end
   end
 
-  // Check the head beat against the geometry
-  assign pixels_before = head.sof ? '0 : pixels;
-  assign lines_before = head.sof ? '0 : lines;
+  // Select the state of the head beat's exposure. A frame SOF starts from
+  // cleared state, and an index past the last exposure reads as unstarted.
+  assign exposure = head.exposure;
+  assign last = head_start ? config_last : last_q;
+  assign lines_base = head_start ? '0 : lines;
+  assign pixels_before = head_start ? '0 : pixels;
+  assign line_open = pixels_before != '0;
+
+  always_comb begin
+    lines_before  = '0;
+    started_self  = 1'b0;
+    started_prior = 1'b1;
+    for (int index = 0; index < MAX_EXPOSURES; index++) begin
+      if (exposure == EXP_W'(index)) begin
+        lines_before = lines_base[index];
+        started_self = started[index];
+        if (index > 0) started_prior = started[index-1];
+      end
+    end
+  end
+
+  // Check the line against the geometry
   assign pixels_next = pixels_before + (head.half ? WIDTH_W'(1) : WIDTH_W'(2));
   assign line_long = (pixels_before >= geom.width);
   assign line_bad = line_long || head.half || (head.eol && pixels_next != geom.width);
-  assign frame_done = head.eol && (lines_before + 1'b1 == geom.height);
+  assign frame_done = head.eol && exposure == last && (lines_before + 1'b1 == geom.height);
+
+  // Check the exposure order
+  assign index_bad = exposure > last;
+  assign switch_bad = line_open && exposure != line_exposure;
+  assign order_bad = head.sof ? (started_self || !started_prior) :
+      (!started_self || lines_before == geom.height);
+
+  // Check the stagger rules. A pool's room is P + Q less the pool index of
+  // its next word, so it is counted up and down instead of comparing 21-bit
+  // word counts.
+  assign parity = lines_before[0];
+  assign pool = (config_last == EXP_W'(1)) ? POOL_TWO : POOL_THREE;
+  assign room_base = head_start ? {(2 * LONGER) {pool}} : room;
+  assign room_self = exposure[0] ? room_base[1][parity] : room_base[0][parity];
+  assign room_bad = exposure < last && room_self == '0;
+  assign quad_lines = lines_before | HEIGHT_W'(1);
+
+  always_comb begin
+    quad_ready = 1'b1;
+    for (int index = 0; index < LONGER; index++) begin
+      if (EXP_W'(index) < last && lines_base[index] <= quad_lines) quad_ready = 1'b0;
+    end
+  end
+
+  assign quad_bad = exposure == last && last != '0 && !line_open && !quad_ready;
+
+  // Judge the beat
+  assign beat_bad = line_bad ||
+      (!head_start && (index_bad || switch_bad || order_bad || room_bad || quad_bad));
   assign leave = en && head_valid;
 
   always_comb begin
     pass = 1'b0;
     malformed = 1'b0;
-    if (leave && (state == IN_FRAME || (state == WAIT_SOF && head.sof))) begin
-      malformed = line_bad;
-      pass = !line_bad;
+    if (leave && (state == IN_FRAME || (state == WAIT_SOF && head_start))) begin
+      malformed = beat_bad;
+      pass = !beat_bad;
     end
   end
 
-  assign early_sof = head_valid && head.sof && (state == IN_FRAME) && !restart;
+  assign early_sof = head_valid && head_start && (state == IN_FRAME) && !restart;
 
   always_ff @(posedge clk) begin
     if (rst || restart) begin
@@ -347,18 +440,20 @@ module klt_ingress
     end else begin
       if (early_sof) begin
         state <= WAIT_SOF;
-      end else if (state == DROPPING && head_valid && head.sof) begin
+      end else if (state == DROPPING && head_valid && head_start) begin
         state <= WAIT_SOF;
       end else if (malformed) begin
         state <= DROPPING;
       end else if (pass) begin
         state <= frame_done ? WAIT_SOF : IN_FRAME;
+        lines <= lines_base;
         if (head.eol) begin
           pixels <= '0;
-          lines  <= lines_before + 1'b1;
+          for (int index = 0; index < MAX_EXPOSURES; index++) begin
+            if (exposure == EXP_W'(index)) lines[index] <= lines_before + 1'b1;
+          end
         end else begin
           pixels <= pixels_next;
-          lines  <= lines_before;
         end
       end
 
@@ -369,15 +464,53 @@ module klt_ingress
     end
   end
 
+  // Track the exposures of the frame
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      last_q <= '0;
+    end else if (pass && head_start) begin
+      last_q <= config_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pass) begin
+      line_exposure <= exposure;
+      if (head_start) begin
+        started <= MAX_EXPOSURES'(1);
+      end else if (head.sof) begin
+        for (int index = 1; index < MAX_EXPOSURES; index++) begin
+          if (exposure == EXP_W'(index)) started[index] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count the room of each pool. A beat of a longer exposure takes a word,
+  // and a beat of the last exposure in an odd row frees one in every pool.
+  always_ff @(posedge clk) begin
+    if (pass) begin
+      room <= room_base;
+      for (int index = 0; index < LONGER; index++) begin
+        if (exposure == EXP_W'(index) && exposure < last) begin
+          room[index][parity] <= room_self - 1'b1;
+        end else if (exposure == last && last != '0 && parity) begin
+          room[index][0] <= room_base[index][0] + 1'b1;
+          room[index][1] <= room_base[index][1] + 1'b1;
+        end
+      end
+    end
+  end
+
   // Hold the grant for the waiting SOF
-  assign seq.sof_waiting = head_valid && head.sof && (state == WAIT_SOF) && !granted;
+  assign seq.sof_waiting = head_valid && head_start && (state == WAIT_SOF) && !granted;
 
   always_ff @(posedge clk) begin
     if (rst || empty) begin
       granted <= 1'b0;
     end else if (seq.grant && seq.sof_waiting) begin
       granted <= 1'b1;
-    end else if (leave && head.sof) begin
+    end else if (leave && head_start) begin
       granted <= 1'b0;
     end
   end
@@ -392,7 +525,12 @@ module klt_ingress
     end
   end
 
-  assign seq.line_count = lines;
+  always_comb begin
+    seq.line_count = '0;
+    for (int index = 0; index < MAX_EXPOSURES; index++) begin
+      if (last_q == EXP_W'(index)) seq.line_count = lines[index];
+    end
+  end
 
   // Drive the output register
   always_ff @(posedge clk) begin
@@ -405,9 +543,10 @@ module klt_ingress
 
   always_ff @(posedge clk) begin
     if (en) begin
-      out.sof  <= head.sof;
-      out.eol  <= head.eol;
-      out.data <= head.data;
+      out.sof      <= head.sof;
+      out.eol      <= head.eol;
+      out.exposure <= head.exposure;
+      out.data     <= head.data;
     end
   end
 
@@ -423,7 +562,7 @@ module klt_ingress
       fault.fault <= '0;
       fault.corrected <= '0;
     end else begin
-      seq.frame_start <= pass && head.sof;
+      seq.frame_start <= pass && head_start;
       seq.frame_end <= pass && frame_done;
       seq.frame_abort <= malformed || early_sof;
       fault.fault <= '0;

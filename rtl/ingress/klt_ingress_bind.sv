@@ -9,6 +9,7 @@ bind klt_ingress klt_ingress_chk u_ingress_chk (
     .out_ready    (out.ready),
     .out_sof      (out.sof),
     .out_eol      (out.eol),
+    .out_exposure (out.exposure),
     .out_data     (out.data),
     .idle         (frame.idle),
     .sof_waiting  (seq.sof_waiting),
@@ -19,11 +20,13 @@ bind klt_ingress klt_ingress_chk u_ingress_chk (
     .stored       (stored),
     .width        (geom.width),
     .height       (geom.height),
+    .exposures    (cfg.exposures),
     .drop         (seq.drop),
     .head_valid   (head_valid),
     .head_sof     (head.sof),
     .head_eol     (head.eol),
     .head_half    (head.half),
+    .head_exposure(head.exposure),
     .head_enable  (en),
     .frame_end    (seq.frame_end),
     .frame_abort  (seq.frame_abort),
@@ -36,5 +39,6 @@ bind klt_ingress klt_ingress_chk u_ingress_chk (
     .gen_valid    (gen_valid),
     .gen_sof      (gen_beat.sof),
     .gen_eol      (gen_beat.eol),
+    .gen_exposure (gen_beat.exposure),
     .push_sof     (push_beat.sof)
 );

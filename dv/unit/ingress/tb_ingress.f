@@ -1,6 +1,7 @@
 rtl/common/klt_pkg.sv
 rtl/common/klt_secded_pkg.sv
 rtl/common/klt_pix_if.sv
+rtl/common/klt_exp_if.sv
 rtl/common/klt_fault_if.sv
 rtl/common/klt_frame_if.sv
 rtl/common/klt_seq_if.sv

@@ -3,7 +3,7 @@
 module tb_ingress;
   import klt_pkg::*;
 
-  localparam int unsigned WATCHDOG = 1000000;
+  localparam int unsigned WATCHDOG = 4000000;
   localparam int unsigned GAP = 16;
 
   typedef enum int {
@@ -24,10 +24,24 @@ module tb_ingress;
     M_DROP
   } model_state_e;
 
+  typedef enum int {
+    HDR_GOOD,
+    HDR_INDEX,
+    HDR_SWITCH,
+    HDR_EARLY_SOF,
+    HDR_SOF_ORDER,
+    HDR_SECOND_SOF,
+    HDR_NO_SOF,
+    HDR_AFTER_END,
+    HDR_QUAD_SWAP,
+    HDR_SHORT_THEN_SOF
+  } hdr_kind_e;
+
   typedef struct packed {
     logic sof;
     logic eol;
     logic ends;
+    logic [EXP_W-1:0] exposure;
     logic [1:0][RAW_W-1:0] data;
   } expect_t;
 
@@ -36,6 +50,7 @@ module tb_ingress;
     logic sof;
     logic eol;
     logic half;
+    logic [EXP_W-1:0] exposure;
     logic [1:0][RAW_W-1:0] data;
   } sent_t;
 
@@ -49,10 +64,11 @@ module tb_ingress;
   logic [3:0] s_axis_tkeep;
   logic [0:0] s_axis_tuser;
   logic s_axis_tlast;
+  logic [1:0] s_axis_tdest;
 
   klt_seq_if seq ();
   klt_frame_if frame ();
-  klt_pix_if #(.LANE_W(RAW_W)) out ();
+  klt_exp_if out ();
   klt_fault_if fault ();
   inj_req_t inj;
   logic inj_done;
@@ -68,6 +84,7 @@ module tb_ingress;
       .s_axis_tkeep (s_axis_tkeep),
       .s_axis_tuser (s_axis_tuser),
       .s_axis_tlast (s_axis_tlast),
+      .s_axis_tdest (s_axis_tdest),
       .seq          (seq),
       .frame        (frame),
       .out          (out),
@@ -88,7 +105,14 @@ module tb_ingress;
   logic model_gate;
   logic model_overflowed;
   int model_pixels;
-  int model_lines;
+  int model_last;
+  int model_exposure;
+  bit model_started[MAX_EXPOSURES];
+  int model_lines[MAX_EXPOSURES];
+  int model_words[MAX_EXPOSURES-1][2];
+  int model_freed;
+  int model_limit_hits;
+  int exposures;
   int want_malformed;
   int want_end;
   int want_start;
@@ -155,42 +179,93 @@ module tb_ingress;
     model_gate = 1'b0;
     model_overflowed = 1'b0;
     model_pixels = 0;
-    model_lines = 0;
+    model_last = 0;
+    foreach (model_lines[index]) model_lines[index] = 0;
+  endfunction
+
+  // Pool size of the stagger store
+  function automatic int pool_words(int last);
+    return (last == 1) ? 32768 : 16384;
   endfunction
 
   // Apply the checker rules to one buffered beat
-  function automatic void model_check(logic sof, logic eol, logic half,
+  function automatic void model_check(logic sof, logic eol, logic half, int exposure,
                                       logic [1:0][RAW_W-1:0] data);
     int pixels_before;
     int lines_before;
     int pixels_next;
+    bit start;
     bit bad;
     expect_t beat;
-    if (model_state == M_FRAME && sof) begin
+    start = sof && exposure == 0;
+    if (model_state == M_FRAME && start) begin
       want_malformed++;
       model_state = M_WAIT;
     end
-    if (model_state == M_DROP && sof) model_state = M_WAIT;
-    if (model_state == M_DROP || (model_state == M_WAIT && !sof)) return;
-    pixels_before = sof ? 0 : model_pixels;
-    lines_before = sof ? 0 : model_lines;
+    if (model_state == M_DROP && start) model_state = M_WAIT;
+    if (model_state == M_DROP || (model_state == M_WAIT && !start)) return;
+
+    // Begin a frame with the committed exposure count
+    if (start) begin
+      model_last   = (exposures == 0) ? 0 : exposures - 1;
+      model_pixels = 0;
+      foreach (model_started[index]) model_started[index] = (index == 0);
+      foreach (model_lines[index]) model_lines[index] = 0;
+      foreach (model_words[index, parity]) model_words[index][parity] = 0;
+      model_freed = 0;
+    end
+
+    // Line rules, on the one pixel count that every exposure shares
+    pixels_before = model_pixels;
     pixels_next = pixels_before + (half ? 1 : 2);
     bad = (pixels_before >= width) || half || (eol && pixels_next != width);
+    lines_before = (exposure < MAX_EXPOSURES) ? model_lines[exposure] : 0;
+
+    // Exposure rules of the interface specification
+    if (!start) begin
+      if (exposure > model_last) bad = 1'b1;
+      else if (pixels_before != 0 && exposure != model_exposure) bad = 1'b1;
+      else if (sof && (model_started[exposure] || !model_started[exposure-1])) bad = 1'b1;
+      else if (!sof && (!model_started[exposure] || lines_before == height)) bad = 1'b1;
+      else if (exposure < model_last) begin
+        if (model_words[exposure][lines_before%2] >= pool_words(model_last) + model_freed) begin
+          bad = 1'b1;
+        end
+      end else if (model_last > 0 && pixels_before == 0) begin
+        for (int index = 0; index < model_last; index++) begin
+          if (model_lines[index] < 2 * (lines_before / 2) + 2) bad = 1'b1;
+        end
+      end
+    end
     if (bad) begin
       want_malformed++;
       model_state = M_DROP;
       return;
     end
-    beat.sof  = sof;
-    beat.eol  = eol;
-    beat.ends = eol && (lines_before + 1 == height);
+
+    // Count the pool words and the odd-row words of the last exposure
+    if (exposure < model_last) begin
+      if (model_words[exposure][lines_before%2] == pool_words(model_last) + model_freed - 1) begin
+        model_limit_hits++;
+      end
+      model_words[exposure][lines_before%2]++;
+    end else if (model_last > 0 && lines_before % 2 == 1) begin
+      model_freed++;
+    end
+    if (sof) model_started[exposure] = 1'b1;
+    model_exposure = exposure;
+
+    beat.sof = sof;
+    beat.eol = eol;
+    beat.ends = eol && exposure == model_last && (lines_before + 1 == height);
+    beat.exposure = EXP_W'(exposure);
     beat.data = data;
     expected.push_back(beat);
-    if (sof) want_start++;
+    if (start) want_start++;
     if (eol) begin
       model_pixels = 0;
-      model_lines  = lines_before + 1;
-      if (model_lines == height) begin
+      model_lines[exposure] = lines_before + 1;
+      if (beat.ends) begin
         want_end++;
         model_state = M_WAIT;
       end else begin
@@ -198,63 +273,78 @@ module tb_ingress;
       end
     end else begin
       model_pixels = pixels_next;
-      model_lines  = lines_before;
       model_state  = M_FRAME;
     end
   endfunction
 
-  function automatic void model_input(logic sof, logic eol, logic half,
+  function automatic void model_input(logic sof, logic eol, logic half, int exposure,
                                       logic [1:0][RAW_W-1:0] data);
+    bit start;
+    start = sof && exposure == 0;
     if (!model_gate) begin
-      if (sof && seq.run && !model_overflowed) begin
+      if (start && seq.run && !model_overflowed) begin
         model_gate = 1'b1;
-        model_check(sof, eol, half, data);
+        model_check(sof, eol, half, exposure, data);
       end
-    end else if (sof && !seq.run) begin
+    end else if (start && !seq.run) begin
       model_gate = 1'b0;
     end else begin
-      model_check(sof, eol, half, data);
+      model_check(sof, eol, half, exposure, data);
     end
   endfunction
 
   // Test frame pixels straight from the formulas
-  function automatic void model_test_frame();
+  logic [RAW_W-1:0] lfsr_table[];
+
+  function automatic logic [RAW_W-1:0] test_pixel(int x, int y);
     string phases[4] = '{"RGGB", "GRBG", "GBRG", "BGGR"};
-    string bars[8] = '{"RGB", "RG", "GB", "G", "RB", "R", "B", ""};
+    string bars  [8] = '{"RGB", "RG", "GB", "G", "RB", "R", "B", ""};
+    case (cfg.test_pattern)
+      TEST_BARS: begin
+        string bar;
+        byte   site;
+        bar  = bars[x/(width/8)];
+        site = phases[geom.bayer][2*(y%2)+x%2];
+        for (int index = 0; index < bar.len(); index++) begin
+          if (bar[index] == site) return 12'hFFF;
+        end
+        return 12'h000;
+      end
+      TEST_RAMP: return RAW_W'((67 * x + 131 * y) % 4096);
+      TEST_LFSR: return lfsr_table[y*width+x];
+      default:   return (((x >> 3) ^ (y >> 3)) & 1) ? 12'hFFF : 12'h000;
+    endcase
+  endfunction
+
+  // Send line t - 2e of each exposure e in slot t, each exposure shifted right by e
+  function automatic void model_test_frame();
+    int count;
     logic [15:0] lfsr;
     logic [1:0][RAW_W-1:0] data;
+    count = (exposures == 0) ? 1 : exposures;
     lfsr = 16'hACE1;
-    for (int y = 0; y < height; y++) begin
-      for (int pair = 0; pair < beats; pair++) begin
-        for (int lane = 0; lane < 2; lane++) begin
-          int x;
-          x = 2 * pair + lane;
-          case (cfg.test_pattern)
-            TEST_BARS: begin
-              string bar;
-              byte   site;
-              bar = bars[x/(width/8)];
-              site = phases[geom.bayer][2*(y%2)+x%2];
-              data[lane] = '0;
-              for (int index = 0; index < bar.len(); index++) begin
-                if (bar[index] == site) data[lane] = 12'hFFF;
-              end
-            end
-            TEST_RAMP: data[lane] = RAW_W'((67 * x + 131 * y) % 4096);
-            TEST_LFSR: begin
-              data[lane] = lfsr[RAW_W-1:0];
-              lfsr = (lfsr >> 1) ^ (lfsr[0] ? 16'hB400 : 16'h0000);
-            end
-            default:   data[lane] = (((x >> 3) ^ (y >> 3)) & 1) ? 12'hFFF : 12'h000;
-          endcase
+    lfsr_table = new[width * height];
+    foreach (lfsr_table[index]) begin
+      lfsr_table[index] = lfsr[RAW_W-1:0];
+      lfsr = (lfsr >> 1) ^ (lfsr[0] ? 16'hB400 : 16'h0000);
+    end
+    for (int slot = 0; slot < height + 2 * (count - 1); slot++) begin
+      for (int exposure = 0; exposure < count; exposure++) begin
+        int y;
+        y = slot - 2 * exposure;
+        if (y < 0 || y >= height) continue;
+        for (int pair = 0; pair < beats; pair++) begin
+          for (int lane = 0; lane < 2; lane++) begin
+            data[lane] = test_pixel((2 * pair + lane - exposure + width) % width, y);
+          end
+          model_check(y == 0 && pair == 0, pair == beats - 1, 1'b0, exposure, data);
         end
-        model_check(y == 0 && pair == 0, pair == beats - 1, 1'b0, data);
       end
     end
   endfunction
 
   // Drive one beat, with a random gap before it
-  task automatic send_beat(logic sof, logic eol, logic half, bit model = 1'b1);
+  task automatic send_beat(logic sof, logic eol, logic half, bit model = 1'b1, int exposure = 0);
     logic [1:0][RAW_W-1:0] data;
     logic [3:0] junk;
     bit start_test;
@@ -270,7 +360,9 @@ module tb_ingress;
     s_axis_tkeep  = half ? 4'b0011 : ((junk == 4'd0) ? 4'b0111 : 4'b1111);
     s_axis_tuser  = sof;
     s_axis_tlast  = eol;
-    sent.push_back('{model: model, sof: sof, eol: eol, half: half, data: data});
+    s_axis_tdest  = 2'(exposure);
+    sent.push_back('{model: model, sof: sof, eol: eol, half: half, exposure: EXP_W'(exposure),
+                   data: data});
     start_test = sof && start_test_with_sof;
     if (start_test) begin
       seq.test_start = 1'b1;
@@ -281,6 +373,7 @@ module tb_ingress;
     s_axis_tvalid = 1'b0;
     s_axis_tuser  = 1'b0;
     s_axis_tlast  = 1'b0;
+    s_axis_tdest  = '0;
     if (start_test) seq.test_start = 1'b0;
   endtask
 
@@ -304,6 +397,83 @@ module tb_ingress;
         send_beat(line == 0 && beat == 0 && kind != NO_SOF && kind != TAIL, last, half);
       end
     end
+  endtask
+
+  // Commit an exposure count between frames
+  task automatic set_exposures(int count);
+    exposures = count;
+    cfg.exposures = 2'(count);
+  endtask
+
+  // Send one line of one exposure, optionally one pixel short or with one
+  // beat carrying another index
+  task automatic send_line(int exposure, bit sof, bit short_line = 1'b0, int odd_beat = -1,
+                           int odd_exposure = 0);
+    for (int beat = 0; beat < beats; beat++) begin
+      send_beat(sof && beat == 0, beat == beats - 1, short_line && beat == beats - 1, 1'b1,
+                (beat == odd_beat) ? odd_exposure : exposure);
+    end
+  endtask
+
+  // Send a staggered frame. Each longer exposure sends its line delay slots
+  // ahead of the same line of the last exposure, longer lines first in a slot.
+  task automatic send_hdr_frame(int count, int delay, hdr_kind_e kind = HDR_GOOD, int bad_line = 3);
+    int last;
+    last = count - 1;
+    for (int slot = 0; slot < height + delay; slot++) begin
+      if (kind == HDR_EARLY_SOF && slot == bad_line) return;
+      if (kind == HDR_INDEX && slot == bad_line) send_line(count, 1'b0);
+      if (kind == HDR_AFTER_END && slot == height) send_line(0, 1'b0);
+      for (int order = 0; order < count; order++) begin
+        int exposure;
+        int line;
+        bit sof;
+        exposure = order;
+        if (kind == HDR_QUAD_SWAP && slot == bad_line) exposure = last - order;
+        line = slot - ((exposure == last) ? delay : 0);
+        if (line < 0 || line >= height) continue;
+        sof = (line == 0);
+        if (kind == HDR_NO_SOF && exposure == last) sof = 1'b0;
+        if (kind == HDR_SECOND_SOF && exposure == last && line == bad_line) sof = 1'b1;
+        send_line(exposure, sof, kind == HDR_SHORT_THEN_SOF && exposure == 0 && line == bad_line,
+                  (kind == HDR_SWITCH && exposure == 0 && line == bad_line) ? 5 : -1, 1);
+        if (kind == HDR_SOF_ORDER && slot == 0 && exposure == 0) send_line(last, 1'b1);
+      end
+    end
+  endtask
+
+  // Check that a case gave the malformed frames that the specification names
+  task automatic check_hdr_case(string name, int malformed_before, int malformed);
+    drain();
+    if (want_malformed - malformed_before != malformed) begin
+      $error("%s: the model found %0d malformed frames, expected %0d", name,
+             want_malformed - malformed_before, malformed);
+      errors++;
+    end
+    check_counts(name);
+  endtask
+
+  // Send a frame with one malformation, then a good frame
+  task automatic send_hdr_case(string name, int count, int delay, hdr_kind_e kind, int bad_line);
+    int malformed_before;
+    malformed_before = want_malformed;
+    send_hdr_frame(count, delay, kind, bad_line);
+    send_hdr_frame(count, (count == 1) ? 0 : 2);
+    check_hdr_case(name, malformed_before, 1);
+  endtask
+
+  // Send a frame with a given offset and check its verdict and the store limit
+  task automatic send_hdr_offset(int count, int delay, int malformed);
+    string name;
+    int malformed_before;
+    int hits_before;
+    name = $sformatf("E = %0d at %0d lines ahead, %0dx%0d", count, delay, width, height);
+    $display("%s", name);
+    malformed_before = want_malformed;
+    hits_before = model_limit_hits;
+    send_hdr_frame(count, delay);
+    check_hdr_case(name, malformed_before, malformed);
+    $display("%s: store limit reached %0d times", name, model_limit_hits - hits_before);
   endtask
 
   // Wait until every expected beat has left and the unit is quiet
@@ -444,9 +614,12 @@ module tb_ingress;
           end else begin
             expect_t want;
             want = expected.pop_front();
-            if (want.data != out.data || want.sof != out.sof || want.eol != out.eol) begin
-              $error("pair %0d: got %h sof %b eol %b, expected %h sof %b eol %b", seen_pairs,
-                     out.data, out.sof, out.eol, want.data, want.sof, want.eol);
+            if (want.data != out.data || want.sof != out.sof || want.eol != out.eol ||
+                want.exposure != out.exposure) begin
+              $error(
+                  "pair %0d: got %h sof %b eol %b exposure %0d, expected %h sof %b eol %b exposure %0d",
+                  seen_pairs, out.data, out.sof, out.eol, out.exposure, want.data, want.sof,
+                  want.eol, want.exposure);
               errors++;
             end
           end
@@ -495,7 +668,8 @@ module tb_ingress;
       model_test_frame();
     end
 
-    resume = staged_valid && window && test_over && test_written && staged.sof;
+    resume = staged_valid && window && test_over && test_written && staged.sof &&
+        staged.exposure == 0;
     if (staged_valid && window && !resume && want_dropped < 64'hFFFF_FFFF) want_dropped++;
     if (seq.restart || frame.flush) begin
       model_reset();
@@ -520,7 +694,7 @@ module tb_ingress;
         test_over = 1'b1;
       end
       if (staged_valid && !window && staged.model) begin
-        model_input(staged.sof, staged.eol, staged.half, staged.data);
+        model_input(staged.sof, staged.eol, staged.half, staged.exposure, staged.data);
       end
     end
 
@@ -551,7 +725,7 @@ module tb_ingress;
       end
       last_push_cycle = cycles;
       test_pushes++;
-      if (test_pushes == height * beats) test_written = 1'b1;
+      if (test_pushes == ((exposures == 0) ? 1 : exposures) * height * beats) test_written = 1'b1;
     end
 
     staged_valid = 1'b0;
@@ -586,6 +760,8 @@ module tb_ingress;
     model_reset();
     set_geometry(64, 16, BAYER_RGGB);
     cfg = '0;
+    exposures = 0;
+    model_limit_hits = 0;
     inj = '0;
     seq.test_start = 1'b0;
     window = 1'b0;
@@ -615,6 +791,7 @@ module tb_ingress;
     s_axis_tkeep = '0;
     s_axis_tuser = '0;
     s_axis_tlast = 1'b0;
+    s_axis_tdest = '0;
 
     // Reset with the sensor streaming, and a beat in the first cycle after
     rst = 1'b1;
@@ -810,19 +987,19 @@ module tb_ingress;
 
     // Flip stored bits while the frame waits for its grant. After the flush
     // the frame fills the head queue and then RAM words from 0, each word
-    // holding two pairs (bits 0 to 34 and 35 to 69, over macro columns of 32
+    // holding two pairs (bits 0 to 36 and 37 to 73, over macro columns of 32
     // bits). Word 5 and 7 get a single flip in a data bit of the first and
-    // the second pair, word 6 and 8 a double flip in check bits, the one in
-    // word 8 across two macros.
+    // the second pair, word 6 a double flip in check bits of the second pair
+    // and word 8 one in check bits of the first pair, across two macros.
     grant_enable   = 1'b0;
     send_frame(GOOD);
     repeat (10) @(posedge clk);
     u_dut.u_buffer.g_pair.u_pair.u_ram.g_macros.g_row[0].g_column[0].u_macro.mem[5][3] ^= 1'b1;
-    u_dut.u_buffer.g_pair.u_pair.u_ram.g_macros.g_row[0].g_column[0].u_macro.mem[6][28] ^= 1'b1;
-    u_dut.u_buffer.g_pair.u_pair.u_ram.g_macros.g_row[0].g_column[0].u_macro.mem[6][29] ^= 1'b1;
+    u_dut.u_buffer.g_pair.u_pair.u_ram.g_macros.g_row[0].g_column[2].u_macro.mem[6][2] ^= 1'b1;
+    u_dut.u_buffer.g_pair.u_pair.u_ram.g_macros.g_row[0].g_column[2].u_macro.mem[6][3] ^= 1'b1;
     u_dut.u_buffer.g_pair.u_pair.u_ram.g_macros.g_row[0].g_column[1].u_macro.mem[7][6] ^= 1'b1;
-    u_dut.u_buffer.g_pair.u_pair.u_ram.g_macros.g_row[0].g_column[1].u_macro.mem[8][31] ^= 1'b1;
-    u_dut.u_buffer.g_pair.u_pair.u_ram.g_macros.g_row[0].g_column[2].u_macro.mem[8][0] ^= 1'b1;
+    u_dut.u_buffer.g_pair.u_pair.u_ram.g_macros.g_row[0].g_column[0].u_macro.mem[8][31] ^= 1'b1;
+    u_dut.u_buffer.g_pair.u_pair.u_ram.g_macros.g_row[0].g_column[1].u_macro.mem[8][0] ^= 1'b1;
     grant_enable = 1'b1;
     drain();
     if (seen_corrected != 2 || seen_ecc != 2) begin
@@ -1119,6 +1296,168 @@ module tb_ingress;
       drain();
       check_counts("double flip");
     end
+
+    // Staggered frames at small, middle and limit offsets
+    $display("staggered frames");
+    set_geometry(64, 16, BAYER_RGGB);
+    ready_percent = 70;
+    gap_percent   = 10;
+    for (int count = 2; count <= 3; count++) begin
+      set_exposures(count);
+      send_hdr_offset(count, 1, 0);
+      send_hdr_offset(count, 2, 0);
+      send_hdr_offset(count, 20, 0);
+    end
+    ready_percent = 100;
+    gap_percent   = 0;
+    set_geometry(64, 1100, BAYER_RGGB);
+    set_exposures(2);
+    send_hdr_offset(2, 1023, 0);
+    set_exposures(3);
+    send_hdr_offset(3, 511, 0);
+    begin
+      int hits_before;
+      hits_before = model_limit_hits;
+      send_hdr_offset(3, 1022, 0);
+      if (model_limit_hits == hits_before) begin
+        $error("E = 3: the store limit was not reached");
+        errors++;
+      end
+    end
+    send_hdr_offset(3, 1023, 1);
+    send_hdr_offset(3, 1, 0);
+    set_geometry(64, 2100, BAYER_RGGB);
+    set_exposures(2);
+    begin
+      int hits_before;
+      hits_before = model_limit_hits;
+      send_hdr_offset(2, 2046, 0);
+      if (model_limit_hits == hits_before) begin
+        $error("E = 2: the store limit was not reached");
+        errors++;
+      end
+    end
+    send_hdr_offset(2, 2047, 1);
+    send_hdr_offset(2, 1, 0);
+
+    // Every malformation of the exposure table, each followed by a good frame
+    $display("staggered malformations");
+    set_geometry(64, 16, BAYER_GBRG);
+    ready_percent = 70;
+    gap_percent   = 10;
+    set_exposures(2);
+    send_hdr_case("E = 2, index of 2", 2, 2, HDR_INDEX, 5);
+    send_hdr_case("E = 2, index change inside a line", 2, 2, HDR_SWITCH, 4);
+    send_hdr_case("E = 2, exposure 0 SOF before the last line", 2, 2, HDR_EARLY_SOF, 9);
+    send_hdr_case("E = 2, second SOF of exposure 1", 2, 2, HDR_SECOND_SOF, 3);
+    send_hdr_case("E = 2, exposure 1 without SOF", 2, 2, HDR_NO_SOF, 0);
+    send_hdr_case("E = 2, exposure 0 past its last line", 2, 2, HDR_AFTER_END, 0);
+    send_hdr_case("E = 2, offset 0", 2, 0, HDR_GOOD, 0);
+    send_hdr_case("E = 2, last line before its quad", 2, 1, HDR_QUAD_SWAP, 7);
+    send_hdr_case("E = 2, short line then exposure 1 SOF", 2, 2, HDR_SHORT_THEN_SOF, 2);
+    set_exposures(3);
+    send_hdr_case("E = 3, index of 3", 3, 2, HDR_INDEX, 6);
+    send_hdr_case("E = 3, index change inside a line", 3, 2, HDR_SWITCH, 0);
+    send_hdr_case("E = 3, exposure 2 SOF before exposure 1", 3, 2, HDR_SOF_ORDER, 0);
+    send_hdr_case("E = 3, exposure 0 SOF before the last line", 3, 2, HDR_EARLY_SOF, 17);
+    send_hdr_case("E = 3, exposure 2 without SOF", 3, 3, HDR_NO_SOF, 0);
+    send_hdr_case("E = 3, offset 0", 3, 0, HDR_GOOD, 0);
+    send_hdr_case("E = 3, last line before its quad", 3, 1, HDR_QUAD_SWAP, 3);
+    set_exposures(1);
+    send_hdr_case("E = 1, index of 1", 1, 0, HDR_INDEX, 4);
+    set_exposures(0);
+    send_hdr_case("E = 0 counts as 1, index of 1", 1, 0, HDR_INDEX, 9);
+
+    // A short line in exposure 0 followed at once by exposure 1's SOF, at full rate
+    $display("short line then exposure 1 SOF at full rate");
+    ready_percent = 100;
+    gap_percent   = 0;
+    set_exposures(2);
+    send_hdr_case("full rate, short line then exposure 1 SOF", 2, 3, HDR_SHORT_THEN_SOF, 3);
+
+    // Random staggered frames under backpressure
+    $display("random staggered frames");
+    ready_percent = 50;
+    gap_percent   = 40;
+    for (int index = 0; index < 16; index++) begin
+      int count;
+      count = $urandom_range(1, 3);
+      set_exposures(count);
+      send_hdr_frame(count, $urandom_range(0, 4), hdr_kind_e'($urandom_range(9)), $urandom_range(
+                     0, height + 1));
+      send_hdr_frame(count, 2);
+      drain();
+    end
+    check_counts("random staggered frames");
+
+    // Staggered test frames, every pattern at the smallest width and LFSR at the largest
+    $display("staggered test frames");
+    ready_percent = 100;
+    gap_percent   = 10;
+    check_timing  = 1'b1;
+    for (int count = 2; count <= 3; count++) begin
+      set_exposures(count);
+      for (int pattern = 0; pattern < 5; pattern++) begin
+        string name;
+        if (pattern < 4) begin
+          set_geometry(64, 16, BAYER_GRBG);
+          cfg.test_pattern = test_pattern_e'(pattern);
+        end else begin
+          set_geometry(3840, 18, BAYER_BGGR);
+          cfg.test_pattern = TEST_LFSR;
+        end
+        name = $sformatf("test frame E = %0d, %0dx%0d, pattern %0d", count, width, height,
+                         cfg.test_pattern);
+        $display("%s", name);
+        pulse_test_start();
+        drain();
+        if (!test_written || !seq.test_running) begin
+          $error("%s: written %b, test_running %b", name, test_written, seq.test_running);
+          errors++;
+        end
+        check_counts(name);
+      end
+    end
+    check_timing = 1'b0;
+
+    // The buffer-full pause holds a staggered test frame behind a late grant
+    $display("staggered test frame behind a late grant");
+    set_geometry(3840, 16, BAYER_RGGB);
+    set_exposures(3);
+    cfg.test_pattern = TEST_RAMP;
+    grant_enable = 1'b0;
+    held_peak = 0;
+    begin
+      int overflows_before;
+      overflows_before = seen_overflow;
+      pulse_test_start();
+      repeat (3000) @(posedge clk);
+      grant_enable = 1'b1;
+      drain();
+      $display("late grant, E = 3: peak of %0d pairs held", held_peak);
+      if (held_peak > EB_DEPTH || held_peak < EB_DEPTH - 1 || seen_overflow != overflows_before) begin
+        $error("late grant, E = 3: peak of %0d pairs held, %0d overflows", held_peak,
+               seen_overflow - overflows_before);
+        errors++;
+      end
+    end
+    check_counts("staggered test frame behind a late grant");
+
+    // Sensor frames resume only at an exposure 0 SOF
+    $display("return to staggered sensor frames");
+    set_geometry(64, 16, BAYER_GRBG);
+    set_exposures(2);
+    ready_percent = 70;
+    send_line(1, 1'b1);
+    send_hdr_frame(2, 2);
+    send_hdr_frame(2, 2);
+    drain();
+    if (seq.test_running) begin
+      $error("test_running still high after staggered sensor frames");
+      errors++;
+    end
+    check_counts("return to staggered sensor frames");
+    set_exposures(0);
 
     // Saturate TEST_DROPPED
     $display("TEST_DROPPED saturation");
