@@ -17,10 +17,14 @@ the unit is idle.
 ==============  ==================================================================
 module          ports beyond clk, rst, geom and cfg
 ==============  ==================================================================
-klt_ingress     flat s_axis_* ports, ``seq`` (klt_seq_if.ingress),
-                ``frame`` (klt_frame_if.unit), ``out`` (klt_pix_if.src, 12-bit
-                lanes), ``fault`` (klt_fault_if.src)
-klt_frontend    ``frame``, ``in`` (12-bit lanes), ``out`` (20-bit lanes),
+klt_ingress     flat s_axis_* ports (``s_axis_tdest`` included), ``seq``
+                (klt_seq_if.ingress), ``frame`` (klt_frame_if.unit), ``out``
+                (klt_exp_if.src, 12-bit lanes and exposure index), ``fault``
+                (klt_fault_if.src)
+klt_hdr         ``frame``, ``in`` (klt_exp_if.snk, 12-bit lanes and exposure
+                index), ``out`` (20-bit lanes), ``lines`` (klt_lines_if.src),
+                ``fault``
+klt_frontend    ``frame``, ``in`` (20-bit lanes), ``out`` (20-bit lanes),
                 ``fault``
 klt_shading     ``frame``, ``tbl`` (klt_tbl_if.slave, 8 lanes, 9-bit address,
                 30-bit words), ``in`` (20-bit), ``out`` (14-bit), ``fault``
@@ -40,15 +44,16 @@ klt_regs        flat APB ports, ``cfg_out`` (cfg_t), ``shd_tbl`` and
                 ``gam_tbl`` (klt_tbl_if.master), ``ctl`` (klt_ctl_if.regs),
                 ``fault``, ``inj`` (``inj_req_t`` out), ``inj_done`` (in)
 klt_safety      ``seq`` (klt_seq_if.ctrl), ``desc`` (klt_desc_if.ctrl),
-                ``ctl`` (klt_ctl_if.safety), ``flush``, ``unit_idle``
+                ``ctl`` (klt_ctl_if.safety), ``lines`` (klt_lines_if.mon),
+                ``flush``, ``unit_idle``
                 ([PIPE_UNITS-1:0]), ``unit_fault``
                 ([FAULT_UNITS-1:0][FAULT_W-1:0]), ``unit_corrected``
                 ([FAULT_UNITS-1:0][CORR_W-1:0]), ``frame_done`` (out),
                 ``fault_p``, ``fault_n``, ``irq``
 ==============  ==================================================================
 
-Every unit that holds a protected RAM (ingress, frontend, shading, green,
-cdiff, colour, statistics and DMA) also has ``inj`` (``inj_req_t`` in) and
+Every unit that holds a protected RAM (ingress, merge unit, frontend,
+shading, green, cdiff, colour, statistics and DMA) also has ``inj`` (``inj_req_t`` in) and
 ``inj_done`` (out), see `Fault injection`_.
 
 ``flush`` of ``klt_safety`` goes to the pixel units behind the ingress and to
@@ -89,6 +94,11 @@ except for configuration: every valid bit, counter and line-buffer flag is
 cleared and the unit's ``in.ready`` may be high in the next cycle. ``idle``
 is high while the unit holds no pair of a frame and will emit none, that is
 after it has emitted the last pair of the frame or after a flush.
+The merge unit's ``idle`` is high whenever no accepted beat is in its skid
+buffer or pipeline, so it can be high between lines of a frame while the
+stagger store holds lines of the longer exposures. The input checker keeps
+its own ``idle`` low until the frame's last exposure has ended, so the grant
+still waits for the whole frame.
 
 Faults
 ------
@@ -210,12 +220,13 @@ with ``rd_error`` set when the word had a double-bit error and
 ``rd_corrected`` (0 to 2) giving the single-bit errors corrected in it. It then pulses
 ``release_bank``, which ends ``bank_valid``. The DMA releases the bank
 without reading it when the frame's ``DMA_CTRL.STATS`` is clear or the frame
-was aborted after its pixels had passed. The unit clears a bank during or
-alongside its readout, so a released bank is ready for reuse at once. The statistics unit holds its
+was aborted after its pixels had passed. Every frame rewrites all zone
+records and histogram words of its bank, so a released bank is ready for
+reuse at once. The statistics unit holds its
 ``frame.idle`` low while the bank that the next frame will fill has not been
 released, so the grant waits for the readout. A flush discards every bank
 whose frame has not been ended by ``frame_done``, complete or not, and never
-touches a bank that has been handed over. Reset clears both banks.
+touches a bank that has been handed over. Reset discards both banks.
 
 A record word is a 128-bit value with R in [31:0], G in [63:32], B in
 [95:64] and the clipped count in [127:96]. The DMA adds ``rd_corrected`` to
@@ -235,8 +246,9 @@ bits. Arrays of 4,096 bits or less are flops.
 ========= ======================================== ====== ===== ===== ================= ============ ======== ======
 Unit      Instance                                 Arrays Depth Width Maps to           Tiling       Macros   Fill
 ========= ======================================== ====== ===== ===== ================= ============ ======== ======
-ingress   ``u_buffer`` (1,024 x 35, paired)        1      512   70    fakeram7_256x32   2 x 3        6        72.9%
+ingress   ``u_buffer`` (1,024 x 37, paired)        1      512   74    fakeram7_256x32   2 x 3        6        77.1%
 frontend  ``u_linebuf.g_slot[0..4].u_ram``         5      1920  48    fakeram7_128x64   15 x 1       75       75.0%
+hdr       ``u_store.g_bank[0..3].u_ram``           4      16384 32    fakeram7_2048x39  8 x 1        32       82.1%
 green     ``u_linebuf.g_slot[0..6].u_ram``         7      1920  36    fakeram7_2048x39  1 x 1        7        86.5%
 cdiff     ``u_linebuf1.g_slot[0..6].u_ram``        7      1920  64    fakeram7_128x64   15 x 1       105      100.0%
 cdiff     ``u_linebuf2.g_slot[0..2].u_ram``        3      1920  96    fakeram7_2048x39  1 x 3        9        76.9%
@@ -244,9 +256,10 @@ color     ``u_row`` (chroma row)                   1      1920  30    fakeram7_2
 color     ``u_gamma.g_copy[0..5].u_even, u_odd``   12     512   32    fakeram7_256x32   2 x 1        24       100.0%
 shading   ``u_grid.g_lane[0..7].u_ram``            8      273   38    fakeram7_64x21    5 x 2        80       77.2%
 stats     ``u_zone.g_bank[0..1].u_ram``            2      192   144   fakeram7_256x32   1 x 5        10       67.5%
+stats     ``u_hist.u_ram`` (histogram RAM)         1      64    144   fakeram7_64x21    1 x 7        7        98.0%
 dma       ``u_y, u_uv .g_half[0..1].u_data``       4      128   144   fakeram7_128x64   1 x 3        12       75.0%
           (256 x 72 each, paired)
-regs      working and backup sets                  2      124   39    fakeram7_128x64   1 x 1        2        59.0%
+regs      working and backup sets                  2      138   39    fakeram7_64x21    3 x 2        12       66.7%
 regs      gamma staging and backup banks           4      256   32    fakeram7_256x32   1 x 1        4        100.0%
 regs      shading staging and backup banks         16     273   38    fakeram7_64x21    5 x 2        160      77.2%
 dma       statistics FIFO halves                   2      32    72    flops             \-           \-       \-
@@ -254,20 +267,20 @@ dma       burst queues ``u_burst``                 2      32    49    flops     
 dma       W order queue                            1      32    16    flops             \-           \-       \-
 dma       B order queue                            1      16    11    flops             \-           \-       \-
 dma       issued burst ledger                      1      16    13    flops             \-           \-       \-
-regs      reserve and shadow sets                  2      124   39    flops             \-           \-       \-
-stats     histogram banks                          2      256   34    flops             \-           \-       \-
+regs      reserve and shadow sets                  2      138   39    flops             \-           \-       \-
+stats     histogram counting bank                  1      256   34    flops             \-           \-       \-
 ========= ======================================== ====== ===== ===== ================= ============ ======== ======
 
-The design places 495 macros: 240 ``fakeram7_64x21``, 194
-``fakeram7_128x64``, 44 ``fakeram7_256x32`` and 17 ``fakeram7_2048x39``.
+The design places 544 macros: 259 ``fakeram7_64x21``, 192
+``fakeram7_128x64``, 44 ``fakeram7_256x32`` and 49 ``fakeram7_2048x39``.
 The register block's rows follow its own specification (working and backup
 sets in single-port RAM, gamma tables re-banked as 2 banks of 256 words).
 
 Three kinds of flop storage are kept on purpose although they exceed
-4,096 bits. The histogram banks (8,704 bits each, every bin with two parity bits) are
-incremented at several bins in one cycle, which no single-port macro can
-serve. The
-reserve and shadow register sets (4,836 bits each) are copied whole in one
+4,096 bits. The histogram counting bank (8,704 bits, every bin with two
+parity bits) is updated at two data-dependent bins in one cycle and read four
+bins a cycle by the move, which no single-port macro can serve. The
+reserve and shadow register sets (5,382 bits each) are copied whole in one
 cycle at a grant, and every shadow word is decoded in every cycle. Each
 paired FIFO also keeps its assembly, pending and head-queue registers in
 flops (11 entries).

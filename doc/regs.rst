@@ -479,6 +479,8 @@ target  constant, bits            built as
 19      ``HIST_CODE_W``, 34       a ``STATS_SUM_W`` count and 2 parity bits
 20      ``DMA_LEDGER_CODE_W``,    12 entry bits and ``RAM_CHECK_W``
         20
+21      ``HIST_RAM_CODE_W``, 72   two ``STATS_SUM_W`` counts and
+                                  ``RAM_CHECK_W``
 ======  ========================  ============================================
 
 A write that arms a counter upset (``KIND`` 2) also ends in PSLVERR and
