@@ -335,9 +335,9 @@ and the port alternates between a write slot and a read slot, starting with
 a write slot after ``rst`` or ``clear``. Pushes fill pairs at up to one pair
 every second cycle and pops drain them at the same rate, so the port can
 keep up with one push and one pop in every cycle. This shape is also smaller
-than two banks of one entry a word: the elastic buffer's 512 words of 70 bits
+than two banks of one entry a word: the elastic buffer's 512 words of 74 bits
 take 6 ``fakeram7_256x32`` (3,411 um\ :sup:`2` with halo) against
-4,244 um\ :sup:`2` for two banks of 512 x 35, and a DMA plane half's 128 x 144
+4,244 um\ :sup:`2` for two banks of 512 x 37, and a DMA plane half's 128 x 144
 takes 3 ``fakeram7_128x64`` (1,591 um\ :sup:`2`) against 2,053 um\ :sup:`2`.
 
 Every entry is in exactly one of these places, in order from the newest:
