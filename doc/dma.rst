@@ -20,8 +20,9 @@ port       type                  function
 =========  ====================  ==================================================
 geom       geom_cfg_t            frame geometry, latched with each descriptor
 cfg        dma_cfg_t             addresses, strides, format, statistics enable,
-                                 expected CRCs and response limit, latched with
-                                 each descriptor (``resp_limit`` is used as it is)
+                                 expected CRCs, exposure count and response
+                                 limit, latched with each descriptor
+                                 (``resp_limit`` is used as it is)
 frame      klt_frame_if.unit     idle (``flush`` is not used, see `Abort`_)
 desc       klt_desc_if.dma       descriptors, aborts, status records, done
 y_in       klt_pix_if.snk        10-bit lanes, two lumas a beat
@@ -50,7 +51,7 @@ klt_dma_plane     input buffer, packer, CRC, data FIFO and burst builder of
                   one plane (instances ``u_y`` and ``u_uv``)
 klt_dma_stats     bank reader, statistics FIFO, burst cutting and block CRC
 klt_dma_ledger    source, length, slot and W order position of every burst
-                  sent on AW, with parity
+                  sent on AW, with SECDED
 klt_dma_issue     arbiter, AW register slice, outstanding count, response
                   order queue and response timeout
 klt_dma_write     W order queue and W engine
@@ -180,7 +181,10 @@ The record of a frame requests when the frame's input is complete, its
 status has arrived, its statistics phase is over, none of its bursts waits in
 a burst queue and every burst of the frame already issued has been answered.
 It is written as one burst of two beats at ``META_BASE + 32 x (frame count
-mod 16)`` with the layout of the interface specification. The status word is:
+mod 16)`` with the layout of the interface specification. Word ``0x18``
+holds the width and height of the latched geometry and, in bits [29:28],
+the exposure count latched with the descriptor (the register block has
+already turned an ``EXPOSURES`` of 0 into 1). The status word is:
 
 ====  =================================================================
 bit   set when
@@ -282,10 +286,11 @@ presented does not hold them low.
 Errors and injection
 --------------------
 
-The FIFO words and queue entries carry SECDED. Every corrected single-bit
-error is counted in ``fault.corrected`` and in the record of the frame that
-the word belongs to. Each frame's DMA count starts at 0 when its descriptor
-is taken. Every double-bit error raises ``FLT_ECC_DATA``.
+The FIFO words, queue entries and ledger entries carry SECDED. Every
+corrected single-bit error is counted in ``fault.corrected`` and in the
+record of the frame that the word belongs to. Each frame's DMA count starts
+at 0 when its descriptor is taken. Every double-bit error raises
+``FLT_ECC_DATA``.
 
 ===========================  ==================================================
 store                        frame of a corrected word
@@ -304,6 +309,9 @@ response order queue         the slot field of the head entry. The entry of a
                              sent, so its correction goes to the next frame in
                              descriptor order (the other slot if it is in
                              use, otherwise the next descriptor taken).
+issued burst ledger          the corrected slot field of the entry, counted
+                             when the entry reaches the W side (see `Failed
+                             queue entries`_)
 ===========================  ==================================================
 
 A double-bit error in a FIFO word or in the bank readout is used as read,
@@ -317,15 +325,16 @@ flight, which may be a later one.
 Failed queue entries
 ~~~~~~~~~~~~~~~~~~~~
 
-An entry of a burst queue, the W order queue or the response order queue
-that fails its check names no frame. Every frame held in the DMA whose
-record beats have not all been loaded on W is then marked aborted: none of
-its remaining bursts is issued, its remaining words are dropped and its
-record gets the aborted and recovery bits and ``FLT_ECC_DATA``. A frame
-whose record burst was already issued keeps the status it was issued with,
-and the bits reach the record beats that are still to be loaded. A frame
-whose record beats have all been loaded is left as written. In the cycle of
-the failure no burst of a held frame is sent and no descriptor is taken.
+An entry of a burst queue, the W order queue, the response order queue or
+the issued burst ledger that fails its check names no frame. Every frame
+held in the DMA whose record beats have not all been loaded on W is then
+marked aborted: none of its remaining bursts is issued, its remaining words
+are dropped and its record gets the aborted and recovery bits and
+``FLT_ECC_DATA``. A frame whose record burst was already issued keeps the
+status it was issued with, and the bits reach the record beats that are
+still to be loaded. A frame whose record beats have all been loaded is left
+as written. In the cycle of the failure no burst of a held frame is sent and
+no descriptor is taken.
 
 =====================  ===========================  ===========================
 queue                  failure found                failed entry
@@ -338,6 +347,11 @@ W order queue          when the entry reaches the   a sent burst is started
                                                     its words stay in the FIFO
 response order queue   when the entry's response    the response is matched
                        arrives                      from the ledger
+issued burst ledger    when the entry reaches the   never used; the burst is
+                       W head of the ledger         started from its W order
+                                                    entry and its response
+                                                    matched from its response
+                                                    order entry
 =====================  ===========================  ===========================
 
 The entry of a record burst in the response order queue is therefore used
@@ -351,22 +365,37 @@ field, so its codeword stays at the 49 bits of the interface specification.
 
 ``klt_dma_ledger`` holds the source, length and slot of every burst sent on
 AW, and the position of its entry in the W order queue, written at the
-grant with one parity bit: 16 entries of 13 bits in flops. The W engine
-reads the entry of the oldest sent burst that it has not started, and the
-response side the entry of the oldest burst that has no response. When the
-head of the W order queue fails, the position tells whether it is that sent
-burst. A parity failure on either read raises ``FLT_ECC_DATA`` one cycle
-later and aborts as a failed queue entry does, and the queue entry is used.
+grant. Each entry is a 20-bit SECDED codeword (12 data bits and 8 check
+bits), and the 16 entries sit in flops. The ledger keeps two head
+registers: the codeword of the oldest sent burst that the W engine has not
+started, and that of the oldest burst that has no response. A head register
+loads the next entry when its burst is started or answered, or the entry
+being written when the ledger holds no other. Each decoder reads its head
+register, so the paths into the W engine start at a flop and pass through
+one decoder and no 16-way read. When the head of the W order queue fails,
+the position tells whether it is the sent burst at the ledger's W head.
+
+Each entry is checked once, while it is held in the W head register, and
+the result is reported in the second cycle after the register was loaded.
+A single-bit error is corrected and counted once, in ``fault.corrected``
+and in the record of the frame that the corrected slot field names. A
+double-bit error raises ``FLT_ECC_DATA`` and aborts as a failed queue entry
+does. The response side decodes its own head register and uses the
+corrected fields, but reports nothing, so a flip is neither counted nor
+raised twice. The first beat of a burst is loaded at the earliest in the
+third cycle after its ledger entry is loaded, so a failed ledger entry of a
+record burst gives that record the aborted and recovery bits and
+``FLT_ECC_DATA`` in every beat.
 
 This is enough under a single fault, because one upset damages a queue
 entry or a ledger entry, never both. With a failed queue entry, the ledger
 still gives the source, length and slot of every burst on AW, so each gets
 exactly ``AWLEN + 1`` beats with ``wlast`` on the last, and each response is
 matched to its burst, the record's included. With a failed ledger entry,
-the queue entry is intact. A dropped burst has no ledger entry, but its
-words never reach W. When its entry is passed over, the words stay behind
-in the FIFO, and the later bursts of that FIFO, all of aborted frames, take
-shifted words in exactly their own numbers.
+the queue entries are intact and give the same. A dropped burst has no
+ledger entry, but its words never reach W. When its entry is passed over,
+the words stay behind in the FIFO, and the later bursts of that FIFO, all of
+aborted frames, take shifted words in exactly their own numbers.
 
 Words left behind must not reach a later frame, so after a failed entry the
 DMA drains. ``desc_ready`` stays low until every held frame has had its
@@ -379,7 +408,8 @@ Injection
 
 Each data FIFO has a ``klt_inj_mask`` at the ``inject`` port of its low half,
 so the flip lands in the first codeword (72 bits) of the next word written.
-Each queue has one at its own ``inject`` port.
+Each queue has one at its own ``inject`` port, and the ledger one behind its
+encoder.
 
 ====================  ====================  ========  ==========================
 target                store                 codeword  entry or word flipped
@@ -392,13 +422,16 @@ target                store                 codeword  entry or word flipped
 ``INJ_DMA_W_ORDER``   W order queue         16        next burst granted, a
                                                       dropped one included
 ``INJ_DMA_B_ORDER``   response order queue  11        next burst sent on AW
+``INJ_DMA_LEDGER``    issued burst ledger   20        next burst sent on AW
 ====================  ====================  ========  ==========================
 
 The data bits of an entry come first in its codeword, from bit 0: the slot,
 the length and the word address of a burst queue entry; the slot, the drop
 flag, the length and the source of a W order entry; the slot and the source
-of a response order entry. ``inj_done`` is the OR of the seven masks'
-``done``.
+of a response order entry; the slot, the length, the source and the W order
+position of a ledger entry. ``inj_done`` is the OR of the eight masks'
+``done``. The flips of the two order queues and of the ledger are applied at
+a grant, so they are reported a cycle late.
 
 Throughput
 ----------
@@ -460,7 +493,7 @@ counted as dropped), that the DMA is idle only with every response
 collected, and that a drain pops words only while no burst is on W. Its
 cover points (both formats written, bursts cut at a page and at a row end,
 16 bursts outstanding, each FIFO and queue full, a single and a double flip
-of each of the seven DMA targets, and both held frames aborted by a failed
+of each of the eight DMA targets, and both held frames aborted by a failed
 queue entry) are all hit by the unit tests.
 
 ==================  =========================================================
@@ -538,6 +571,14 @@ dma_queue_b_order   the same with the response order entry of a sent burst
                     as written and ``done`` not aborted, the frame held
                     behind it aborted with the recovery bit and
                     ``FLT_ECC_DATA``
+dma_queue_ledger    the same with the ledger entry of a sent burst (slot,
+                    length, source, position and check bits, the burst
+                    started and matched from its order entries), a double
+                    flip in the entry of a record burst (both records
+                    aborted with the recovery bit and ``FLT_ECC_DATA``,
+                    ``done`` aborted for both), and single flips in the slot
+                    bit and in a random bit (one correction, in the first
+                    frame's record)
 dma_fill            with the bus stalled and the planes streamed apart, both
                     plane FIFOs full, then 16 bursts outstanding, the
                     statistics FIFO full, both burst queues full (two chroma
@@ -567,7 +608,7 @@ FIFOs, 4-entry burst queues, a 16-word statistics FIFO and an 8-entry W
 order queue, at 64x16 frames or at 16x2 frames, whose statistics block
 starts within the bound. Descriptors, aborts, statuses, statistics banks,
 read errors and corrections, resets and bus handshakes are free, and so are
-the ECC flags of every FIFO and queue and the ledger's parity flag, so a
+the ECC flags of every FIFO and queue and the ledger's check flags, so a
 double-bit error may abort any frame, or every held frame, in any cycle.
 The data check runs as four parallel tasks, one for each plane and format,
 at 64x16 frames. A 256-word block reaches W only past these depths, so a
@@ -582,9 +623,9 @@ defines ``CHECK_WORDS``, ``CHECK_TAKEN``, ``CHECK_OWED`` and
 ``CHECK_LEDGER``. A task that defines none of them checks all four, as the
 data tasks do. Each group runs in its own task because one solver run over
 all of them is far slower than the runs of the groups side by side. The
-burst beat and ledger groups relate the W order queue, through its check
-bits, to the ledger and to AW, and the time of each bounded step roughly
-doubles from step 18 on. They run in a third job,
+burst beat and ledger groups relate the W order queue and the ledger, each
+through its check bits, to each other and to AW, and the time of each
+bounded step roughly doubles from step 18 on. They run in a third job,
 ``formal/dma_beats_burst.sby``, with the sizes of the other two but to
 depths 24 and 27, three fewer steps than the count tasks, so that the job
 ends within minutes.
@@ -647,11 +688,18 @@ dma_beats_burst job,   \-                               184 s, pass
 depths 24 and 27
 =====================  ===============================  =====================
 
+The table was measured with one parity bit in each ledger entry. With
+SECDED ledger entries the three jobs pass at the same depths. The burst job
+took 446 s at a load average of 20 to 34, and every one of its tasks ended
+within 383 s. The dma_beats and dma_beats_block jobs took 1,680 s and
+1,899 s when they ran beside each other and beside other work, at a load
+average of 20 to 166.
+
 At depths 30 and 33 the burst job did not finish within the 2,400 s that
 each proof job is given, so its two groups are bounded at 24 and 27 steps,
 which are stated in the table. Their depth grows only with an unbounded
-proof, which needs invariants that tie every W order entry, through its
-check bits, to its ledger entry, and these have not been written. The ABC
+proof, which needs invariants that tie every W order entry to its ledger
+entry through the check bits of both, and these have not been written. The ABC
 property-directed prover, btormc and the SMT bounded engine with yices or
 bitwuzla were tried on the two groups, and none of them decided the groups
 sooner than bmc3. The data tasks check both groups to depth 20 at 64x16

@@ -1,7 +1,7 @@
 # DMA beat conservation with 8-word plane FIFOs, 4-entry burst queues, a
 # 16-word statistics FIFO and an 8-entry W order queue, at 64x16 frames or at
 # 16x2 frames, whose statistics block starts within the bound. The ECC flags
-# of every FIFO and queue and the ledger's parity flag are free, so
+# of every FIFO and queue and the ledger's check flags are free, so
 # double-bit errors may abort a frame, or every held frame, in any cycle.
 #   count  bounded, depth 30: words pushed into each of the three FIFOs
 #          equal words sent on W, dropped for aborted frames, cleared from a
@@ -48,7 +48,7 @@ data_uv_nv12: read_slang -D WATCH_DATA -D WATCH_PLANE=1 -D WATCH_FORMAT=0 --top 
 data_uv_p010: read_slang -D WATCH_DATA -D WATCH_PLANE=1 -D WATCH_FORMAT=1 --top dma_beats_formal klt_pkg.sv klt_secded_pkg.sv klt_pix_if.sv klt_frame_if.sv klt_fault_if.sv klt_desc_if.sv klt_stats_if.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_1r1w.sv klt_ram_sp.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x28.sv fakeram7_128x64.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x256.sv fakeram7_256x256.sv fakeram7_2048x39.sv klt_fifo_pair.sv klt_fifo.sv klt_skid.sv klt_crc32.sv klt_inj_mask.sv klt_dma_pkg.sv klt_dma_intake.sv klt_dma_plane.sv klt_dma_stats.sv klt_dma_ledger.sv klt_dma_issue.sv klt_dma_write.sv klt_dma_record.sv klt_dma_slots.sv klt_dma.sv dma_beats_formal.sv
 prep -top dma_beats_formal
 flatten
-cutpoint w:*.u_data.corrected w:*.u_data.uncorrectable w:*.u_burst.corrected w:*.u_burst.uncorrectable w:*.u_w_order.corrected w:*.u_w_order.uncorrectable w:*.u_b_order.corrected w:*.u_b_order.uncorrectable w:*.u_ledger.broken
+cutpoint w:*.u_data.corrected w:*.u_data.uncorrectable w:*.u_burst.corrected w:*.u_burst.uncorrectable w:*.u_w_order.corrected w:*.u_w_order.uncorrectable w:*.u_b_order.corrected w:*.u_b_order.uncorrectable w:*.u_ledger.corrected w:*.u_ledger.uncorrectable
 
 [files]
 rtl/common/klt_pkg.sv

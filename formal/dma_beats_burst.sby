@@ -1,10 +1,11 @@
 # Burst beats and the issued burst ledger, with the FIFO and queue sizes,
 # frames and addresses of the jobs dma_beats and dma_beats_block (with the
 # 2-word statistics block). The ECC flags of every FIFO and queue and the
-# ledger's parity flag are free. These properties follow each W order entry
-# through its check bits, and each BMC step past 18 takes about twice the
-# one before, so they are bounded at depth 24 (owed, ledger) and 27
-# (block_owed, block_ledger), short of the 30 and 33 of the count tasks.
+# ledger's check flags are free. These properties follow each W order entry
+# and each ledger entry through its check bits, and each BMC step past 18
+# takes about twice the one before, so they are bounded at depth 24 (owed,
+# ledger) and 27 (block_owed, block_ledger), short of the 30 and 33 of the
+# count tasks.
 #   owed    bounded: the bursts sent on AW are owed their AWLEN + 1 beats
 #           and one WLAST, no beat or WLAST is loaded without one owed, and
 #           none is owed once the W engine is idle with no sent burst left
@@ -32,7 +33,7 @@ block_owed: read_slang -D SMALL_BLOCK -D CHECK_OWED --top dma_beats_formal klt_p
 block_ledger: read_slang -D SMALL_BLOCK -D CHECK_LEDGER --top dma_beats_formal klt_pkg.sv klt_secded_pkg.sv klt_pix_if.sv klt_frame_if.sv klt_fault_if.sv klt_desc_if.sv klt_stats_if.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_1r1w.sv klt_fifo.sv klt_skid.sv klt_crc32.sv klt_inj_mask.sv klt_dma_pkg.sv klt_dma_intake.sv klt_dma_plane.sv klt_dma_stats.sv klt_dma_ledger.sv klt_dma_issue.sv klt_dma_write.sv klt_dma_record.sv klt_dma_slots.sv klt_dma.sv dma_beats_formal.sv
 prep -top dma_beats_formal
 flatten
-cutpoint w:*.u_data.corrected w:*.u_data.uncorrectable w:*.u_burst.corrected w:*.u_burst.uncorrectable w:*.u_w_order.corrected w:*.u_w_order.uncorrectable w:*.u_b_order.corrected w:*.u_b_order.uncorrectable w:*.u_ledger.broken
+cutpoint w:*.u_data.corrected w:*.u_data.uncorrectable w:*.u_burst.corrected w:*.u_burst.uncorrectable w:*.u_w_order.corrected w:*.u_w_order.uncorrectable w:*.u_b_order.corrected w:*.u_b_order.uncorrectable w:*.u_ledger.corrected w:*.u_ledger.uncorrectable
 
 [files]
 rtl/common/klt_pkg.sv

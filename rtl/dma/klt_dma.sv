@@ -363,30 +363,37 @@ module klt_dma
   logic [           3:0] ledger_w_len;
   logic                  ledger_w_slot;
   logic                  ledger_take;
+  logic                  ledger_fixed;
   logic                  ledger_broken;
+  logic                  ledger_error_slot;
+  logic                  ledger_inj_done;
 
   // Source, length and slot of every burst sent on AW, out of reach of the order queues
   klt_dma_ledger #(
       .SOURCE_W   (SOURCE_W),
       .ORDER_DEPTH(ORDER_DEPTH)
   ) u_ledger (
-      .clk       (clk),
-      .rst       (rst),
-      .order_push(issue),
-      .sent      (issue && !issue_discard),
-      .source    (issue_source),
-      .len       (issue_len),
-      .slot      (issue_slot),
-      .order_pop (order_pop),
-      .w_take    (ledger_take),
-      .head_sent (ledger_sent),
-      .w_source  (ledger_w_source),
-      .w_len     (ledger_w_len),
-      .w_slot    (ledger_w_slot),
-      .response  (response),
-      .b_source  (ledger_b_source),
-      .b_slot    (ledger_b_slot),
-      .broken    (ledger_broken)
+      .clk          (clk),
+      .rst          (rst),
+      .order_push   (issue),
+      .sent         (issue && !issue_discard),
+      .source       (issue_source),
+      .len          (issue_len),
+      .slot         (issue_slot),
+      .order_pop    (order_pop),
+      .w_take       (ledger_take),
+      .head_sent    (ledger_sent),
+      .w_source     (ledger_w_source),
+      .w_len        (ledger_w_len),
+      .w_slot       (ledger_w_slot),
+      .response     (response),
+      .b_source     (ledger_b_source),
+      .b_slot       (ledger_b_slot),
+      .corrected    (ledger_fixed),
+      .uncorrectable(ledger_broken),
+      .error_slot   (ledger_error_slot),
+      .inj          (inj),
+      .inj_done     (ledger_inj_done)
   );
 
   klt_dma_write #(
@@ -451,6 +458,7 @@ module klt_dma
       slot_fixed[slot] = 4'(plane_slot_fixed[SOURCE_Y][slot])
           + 4'(plane_slot_fixed[SOURCE_UV][slot])
           + 4'(w_order_fixed && (w_order_slot == 1'(slot)))
+          + 4'(ledger_fixed && (ledger_error_slot == 1'(slot)))
           + 4'(b_order_fixed && !record_entry && (response_slot == 1'(slot)))
           + ((record_ptr == 1'(slot)) ? 4'(readout_fixed) : 4'd0);
       slot_broken[slot] = plane_slot_broken[SOURCE_Y][slot] || plane_slot_broken[SOURCE_UV][slot]
@@ -578,7 +586,7 @@ module klt_dma
   always_comb begin
     fixed_total = CORR_W'(plane_fixed[SOURCE_Y]) + CORR_W'(plane_fixed[SOURCE_UV])
         + CORR_W'(stats_fixed[0]) + CORR_W'(stats_fixed[1]) + CORR_W'(w_order_fixed)
-        + CORR_W'(b_order_fixed);
+        + CORR_W'(b_order_fixed) + CORR_W'(ledger_fixed);
     data_broken = |plane_broken || stats_broken || w_order_broken || b_order_broken
         || ledger_broken;
   end
@@ -602,15 +610,15 @@ module klt_dma
     fault.fault[FLT_TEST_FRAME] = test_fault;
   end
 
-  // Report the order queue flips a cycle late, because they are applied at a grant and the
-  // arbiter path must not run on into the register block. The mask is spent by then.
+  // Report the order queue and ledger flips a cycle late, because they are applied at a grant
+  // and the arbiter path must not run on into the register block. The mask is spent by then.
   logic order_inj_done;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       order_inj_done <= 1'b0;
     end else begin
-      order_inj_done <= w_order_inj_done || b_order_inj_done;
+      order_inj_done <= w_order_inj_done || b_order_inj_done || ledger_inj_done;
     end
   end
 

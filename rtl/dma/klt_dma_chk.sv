@@ -350,6 +350,10 @@ module klt_dma_chk
   cover property (@(posedge clk) disable iff (rst) single_applied && inj.target == INJ_DMA_B_ORDER);
   c_b_order_double :
   cover property (@(posedge clk) disable iff (rst) double_applied && inj.target == INJ_DMA_B_ORDER);
+  c_ledger_single :
+  cover property (@(posedge clk) disable iff (rst) single_applied && inj.target == INJ_DMA_LEDGER);
+  c_ledger_double :
+  cover property (@(posedge clk) disable iff (rst) double_applied && inj.target == INJ_DMA_LEDGER);
 
   // A failed queue entry aborts both held frames
   c_abort_both :

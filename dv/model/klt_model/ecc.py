@@ -7,18 +7,19 @@ FLT_ECC_DATA = 1 << 2
 # Stores read by the DMA; their corrections belong to the frame whose data
 # the word carries
 DMA_STORES = frozenset({
-    "y_fifo", "uv_fifo", "stats_fifo", "y_burst", "uv_burst", "w_order", "b_order", "zone_readout",
+    "y_fifo", "uv_fifo", "stats_fifo", "y_burst", "uv_burst", "w_order", "b_order", "ledger",
+    "zone_readout", "hist_ram",
 })
 
 # DMA queues whose entries describe bursts; a double-bit error in one names
 # no frame
-QUEUE_STORES = frozenset({"y_burst", "uv_burst", "w_order", "b_order"})
+QUEUE_STORES = frozenset({"y_burst", "uv_burst", "w_order", "b_order", "ledger"})
 
 # Stores on the pixel and register side; their corrections belong to the
 # frame in the pixel units, or to the next frame granted
 PIXEL_STORES = frozenset({
     "elastic", "frontend_row", "green_row", "cdiff1_row", "cdiff2_row", "chroma_row",
-    "zone_bank", "shading_active", "gamma_active", "shadow", "working", "backup", "reserve",
+    "zone_bank", "store_bank", "shading_active", "gamma_active", "shadow", "working", "backup", "reserve",
     "table_staging", "table_backup",
 })
 
@@ -44,6 +45,12 @@ TARGETS = {
     17: ("w_order", 16),
     18: ("b_order", 11),
     19: ("histogram", 34),
+    20: ("ledger", 20),
+    21: ("hist_ram", 72),
+    22: ("store_bank", 32),
+    23: ("store_bank", 32),
+    24: ("store_bank", 32),
+    25: ("store_bank", 32),
 }
 
 # Counter upset targets of INJ_CTRL kind 2: counter width in bits

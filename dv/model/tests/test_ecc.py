@@ -41,7 +41,7 @@ checker.check(all(ecc.highest_bit(target, False) == 71 for target in (11, 12, 13
 checker.check(ecc.highest_bit(15, False) == 48 and ecc.highest_bit(16, True) == 47, "burst queues")
 checker.check(ecc.highest_bit(17, False) == 15 and ecc.highest_bit(18, True) == 9, "order queues")
 checker.check(ecc.highest_bit(19, False) == 33, "histogram bin with its parity")
-checker.check(sorted(ecc.TARGETS) == list(range(20)), "every target listed")
+checker.check(sorted(ecc.TARGETS) == list(range(26)), "every target listed")
 
 # Counter upsets reach bit 31 of a frame counter and bit 11 of a line counter
 checker.check([ecc.highest_counter_bit(target) for target in range(4)] == [31, 31, 11, 11],

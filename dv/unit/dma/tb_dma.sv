@@ -635,6 +635,7 @@ module tb_dma;
     cfg.dma.expect_crc_y     = info.expect_y;
     cfg.dma.expect_crc_uv    = info.expect_uv;
     cfg.dma.expect_crc_stats = info.expect_stats;
+    cfg.dma.exposures        = 2'(1 + info.number % 3);
     desc.desc_valid          = 1'b1;
     desc.desc_tag            = TAG_W'(info.number);
     desc.desc_frame          = info.number;
@@ -735,7 +736,7 @@ module tb_dma;
       $error("frame %0d: record fault flags %h, expected %h", number, word[5], faults);
       errors_seen++;
     end
-    if (word[6] !== {4'b0, 12'(info.height), 4'b0, 12'(info.width)}) begin
+    if (word[6] !== {2'b0, 2'(1 + info.number % 3), 12'(info.height), 4'b0, 12'(info.width)}) begin
       $error("frame %0d: record geometry %h", number, word[6]);
       errors_seen++;
     end
@@ -1145,6 +1146,7 @@ module tb_dma;
     cfg.dma.expect_crc_uv    = '0;
     cfg.dma.expect_crc_stats = '0;
     cfg.dma.stats_base       = '0;
+    cfg.dma.exposures        = 2'(1 + info.number % 3);
     desc.desc_test           = 1'b0;
     cfg.geom.width           = WIDTH_W'(info.width);
     cfg.geom.height          = HEIGHT_W'(info.height);
@@ -1683,6 +1685,7 @@ module tb_dma;
   // chosen frame, on top of those injected through inj
   localparam int unsigned W_ORDER_CODE_W = 8 + RAM_CHECK_W;
   localparam int unsigned B_ORDER_CODE_W = 3 + RAM_CHECK_W;
+  localparam int unsigned LEDGER_CODE_W = 12 + RAM_CHECK_W;
 
   typedef struct {
     int unsigned owner;
@@ -1979,6 +1982,7 @@ module tb_dma;
   function automatic int unsigned code_width(input inj_target_e target);
     if (is_burst_queue(target)) return BURST_CODE_W;
     if (target == INJ_DMA_W_ORDER) return W_ORDER_CODE_W;
+    if (target == INJ_DMA_LEDGER) return LEDGER_CODE_W;
     return B_ORDER_CODE_W;
   endfunction
 
@@ -2103,22 +2107,33 @@ module tb_dma;
   endtask
 
   // A failed burst queue entry and a failed W order entry of a dropped burst
-  // are passed over, a failed order entry of a sent burst is read from the ledger
+  // are passed over, a failed order entry of a sent burst is read from the
+  // ledger, and a failed ledger entry leaves both order queues in use
   function automatic logic recovered_as_expected(
       input inj_target_e target, input logic dropped_entry, input int unsigned w_uses_before,
       input int unsigned b_uses_before, input int unsigned passed_before);
+    if (target == INJ_DMA_LEDGER) begin
+      return ledger_w_uses == w_uses_before && ledger_b_uses == b_uses_before
+          && entries_passed == passed_before;
+    end
     if (is_burst_queue(target) || dropped_entry) return entries_passed == passed_before + 1;
     if (target == INJ_DMA_W_ORDER) return ledger_w_uses == w_uses_before + 1;
     return ledger_b_uses == b_uses_before + 1;
   endfunction
 
   // A double flip in the response-order entry of a record burst leaves that
-  // record as written and aborts the frame held behind it
-  task automatic record_entry_case();
+  // record as written and aborts the frame held behind it. In the ledger
+  // entry of a record burst it is found before the record's first beat is
+  // loaded, so both records are aborted.
+  task automatic record_entry_case(input inj_target_e target);
     frame_t first;
     frame_t second;
     int unsigned before_data;
     int unsigned before_done;
+    logic ledger;
+    string what;
+    ledger = (target == INJ_DMA_LEDGER);
+    what = ledger ? "record ledger entry" : "record response-order entry";
     first = make_frame(frame_number, 64, 8, FMT_P010, 0);
     before_data = data_faults;
     before_done = inj_done_count;
@@ -2137,24 +2152,26 @@ module tb_dma;
       $error("record of frame %0d issued before the flip was armed", first.number);
       errors_seen++;
     end
-    arm_injection(INJ_DMA_B_ORDER, 1'b1, $urandom_range(B_ORDER_CODE_W - 2));
+    arm_injection(target, 1'b1, $urandom_range(code_width(target) - 2));
     $display("[%0d] frame %0d: every data burst issued, responses released", cycle, first.number);
     hold_b = 1'b0;
+    record_broken[first.number] = ledger;
     record_broken[second.number] = 1'b1;
-    wait_data_fault(before_data, "record response-order entry");
+    wait_data_fault(before_data, what);
     send_abort(TAG_W'(second.number));
     push_status(second.number, 1'b1);
     frame_number++;
     wait_records(frame_number);
-    check_frame(first.number, 1'b0, 1'b0);
+    check_frame(first.number, ledger, 1'b0);
     check_frame(second.number, 1'b1, 1'b0);
-    check_applied(before_done, "record response-order entry");
-    if (done_aborted[TAG_W'(first.number)] !== 1'b0) begin
-      $error("frame %0d: done reported aborted", first.number);
+    check_applied(before_done, what);
+    if (done_aborted[TAG_W'(first.number)] !== ledger) begin
+      $error("frame %0d: done reported aborted %b", first.number,
+             done_aborted[TAG_W'(first.number)]);
       errors_seen++;
     end
-    $display("[%0d] record entry double flip: frame %0d as written, frame %0d aborted", cycle,
-             first.number, second.number);
+    $display("[%0d] %s double flip: frame %0d %s, frame %0d aborted", cycle, what, first.number,
+             ledger ? "aborted" : "as written", second.number);
   endtask
 
   task automatic run_queue();
@@ -2163,7 +2180,8 @@ module tb_dma;
     string names[$];
     int unsigned bits[$];
     if (!$value$plusargs("queue=%s", queue)) queue = "y_burst";
-    // Codeword bits 0 and up hold the slot, then the length, then the address or source
+    // Codeword bits 0 and up hold the slot, then the length, then the address or
+    // source, and in the ledger the W order position after the source
     case (queue)
       "y_burst", "uv_burst": begin
         target = (queue == "y_burst") ? INJ_DMA_Y_BURST : INJ_DMA_UV_BURST;
@@ -2180,6 +2198,11 @@ module tb_dma;
         names  = '{"slot", "source"};
         bits   = '{0, 1};
       end
+      "ledger": begin
+        target = INJ_DMA_LEDGER;
+        names  = '{"slot", "length", "source", "position", "check"};
+        bits   = '{0, 2, 5, 8, 14};
+      end
       default: $fatal(1, "unknown queue %s", queue);
     endcase
     run_clean(1, 1'b0);
@@ -2191,8 +2214,13 @@ module tb_dma;
       queue_case(target, "dropped burst", 3, 1'b1, 1'b1);
       run_clean(1, 1'b0);
     end
-    if (target == INJ_DMA_B_ORDER) begin
-      record_entry_case();
+    if (target == INJ_DMA_B_ORDER || target == INJ_DMA_LEDGER) begin
+      record_entry_case(target);
+      run_clean(1, 1'b0);
+    end
+    // Count a corrected ledger entry in the frame that its corrected slot names
+    if (target == INJ_DMA_LEDGER) begin
+      queue_case(target, "slot", 0, 1'b0, 1'b0);
       run_clean(1, 1'b0);
     end
     queue_case(target, "any", $urandom_range(code_width(target) - 1), 1'b0, 1'b0);
