@@ -2,8 +2,11 @@
 # Top-level HDR test vectors from the reference model
 
 import functools
+import multiprocessing
 import os
 import sys
+
+import numpy as np
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "model"))
@@ -27,9 +30,12 @@ BLEND_HIGH = 3600
 SATURATION = 4000
 
 
-def hdr_set(width, height, count, bayer=cfa.RGGB, p010=False, stats=None, test_pattern=None):
-    """Register writes of a frame geometry with the scenes' merge settings."""
-    entry = gen_vectors.register_set(width, height, bayer, p010=p010, stats=stats)
+def hdr_set(width, height, count, bayer=cfa.RGGB, p010=False, stats=None, test_pattern=None, **options):
+    """Register writes of a frame geometry with the scenes' merge settings.
+
+    options go to gen_vectors.register_set (full_range, gamma, bases).
+    """
+    entry = gen_vectors.register_set(width, height, bayer, p010=p010, stats=stats, **options)
     writes = regs.hdr_writes(count, black=[list(levels) for levels in scenes.BLACK],
                              ratio=scenes.ratio_registers(max(count, 2)), low=(BLEND_LOW, BLEND_LOW),
                              high=(BLEND_HIGH, BLEND_HIGH), saturation=(SATURATION, SATURATION))
@@ -288,6 +294,9 @@ def write_sets(directory, sets):
         with open(os.path.join(directory, f"regs_{index}.txt"), "w") as out:
             for offset in offsets:
                 out.write(f"{offset:04x} {image.get(offset, 0):08x}\n")
+            if entry.get("gamma") is not None:
+                for offset, value in sorted(regs.gamma_words(entry["gamma"]).items()):
+                    out.write(f"{offset:04x} {value:08x}\n")
 
 
 def model_segments(test, streams):
@@ -396,10 +405,174 @@ def _stall_flags(test, counts):
     return flags
 
 
+# ----------------------------------------------------------------------
+# Full-rate runs
+
+# Every exposure line gets its own 2,200-cycle slot of the 4400x2250 timing,
+# and a frame lasts its lines plus 90 blank line slots for every exposure
+FULL_WIDTH = 3840
+FULL_HEIGHT = 2160
+SLOT_CYCLES = 2200
+BLANK_SLOTS = 90
+FULL_RATE_SCENES = {2: ("zone_plate", "fences"), 3: ("edges", "noise")}
+FULL_RATE_JOBS = 2
+BEAT_DIGITS = 8
+
+
+def full_rate_delays(count):
+    """Line slots by which each exposure trails exposure 0: the last at the store's limit, a middle one half way."""
+    limit = ingress.most_lines_ahead(count, FULL_WIDTH)
+    return [0, limit] if count == 2 else [0, limit // 2, limit]
+
+
+def full_rate_scenarios(height=FULL_HEIGHT):
+    """Two frames a run, the second committed with limited range, gamma and other zones."""
+    tests = {}
+    for count, names in FULL_RATE_SCENES.items():
+        common = {"p010": True, "bases": gen_vectors.FULL_RATE_BASES}
+        sets = [
+            hdr_set(FULL_WIDTH, height, count, full_range=True, stats=(240, 180, 0x3F00), **common),
+            hdr_set(FULL_WIDTH, height, count, full_range=False, gamma=gen_vectors.gamma_curve(),
+                    stats=(200, 150, 0x3000), **common),
+        ]
+        tests[f"full_rate_hdr_e{count}"] = {"sets": sets, "scenes": names, "delays": full_rate_delays(count)}
+    return tests
+
+
+def step_coverage(images, cfg):
+    """Pixels in the blend band and at saturation, for every merge step."""
+    hdr_cfg = cfg["hdr"]
+    counts = []
+    for step in range(len(images) - 1):
+        level = hdr.quad_level(hdr.black_corrected(images[step], hdr_cfg["black"][step]))
+        band = int(((level > hdr_cfg["low"][step]) & (level < hdr_cfg["high"][step])).sum())
+        clipped = int((images[step] >= hdr_cfg["saturation"][step]).sum())
+        counts.append((band, clipped))
+    return counts
+
+
+def slot_stream(images, delays):
+    """Beat and idle words of one frame in slot timing, and the (exposure, line) order of its lines.
+
+    Slot t holds line t - delays[e] of exposure e in its own sub-slot, exposures in index order.
+    The words end with the frame's last beat; the testbench times the blanking.
+    """
+    height, width = images[0].shape
+    lines = []
+    for exposure, image in enumerate(images):
+        pairs = image.reshape(height, width // 2, 2) & 0xFFF
+        words = (pairs[..., 0] | pairs[..., 1] << 12 | exposure << 27).astype(np.uint32)
+        words[:, -1] |= np.uint32(1 << 25)
+        words[0, 0] |= np.uint32(1 << 24)
+        lines.append(words)
+
+    # Lay out the sub-slots, merging idle runs
+    chunks, order, idle = [], [], 0
+    for slot in range(height + max(delays)):
+        for exposure, delay in enumerate(delays):
+            row = slot - delay
+            if not 0 <= row < height:
+                idle += SLOT_CYCLES
+                continue
+            if idle:
+                chunks.append(np.array([IDLE_FLAG | idle], dtype=np.uint32))
+            chunks.append(lines[exposure][row])
+            order.append((exposure, row))
+            idle = SLOT_CYCLES - width // 2
+    return np.concatenate(chunks), order
+
+
+def write_words(path, words):
+    """One hex word a line, formatted a block at a time."""
+    digits = np.frombuffer(b"0123456789abcdef", dtype=np.uint8)
+    shifts = np.arange(4 * (BEAT_DIGITS - 1), -1, -4, dtype=np.uint32)
+    with open(path, "wb") as out:
+        for start in range(0, len(words), 1 << 20):
+            block = words[start : start + (1 << 20)]
+            text = np.empty((len(block), BEAT_DIGITS + 1), dtype=np.uint8)
+            text[:, :BEAT_DIGITS] = digits[(block[:, None] >> shifts) & 0xF]
+            text[:, BEAT_DIGITS] = ord("\n")
+            out.write(text.tobytes())
+
+
+def model_beats(images, order):
+    """The model's beats of a frame in send order, made as the checker takes them."""
+    for exposure, row in order:
+        pairs = (images[exposure][row] & 0xFFF).reshape(-1, 2).tolist()
+        last = len(pairs) - 1
+        for column, (left, right) in enumerate(pairs):
+            yield ingress.Beat(left, right, sof=row == 0 and column == 0, last=column == last, dest=exposure)
+
+
+def full_rate_frame(directory, index, entry, scene, delays):
+    """Write one frame's stream and return the model's record of it."""
+    images, cfg = scene_exposures(entry, scene)
+    geom = cfg["geom"]
+    for step, (band, clipped) in enumerate(step_coverage(images, cfg)):
+        print(f"  frame {index} {scene}, step {step}: {band} pixels in the blend band, {clipped} at saturation",
+              flush=True)
+        if band == 0 or clipped == 0:
+            raise RuntimeError(f"{scene} leaves step {step} without a blend band or a clipped area")
+
+    # Stream file, in the order that the stagger rules allow
+    words, order = slot_stream(images, delays)
+    if order != ingress.stagger_slots(geom["height"], delays):
+        raise RuntimeError("the slot timing sends the lines out of the stagger order")
+    write_words(os.path.join(directory, f"stream_{index}.hex"), words)
+    beats = int((words >> 31 == 0).sum())
+    print(f"  frame {index}: {len(words)} words, {beats} beats, delays {delays}", flush=True)
+
+    # Model of the frame alone, with its own set committed
+    segment = {"beats": model_beats(images, order), "regs": entry["regs"]}
+    if entry.get("gamma") is not None:
+        segment["gamma"] = entry["gamma"]
+    results = top.run([segment], frame_count=top.FIRST_FRAME_COUNT + index)
+    if len(results) != 1 or results[0]["aborted"]:
+        verdicts = [result["malformed"] or "good" for result in results]
+        raise RuntimeError(f"the model checker did not pass frame {index} whole: {verdicts}")
+    result = results[0]
+    print(f"  frame {index}: model done, CRCs {result['crc_y']:08x} {result['crc_uv']:08x}", flush=True)
+    keys = ("frame_count", "record_address", "record_fields", "stats", "aborted")
+    return {key: result[key] for key in keys}
+
+
+def write_full_rate(directory, test):
+    sets = test["sets"]
+    write_sets(directory, sets)
+    jobs = [(directory, index, entry, scene, test["delays"]) for index, (entry, scene)
+            in enumerate(zip(sets, test["scenes"]))]
+    with multiprocessing.Pool(min(FULL_RATE_JOBS, len(jobs))) as pool:
+        results = pool.starmap(full_rate_frame, jobs)
+
+    # Expected records and statistics blocks; the planes are checked by their CRCs
+    with open(os.path.join(directory, "expect.txt"), "w") as listing:
+        for slot, result in enumerate(results):
+            cfg = regs.decode(regs.image(sets[slot]["regs"]))
+            fields = dict(result["record_fields"])
+            block = gen_vectors.statistics_block(result, cfg)
+            gen_vectors.write_expectation(directory, listing, slot, result, cfg, fields, False, block,
+                                          planes=False)
+            print(f"  frame {result['frame_count']}: E {fields['exposures']} good, "
+                  f"record CRCs {fields['crc_y']:08x} {fields['crc_uv']:08x} {fields['crc_stats']:08x}")
+
+    count = len(test["delays"])
+    height = regs.decode(regs.image(sets[0]["regs"]))["geom"]["height"]
+    frame_cycles = (height + BLANK_SLOTS) * count * SLOT_CYCLES
+    with open(os.path.join(directory, "params.txt"), "w") as out:
+        out.write(f"faults 0\nexposures {count}\nframe_cycles {frame_cycles}\n")
+    print(f"  {len(results)} frames of {frame_cycles} cycles")
+
+
 def main():
     parser = vector_tests.parser("write the top-level HDR test vectors")
+    parser.add_argument("--full-rate", action="store_true", help="write the full-rate runs instead")
+    parser.add_argument("--height", type=int, default=FULL_HEIGHT, help="frame height of the full-rate runs")
     args = parser.parse_args()
-    tests = {name: functools.partial(write_test, test=test) for name, test in scenarios().items()}
+    if args.full_rate:
+        tests = {name: functools.partial(write_full_rate, test=test)
+                 for name, test in full_rate_scenarios(args.height).items()}
+    else:
+        tests = {name: functools.partial(write_test, test=test) for name, test in scenarios().items()}
     return vector_tests.write_tests(tests, args.outdir, args.only)
 
 

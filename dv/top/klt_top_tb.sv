@@ -195,7 +195,7 @@ module klt_top_tb;
     fork
       h.send(0);
       begin
-        wait (h.mem.aw_count >= bursts + 6);
+        wait (h.mem.aw_count >= bursts + 4);
 
         // Pulse reset in a cycle with a beat valid and a burst outstanding
         while (!hit) begin
@@ -624,6 +624,80 @@ module klt_top_tb;
     $display("figure: bursts %0d, beats %0d", h.mem.aw_count, h.mem.w_count);
   endtask
 
+  // Staggered full-rate frames: stream N starts one frame period after
+  // stream N - 1, and set 1 is committed in the blanking after stream 0
+  task automatic test_hdr_full_rate();
+    int unsigned exposures;
+    longint unsigned period;
+    longint unsigned record_limit;
+    longint unsigned stream_start;
+    int unsigned held_pairs[2];
+    longint unsigned waited[2];
+    longint unsigned commit_start;
+    longint unsigned commit_end;
+    logic [31:0] faults;
+    h.set_bus_load();
+    h.scoreboard.light = 1;
+    h.mem.keep_bytes   = 0;
+    h.load_params("params.txt");
+    exposures = h.param("exposures");
+    period = longint'(h.param("frame_cycles"));
+    record_limit = 2 * period;
+    $display("sensor: %0d exposures, %0d cycles a frame", exposures, period);
+    h.bring_up(0);
+    fork
+      begin
+        for (int unsigned frame = 0; frame < 2; frame++) begin
+          if (frame != 0) h.wait_until(stream_start + period);
+          stream_start = h.cycle;
+          $display("sensor: stream %0d at cycle %0d", frame, h.cycle);
+          h.sensor.send_stream($sformatf("%s/stream_%0d.hex", h.vector_directory, frame));
+          $display("sensor: stream %0d sent, %0d lines, at cycle %0d", frame,
+                   h.sensor.stream_lines, h.cycle);
+        end
+      end
+      begin
+        h.measure_grant(1, 1, held_pairs[0], waited[0]);
+
+        // Commit the second set once the first frame's last beat is in
+        wait (h.sensor.frames_sent == 1);
+        commit_start = h.cycle;
+        h.load_registers(1);
+        h.commit();
+        commit_end = h.cycle;
+        $display("commit: written at cycle %0d, done at cycle %0d", commit_start, commit_end);
+        if (h.sensor.sofs_sent != exposures)
+          tb_error("commit: not done within the vertical blanking");
+        h.measure_grant(exposures + 1, 2, held_pairs[1], waited[1]);
+      end
+      begin
+        h.wait_records(1, record_limit);
+        $display("progress: first record at cycle %0d", h.cycle);
+      end
+    join
+    h.wait_records(2, record_limit);
+    h.check_bursts_complete("after the last record");
+    h.apb.read(REG_FAULT_STATUS, faults);
+    if (faults[klt_pkg::FLT_EB_OVERFLOW]) tb_error("input overflow: EB_OVERFLOW raised");
+    if (faults != 32'd0) tb_error($sformatf("FAULT_STATUS %h after the full-rate frames", faults));
+
+    // Print the full-rate figures
+    $display("figure: cycles %0d", h.cycle);
+    $display("figure: pairs held at the grants %0d and %0d of %0d", held_pairs[0], held_pairs[1],
+             EB_PAIRS);
+    $display("figure: elastic buffer peak %0d of %0d pairs", h.eb_peak, EB_PAIRS);
+    $display("figure: outstanding bursts at most %0d of 16", h.mem.max_outstanding);
+`ifdef KLT_TB_FULL_FRAME
+    $display("figure: outstanding bursts inside the DMA at most %0d of 16", outstanding_peak);
+    $display("figure: Y FIFO peak %0d of %0d words", y_fifo_peak, PLANE_FIFO_WORDS);
+    $display("figure: UV FIFO peak %0d of %0d words", uv_fifo_peak, PLANE_FIFO_WORDS);
+    $display("figure: statistics FIFO peak %0d of %0d words", stats_fifo_peak, STATS_FIFO_WORDS);
+    if (y_fifo_peak == 0 || uv_fifo_peak == 0 || stats_fifo_peak == 0)
+      tb_error("a DMA FIFO count never rose above 0");
+`endif
+    $display("figure: bursts %0d, beats %0d", h.mem.aw_count, h.mem.w_count);
+  endtask
+
   // Staggered streams and test frames from sends.txt, one send a line
   // (index, register set, records, test frame), with a commit wherever the
   // set changes
@@ -689,6 +763,7 @@ module klt_top_tb;
       "wide_short_line_commit": test_wide_short_line_commit();
       "full_rate": test_full_rate();
       "hdr_streams": test_hdr_streams();
+      "hdr_full_rate": test_hdr_full_rate();
       default: $fatal(1, "unknown test %s", h.test_name);
     endcase
     h.end_test();
