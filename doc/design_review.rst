@@ -6,7 +6,8 @@ requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second review of the plan added six
 cases, a third review of the statistics unit, the test frame and fault
 injection added eight, and a fourth review of the register storage, the RAM
-map and record attribution added ten. Each row gives the failing case, its
+map and record attribution added ten. The plan of the staggered HDR merge
+had a review of its own, with five findings (H1 to H5). Each row gives the failing case, its
 severity, the fix now in the design or the reason for none, and the test
 or run that covers it. A covering test marked *known* is in the suite but
 does not pass yet; it is listed in :doc:`known_issues`.
@@ -306,7 +307,7 @@ the word.
        the DMA whose record burst has not been issued is aborted with the
        recovery bit and ``ECC_DATA``. The W engine and the response side
        take the source, length and slot of every issued burst from a
-       ledger with its own parity, so each issued burst still gets exactly
+       ledger with its own SECDED, so each issued burst still gets exactly
        its beats. A correction in the response-order entry of a record
        burst counts in the next frame's record, and an error there leaves
        that record as written and aborts the frames behind it. The four
@@ -372,3 +373,71 @@ the word.
      - ``regs_shadow_window`` (a double-bit error repaired by the scrubber
        and by a recovery repair, and a single-bit error, each between a
        commit and its grant)
+
+Review of the HDR merge
+-----------------------
+
+The plan of the staggered multi-exposure HDR merge was reviewed by a
+reviewer who had only the requirements and the plan, working concrete cases
+through it and recomputing its budgets. The input rate, the single access
+per bank and cycle, the 20-bit range and the multiply stages held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - H1
+     - Two exposures at 3,840 pixels with exposure 0 a full 32 lines ahead:
+       long line N+32 starts before short line N while lines N to N+31 are
+       still needed, so a 32-line store overruns at its own target, and
+       three exposures fail the same way.
+     - high
+     - The stagger rule is stated per word, the store is four banks of
+       16,384 words, and the limits are 32 lines ahead with two exposures
+       and 14 with three, counted with the quad's partner row.
+     - ``top_hdr_e2_w3840``, ``top_hdr_e3_w3840`` (at the limit),
+       ``top_hdr_past_limit_e2``, ``top_hdr_past_limit_e3``,
+       ``hdr_wide_e2_limit``, ``hdr_wide_e3_limit``
+   * - H2
+     - A pulsed light that the long exposure catches and clips and the
+       short exposure misses takes the scaled short value above the high
+       threshold and turns dark.
+     - high
+     - A clipped longer-exposure sample is a lower bound: the lane's merged
+       value is the larger of the blend and the clipped value.
+     - ``top_hdr_e2_w64``, ``top_hdr_e3_w64`` (pulsed light scene),
+       ``hdr_small`` (clip bound cover point)
+   * - H3
+     - One weight per pixel pair lets the two greens of a quad come from
+       different exposures, which green reconstruction turns into a maze.
+     - medium
+     - The level is taken over the whole 2x2 quad of the longer exposure and
+       used for both rows, whose words sit in separate banks at one address.
+     - ``hdr_small`` and the ``top_hdr_`` frames with the blend band present,
+       bit-exact against the model, which takes one weight per quad
+   * - H4
+     - A short line of exposure 0 followed at once by exposure 1's SOF: the
+       drop after the abort ended at that SOF, which started a frame without
+       exposure 0, so one sensor frame gave two or three aborted records.
+       Recovery and start inside the stagger window failed the same way.
+     - medium
+     - Only a SOF with index 0 starts a frame, and the drop and the waits
+       end only there. Beats of other exposures ahead of it are dropped
+       without a fault.
+     - ``top_hdr_short_line_sof``, ``hdr_fault_start_mid_stagger``,
+       ``hdr_fault_recovery_mid_stagger``, ``hdr_fault_reset_mid_stagger``
+   * - H5
+     - A tdest change in mid-line passed every per-exposure check, and the
+       short line read words not yet written in the frame.
+     - medium
+     - An index change on a beat that does not follow ``tlast`` is a
+       malformation, the last exposure starts line N only after the longer
+       exposures have ended both rows of its quad, and the store rule is
+       stated per word.
+     - ``top_hdr_tdest_change``, ``top_hdr_offset_zero_e2``,
+       ``top_hdr_offset_zero_e3``, and the store order proof

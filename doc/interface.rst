@@ -379,7 +379,8 @@ store of the corrected word            record that counts it
 =====================================  ========================================
 a DMA store: the Y, UV and statistics  the frame whose data or burst the word
 FIFOs, the burst queues, the W order   carries
-and response order queues, and the
+and response order queues, the issued
+burst ledger, and the
 statistics zone bank and histogram
 RAM bank as the DMA reads them out
 any other store: the elastic buffer,   the frame in flight in the pixel units
@@ -416,10 +417,16 @@ one of them aborts every frame held in the DMA whose record burst has not
 been issued: none of their remaining bursts is issued, their remaining words
 are dropped, and each gets its record with the aborted and recovery bits and
 ``ECC_DATA``. AXI stays legal throughout. Every burst already issued on AW
-gets exactly ``AWLEN + 1`` beats with ``WLAST`` on the last, because the W
-side takes the source and beat count of each issued burst from a copy that
-is written at the issue, checked on its own and out of reach of the damaged
-entry. Every response is collected. A frame whose record burst has already
+gets exactly ``AWLEN + 1`` beats with ``WLAST`` on the last. The W side
+takes the source and beat count of each issued burst from its W order
+entry, or, when that entry is damaged, from the issued burst ledger, a copy
+that is written at the issue, carries SECDED of its own and is out of reach
+of the damaged entry. A double-bit error in a ledger entry is a damaged
+queue entry as well, with the same outcome, and the W side then takes the
+burst from its W order entry and the response from its response order
+entry, which are checked on their own. A single-bit error in a ledger entry
+is counted once, in the record of the frame whose burst the entry
+describes. Every response is collected. A frame whose record burst has already
 been issued keeps that record as issued, with the aborted and recovery bits
 and ``ECC_DATA`` added while its beats are still to be sent.
 
@@ -908,8 +915,9 @@ must lie inside the codeword of the target, and for a double flip so must
 ``BIT + 1``. A write that arms a flip beyond the codeword width in the table
 below ends in PSLVERR and has no effect, so ``BIT`` runs from 0 to the width
 less one for a single flip and to the width less two for a double flip. A
-single flip is corrected and counted at every read of the word. A
-double flip raises the fault given below when the word is read, and a
+single flip is corrected and counted at every read of the word (the issued
+burst ledger is checked once, before the first beat of its burst, so a
+single flip there is counted once). A double flip raises the fault given below when the word is read, and a
 recovery follows. A table word is written only by a commit, the hardware
 pass after reset or a repair, so a flip armed for an active table lands in
 the next of these.
@@ -948,8 +956,8 @@ target  store                                       codeword   double flip raise
 ======  ==========================================  =========  ==================
 
 The next word written into a burst queue is the entry of the next burst
-closed for that plane, and into the W order and response order queues the
-entry of the next burst issued, of any source. The next word written into
+closed for that plane, and into the W order and response order queues and
+the issued burst ledger the entry of the next burst issued, of any source. The next word written into
 the histogram counting bank is the bin updated by the next pixel that enters
 the histogram. The next word written into the histogram RAM bank is the
 next word of a histogram move, and the flip goes into its first codeword

@@ -266,7 +266,7 @@ dma       statistics FIFO halves                   2      32    72    flops     
 dma       burst queues ``u_burst``                 2      32    49    flops             \-           \-       \-
 dma       W order queue                            1      32    16    flops             \-           \-       \-
 dma       B order queue                            1      16    11    flops             \-           \-       \-
-dma       issued burst ledger                      1      16    13    flops             \-           \-       \-
+dma       issued burst ledger                      1      16    20    flops             \-           \-       \-
 regs      reserve and shadow sets                  2      138   39    flops             \-           \-       \-
 stats     histogram counting bank                  1      256   34    flops             \-           \-       \-
 ========= ======================================== ====== ===== ===== ================= ============ ======== ======
