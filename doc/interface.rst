@@ -975,7 +975,10 @@ safety manager's specification. A counter upset flips bit ``BIT`` of a
 frame counter copy (``TARGET`` 0 and 1, 32 bits), of a line counter copy
 (``TARGET`` 2 and 3, 12 bits) or of a copy of an exposure line counter of
 the merge unit (``TARGET`` 4 + e for copy A and 7 + e for copy B of
-exposure e, 12 bits). A write that arms a counter upset of one of
+exposure e, 12 bits). The copies of all three exposure line counters exist
+at every exposure count. The counter of an exposure at or above ``E`` stays
+0, so an upset of one of its copies is applied, ``ARM`` clears, and
+``COUNTER`` is raised and a recovery started as for any other copy. A write that arms a counter upset of one of
 these targets with ``BIT`` at or past the width of its counter ends in
 PSLVERR and has no effect, as a flip beyond the codeword does. The register
 block checks no ``TARGET`` that is not listed for a kind and no ``BIT`` of a
