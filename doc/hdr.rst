@@ -12,7 +12,9 @@ bypasses its decompanding and black level (``frontend_cfg_t.linear_input``).
 
 The input checker has already checked every beat against the exposure and
 stagger rules of the interface specification (section "Staggered
-exposures"), so the unit never sees a beat that breaks them.
+exposures"), so the unit never sees a beat that breaks them. A frame
+aborted for a line longer than ``W`` leaves that line open at ``W/2`` pairs
+without ``eol`` until the flush.
 
 Ports
 -----

@@ -122,7 +122,8 @@ malformation                  detected at
 ============================  =============================================
 line shorter than W           the beat with ``tlast`` (including a
                               lane-0-only last beat)
-line longer than W            the first beat past W/2 without ``tlast``
+line longer than W            the first beat after the line's W-th
+                              pixel, with or without ``tlast``
 SOF inside a frame            that beat; it starts the next frame
 beat before the first SOF     dropped silently while waiting for SOF
 more than H lines             cannot occur: the frame ends after line H

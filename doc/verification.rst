@@ -838,6 +838,96 @@ The single-exposure figure is measured from the port, like
 ``top_short_line_sof`` above, in the first frame after START, whose beats
 wait in the elastic buffer.
 
+Random HDR tests
+^^^^^^^^^^^^^^^^
+
+``dv/top/gen_hdr_random.py`` is the ``gen`` step of
+``dv/lists/hdr_random.tests``. It writes one folder a seed under
+``build/vectors/top_hdr_random``, in the files of the HDR tests above, and
+``hdr_streams`` plays them. Each seed draws 6 to 10 sensor frames. A frame
+takes a new register set, committed after the records so far, with a chance
+of one half, and a frame after one that was cut short keeps the set. A set
+draws ``W`` from 64 to 256 (a multiple of 16), ``H`` from 16 to 40 (even),
+``E`` from 1 to 3 (``EXPOSURES`` written as 0 in some sets of one exposure),
+the Bayer phase, format, range and statistics zoning, and every HDR
+register: black levels, ratios from 1 to 256, thresholds with a blend band
+or with low equal to high, slopes of the host rule or random ones, and
+saturation levels. The exposures are an HDR scene taken with the set's
+ratios and black levels, or uniform codes with runs of 0 and 4,095. The last
+exposure is a random offset from 1 to the store limit behind exposure 0, and
+with three exposures exposure 1 is a second random offset, at most the
+first, ahead of the last. Every line is followed by 3 to 300 idle cycles,
+three lines in ten hold idle runs of up to 64 cycles, and a frame is
+followed by at least ``max(9 (W/2 + 3) + 200, 1200)`` cycles for the wider
+of it and the next frame. The 1,200 cycles are the statistics spacing of the
+interface specification for responses of up to 400 cycles.
+
+About one frame in four, never the last and never two in a row, carries one
+malformation at a random place:
+
+==============  ==============================================================
+malformation    damage
+==============  ==============================================================
+short line      the last beat of a line carries lane 0 only
+long line       a lane-0-only beat with ``tlast`` follows the last full beat
+index           a line carries an index of ``E`` or more from a random beat
+index change    a line changes to another exposure's index at a random beat
+SOF order       a second SOF of exposure 1 or 2, exposure 1 or 2 without its
+                SOF, or exposure 2's first line before exposure 1's
+early SOF       the frame is cut at a random beat, and the next SOF follows
+                after the frame gap or at once
+stagger         a longer exposure's lines from row ``N + 1`` on are held back
+                behind even line ``N`` of the last exposure, which then misses
+                exactly one line
+offset 0        every exposure, or exposure 1 alone, at offset 0 from the last
+==============  ==============================================================
+
+A frame of one exposure takes a short line, a long line, an index or an
+early SOF. A damaged frame is kept only when the model's checker finds a
+malformation of its kind in it. No stream of these sizes can overrun the
+store (that needs more than 254 lines at 256 pixels), so
+``top_hdr_past_limit_e2`` and ``top_hdr_past_limit_e3`` remain the tests of
+that rule. Expected data comes from the model only, and the generator fails
+if an aborted frame is not followed by a good one, so the scoreboard checks
+that every malformed frame gives exactly one aborted record and that the
+next frame is bit-exact.
+
+Each test runs under its own memory load (``+DROP`` and ``+LATENCY``). The
+expected data does not depend on the bus, so a pass under every load shows
+that backpressure changes nothing. The eight seeds were picked from the
+first 320 so that together they hold every malformation at every ``E`` it
+applies to. ``--only`` writes one listed seed and ``--seeds`` draws others.
+
+==================  ===========  =======  ===========  ====================================
+test                frames       ``E``    drops,       malformations
+                    (sets)                latency
+==================  ===========  =======  ===========  ====================================
+top_hdr_random_16   8 (4)        1, 2, 3  25%, 300     early SOF at once (``E`` = 3), index
+                                                       (``E`` = 2)
+top_hdr_random_26   10 (5)       2, 3     0%, 1        offset 0 (``E`` = 2), index change
+                                                       (``E`` = 3), stagger (``E`` = 2)
+top_hdr_random_73   10 (5)       1, 2, 3  50%, 50      short line (``E`` = 2), long line and
+                                                       short line (``E`` = 1)
+top_hdr_random_119  8 (4)        1, 2     10%, 400     long line, exposure 1 without SOF
+                                                       (``E`` = 2)
+top_hdr_random_130  9 (4)        2, 3     40%, 200     index change (``E`` = 2), long line
+                                                       (``E`` = 3)
+top_hdr_random_156  10 (4)       1, 2, 3  0%, 400      short line (``E`` = 3), early SOF at
+                                                       once and index (``E`` = 1), early SOF
+                                                       (``E`` = 2)
+top_hdr_random_193  9 (3)        1, 2, 3  50%, 400     second SOF (``E`` = 2), stagger and
+                                                       index (``E`` = 3)
+top_hdr_random_209  9 (3)        1, 3     30%, 1       exposure 2 before exposure 1, exposure
+                                                       1 at offset 0 (``E`` = 3)
+==================  ===========  =======  ===========  ====================================
+
+All eight pass, with 21 malformed frames among 73. Seeds 601 to 620, drawn
+with ``--seeds`` and run under ten other memory loads, pass as well (36
+malformed frames among 159), and so do the vectors of ``top_hdr_random_26``
+and ``top_hdr_random_193`` with their loads exchanged. The longest run,
+``top_hdr_random_26``, takes 100,369 cycles, which the simulator ran in 124 s
+beside other jobs. ``make test T=top_hdr_random`` runs the list.
+
 Full-rate runs
 ~~~~~~~~~~~~~~
 
