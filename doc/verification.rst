@@ -977,6 +977,57 @@ side by side after the vectors. The plane FIFOs stay below 11% of their
 depth. The statistics FIFO does fill up, and its reader then waits for
 room, which :doc:`dma` allows.
 
+Full-rate HDR runs
+~~~~~~~~~~~~~~~~~~
+
+Two more runs of ``make perf`` send staggered frames at full rate, one with
+two exposures and one with three. Every exposure is a 3840x2160 frame in
+the line timing of the single-exposure runs, so each exposure line has its
+own line slot of 2,200 cycles (1,920 beats and 280 idle cycles), and the
+exposures take their slots in index order, as a staggered sensor sends
+them. The last exposure is at the store's limit: 32 line slots behind
+exposure 0 with two exposures, and 14 behind exposure 0 and 7 behind
+exposure 1 with three. A slot stays idle where its exposure has no line at
+the start or the end of the frame. A frame lasts 2,250 slots of every
+exposure (9,900,000 cycles with two exposures, 14,850,000 with three), which
+is more than the 30 and 20 frames a second of the targets ask for. The
+memory load, the statistics, the commit of the second set in the blanking
+and the pass criteria are those of the single-exposure runs, and both
+frames are in P010.
+
+``gen_hdr_vectors.py --full-rate`` writes the runs into ``build/perf/vectors``
+(``full_rate_hdr_e2`` and ``full_rate_hdr_e3``). The frames are the zone
+plate and fences scenes with two exposures and the edges and noise scenes
+with three, drawn at full size, and the generator fails if a merge step has
+no pixel in the blend band or none at saturation. The model's checker must
+pass each stream as one good frame. ``--height`` writes shorter frames with
+the same line timing, which checks the flow in a few minutes. The test
+procedure ``hdr_full_rate`` starts each stream one frame period after the
+last.
+
+================================  ===========  ===========
+figure                            E = 2        E = 3
+================================  ===========  ===========
+result                            pass         pass
+cycles, both frames               19,564,898   29,218,481
+bursts                            200,104      200,104
+outstanding bursts, peak          16 of 16     16 of 16
+(ports and inside the DMA)
+elastic buffer peak               45 of 1,024  45 of 1,024
+pairs held at the grants          8 and 8      8 and 8
+commit in the blanking (cycles)   18,285       18,285
+Y FIFO peak                       26 of 256    26 of 256
+UV FIFO peak                      26 of 256    25 of 256
+statistics FIFO peak              32 of 32     32 of 32
+run time                          883 s        739 s
+================================  ===========  ===========
+
+The two runs were made one at a time with the list's runner on a shared
+machine, on the tree before the blend multiply of the merge unit was split
+into two stages, which adds latency and changes no value. The buffer and
+FIFO peaks equal those of the single-exposure P010 run, because each merged
+line reaches the front end at one pair a clock, like a sensor line.
+
 Running
 ~~~~~~~
 
@@ -1345,6 +1396,104 @@ ahead of the flipped bin.
 You run the list with ``make test T=campaign_``. An injection test of
 targets 15 to 19 took 15 s alone and 36 to 86 s on the loaded machine,
 as the older injection tests did.
+
+HDR merge fault tests
+---------------------
+
+The HDR fault testbench, ``dv/fault/klt_hdr_fault_tb.sv``, checks the
+stagger store, the exposure line counter copies and the frame control with
+staggered input. It uses the shared harness, sees the block only at its
+ports and drives the sensor from beat stream files. Flips and upsets are
+armed through ``INJ_CTRL``. ``dv/fault/hdr_fault_vectors.py`` writes the
+vectors into ``build/vectors/hdr_fault`` from the model and the HDR scenes.
+The frames are 64x16 with 160 idle cycles after each line, so that a flip
+armed 60 cycles into the blanking lands in the first word of the next line
+written into the bank. The last exposure runs two line slots behind
+exposure 0 with two exposures, and exposures 1 and 2 run one and three
+slots behind with three. Statistics are on except in the bus error test.
+The model runs every frame to its end, so the generator writes the record
+of an aborted frame from the interface specification: the aborted bit and
+its cause in the status, the fault in the flags, no corrections, no
+statistics block and the frame's exposure count in word ``0x18``.
+
+A flip goes into one word of a longer exposure, and the stream marks the
+first beat of the last exposure that reads it. The pair latency is measured
+from that beat, less the six cycles that the ingress specification gives
+from the port to the merge unit and one cycle of RAM read, and must be at
+most 16 cycles. A single flip is read by the two lines of the last
+exposure that share its quad, so ``CORR_COUNT`` must rise by exactly 2 and
+the record of the frame with the flip must count 2. A double flip, an upset
+or a forced timeout must abort the frame in flight with the recovery bit,
+the pair must rise once and clear after the next clean frame, and the
+frames after it must match the model with no reset. Every bank and counter
+test also checks that ``INJ_CTRL`` refuses a ``BIT`` past the codeword or
+the counter width and leaves nothing armed.
+
+=====================================  ==================================================
+test                                   stimulus and checks
+=====================================  ==================================================
+hdr_fault_bank_22_single, _double,     A flip in word 64 of each bank: row 4 (banks 0
+hdr_fault_bank_23_single, _double,     and 2) or row 5 (banks 1 and 3), column 0. Banks
+hdr_fault_bank_24_single, _double,     0 and 1 hold exposure 0 of a two-exposure frame,
+hdr_fault_bank_25_single, _double      banks 2 and 3 exposure 1 of a three-exposure
+                                       frame. Four frames, the flip in the second.
+hdr_fault_bank_24_double_e2,           Two exposures at 3840x18, so that row 16, column
+hdr_fault_bank_25_single_e2            1024 has pool index 16,384 and lands in word 0
+                                       of bank 2 (row 17 in bank 3). Two frames, the
+                                       flip in the first.
+hdr_fault_bank_23_single_last_word,    A flip in the last word of the frame (row 15,
+hdr_fault_bank_23_double_last_word     column 31), armed while the sensor pauses before
+                                       that beat and read by the last beats of the last
+                                       exposure. The correction still counts in the
+                                       frame's own record.
+hdr_fault_counter_04 to _09            An upset of copy A (4 to 6) or copy B (7 to 9) of
+                                       each exposure line counter in the middle of a
+                                       three-exposure frame: ``COUNTER`` within 16
+                                       cycles of the ``INJ_CTRL`` write, recovery, an
+                                       aborted record and two clean frames.
+hdr_fault_counter_06_e2, _09_e2,       Upsets of copies whose counter lies beyond the
+hdr_fault_counter_04_e1, _08_e1        frame's exposure count (and exposure 0's copy A
+                                       with one exposure). The counter stays 0, so the
+                                       upset copy differs from it and raises
+                                       ``COUNTER`` as in any other frame.
+hdr_fault_start_mid_stagger            START after line 1 of exposure 0 of a
+                                       two-exposure frame whose exposure 1 starts after
+                                       line 4. The rest of that frame is dropped with
+                                       no fault, the next two frames are the first two
+                                       records and match the model, and
+                                       ``FRAME_COUNT`` ends at 2.
+hdr_fault_start_mid_stagger_e3         As above with three exposures, START in the
+                                       middle of line 1 of exposure 1, before the SOF of
+                                       exposure 2.
+hdr_fault_recovery_mid_stagger         A forced timeout (``KIND`` 3) in frame 2 while
+                                       only exposure 0 has started: ``PROGRESS``,
+                                       recovery and an aborted record. The SOF of
+                                       exposure 1 that follows starts no frame and
+                                       raises nothing, and frames 3 and 4 match the
+                                       model.
+hdr_fault_recovery_mid_stagger_e3      An upset of copy A of exposure 1's counter in a
+                                       three-exposure frame while exposures 0 and 1
+                                       have started and exposure 2 has not.
+hdr_fault_reset_mid_stagger            Reset in the middle of line 2 of exposure 2 of
+                                       frame 2, and an ID read in the first cycle after
+                                       reset. The block is programmed and started while
+                                       the rest of that frame streams, writes nothing
+                                       before START, and the next two frames match the
+                                       model with frame counts 1 and 2.
+hdr_fault_slverr_last_burst            Two exposures, statistics off. SLVERR on the last
+                                       burst of the Y plane of frame 1 and of the UV
+                                       plane of frame 3: each record has the aborted and
+                                       bus error bits and ``BUS_ERROR`` in its flags,
+                                       the pair clears after the next frame, and frames
+                                       2 and 4 match the model.
+=====================================  ==================================================
+
+The pair rose 4 to 5 cycles after the read of a double-flipped word in every
+bank, 4 cycles after the ``INJ_CTRL`` write of a counter upset, 3 cycles
+after a forced timeout and 3 cycles after the SLVERR response. You run the
+list with ``make test T=hdr_fault``. The two tests at 3840x18 take one and a
+half to eight minutes each, depending on the load, and the others one to
+four.
 
 Record attribution tests
 ------------------------
