@@ -1667,17 +1667,54 @@ dma_beats_burst    every burst sent on AW gets its AWLEN + 1  bounded: depth 24 
                    beats and one WLAST, and the DMA's ledger  sizes of dma_beats, depth 27
                    names every intact W order entry of a      with those of dma_beats_block
                    sent burst
-ingress_malformed  every malformed frame is flagged at its    k-induction at depth 20,        11 s
-                   deciding beat, and no well-formed frame    64-pixel lines, 2 to 4 lines
-                   is
+ingress_malformed  every malformed frame of one, two or       k-induction at depth 20,        34 s
+                   three exposures is flagged at its          64-pixel lines, 2 to 4 lines;
+                   deciding beat, no well-formed frame is,    cover at depth 48 of the
+                   and a beat with an index of E or more      staggered malformations
+                   never passes
 safety_watchdog    a service inside the window never faults,  k-induction at depth 20, small  2 s
                    one outside always does                    and full 24-bit windows
+hdr_rules          every beat that the input checker offers   k-induction at depth 3,         77 s
+                   to the merge unit keeps the exposure and   64-pixel lines, heights 16 to
+                   stagger rules                              2160, two and three exposures,
+                                                              buffer RAM cut, free
+                                                              sequencer; cover of a frame
+                                                              end
+hdr_store          every stagger store access follows the     k-induction at depth 3, sizes   60 s
+                   pool map, a read finds the word its beat   of hdr_rules, one symbolic
+                   needs, written in this frame, no word is   word, RAMs cut, input held to
+                   overwritten before both rows of its quad   the rules of hdr_rules
+                   have read it, and every word of a frame    (assumed); cover of both reads
+                   is read by its end                         and a frame end
+hdr_lines          without an upset both copies of each       k-induction at depth 4, free    6 s
+                   exposure line counter equal the merge      merge unit input with no SOF
+                   unit's counter of the cycle before, and    that ends a line (assumed),
+                   an upset of one copy outside recovery      free safety manager inputs
+                   raises COUNTER in the next cycle
 =================  =========================================  ==============================  ========
 
 A proof that does not finish, or ends in anything but a pass, fails the
-run.
+run. The times of ``ingress_malformed`` and of the three ``hdr_`` jobs are
+those of single runs on a loaded machine, not of ``make formal``.
 
-The two safety jobs read the sources they share (the package, the
+The jobs ``hdr_rules`` and ``hdr_store`` split one argument. ``hdr_rules``
+proves that the input checker passes only beats that keep the stagger
+rules, and ``hdr_store`` proves the store order for any input that keeps
+them, so together they cover the two units as the block connects them.
+Both harnesses state the rules alike and measure them from the beats taken
+since the last flush, and the skid buffer between the units loses beats
+only at a flush. The last pair of a line that runs past ``W`` arrives
+without ``eol``, and only a frame SOF or a flush may follow it. The jobs
+fix the width at 64 pixels and hold the height and exposure count, cut the
+RAMs so that no data is checked, and leave the order of the read words in
+the merge stages to simulation. ``hdr_lines`` drives the flush of the merge
+unit freely and does not check what it counts, which the unit tests compare
+with a model. The merge unit's checker states the same rules and properties
+in every simulation, and ``klt_hdr_lines_chk``, bound into the safety
+manager, states those of ``hdr_lines``.
+
+The three safety jobs (``safety_recovery``, ``safety_watchdog`` and
+``hdr_lines``) read the sources they share (the package, the
 interfaces, the safety manager and ``formal/klt_safety_hookup.sv``) from
 one list, ``formal/klt_safety_hookup.f``, and add their own harness. The
 list is read by path from the repository root, so you must start SymbiYosys

@@ -6,6 +6,7 @@ rtl/common/klt_common_bind.sv
 rtl/ingress/klt_ingress_chk.sv
 rtl/ingress/klt_ingress_bind.sv
 rtl/hdr/klt_hdr_chk.sv
+rtl/hdr/klt_hdr_lines_chk.sv
 rtl/hdr/klt_hdr_bind.sv
 rtl/frontend/klt_frontend_chk.sv
 rtl/frontend/klt_frontend_bind.sv

@@ -30,5 +30,30 @@ bind klt_hdr klt_hdr_chk #(
       u_merge.g_lane[0].u_first.sum_clip && u_merge.g_lane[0].u_first.sum_bound > u_merge.g_lane[0].u_first.sum
     }),
     .corrected(fault.corrected),
-    .uncorrectable(fault.fault[FLT_ECC_DATA])
+    .uncorrectable(fault.fault[FLT_ECC_DATA]),
+    .width(geom.width),
+    .height(geom.height),
+    .take(take),
+    .beat_sof(skid_sof),
+    .beat_eol(skid_eol),
+    .beat_exposure(skid_exposure),
+    .store_addr(u_store.addr),
+    .lines(lines.lines)
+);
+
+bind klt_safety klt_hdr_lines_chk #(
+    .COPY_A  (INJ_EXPOSURE_A),
+    .COPY_END(INJ_COUNTERS)
+) u_hdr_lines_chk (
+    .clk           (clk),
+    .rst           (rst),
+    .lines         (lines.lines),
+    .copy_a        (exposure_a_q),
+    .copy_b        (exposure_b_q),
+    .counter_inject(counter_inject),
+    .inj_target    (ctl.inj_target),
+    .inj_bit       (ctl.inj_bit[3:0]),
+    .recovering    (recovering_q),
+    .recovery_start(recovery_start),
+    .counter_fault (own_faults[FLT_COUNTER])
 );
