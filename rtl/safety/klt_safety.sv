@@ -511,7 +511,7 @@ module klt_safety
     end
   end
 
-  assign ctl.inj_done = counter_inject || forced_timeout;
+  assign ctl.inj_done = (counter_inject && !recovery_start) || forced_timeout;
 
   // Lock and high injection bits are the register block's
   assign unused_inputs = ^{ctl.safety_cfg.lock, ctl.inj_bit[7:5]};
