@@ -402,7 +402,8 @@ per bank and cycle, the 20-bit range and the multiply stages held.
        and 14 with three, counted with the quad's partner row.
      - ``top_hdr_e2_w3840``, ``top_hdr_e3_w3840`` (at the limit),
        ``top_hdr_past_limit_e2``, ``top_hdr_past_limit_e3``,
-       ``hdr_wide_e2_limit``, ``hdr_wide_e3_limit``
+       ``hdr_wide_e2_limit``, ``hdr_wide_e3_limit``, and the full-rate
+       HDR runs of ``make perf``
    * - H2
      - A pulsed light that the long exposure catches and clips and the
        short exposure misses takes the scaled short value above the high
@@ -440,4 +441,5 @@ per bank and cycle, the 20-bit range and the multiply stages held.
        exposures have ended both rows of its quad, and the store rule is
        stated per word.
      - ``top_hdr_tdest_change``, ``top_hdr_offset_zero_e2``,
-       ``top_hdr_offset_zero_e3``, and the store order proof
+       ``top_hdr_offset_zero_e3``, the proofs ``hdr_rules`` and
+       ``hdr_store``
