@@ -153,10 +153,10 @@ stage      work
            and ``level - low``
 5          slope products
 6          weights, difference of step 0
-7 to 9     step 0: product, rounded sum, clip bound
+7 to 9     step 0: partial products, rounded sum, clip bound
 10         difference of step 1
-11 to 13   step 1: product, rounded sum, clip bound into the output
-           register
+11 to 13   step 1: partial products, rounded sum, clip bound into the
+           output register
 =========  ================================================================
 
 Both steps always run. With ``E`` = 2 the weight and clip flag of step 1 are
@@ -171,8 +171,12 @@ which the beat was taken at ``in`` (``in.valid`` and ``in.ready`` high).
 exposure's beat. The first merged pair of a frame therefore carries SOF, and
 every line of the last exposure ends with ``eol``.
 
-The stagger store needs at most one access per bank in a cycle, and every
-data path stage holds at most one multiply (up to 21 x 14 bits) or two adds.
+The stagger store needs at most one access per bank in a cycle. For each
+value that it computes, a data path stage holds at most one multiply of up
+to 12 x 17 bits, two adds, or the two partial products of a blend. These
+split the 21 x 14-bit blend product into the difference times the low 7 and
+times the high 6 weight bits, and the next stage adds them to the rounding
+half and the longer input in one sum.
 
 Frame control and line counters
 -------------------------------

@@ -9,6 +9,7 @@ module klt_cdiff_estimate
     input  logic                           rst,
     input  logic                           en,
     input  cdiff_cfg_t                     cfg,
+    input  logic                           cfg_load,
     input  logic                           in_valid,
     input  logic       [CD_STRENGTH_W-1:0] strength_a,
     input  logic       [CD_STRENGTH_W-1:0] strength_b,
@@ -51,13 +52,13 @@ module klt_cdiff_estimate
   // Register the thresholds next to their multiplies and compares. The
   // committed set reaches this unit through the shadow decoders and a wide
   // fan-out, and it changes only at a grant, long before the first pair.
-  // Each estimate loads its copy only while no pair enters it, so that
-  // synthesis cannot merge the copies of the three estimates into one
-  // register that drives all six ratio multiplies.
+  // Every instance gets a load condition that no other one shares, so that
+  // synthesis cannot merge the copies into one register that drives the
+  // ratio multiplies of several estimates.
   cdiff_cfg_t cfg_q;
 
   always_ff @(posedge clk) begin
-    if (!in_valid) begin
+    if (cfg_load) begin
       cfg_q <= cfg;
     end
   end

@@ -260,6 +260,7 @@ module klt_cdiff_pass1
       .rst       (rst),
       .en        (en),
       .cfg       (cfg),
+      .cfg_load  (!s5_valid),
       .in_valid  (s5_valid),
       .strength_a(s5_rising),
       .strength_b(s5_falling),

@@ -162,6 +162,7 @@ module klt_cdiff_pass2
       .rst       (rst),
       .en        (en),
       .cfg       (cfg),
+      .cfg_load  (!s3_valid),
       .in_valid  (s3_valid),
       .strength_a(s3_red_h),
       .strength_b(s3_red_v),
@@ -181,6 +182,9 @@ module klt_cdiff_pass2
       .out_side  (est_side)
   );
 
+  // Load the blue thresholds only while the last two stages hold no pair.
+  // The red estimate sees the same pairs, and a load condition equal to its
+  // own would let synthesis merge the two threshold registers.
   klt_cdiff_estimate #(
       .SIDE_W(1)
   ) u_blue (
@@ -188,6 +192,7 @@ module klt_cdiff_pass2
       .rst       (rst),
       .en        (en),
       .cfg       (cfg),
+      .cfg_load  (!s2_valid && !s3_valid),
       .in_valid  (s3_valid),
       .strength_a(s3_blue_h),
       .strength_b(s3_blue_v),

@@ -14,21 +14,25 @@ module klt_hdr_blend
 );
 
   localparam int unsigned DELTA_W = LIN_W + 1;
-  localparam int unsigned PRODUCT_W = DELTA_W + HDR_WEIGHT_FRAC + 2;
-  localparam logic signed [PRODUCT_W-1:0] HALF = PRODUCT_W'(1) <<< (HDR_WEIGHT_FRAC - 1);
+  localparam int unsigned LOW_W = 7;
+  localparam int unsigned HIGH_W = HDR_WEIGHT_FRAC + 1 - LOW_W;
+  localparam int unsigned PART_LOW_W = DELTA_W + LOW_W + 1;
+  localparam int unsigned PART_HIGH_W = DELTA_W + HIGH_W + 1;
+  localparam int unsigned SUM_W = LIN_W + HDR_WEIGHT_FRAC;
+  localparam logic [HDR_WEIGHT_FRAC-1:0] HALF = 1 << (HDR_WEIGHT_FRAC - 1);
 
   logic signed [DELTA_W-1:0] delta;
   logic [LIN_W-1:0] delta_longer;
   logic [LIN_W-1:0] delta_bound;
   logic delta_clip;
 
-  logic signed [PRODUCT_W-1:0] product;
-  logic [LIN_W-1:0] product_longer;
-  logic [LIN_W-1:0] product_bound;
-  logic product_clip;
+  logic signed [PART_LOW_W-1:0] part_low;
+  logic signed [PART_HIGH_W-1:0] part_high;
+  logic [LIN_W-1:0] part_longer;
+  logic [LIN_W-1:0] part_bound;
+  logic part_clip;
 
-  logic signed [PRODUCT_W-1:0] step;
-  logic [LIN_W-1:0] sum_next;
+  logic [SUM_W-1:0] total;
   logic [LIN_W-1:0] sum;
   logic [LIN_W-1:0] sum_bound;
   logic sum_clip;
@@ -43,26 +47,31 @@ module klt_hdr_blend
     end
   end
 
-  // Weight it; the weight arrives one stage after the samples
+  // Weight it by the low and high weight bits apart, because the full
+  // 21 x 14 product does not fit one stage at the clock. The weight arrives
+  // one stage after the samples.
   always_ff @(posedge clk) begin
     if (en) begin
-      product        <= PRODUCT_W'(delta) * $signed({1'b0, weight});
-      product_longer <= delta_longer;
-      product_bound  <= delta_bound;
-      product_clip   <= delta_clip;
+      part_low    <= delta * $signed({1'b0, weight[LOW_W-1:0]});
+      part_high   <= delta * $signed({1'b0, weight[HDR_WEIGHT_FRAC:LOW_W]});
+      part_longer <= delta_longer;
+      part_bound  <= delta_bound;
+      part_clip   <= delta_clip;
     end
   end
 
-  // Round and add to the longer input. The result always lies between the
-  // two inputs, so the top bits are dropped without a clamp.
-  assign step = (product + HALF) >>> HDR_WEIGHT_FRAC;
-  assign sum_next = LIN_W'(step + $signed(PRODUCT_W'(product_longer)));
+  // Add the halves, the rounding half and the longer input in one sum. With
+  // the longer input placed above the fraction bits, the upper bits of the
+  // sum are the rounded and shifted product plus the longer input. That
+  // result always lies between the two inputs, and the bits above it are
+  // dropped without a clamp.
+  assign total = {part_longer, HALF} + SUM_W'(part_low) + (SUM_W'(part_high) << LOW_W);
 
   always_ff @(posedge clk) begin
     if (en) begin
-      sum       <= sum_next;
-      sum_bound <= product_bound;
-      sum_clip  <= product_clip;
+      sum       <= LIN_W'(total >> HDR_WEIGHT_FRAC);
+      sum_bound <= part_bound;
+      sum_clip  <= part_clip;
     end
   end
 
