@@ -1250,14 +1250,16 @@ pair must rise exactly once and clear after the next clean frame, and
 ================================  =================================================
 test                              stimulus and checks
 ================================  =================================================
-campaign_inject_NN_single,        Targets 3 to 14. The flip is armed in the line
-campaign_inject_NN_double         blanking just before the target's first word of
-                                  the next row is written (the active tables at the
+campaign_inject_NN_single,        Targets 3 to 14 and 21. The flip is armed in the
+campaign_inject_NN_double         line blanking, 135 cycles after the line's last
+                                  beat, just before the target's first word of the
+                                  next row is written (the active tables at the
                                   next commit, the statistics stores before the
-                                  readout). A single flip must be counted in
-                                  ``CORR_COUNT`` and in frame 2's record. A double
-                                  flip aborts frame 2, and frames 3 and 4 must
-                                  match the model.
+                                  readout, the histogram RAM bank at the frame's
+                                  histogram move, in word 0). A single flip must be
+                                  counted in ``CORR_COUNT`` and in frame 2's
+                                  record. A double flip aborts frame 2, and frames
+                                  3 and 4 must match the model.
 campaign_inject_00_*,             Targets 0 to 2. A word of the next set is
 campaign_inject_01_*,             rewritten with its own value behind the arming.
 campaign_inject_02_*              A single flip must be counted exactly once by the
@@ -1270,24 +1272,25 @@ campaign_inject_05_single_long    A green line-buffer flip, then 120,000 idle
                                   cycles and one more frame, so that the pair is
                                   checked low well past the monitor's detection
                                   limit.
-campaign_inject_NN_single,        Targets 15 to 18 with frame 2 in flight. The flip
-campaign_inject_NN_double         is armed 120 cycles into the blanking after line
-                                  11 and lands in the next burst closed for the
-                                  plane (15, 16) or issued (17, 18). A single flip
-                                  must be counted once, in frame 2's record. A
-                                  double flip aborts frame 2, and frames 3 and 4
-                                  must match the model.
-campaign_inject_NN_single_held,   Targets 15 to 18 with two frames held in the DMA.
-campaign_inject_NN_double_held    The bus is held from the grant of frame 2, so
-                                  that all of frame 2 waits in the DMA, and frame 3
-                                  is sent behind it. Once frame 3 is granted the
-                                  flip is armed, and the bus is released at line 12
-                                  of frame 3. A burst queue flip lands in the first
-                                  burst of frame 3 and must be counted in frame 3's
-                                  record, an order queue flip in the first burst
-                                  issued after the release, which is one of frame
-                                  2. A double flip must abort both frames, and
-                                  frames 4 and 5 must match the model.
+campaign_inject_NN_single,        Targets 15 to 18 and 20 with frame 2 in flight.
+campaign_inject_NN_double         The flip is armed 135 cycles into the blanking
+                                  after line 11 and lands in the next burst closed
+                                  for the plane (15, 16) or issued (17, 18, 20). A
+                                  single flip must be counted once, in frame 2's
+                                  record. A double flip aborts frame 2, and frames
+                                  3 and 4 must match the model.
+campaign_inject_NN_single_held,   Targets 15 to 18 and 20 with two frames held in
+campaign_inject_NN_double_held    the DMA. The bus is held from the grant of frame
+                                  2, so that all of frame 2 waits in the DMA, and
+                                  frame 3 is sent behind it. Once frame 3 is
+                                  granted the flip is armed, and the bus is
+                                  released at line 12 of frame 3. A burst queue
+                                  flip lands in the first burst of frame 3 and must
+                                  be counted in frame 3's record, an order queue or
+                                  ledger flip in the first burst issued after the
+                                  release, which is one of frame 2. A double flip
+                                  must abort both frames, and frames 4 and 5 must
+                                  match the model.
 campaign_inject_19_*_update       The histogram bank. The flip is armed with the
                                   block idle, so it lands in the bin of frame 2's
                                   first pixel. The frame's top-left block is dark,
@@ -1295,14 +1298,15 @@ campaign_inject_19_*_update       The histogram bank. The flip is armed with the
                                   pair updates it again. A single and a double flip
                                   must each abort frame 2, and no block may be
                                   written for it.
-campaign_inject_19_*_readout      As above, with the first pair of frame 2 at full
+campaign_inject_19_*_move         As above, with the first pair of frame 2 at full
                                   scale, so that both of its pixels fall in bin 251,
                                   which no other pixel reaches. The bin is found
-                                  only at the readout, and the block of frame 2 may
-                                  be cut short.
+                                  only when the histogram moves into the RAM bank.
+                                  Frame 2 must be aborted with the recovery bit and
+                                  ``ECC_DATA``, and no block may be written for it.
 ================================  =================================================
 
-Every test of targets 15 to 19 also checks at its end that every address
+Every test of targets 15 to 20 also checks at its end that every address
 taken on AW got exactly ``AWLEN + 1`` beats and a response
 (``check_bursts_complete`` of the harness), on top of the memory model's
 checks of ``wlast`` and of every burst. After the pair rises, at most two
@@ -1326,8 +1330,11 @@ granted bursts (see :doc:`dma`).
 store                    reference for the pair latency
 =======================  ========================================================
 pipeline stores (3 to    the sensor beat that carries the word's pixels, plus
-14)                      the documented transit of each unit up to the read,
-                         16 cycles for a stage that no document times
+14)                      the documented transit of each unit up to the read
+                         (the merge unit's 15 cycles included), 16 cycles for a
+                         stage that no document times. A statistics bank is
+                         complete 73 cycles after the frame's last pair reaches
+                         the statistics unit, because its histogram moves first
 working register and     the completing cycle of the APB write, plus the bound of
 table staging (0 to 2)   the interface specification's "Scrub laps" for a write
                          that is the only access to the RAM: 277 cycles for the
@@ -1336,9 +1343,9 @@ response order queue     the response of the first burst shown on AW after the
 (18)                     arming (in flight), or of the third burst taken after
                          the bus was held (held), because the two ahead of it
                          were granted into the AW slice before the arming
-W order queue (17)       the earliest grant of that same burst: the latest of the
-                         arming, one cycle after the address taken two bursts
-                         before it, and the closing of its data (the last beat
+W order queue (17) and   the earliest grant of that same burst: the latest of the
+issued burst ledger      arming, one cycle after the address taken two bursts
+(20)                     before it, and the closing of its data (the last beat
                          of its colour row's sensor line plus the documented
                          transit through the colour unit)
 burst queues (15, 16)    the later of the earliest grant of the plane's last burst
@@ -1347,8 +1354,12 @@ burst queues (15, 16)    the later of the earliest grant of the plane's last bur
 histogram bin, update    colour row 0, pair 1 (sensor line 9), plus the documented
                          transit to the colour unit and the 5 cycles to the
                          histogram counters
-histogram bin, readout   block word 222 taken on W, because the DMA reads block
-                         word 254 only once the word 32 ahead of it has left the
+histogram bin, move      the frame's last sensor beat, plus the documented tail
+                         to the statistics unit (406 cycles at 64x16) and the
+                         9 + k cycles after which the move raises the fault for
+                         bins 4k to 4k + 3 (k = 62 for bin 251)
+histogram RAM bank (21)  block word 160 taken on W, because the DMA reads block
+                         word 192 only once the word 32 ahead of it has left the
                          32-word statistics FIFO
 =======================  ========================================================
 
@@ -1362,40 +1373,45 @@ of ``campaign_vectors.py``, which the record generator also passes on.
 Results
 ~~~~~~~
 
-Every test of the list was run at its listed seed, and all 59 pass, also in
-the ``make check`` of this tree. The testbench was also read by Verilator 5.052 with ``--lint-only
---timing``, which it passed with width warnings only. The table names the tests without their
-``campaign_inject_`` prefix.
+Every test of the list was run at its listed seed, and all 65 pass. The
+testbench was also read by Verilator 5.052 with ``--lint-only --timing``,
+which reported only width warnings in it. The table names the tests without
+their ``campaign_inject_`` prefix.
 
 =====================================  ==================  =========  ======
 fault pair latency, bound from the     tests               measured   target
 ports
 =====================================  ==================  =========  ======
-Y burst queue, in flight and held      15_double(_held)    9, 12      16
+Y burst queue, in flight and held      15_double(_held)    9, 14      16
 UV burst queue, in flight and held     16_double(_held)    9, 3       16
-W order queue, in flight and held      17_double(_held)    12, 5      16
+W order queue, in flight and held      17_double(_held)    12, 8      16
 response order queue, in flight and    18_double(_held)    3, 3       16
+held
+issued burst ledger, in flight and     20_double(_held)    11, 5      16
 held
 histogram bin at its update            19_single_update,   5 to 10    16
                                        19_double_update
-histogram bin at the readout           19_single_readout,  4, 5       16
-                                       19_double_readout
-working register, from the APB write   00_double           87         265
-shading staging, from the APB write    01_double           124        290
-gamma staging, from the APB write      02_double           187        273
+histogram bin at the move              19_single_move,     14, 14     16
+                                       19_double_move
+histogram RAM word at the readout      21_double           5          16
+working register, from the APB write   00_double           203        293
+shading staging, from the APB write    01_double           76         290
+gamma staging, from the APB write      02_double           139        273
 =====================================  ==================  =========  ======
 
 The staging targets are bounded by the scrubber's figure plus 16 cycles,
 counted from the write. For the histogram update the figure is given from
 the earliest and the latest documented arrival of the second pair at the
-counters. No test showed a data burst on AW after the pair rose, and every
-address taken got its beats and its response. A readout error ended the
-block of frame 2 after 3,840 of its 4,096 bytes, at the burst boundary
-ahead of the flipped bin.
+counters. The move figure is taken from the documented arrival of the
+frame's last pair, so any cycle by which the tail runs longer counts against
+it. No test showed a data burst on AW after the pair rose, every address
+taken got its beats and its response, and no block was written for a frame
+whose bin failed its check. A double flip in the histogram RAM bank ended
+the block of frame 2 after 3,072 of its 4,096 bytes, at the burst boundary
+ahead of block word 192.
 
 You run the list with ``make test T=campaign_``. An injection test of
-targets 15 to 19 took 15 s alone and 36 to 86 s on the loaded machine,
-as the older injection tests did.
+targets 15 to 21 took 10 to 38 s on the loaded machine.
 
 HDR merge fault tests
 ---------------------

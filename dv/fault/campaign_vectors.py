@@ -26,7 +26,7 @@ FLT_ECC_STAGING = 4
 # Cycles from the completing cycle of an APB write of a working register or
 # staging word to the scrubber's report, when the write is the only access to
 # the scrubbed RAM (interface specification, "Scrub laps")
-REGISTER_SCRUB_FOUND = 249
+REGISTER_SCRUB_FOUND = 277
 SHADING_SCRUB_FOUND = 274
 GAMMA_SCRUB_FOUND = 257
 
@@ -46,18 +46,22 @@ STATS_BASE_LO = 0x618
 
 # Campaign frames: 64x16 with long line blanking, so that every unit has
 # finished its row before the next line arrives and an injection armed in
-# the blanking lands in the first word of each unit's next row
+# the blanking lands in the first word of each unit's next row. The colour
+# unit ends its row 122 cycles after the line's last beat, so the flip is
+# armed 135 cycles into the 160-cycle blanking.
 WIDTH = 64
 HEIGHT = 16
 LINE_BLANK = 160
-ARM_DELAY = 120
+ARM_DELAY = 135
 DARK = 16
 MOVED_STATS = 0x10_0000
 LONG_HOLD = 120_000
 
 # Documented pipeline timing with no stalls, in cycles from the sensor beat
-# at s_axis (ingress, front end, shading, green, colour difference, colour)
+# at s_axis (ingress, merge, front end, shading, green, colour difference,
+# colour)
 INGRESS = 6
+MERGE = 15
 FRONTEND = 13
 SHADING = 14
 GREEN = 15
@@ -65,14 +69,15 @@ CDIFF = 40
 COLOR = 14
 FIFO_HEAD = 3
 SHADING_START = 41
-STATS_HANDOVER = 21
+STATS_HANDOVER = 73
 STATS_READ = 2
+STATS_MOVE_CHECK = 9
 STATS_ZONES_X = 16
 UNTIMED = 16
 
 # Arrival of unit input row r, pair 0, after sensor line r + rows, pair pairs
-SHADING_IN = (2, 0, INGRESS + FRONTEND)
-GREEN_IN = (2, 0, INGRESS + FRONTEND + SHADING)
+SHADING_IN = (2, 0, INGRESS + MERGE + FRONTEND)
+GREEN_IN = (2, 0, SHADING_IN[2] + SHADING)
 CDIFF_IN = (5, 2, GREEN_IN[2] + GREEN)
 COLOR_IN = (9, 5, CDIFF_IN[2] + CDIFF)
 
@@ -97,10 +102,16 @@ NAMES = {
     17: "DMA W order queue",
     18: "DMA response order queue",
     19: "statistics histogram bank",
+    20: "DMA issued burst ledger",
+    21: "statistics histogram RAM bank",
 }
 
-QUEUE_TARGETS = (15, 16, 17, 18)
+QUEUE_TARGETS = (15, 16, 17, 18, 20)
 HISTOGRAM = 19
+HISTOGRAM_RAM = 21
+
+# Targets whose flipped word the DMA reads out with the statistics block
+READOUT_TARGETS = (13, 14, HISTOGRAM_RAM)
 
 # Sensor line of the frame with the flip at which a queue flip is armed in
 # flight, and line of the next frame at which a held bus is released
@@ -110,8 +121,8 @@ RELEASE_LINE = 12
 # Histogram frames: with the dark corner every pixel of the top-left block
 # falls in bin 0, so the pair after the first updates the flipped bin again.
 # With the first pair set to full scale, both of its pixels fall in a bin
-# that no other pixel of the frame reaches, so the flipped bin is only read
-# out.
+# that no other pixel of the frame reaches, so the flipped bin is checked
+# next when the histogram moves.
 HISTOGRAM_IMAGE = 0
 FULL_SCALE = 0xFFF
 HISTOGRAM_LATENCY = 5
@@ -320,6 +331,16 @@ def kat_scenarios():
 # ----------------------------------------------------------------------
 # Fault campaign
 
+def stats_tail():
+    """Cycles from the frame's last sensor beat to its last pair at the statistics unit.
+
+    Two generated front-end rows, three green and four colour-difference rows
+    follow the last sensor beat.
+    """
+    return (INGRESS + MERGE + (WIDTH // 2 + 1) + FRONTEND + WIDTH // 2 + SHADING
+            + 3 * (WIDTH // 2 + 2) + GREEN + 4 * (WIDTH // 2 + 2) + CDIFF)
+
+
 def timing(target):
     """Arm line, reference beat and the documented read window of a target.
 
@@ -333,8 +354,8 @@ def timing(target):
                 "transit_max": INGRESS}
     if target == 4:
         # Row 4 word 0 is read when row 5 is taken
-        return {"arm_line": 4, "ref_line": 5, "ref_pair": 0, "transit_min": INGRESS,
-                "transit_max": INGRESS + FRONTEND}
+        return {"arm_line": 4, "ref_line": 5, "ref_pair": 0, "transit_min": INGRESS + MERGE,
+                "transit_max": INGRESS + MERGE + FRONTEND}
     if target == 5:
         # Green row 2 is written while line 4 arrives and read with row 3 (line 5)
         return {"arm_line": 4, "ref_line": 5, "ref_pair": 0, "transit_min": GREEN_IN[2],
@@ -370,13 +391,10 @@ def timing(target):
         return {"arm_line": arm_line, "ref_line": arm_line, "ref_pair": 0, "transit_min": start,
                 "transit_max": start + UNTIMED}
     # Targets 13 and 14 are read when the DMA reads the bank out, after the
-    # last pixel has left colour difference: two generated front-end rows,
-    # three green and four colour-difference rows follow the last sensor beat.
-    # The bank is handed over 21 cycles after a last pair that ends a zone
-    # row, and a word comes back two cycles after its read.
-    tail = (INGRESS + (WIDTH // 2 + 1) + FRONTEND + WIDTH // 2 + SHADING
-            + 3 * (WIDTH // 2 + 2) + GREEN + 4 * (WIDTH // 2 + 2) + CDIFF + STATS_HANDOVER
-            + STATS_READ)
+    # last pixel has left colour difference and the histogram has moved. The
+    # bank is complete 73 cycles after the last pair when the histogram RAM
+    # is free, and a word comes back two cycles after its read.
+    tail = stats_tail() + STATS_HANDOVER + STATS_READ
     if target == 13:
         # The first record written after the arming is zone row 1, word 16
         return {"arm_line": 11, "ref_line": HEIGHT - 1, "ref_pair": WIDTH // 2 - 1,
@@ -385,6 +403,11 @@ def timing(target):
         # Block word 0 is the first word that enters the FIFO
         return {"arm_line": 4, "ref_line": HEIGHT - 1, "ref_pair": WIDTH // 2 - 1,
                 "transit_min": tail + FIFO_HEAD, "transit_max": tail + FIFO_HEAD + 4 * UNTIMED}
+    if target == HISTOGRAM_RAM:
+        # The histogram of the frame moves into the bank at its end, bins 0
+        # and 1 first, and they are read out in the first histogram word of
+        # the block
+        return {"arm_line": 11, "hist_word": BLOCK_HISTOGRAM_WORD}
     raise ValueError(f"no timing for target {target}")
 
 
@@ -435,7 +458,7 @@ def campaign_test(directory, target, double, hold=0):
 
     frames = 4 if double or hold else 3
     params.update(timing(target))
-    if target in (13, 14):
+    if target in READOUT_TARGETS:
         # Frame 1 writes its block elsewhere, so that any part of it written
         # after its abort stands apart from the blocks of the other frames
         moved = dict(first, regs=dict(first["regs"]))
@@ -445,7 +468,7 @@ def campaign_test(directory, target, double, hold=0):
         segments = [dict(segment_of(first), beats=beats[0]), dict(segment_of(moved), beats=beats[1]),
                     dict(segment_of(first), beats=[beat for frame in beats[2:] for beat in frame])]
         entries = [first, moved] + [first] * (frames - 2)
-        params["moved_stats"] = 1
+        params.update(moved_params(first, moved))
     else:
         write_sets(directory, [first])
         beats = write_frames(directory, images[:frames])
@@ -457,7 +480,7 @@ def campaign_test(directory, target, double, hold=0):
         overrides[1] = {"aborted": True, "status": dma.ST_ABORTED | dma.ST_RECOVERY,
                         "faults": 1 << fault_bit(target)}
         # A readout error ends the block early and keeps the bursts issued before it
-        if target in (13, 14):
+        if target in READOUT_TARGETS:
             overrides[1]["partial_stats"] = True
     write_results(directory, results, [decode(entry) for entry in entries], overrides)
     write_params(directory, params)
@@ -486,7 +509,6 @@ def queue_test(directory, target, double, held):
     release, which is one of frame 2.
     """
     first, moved = moved_sets()
-    store = ecc.TARGETS[target][0]
     frames = (5 if double else 4) if held else (4 if double else 3)
     write_sets(directory, [first, moved])
     beats = write_frames(directory, [dark_corner(top_vectors.raw_frame(first, index)[0])
@@ -518,7 +540,7 @@ def queue_test(directory, target, double, held):
         params.update({"close_sof": 3 if held else 2, "close_line": COLOR_IN[0] + row,
                        "close_pair": WIDTH // 2 - 1})
     params.update(moved_params(first, moved))
-    print(f"  target {target} ({store}), {'double' if double else 'single'} flip, "
+    print(f"  target {target} ({NAMES[target]}), {'double' if double else 'single'} flip, "
           f"{'frames 2 and 3 held in the DMA' if held else 'frame 2 in flight'}", flush=True)
     write_results(directory, results, [decode(entry) for entry in entries], overrides)
     write_params(directory, params)
@@ -534,7 +556,7 @@ def histogram_frame(first, found_at):
 
 
 def histogram_test(directory, double, found_at):
-    """A bin flip in frame 2, found at the next update of the bin or at the readout."""
+    """A bin flip in frame 2, found at the next update of the bin or at the move."""
     first, moved = moved_sets()
     images = [dark_corner(top_vectors.raw_frame(first, index)[0]) for index in range(4)]
     images[1] = histogram_frame(first, found_at)
@@ -564,21 +586,26 @@ def histogram_test(directory, double, found_at):
     overrides = {1: dict(fields, corrected=0, partial_stats=partial)}
     params = {"target": HISTOGRAM, "double": int(double), "flip_bit": 0, "fault_bit": FLT_ECC_DATA,
               "line_blank": LINE_BLANK, "arm_delay": ARM_DELAY, "raises": 1,
-              "readout": int(found_at == "readout"), "hist_bin": flipped,
-              "hist_word": BLOCK_HISTOGRAM_WORD + flipped // BINS_PER_WORD}
+              "move": int(found_at == "move"), "hist_bin": flipped}
     params.update(moved_params(first, moved))
     if found_at == "update":
         # The second pair of colour row 0 updates the bin again
         params.update({"ref_line": COLOR_IN[0], "ref_pair": 0,
                        "transit_min": COLOR_IN[2] + COLOR_IN[1] + 1,
                        "transit_max": COLOR_IN[2] + COLOR_IN[1] + 1 + HISTOGRAM_LATENCY})
+    else:
+        # The move checks bins 4k to 4k + 3 and raises the fault 9 + k cycles
+        # after the frame's last pair reaches the statistics unit
+        check = stats_tail() + STATS_MOVE_CHECK + flipped // BINS_PER_WORD
+        params.update({"ref_line": HEIGHT - 1, "ref_pair": WIDTH // 2 - 1, "transit_min": check,
+                       "transit_max": check})
     write_results(directory, results, [decode(entry) for entry in entries], overrides)
     write_params(directory, params)
 
 
 def campaign_scenarios():
     tests = {}
-    for target in range(15):
+    for target in list(range(15)) + [HISTOGRAM_RAM]:
         for double in (False, True):
             name = f"inject_{target:02d}_{'double' if double else 'single'}"
             tests[name] = lambda d, t=target, x=double: campaign_test(d, t, x)
@@ -590,7 +617,7 @@ def campaign_scenarios():
             for held in (False, True):
                 name = f"inject_{target:02d}_{'double' if double else 'single'}{'_held' if held else ''}"
                 tests[name] = lambda d, t=target, x=double, y=held: queue_test(d, t, x, y)
-    for found_at in ("update", "readout"):
+    for found_at in ("update", "move"):
         for double in (False, True):
             name = f"inject_19_{'double' if double else 'single'}_{found_at}"
             tests[name] = lambda d, x=double, f=found_at: histogram_test(d, x, f)

@@ -26,6 +26,7 @@ module klt_campaign_tb;
   localparam int unsigned W_ORDER_QUEUE = 17;
   localparam int unsigned RESPONSE_ORDER_QUEUE = 18;
   localparam int unsigned HISTOGRAM_BANK = 19;
+  localparam int unsigned LEDGER = 20;
 
   logic reference_mark;
 
@@ -436,9 +437,12 @@ module klt_campaign_tb;
     int unsigned record_sum;
     int unsigned arm_line;
     bit moved;
+    bit readout;
     h.set_bus_load();
     h.sensor.line_blank = h.param("line_blank");
     moved = h.params.exists("moved_stats");
+    readout = h.params.exists("hist_word");
+    if (readout) moved_block_base = 40'(h.param("moved_stats_lo"));
     h.bring_up(0);
     h.send(0);
     h.wait_records(1, RECORD_LIMIT);
@@ -448,9 +452,11 @@ module klt_campaign_tb;
     end
     h.apb.read(REG_CORR_COUNT, corrected_before);
     h.rise_cycles.delete();
-    reference_sof  = 2;
-    reference_line = h.param("ref_line");
-    reference_pair = h.param("ref_pair");
+    if (!readout) begin
+      reference_sof  = 2;
+      reference_line = h.param("ref_line");
+      reference_pair = h.param("ref_pair");
+    end
     if (!double_flip) free_corrected_from = 2;
 
     // Table targets take the flip at the next commit
@@ -468,15 +474,17 @@ module klt_campaign_tb;
     end
     h.wait_records(2, RECORD_LIMIT);
     check_applied();
-    if (!reference_seen) tb_error("the reference beat was never sent");
+    if (!readout && !reference_seen) tb_error("the reference beat was never sent");
     if (moved) begin
       h.load_registers(0);
       h.commit();
     end
 
     if (double_flip) begin
-      report_latency(reference_cycle, armed, $sformatf(
-                     "frame 1 line %0d pair %0d", reference_line, reference_pair));
+      if (readout) readout_latency(armed);
+      else
+        report_latency(reference_cycle, armed, $sformatf(
+                       "frame 1 line %0d pair %0d", reference_line, reference_pair));
       h.check_fault(h.param("fault_bit"));
       h.send(2);
       h.wait_records(3, RECORD_LIMIT);
@@ -610,10 +618,11 @@ module klt_campaign_tb;
 
   // The earliest port event after which the flipped entry can be read: its
   // own response for the response order queue, and its grant for the W
-  // order queue. A burst queue entry is read no earlier than the grant of
-  // the entry ahead of it, the plane's last burst shown before the rise. A
-  // grant waits for the address taken two bursts before it, because the AW
-  // slice holds two, and for the closing of the burst's own data.
+  // order queue and the ledger. A burst queue entry is read no earlier than
+  // the grant of the entry ahead of it, the plane's last burst shown before
+  // the rise. A grant waits for the address taken two bursts before it,
+  // because the AW slice holds two, and for the closing of the burst's own
+  // data.
   task automatic queue_latency(input longint unsigned armed, input int unsigned flipped);
     longint rise;
     longint reference;
@@ -633,7 +642,7 @@ module klt_campaign_tb;
         print_latency("response of the first burst issued after the arming",
                       rise - longint'(response_taken[flipped]));
       end
-      W_ORDER_QUEUE: begin
+      W_ORDER_QUEUE, LEDGER: begin
         if (flipped >= issue_address.size()) begin
           tb_error($sformatf("latency: burst %0d was never issued", flipped));
           return;
@@ -723,8 +732,8 @@ module klt_campaign_tb;
     if (h.rise_cycles.size() != 0) tb_error("the fault pair rose for a corrected flip");
   endtask
 
-  // Targets 15 to 18: a flip in frame 2 in flight, or with frames 2 and 3
-  // held in the DMA
+  // Targets 15 to 18 and 20: a flip in frame 2 in flight, or with frames 2
+  // and 3 held in the DMA
   task automatic test_inject_queue();
     logic [31:0] corrected_before;
     longint unsigned armed;
@@ -811,24 +820,25 @@ module klt_campaign_tb;
     ahead = word - STATS_FIFO_WORDS;
     rise  = h.first_rise_after(armed);
     if (rise < 0) begin
-      tb_error("latency: target 19, the fault pair never rose");
+      tb_error($sformatf("latency: target %0d, the fault pair never rose", target));
       return;
     end
-    $display("watch: %0d words of the block written, bin %0d is in block word %0d",
-             block_word_taken.num(), h.param("hist_bin"), word);
+    $display("watch: %0d words of the block written, the flipped word is block word %0d",
+             block_word_taken.num(), word);
     if (!block_word_taken.exists(ahead)) begin
-      tb_error($sformatf("latency: block word %0d, 32 ahead of the bin, was never written", ahead));
+      tb_error($sformatf(
+               "latency: block word %0d, 32 ahead of the flipped word, was never written", ahead));
       return;
     end
     print_latency($sformatf("block word %0d taken on W", ahead),
                   rise - longint'(block_word_taken[ahead]));
   endtask
 
-  // Target 19: a bin of frame 2 found at its next update or at the readout
+  // Target 19: a bin of frame 2 found at its next update or at the move
   task automatic test_inject_histogram();
     longint unsigned armed;
-    bit readout;
-    readout = h.param("readout") != 0;
+    bit move;
+    move = h.param("move") != 0;
     h.set_bus_load();
     h.sensor.line_blank = h.param("line_blank");
     moved_block_base = 40'(h.param("moved_stats_lo"));
@@ -837,11 +847,9 @@ module klt_campaign_tb;
     h.wait_records(1, RECORD_LIMIT);
     move_block(1'b1);
     h.rise_cycles.delete();
-    if (!readout) begin
-      reference_sof  = 2;
-      reference_line = h.param("ref_line");
-      reference_pair = h.param("ref_pair");
-    end
+    reference_sof  = 2;
+    reference_line = h.param("ref_line");
+    reference_pair = h.param("ref_pair");
 
     // The first pixel of frame 2 takes the flip
     arm();
@@ -850,16 +858,23 @@ module klt_campaign_tb;
     h.wait_records(2, RECORD_LIMIT);
     check_applied();
     move_block(1'b0);
-    if (readout) readout_latency(armed);
-    else
-      report_latency(reference_cycle, armed, $sformatf(
-                     "update of bin %0d by frame 1 line %0d pair %0d",
-                     h.param(
-                         "hist_bin"
-                     ),
-                     reference_line,
-                     reference_pair
-                     ));
+    if (!reference_seen) tb_error("the reference beat was never sent");
+    report_latency(reference_cycle, armed, $sformatf(
+                   "%s of bin %0d, from frame 1 line %0d pair %0d",
+                   move ? "move check" : "update",
+                   h.param(
+                       "hist_bin"
+                   ),
+                   reference_line,
+                   reference_pair
+                   ));
+
+    // A frame that fails a bin check is aborted before its bank is shown
+    $display("watch: %0d words of the faulted frame's block written", block_word_taken.num());
+    if (block_word_taken.num() != 0)
+      tb_error(
+          $sformatf(
+          "%0d words of the block were written after a failed bin check", block_word_taken.num()));
     check_late_bursts(armed);
     h.check_fault(FLT_ECC_DATA_BIT);
     run_frames_after(2, 4, 1'b1);
@@ -960,6 +975,7 @@ module klt_campaign_tb;
       $display("campaign: target %0d, %s flip", target, target_kind);
       if (target <= 2) test_inject_staging();
       else if (target >= Y_BURST_QUEUE && target <= RESPONSE_ORDER_QUEUE) test_inject_queue();
+      else if (target == LEDGER) test_inject_queue();
       else if (target == HISTOGRAM_BANK) test_inject_histogram();
       else test_inject_pipeline();
     end else begin

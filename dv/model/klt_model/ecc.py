@@ -141,12 +141,11 @@ def queue_double(held):
 def histogram_flip(found_at):
     """Record fields of the frame whose histogram bin failed a parity check.
 
-    A single flip fails a check as a double flip does. Found at an update, the
-    recovery aborts the frame and no block is written. Found at the readout,
-    the block stops at the bin's word and the record is marked as for a zone
-    word, so the block may be cut short.
+    A single flip fails a check as a double flip does. Found at an update or
+    at the move into the histogram RAM bank, the recovery aborts the frame and
+    no block is written.
     """
-    if found_at not in ("update", "readout"):
-        raise ValueError(f"a histogram check is made at an update or at the readout, not {found_at}")
+    if found_at not in ("update", "move"):
+        raise ValueError(f"a histogram check is made at an update or at the move, not {found_at}")
     return {"aborted": True, "status": dma.ST_ABORTED | dma.ST_RECOVERY, "faults": FLT_ECC_DATA,
-            "partial_stats": found_at == "readout"}
+            "partial_stats": False}

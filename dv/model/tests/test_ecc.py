@@ -67,13 +67,13 @@ checker.check(all(fields[frame]["status"] == dma.ST_ABORTED | dma.ST_RECOVERY
                   and fields[frame]["faults"] == 1 << 2 for frame in (2, 3)), "both held frames aborted")
 checker.check(ecc.queue_double({2: True, 3: False})[2] is None, "an issued record is kept")
 
-# A histogram bin fails its check at the update or at the readout
+# A histogram bin fails its check at the update or at the move
 checker.check(not ecc.histogram_flip("update")["partial_stats"], "no block after an update error")
-checker.check(ecc.histogram_flip("readout")["partial_stats"], "block cut short at the readout")
+checker.check(not ecc.histogram_flip("move")["partial_stats"], "no block after a move error")
 try:
     ecc.histogram_flip("scrub")
-    checker.check(False, "a histogram check outside the update and readout refused")
+    checker.check(False, "a histogram check outside the update and move refused")
 except ValueError:
-    checker.check(True, "a histogram check outside the update and readout refused")
+    checker.check(True, "a histogram check outside the update and move refused")
 
 checker.finish()
