@@ -190,9 +190,21 @@ output, and that slot is read again. The stage and apply passes each take
 The scrubber works on one slot at a time in three steps: read both RAMs,
 decode the words, and write back. It reads the next slot in its write-back
 step when that step writes nothing, so a clean slot takes two cycles. A pass
-starts only in a cycle without a pending scrub step, so a write-back of the
-scrubber never lands on a word that a pass has written. A working word that
-the host writes after the scrubber read it is not written back.
+starts only in a cycle in which the scrubber waits in its read step, so a
+write-back of the scrubber never lands on a word that a pass has written. A
+working word that the host writes after the scrubber read it is not written
+back.
+
+A commit, repair or restore that waits for the register sets (``BUSY`` with
+``commit_allow``, a repair request, or a pending table restore with
+``commit_allow``) is registered, and from the next cycle the scrubber reads no
+further slot. The scrubber finishes the step that it has begun, and the pass
+starts in the cycle after its write-back. A pass therefore starts at most 4
+cycles after its request, or 3 when no host access takes the working RAM in
+the write-back step, and ``klt_regs_chk`` asserts the bound of 4. The start is
+not taken in the write-back step itself because the repair load of every
+shadow word would then wait on the host access of that cycle, which does not
+meet timing.
 
 Commit
 ------
@@ -224,11 +236,11 @@ of stage pass and 516 of apply pass, set by the single gamma lane), as long
 as the units keep ``ready`` high on their table ports while idle. The
 register passes end well inside both table passes, even with a host read in
 every fourth cycle, so the number of configuration registers does not set
-the commit time. The unit testbench measures 793 cycles from the ``COMMIT``
+the commit time. The unit testbench measures 794 cycles from the ``COMMIT``
 write to ``commit_done`` for a cancelled commit, one that repairs a locked
-working word and one that falls back to staging in its apply pass, and 792
+working word and one that falls back to staging in its apply pass, and 795
 for a clean commit and for one with host reads during its stage pass. This
-leaves a margin of 7 cycles. The gamma apply pass cannot start earlier, because a staging error
+leaves a margin of 5 cycles. The gamma apply pass cannot start earlier, because a staging error
 found late in the stage pass must still leave the whole old gamma table in
 force. At the end of the commit ``STATUS.COMMITTED`` is set,
 ``STATUS.COMMIT_FAILED`` is cleared, the sequencer gets ``commit_done`` and
@@ -370,8 +382,9 @@ access to the working RAM              the scrubber or the pass waits a cycle
 APB read and a stage pass write-back   the write-back waits; the word the
                                        pass read in the cycle before is read
                                        again
-Commit or repair requested during a    the pass starts after the step
-scrub step of the register sets
+Commit or repair requested during a    the scrubber reads no further slot;
+scrub step of the register sets        the pass starts in the cycle after the
+                                       write-back of the step
 Grant shadow load and scrub write on   the grant load is stored
 one shadow word
 Recovery repair and scrub write on     the repair is stored

@@ -17,7 +17,8 @@ module klt_regs_formal
     input logic              locked,
     input logic              grant_load,
     input logic              repair,
-    input logic              scrub_enable
+    input logic              scrub_enable,
+    input logic              pass_waiting
 );
 
   logic rst;
@@ -55,6 +56,7 @@ module klt_regs_formal
       .pass_done   (pass_done),
       .stage_failed(stage_failed),
       .quiet       (quiet),
+      .pass_waiting(pass_waiting),
       .grant_load  (grant_load),
       .repair      (repair),
       .scrub_enable(scrub_enable),

@@ -49,6 +49,7 @@ module klt_regs
   logic repair_pending_q;
   logic restore_pending_q;
   logic file_done_q, shd_done_q, gam_done_q;
+  logic pass_waiting_q;
   logic commit_request;
   logic table_busy;
   logic all_done;
@@ -208,7 +209,13 @@ module klt_regs
       file_done_q <= 1'b0;
       shd_done_q <= 1'b0;
       gam_done_q <= 1'b0;
+      pass_waiting_q <= 1'b0;
     end else begin
+      // Hold the register scrubber while a pass waits for it. The wait is
+      // registered to keep commit_allow off the working RAM enables.
+      pass_waiting_q <= state_q == CMT_IDLE && !file_quiet &&
+          (repair_pending_q || ((busy_q || restore_pending_q) && ctl.commit_allow));
+
       // Latch pass ends
       if (file_done) file_done_q <= 1'b1;
       if (shd_done) shd_done_q <= 1'b1;
@@ -301,6 +308,7 @@ module klt_regs
       .pass_done   (file_done),
       .stage_failed(file_failed),
       .quiet       (file_quiet),
+      .pass_waiting(pass_waiting_q),
       .grant_load  (file_grant),
       .repair      (file_repair),
       .scrub_enable(file_scrub),

@@ -87,6 +87,16 @@ module klt_regs_chk
                    cfg_out.dma.exposures == cfg_out.hdr.exposures &&
                    cfg_out.frontend.linear_input == (cfg_out.hdr.exposures > 2'd1));
 
+  // Bound the wait of a pass for the register scrubber
+  logic [2:0] step_wait;
+
+  always_ff @(posedge clk) begin
+    if (rst || !pass_waits_step) step_wait <= '0;
+    else if (step_wait != '1) step_wait <= step_wait + 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (rst) pass_waits_step |-> step_wait < 3'd4);
+
   // A grant never loads a half-copied set
   assert property (@(posedge clk) disable iff (rst) grant_load |-> !pass_busy);
 

@@ -27,6 +27,7 @@ module klt_regs_file
     output logic                             pass_done,
     output logic                             stage_failed,
     output logic                             quiet,
+    input  logic                             pass_waiting,
     // Grant, repair and scrub
     input  logic                             grant_load,
     input  logic                             repair,
@@ -351,7 +352,7 @@ module klt_regs_file
   assign start_any = stage_start || apply_start || cancel || repair;
   assign streaming = mode_q == MODE_STAGE || mode_q == MODE_APPLY;
   assign issue = step_q == STEP_READ && !host_port && !start_any &&
-      (mode_q == MODE_REPAIR || (mode_q == MODE_IDLE && scrub_enable));
+      (mode_q == MODE_REPAIR || (mode_q == MODE_IDLE && scrub_enable && !pass_waiting));
   assign lock_fix = locked && LOCKABLE[walk_q];
 
   // Choose the writes of the walked slot
@@ -405,7 +406,7 @@ module klt_regs_file
     chain = complete && !host_port && !start_any && !work_write && !back_write;
     case (mode_q)
       MODE_REPAIR: chain = chain && !last_slot;
-      MODE_IDLE: chain = chain && scrub_enable;
+      MODE_IDLE: chain = chain && scrub_enable && !pass_waiting;
       default: chain = 1'b0;
     endcase
   end
@@ -586,7 +587,10 @@ module klt_regs_file
   assign pass_done = ((mode_q == MODE_STAGE || mode_q == MODE_APPLY || mode_q == MODE_REPAIR) &&
                       complete && last_slot) || (mode_q == MODE_RESTORE && last_slot);
   assign stage_failed = stage_failed_q;
-  assign quiet = mode_q == MODE_IDLE && (step_q == STEP_READ || (step_q == STEP_WRITE && !stall));
+  // Offer a pass start only in the idle read step, where a waiting pass holds the
+  // scrubber. A start in the write-back step would depend on this cycle's host
+  // access, which comes too late for the repair load of every shadow word.
+  assign quiet = mode_q == MODE_IDLE && step_q == STEP_READ;
   assign host_ready = mode_q != MODE_INIT;
 
   // Update the reserve
