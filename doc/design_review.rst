@@ -164,7 +164,7 @@ Second review
        can hold.
      - high
      - Staging and backup are banked, so both passes take at most 800
-       cycles (792 measured); at most about 810 pairs arrive meanwhile,
+       cycles (795 measured); at most about 810 pairs arrive meanwhile,
        against 1,024. The suggested 600 cycles is not reached, because
        the gamma copy writes 512 words through one lane after the
        273-cycle check of the staging.
@@ -333,7 +333,7 @@ the word.
        cycle.
      - medium
      - Both are stalls of their pass. The commit still ends within 800
-       cycles (793 measured).
+       cycles (794 measured).
      - ``regs_directed`` (double-bit errors during the stage and apply
        passes, lock)
    * - 31

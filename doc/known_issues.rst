@@ -38,11 +38,11 @@ Targets
   multiplexers that synthesis draws from case statements without a default
   arm. The routed netlist is not checked in the cases that those defaults
   cover.
-* A commit takes up to 800 cycles (793 measured by ``regs_directed``), not
+* A commit takes up to 800 cycles (795 measured by ``regs_directed``), not
   the 600 that the second review suggested, because the gamma LUT reaches
   its unit through one lane of 512 words after the staging check. At full
   width a line one pixel short followed at once by SOF, with a commit
-  pending, held at most 797 pairs in the 1,024-pair buffer
+  pending, held at most 800 pairs in the 1,024-pair buffer
   (``top_wide_short_line_commit``).
 
 * ``make check`` took 31 minutes 4 seconds in the last clean ``.ci/run`` on
@@ -75,10 +75,11 @@ Weaknesses
   so a master that skips the setup phase would get the decode of the
   previous address. APB4 always has a setup phase.
 * ``tb_regs`` and the fault testbench reach the register RAM contents by
-  the generate path of the RAM wrapper's macro
-  (``g_macros.g_row[0].g_column[0].u_macro.mem``), kept in one macro at the
-  top of each file. A wrapper that tiles the arrays differently needs those
-  paths changed.
+  the generate paths of the RAM wrapper's macros for the wrapper's present
+  tiling of the working and backup sets (three rows and two columns of
+  ``fakeram7_64x21``), kept in one accessor of each file. ``tb_regs`` stops
+  with an error if the wrapper tiles the arrays differently, and then the
+  paths must be changed.
 * ``tb_regs`` finds a path from an input to an output of the register block
   only for inputs that it changes between clock edges (the APB signals,
   ``grant``, ``repair``, ``commit_allow`` and ``inj_done``). The table port
@@ -96,13 +97,16 @@ Weaknesses
   the minimum blanking of the interface specification. None of them limits
   the 4400x2250 timing (elastic-buffer peak 45 of 1,024 pairs, ``make
   perf``).
-* The histogram banks are held in flops, the stated exception of the
-  architecture, because a read-modify-write of two data-dependent bins every
-  cycle cannot be served by a single-port RAM. Each bin carries two parity
-  bits instead of SECDED, so every flip is found and none is corrected: a
-  single upset in a bin costs the frame through a recovery. The parity and
-  its injection grew the statistics unit from 98,151 to 141,653 cells
-  (``make size U=stats``).
+* The histogram is counted in one bank of flops, the stated exception of
+  the architecture, because a read-modify-write of two data-dependent bins
+  every cycle cannot be served by a single-port RAM. Each bin there carries
+  two parity bits instead of SECDED, so every flip is found and none is
+  corrected: a single upset in a bin costs the frame through a recovery. The
+  counts move into a SECDED RAM bank at the end of the frame, which the DMA
+  reads out. The rework took the statistics unit from 141,653 to 68,534
+  cells (``make size U=stats``). The move takes 64 cycles after the previous
+  bank's release, which brings the shortest sustained blanking at ``W`` = 64
+  with 300-cycle responses to about 505 clocks, inside the specified 515.
 * Zone words are not scrubbed, so a zone word with a double-bit error
   reports it at every read until the bank is written again.
 * After a W order entry that fails its check is skipped for a burst that
@@ -113,8 +117,6 @@ Weaknesses
   leaves beat 0 (with the status word) as sent and adds ``ECC_DATA`` to
   beat 1, as the interface specification allows. That frame's planes and
   block were all written and answered before its record was issued.
-* The parity of the DMA's issued burst ledger is not an injection target,
-  so no simulation takes its error path. The DMA proofs leave its flag free.
 * A flip that lands in a
   line buffer just before a flush, or in a shading grid word on a row that
   the frame never reaches, is never read through the pixel path.
@@ -126,7 +128,10 @@ Weaknesses
   only. The W engine's beat counts are taken as it starts each burst, from
   the W order entry or from the ledger, so the queues themselves are covered
   by the FIFO checks and the SECDED proofs, the latter only at 32 and 56
-  data bits.
+  data bits. The ledger's 12-bit SECDED and the stagger store's 24-bit
+  SECDED use the same encoder and decoder modules, which are proved at
+  those two widths only. The DMA proofs leave the ledger's error flags
+  free.
 * The gate-level run cannot measure the elastic-buffer peak, because the
   flat netlist has no ``u_ingress.held`` and the occupancy is not visible at
   the ports, so it prints the peak as not measured, as seen on the netlist
@@ -158,3 +163,22 @@ Weaknesses
   cancelled commit to recover, it checks only that the write is taken and
   read back, and then clears ``ARM``. Refused writes are tried only at
   ``BIT`` one past the highest accepted value.
+* The stagger store rule of the input checker (a pool word index at or past
+  ``P + Q``) cannot fail at the sizes of the proofs ``ingress_malformed``
+  (2 to 4 lines) and the random HDR tests (at most 256 pixels and 40
+  lines), so it is checked at its limit by ``top_hdr_past_limit_e2`` and
+  ``_e3``, the ingress unit tests at 64 pixels and offsets up to 2,047
+  lines, and the proofs ``hdr_rules`` and ``hdr_store`` at 64-pixel lines.
+  The HDR proofs fix the width at 64 pixels, hold the exposure count and
+  height within a run, cut the RAMs and read internal signal names of the
+  input checker and the merge unit, so a rename there breaks them.
+* The HDR proofs ``hdr_rules``, ``hdr_store`` and ``hdr_lines`` were timed
+  in single runs on a loaded machine, not in ``make formal``.
+* The full-rate HDR runs give each exposure line a slot of 2,200 cycles,
+  as the single-exposure runs do, which is more load than the 30 and 20
+  frames a second of the targets. The model takes about 3.5 minutes to
+  write their vectors.
+* The top-level tests write their vectors into shared folders under
+  ``build/vectors``. Two ``make test`` runs started at once whose subsets
+  both include a generator can rewrite a folder under the other's running
+  tests.

@@ -119,29 +119,50 @@ with the statistics unit and the test frame. The third is the last run
 before the arrays moved into the area-chosen RAM macros, after two more
 fixes described below. The fourth is the run after the arrays moved into
 the macros, with eight threads, after the two RTL fixes and with the
-buffering described below. The fifth is the run on this tree, which adds
+buffering described below. The fifth is the run on release 1.0, which adds
 the DMA's issued burst ledger and the parity of the histogram bins, after
-one more fix described below.
+one more fix described below. The sixth is the run on this tree, which adds
+the HDR merge unit, the larger register set, the histogram RAM bank and the
+ledger's SECDED, after three fixes described below.
 
-===================================  ==================  ==================  ==================  ===================  ===================
-figure                               first run           statistics added    before the macros   macros               this tree
-===================================  ==================  ==================  ==================  ===================  ===================
-cells                                401,582             519,306             519,086             398,826              431,647
-registers                            85,801              115,101             115,195             75,723               77,225
-area                                 323,342 um2         368,532 um2         368,534 um2         210,078 um2          214,835 um2
-worst setup slack (ideal clock)      -361.5 ps           -141.7 ps           +78.5 ps            +39.3 ps             +67.2 ps
-total negative slack (ideal clock)   -280,464 ps         -660.8 ps           0 ps                0 ps                 0 ps
-worst setup slack (layout estimate)  -231 ps             +3 ps               +5 ps               +14 ps               +57 ps
-failing endpoints                    4,061 in 13 groups  12 in 6 groups      none                none                 none
-run time                             92 to 114 s         94 s (2 threads)    74 s (4 threads)    115 s (8 threads)    280 s (8 threads)
-===================================  ==================  ==================  ==================  ===================  ===================
+===================================  ==================  ==================  ==================  ===================  ===================  ===================
+figure                               first run           statistics added    before the macros   macros               release 1.0          this tree
+===================================  ==================  ==================  ==================  ===================  ===================  ===================
+cells                                401,582             519,306             519,086             398,826              431,647              390,695
+registers                            85,801              115,101             115,195             75,723               77,225               72,972
+area                                 323,342 um2         368,532 um2         368,534 um2         210,078 um2          214,835 um2          \-
+worst setup slack (ideal clock)      -361.5 ps           -141.7 ps           +78.5 ps            +39.3 ps             +67.2 ps             +15.4 ps
+total negative slack (ideal clock)   -280,464 ps         -660.8 ps           0 ps                0 ps                 0 ps                 0 ps
+worst setup slack (layout estimate)  -231 ps             +3 ps               +5 ps               +14 ps               +57 ps               +7 ps
+failing endpoints                    4,061 in 13 groups  12 in 6 groups      none                none                 none                 none
+run time                             92 to 114 s         94 s (2 threads)    74 s (4 threads)    115 s (8 threads)    280 s (8 threads)    242 s (8 threads)
+===================================  ==================  ==================  ==================  ===================  ===================  ===================
 
-The run on this tree meets the clock. Its worst endpoints run from a row
-select of a shading backup bank of the register block to the row selects of
-another bank (+67.2 ps). No output port is reached from an input port
-without a register.
+The run on this tree meets the clock. Its worst endpoint is in the merge
+unit, from the carried blend weight of the second step to one of its
+partial products (+15.4 ps). The worst by the layout estimate (+7 ps) runs
+from the SOF flag at the ingress buffer head through the grant decode to the
+shadow double-error flags of the register block (+18.5 ps ideal). No output
+port is reached from an input port without a register. The area of this run
+was not taken from its report.
 
-The first run on this tree missed by 249.5 ps at 16 endpoints, all in the
+The first run on this tree missed by 181.6 ps, in the blend of the merge
+unit's second step, from the carried weight into its 21 x 14-bit product,
+and by 26.1 ps in the colour-difference unit, where synthesis had merged
+the threshold registers of the red and blue estimates of pass 2 again. Each
+blend now forms two partial products, of the low 7 and the high 6 weight
+bits, and the next stage adds them to the rounding half and the longer
+input in one sum, at the same latency. Each estimate now loads its copy
+under a load condition of its own, and the blue estimate of pass 2 loads
+only while neither of the last two stages of pass 2 holds a pair. The
+second run then missed by 22.6 ps from ``pwdata`` through the injection
+range check, the host's claim on the working RAM and the start of a
+recovery repair into the shadow double-error flags of all 138 register
+slots, a path that grew with the HDR registers. A register pass now starts
+only when the scrubber is idle in its read step, built from flops, and the
+scrubber holds off while a pass waits (see :doc:`regs`).
+
+The first run on release 1.0 missed by 249.5 ps at 16 endpoints, all in the
 colour-difference unit, from the registered thresholds ``cfg_q`` of the
 estimate into the ratio multiplies (``s1_product_a`` and ``s1_product_b``).
 Each of the three estimates (one in pass 1, two in pass 2) registered the
@@ -152,7 +173,7 @@ for every pair, because they change only at a grant, and keeps the copies
 apart. The colour-difference tests pass on the change, and the unit was laid
 out again (see Routed results).
 
-The first runs on this tree, before synthesis buffered nets of many loads,
+The first runs on an earlier tree, before synthesis buffered nets of many loads,
 missed by up to 926.8 ps:
 
 ===========  =====  =======================================================================
@@ -186,12 +207,12 @@ still missed by 12.8 ps, from the statistics address of the DMA through its
 burst arbitration into the count of the UV burst queue, where nets of 54 to
 71 loads were left unbuffered. The fan-out limit of 24 closed it.
 
-Two paths were fixed in the RTL on this tree, each without a change of
+Two paths were fixed in the RTL on an earlier tree, each without a change of
 function at the ports of its unit:
 
 * The compression curve of the shading unit (``klt_pwl``, from the knee
   comparisons ``s1_above`` to the segment offset ``s2_delta``) missed by
-  193.6 ps in the first run on this tree. That stage picked the segment
+  193.6 ps in the first run on that tree. That stage picked the segment
   from the 16 comparisons, selected its knee and then subtracted it in a
   carry chain of 20 bits. It now subtracts every knee in parallel with the
   pick and selects the offset of the picked knee, which gives the same
@@ -212,7 +233,7 @@ function at the ports of its unit:
   no answer in 20 minutes, because it found no partner for the new
   registers, so this change rests on the tests alone.
 
-The first run on this tree missed by 904.5 ps at 877 endpoints in 12
+The first run on that tree missed by 904.5 ps at 877 endpoints in 12
 groups, the second, after the fix of the curve, by 904.8 ps at 382
 endpoints in 6 groups, and the third, after the fix of the scrub walk, by
 926.8 ps at 729 endpoints in 8 groups. Synthesis draws its cells anew when
@@ -279,8 +300,10 @@ four gamma banks one ``fakeram7_256x32`` each, and the 16 shading banks ten
 ``klt_regs_file``. The later change to the scrub walk (see Measured
 results) brings ``klt_regs_file`` to 54,193 cells and 12,721 registers, and
 the block to 88,228 cells and 14,201 registers. The counter upset range
-check and the table correction count of this tree bring the block to 87,821
-cells.
+check and the table correction count of release 1.0 bring the block to
+87,821 cells, and the 14 HDR registers of this tree, which take the working
+and backup sets to 138 words in six ``fakeram7_64x21`` each, to 97,163 cells,
+15,619 registers and 176 macros.
 
 Statistics unit size
 ~~~~~~~~~~~~~~~~~~~~
@@ -314,9 +337,10 @@ bank with an incrementer per bin, the other choice, synthesizes to 80,512
 cells for ``klt_stats_hist`` alone without the RAM bank and its move. The
 seven new macros are the ``fakeram7_64x21`` tiles of the histogram RAM.
 
-Every unit on this tree (``make size U=<unit>``; the ingress, front end,
-shading, green, colour and safety figures come from runs on sources that
-have not changed since):
+Every unit of release 1.0 (``make size U=<unit>``), with the register block
+and the statistics unit also measured on this tree. The merge unit, and
+the ingress, front end, safety manager and DMA as this tree changed them,
+were not measured:
 
 =========  =======  =========  ======
 unit       cells    registers  macros
@@ -334,13 +358,17 @@ safety     2,858    437        0
 total      438,428  77,093     495
 =========  =======  =========  ======
 
+On this tree the statistics unit takes 68,534 cells, 13,950 registers and
+17 macros, and the register block 97,163 cells, 15,619 registers and 176
+macros.
+
 Running the layout
 ------------------
 
 The block is placed and routed unit by unit, because the whole design (over
 500,000 cells) is far larger than one run of the router should take. You run
-it with ``make pnr``, which takes the ten units in turn: ``ingress``,
-``frontend``, ``shading``, ``green``, ``cdiff``, ``color``, ``stats``,
+it with ``make pnr``, which takes the eleven units in turn: ``ingress``,
+``hdr``, ``frontend``, ``shading``, ``green``, ``cdiff``, ``color``, ``stats``,
 ``dma``, ``regs`` and ``safety``. ``PNR_UNITS="color dma" make pnr`` runs
 a subset, and ``NUM_CORES`` (4 by default) sets the threads. Each unit goes
 through four steps:
@@ -422,8 +450,10 @@ synthesis of the whole block.
 Routed results
 --------------
 
-These figures come from ``make pnr`` on this tree, with four threads a
-unit. Every unit was laid out from its final RTL: ingress, front end,
+These figures come from ``make pnr`` on release 1.0, with four threads a
+unit. They have not been repeated on this tree: the merge unit has not been
+laid out, and the ingress, front end, colour-difference unit, statistics
+unit, DMA, register block and safety manager have changed since. Every unit was laid out from its final RTL: ingress, front end,
 shading, green, colour and the safety manager in one run of seven units,
 then the DMA, the statistics unit and the register block in one run of
 three, and the colour-difference unit alone after the change to its
@@ -447,7 +477,7 @@ regs       128,441  166     +321.3    +5.5     0    0         proved       760 s
 safety     3,910    0       +656.8    +2.7     0    0         proved       118 s
 =========  =======  ======  ========  =======  ===  ========  ===========  ========
 
-All ten units pass. The runs shared the machine with simulation and proof
+All ten units of release 1.0 passed. The runs shared the machine with simulation and proof
 jobs, so their run times are longer than those of a unit alone. The
 equivalence proofs took 5 s (ingress) to 271 s (statistics unit).
 
@@ -547,11 +577,11 @@ bound into the netlist (``dv/gate/``) that leaves the occupancy unknown, so
 the test prints the elastic-buffer peak as not measured there. The peak
 cannot be taken from the ports instead, because the pairs that leave the
 buffer for the front end are not visible at them. The gate-level run on
-this tree prints it so (``elastic buffer peak not measured, occupancy
+release 1.0 printed it so (``elastic buffer peak not measured, occupancy
 unknown``).
 
-``make gatesim`` on the netlist of the synthesis run on this tree, the one
-that meets the clock above, passes both:
+``make gatesim`` on the netlist of the synthesis run on release 1.0 passed
+both. It has not been repeated on this tree:
 
 ================================  ===================================================
 testbench                         result

@@ -684,11 +684,15 @@ when this section was written, with the statistics unit and its DMA path in
 place. Every test passes at its listed seed except
 ``top_sustained_minimum_blanking``, which is marked ``known``. The
 statistics and full-width tests also passed at seeds 311 and 312.
+On this tree, with the merge unit in the path, the tests were run again at
+their listed seeds in ``make check``, and the full-width short-line figure
+below was measured again. The other figures of the table are those of the
+earlier run.
 
 ================================  ===============================================
 figure                            measured
 ================================  ===============================================
-elastic buffer peak, full-width   797 of 1,024 pairs (798 held behind the SOF at
+elastic buffer peak, full-width   800 of 1,024 pairs (804 held behind the SOF at
 short line with a pending commit  the grant, from the ports)
 elastic buffer peak, six frames   312 of 1,024 pairs
 at minimum blanking with
