@@ -451,9 +451,11 @@ Routed results
 --------------
 
 These figures come from ``make pnr`` on release 1.0, with four threads a
-unit. They have not been repeated on this tree: the merge unit has not been
-laid out, and the ingress, front end, colour-difference unit, statistics
-unit, DMA, register block and safety manager have changed since. Every unit was laid out from its final RTL: ingress, front end,
+unit, except the merge unit's row, which comes from ``PNR_UNITS=hdr make
+pnr`` on this tree with two threads. The other units have not been laid out
+again on this tree, and the ingress, front end, colour-difference unit,
+statistics unit, DMA, register block and safety manager have changed since.
+On release 1.0 every unit was laid out from its final RTL: ingress, front end,
 shading, green, colour and the safety manager in one run of seven units,
 then the DMA, the statistics unit and the register block in one run of
 three, and the colour-difference unit alone after the change to its
@@ -475,9 +477,12 @@ stats      137,690  10      +206.9    +15.6    0    0         proved       541 s
 dma        63,714   12      +509.7    +13.2    0    0         proved       785 s
 regs       128,441  166     +321.3    +5.5     0    0         proved       760 s
 safety     3,910    0       +656.8    +2.7     0    0         proved       118 s
+hdr        18,858   32      +166.2    +25.8    0    0         proved       1,102 s
 =========  =======  ======  ========  =======  ===  ========  ===========  ========
 
-All ten units of release 1.0 passed. The runs shared the machine with simulation and proof
+All ten units of release 1.0 passed, and so does the merge unit on this
+tree, whose synthesis alone estimated the clock met with 1 ps to spare
+before the layout. The runs shared the machine with simulation and proof
 jobs, so their run times are longer than those of a unit alone. The
 equivalence proofs took 5 s (ingress) to 271 s (statistics unit).
 
@@ -519,6 +524,8 @@ dma        16          5       +509.7    +34.0    ``inj`` and ``stats.rd_error``
                                                   ``desc.status_ready``, ``rst`` to
                                                   ``m_axi_bready``
 regs       0           0       \-        \-
+hdr        13          4       +166.2    +77.9    ``cfg``, ``inj``, ``frame.flush`` and
+                                                  ``out_ready`` to ``inj_done``
 safety     160         41      +656.8    +2.7     unit idle flags, ``ctl.hold``,
                                                   ``desc.desc_ready``, ``seq`` and descriptor
                                                   errors to the grant, abort, flush, drop and

@@ -967,17 +967,19 @@ outstanding bursts, peak          16 of 16     16 of 16
 (ports and inside the DMA)
 elastic buffer peak               45 of 1,024  45 of 1,024
 pairs held at the grants          8 and 8      8 and 8
-commit in the blanking            18,215       18,215
+commit in the blanking            18,283       18,283
 (cycles from the first register
 write to its end)
-Y FIFO peak                       27 of 256    21 of 256
-UV FIFO peak                      26 of 256    20 of 256
+Y FIFO peak                       26 of 256    21 of 256
+UV FIFO peak                      25 of 256    20 of 256
 statistics FIFO peak              32 of 32     32 of 32
 ================================  ===========  ===========
 
-``make perf`` took 703 s on this tree, on a machine shared with synthesis
-and the layout, both runs
-side by side after the vectors. The plane FIFOs stay below 11% of their
+``make perf`` took 2,470 s on this tree, on a machine shared with the
+continuous-integration checks and a layout, all four runs side by side after
+the vectors (579 s). The register block was being changed while the runs
+started, so they ran with its last timing change in some state of progress,
+which moves the start of a register pass by a few cycles and no data. The plane FIFOs stay below 11% of their
 depth. The statistics FIFO does fill up, and its reader then waits for
 room, which :doc:`dma` allows.
 
@@ -1023,14 +1025,13 @@ commit in the blanking (cycles)   18,285       18,285
 Y FIFO peak                       26 of 256    26 of 256
 UV FIFO peak                      26 of 256    25 of 256
 statistics FIFO peak              32 of 32     32 of 32
-run time                          883 s        739 s
+run time                          1,742 s      1,891 s
 ================================  ===========  ===========
 
-The two runs were made one at a time with the list's runner on a shared
-machine, on the tree before the blend multiply of the merge unit was split
-into two stages, which adds latency and changes no value. The buffer and
-FIFO peaks equal those of the single-exposure P010 run, because each merged
-line reaches the front end at one pair a clock, like a sensor line.
+The two runs are part of the same ``make perf`` as the single-exposure
+runs. The buffer and FIFO peaks equal those of the single-exposure P010
+run, because each merged line reaches the front end at one pair a clock,
+like a sensor line.
 
 Running
 ~~~~~~~

@@ -10,21 +10,24 @@ on one 333 MHz clock. Every line buffer, FIFO, table and configuration
 register carries SECDED, faults are reported on a dual-rail pair, and the
 block recovers at frame level without a reset.
 
-This is release 1.0. It holds every feature of the requirements' three
-releases, listed below, and every figure below was measured on this tree.
-The misses and weaknesses that remain are in `doc/known_issues.rst`; none of
-them is a known data corruption, hang or record that describes a damaged
-frame as good.
+This is release 1.0 with the first feature of the later work added: the
+staggered multi-exposure HDR merge. It holds every feature of the
+requirements' three releases and the merge, listed below. Every figure below
+was measured on this tree, except where a row names release 1.0: the layout
+of the units other than the merge unit and the gate-level run have not been
+repeated, so release 1.1 is not claimed yet. The misses and weaknesses that remain are in
+`doc/known_issues.rst`; none of them is a known data corruption, hang or
+record that describes a damaged frame as good.
 
 ```
- s_axis ──> ingress ──> frontend ──> shading ──> green ──> cdiff ──┬──> color ──> dma ──> m_axi
-            (elastic    (decompand,  (lens grid,  (edge-    (R-G, B-G │   (CCM,      (NV12/P010,
-             buffer,     black level, white       directed  two-pass  │    gamma,     CRC-32,
-             checks,     defects)     balance,    green)    rebuild)  │    BT.709,    statistics
-             test frame)              compress)                       │    4:2:0)     block,
-                                                                      └──> stats ──>  records)
-                                                                          (zones, histogram,
-                                                                           two banks)
+ s_axis ──> ingress ──> hdr ──> frontend ──> shading ──> green ──> cdiff ──┬──> color ──> dma ──> m_axi
+ (tdest)    (elastic    (stagger (decompand,  (lens grid,  (edge-    (R-G, B-G │   (CCM,      (NV12/P010,
+             buffer,     store,   black level, white       directed  two-pass  │    gamma,     CRC-32,
+             checks per  exposure defects)     balance,    green)    rebuild)  │    BT.709,    statistics
+             exposure,   merge)                compress)                       │    4:2:0)     block,
+             test frame)                                                       └──> stats ──>  records)
+                                                                                  (zones, histogram,
+                                                                                   flop and RAM banks)
  APB ──> regs (working, backup, reserve and shadow sets, tables, scrub, lock, injection)
          safety (sequencer, frame abort, recovery, fault collector, watchdog,
                  progress timeout, triple frame counter) ──> fault_p/fault_n, irq
@@ -38,6 +41,16 @@ frame as good.
   stopped state after reset, and a known-answer test frame (colour bars,
   ramp, LFSR or checker) generated on a host command in place of the
   sensor.
+* Staggered HDR merge: two or three exposures of one frame, interleaved
+  line by line on `s_axis_tdest`, checked per exposure and against the
+  stagger rules per word at the buffer output, held in a stagger store of
+  four 16,384-word SECDED banks (exposure 0 up to 32 lines ahead of the last
+  exposure with two exposures and 14 with three at 3,840 pixels), and merged
+  in line into one 20-bit linear frame: per-exposure black level, exposure
+  ratios up to 256, a blend weight from the quad's level so the four
+  colours of a quad share one mix, and a clipped longer sample as a lower
+  bound. Only an exposure-0 SOF starts a frame, the record states the
+  exposure count, and the test frame sends staggered exposures too.
 * Front end: 16-knee PWL decompanding to 20 bits, per-phase black level,
   defect correction from the eight same-colour neighbours of a 5x5 window.
 * Shading and gain: a 33x33 lens-shading grid per Bayer channel, bilinear at
@@ -53,9 +66,10 @@ frame as good.
   range, 4:2:0 chroma.
 * Statistics: a 16x12 grid of zone sums of R, G and B with clipped-pixel
   counts and a 256-bin luma histogram, at two pixels per clock without
-  stalling the stream, in two banks that the DMA writes out per frame. Zone
-  words carry SECDED and every histogram bin two parity bits, checked at
-  each update and at the readout.
+  stalling the stream. Zone rows go into two SECDED RAM banks. The histogram
+  is counted in one bank of flops with two parity bits a bin, checked at
+  each update and at the end of the frame, when it moves into a SECDED RAM
+  bank that the DMA writes out with the zones.
 * DMA: NV12 or P010 per frame, zlib-compatible CRC-32 of each plane and of
   the statistics block, a hardware check of a test frame's CRCs against
   expected values, bursts
@@ -67,7 +81,7 @@ frame as good.
   double-bit error in a DMA FIFO aborts the frame that owns the word. A
   damaged burst, W order or response order queue entry aborts every frame
   held in the DMA, and every burst already issued still gets exactly its
-  beats, taken from a checked ledger of the issued bursts.
+  beats, taken from a SECDED ledger of the issued bursts.
 * Registers: APB4 with registered read data, response and control
   outputs; working and backup sets in SECDED single-port RAM, reserve and
   shadow sets in flops, an all-or-nothing commit at a frame boundary, table
@@ -81,10 +95,11 @@ frame as good.
 * Safety: run-state sequencer and grant, frame abort, recovery without
   reset, a fault collector with masks to the dual-rail pair and to the
   interrupt, a window watchdog, a frame-progress timeout, triple frame
-  counters with a majority vote, duplicated line counters, and fault
-  injection into every checked store (registers, table staging and active
-  copies, the elastic buffer, every line buffer, the chroma row, the DMA
-  FIFOs and queues, and the statistics zone and histogram banks), the
+  counters with a majority vote, duplicated line counters and exposure line
+  counters, and fault injection into every checked store (registers, table
+  staging and active copies, the elastic buffer, the stagger store banks,
+  every line buffer, the chroma row, the DMA FIFOs, queues and issued burst
+  ledger, and the statistics zone, histogram and histogram RAM banks), the
   counters and the timeouts. An injection armed past the target's codeword
   or past the counter's width ends in PSLVERR.
 
@@ -105,13 +120,13 @@ in `tools/` (see `tools/README.rst`).
 | `make mutants` | the drawn one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each applied to a copy and run against its test |
 | `make cpsnr` | the CPSNR table of the demosaic on the synthetic image set |
 | `make coverage` | line and branch coverage with Verilator |
-| `make perf` | two full-rate 3840x2160 frames in 4400x2250 timing, in P010 and in NV12 (outside CI, 703 s on 8 cores beside other runs) |
+| `make perf` | two full-rate 3840x2160 frames in 4400x2250 timing, in P010 and in NV12, and two frames each with two and with three staggered exposures (outside CI, 2,470 s on 8 cores beside other runs) |
 | `make synth` | full-size synthesis and timing at the slow corner (outside CI) |
 | `make pnr` | place and route of each unit on ASAP7 at the slow and fast corners, and an equivalence check of each routed netlist against its RTL (outside CI) |
 | `make size U=unit` | cells, registers and RAM macros by module of one unit, synthesized without timing (outside CI) |
 | `make gatesim` | the netlist of `make synth` in the simulator: reset from an unknown state and one top-level test (outside CI) |
 
-Place and route runs unit by unit: each of the ten units is synthesized,
+Place and route runs unit by unit: each of the eleven units is synthesized,
 placed and routed on its own from one configuration and one constraint file
 (`syn/pnr/`), and paths between units are timed only against the port
 budget of each side. The whole block is timed in `make synth` (see
@@ -124,31 +139,34 @@ requirements' figures.
 
 | figure | measured | target | make target |
 |---|---|---|---|
-| unit, model, top-level, fault, campaign, review and record tests | 226 of 227 pass; `top_sustained_minimum_blanking` fails as listed, below the specification's minimum blanking | all pass | `make test` |
-| full rate, 3840x2160 in 4400x2250 timing, AWREADY and WREADY low on 25% of cycles, BRESP 300 cycles after the last beat, statistics on, a commit between the frames | no input overflow and record CRCs equal to the model's, in P010 and in NV12; elastic buffer peak 45 of 1,024 pairs, Y FIFO 27 and UV FIFO 26 of 256 words (P010), 16 of 16 bursts outstanding | no input overflow | `make perf` |
-| line one pixel short followed at once by SOF, 3840 wide, commit pending | only the malformed frame lost, elastic buffer peak 797 of 1,024 pairs | no overflow | `make test` (`top_wide_short_line_commit`) |
+| unit, model, top-level, HDR, fault, campaign, review and record tests | 311 of 312 pass; `top_sustained_minimum_blanking` fails as listed, below the specification's minimum blanking | all pass | `make test` |
+| staggered HDR frames against the model | bit-exact with two and three exposures at 64 and 3,840 pixels, at offsets of one line, mid-range and the store's limit, with the blend band and clipped areas; each HDR malformation flagged with exactly one aborted record and the next frame bit-exact; 8 random seeds of 6 to 10 frames with random malformations | bit-exact | `make test` (`top_hdr_*`, `hdr_fault_*`) |
+| full rate, 3840x2160 in 4400x2250 timing, AWREADY and WREADY low on 25% of cycles, BRESP 300 cycles after the last beat, statistics on, a commit between the frames | no input overflow and record CRCs equal to the model's, in P010 and in NV12; elastic buffer peak 45 of 1,024 pairs, Y FIFO 26 and UV FIFO 25 of 256 words (P010), 16 of 16 bursts outstanding | no input overflow | `make perf` |
+| full rate with staggered HDR, every 3840x2160 exposure in the same line timing, two exposures 32 lines apart and three 7 and 14 lines apart, memory load, statistics and commit as above | no input overflow and record CRCs equal to the model's, with two and with three exposures; elastic buffer peak 45 of 1,024 pairs, Y FIFO 26 and UV FIFO 26 of 256 words (two exposures), 16 of 16 bursts outstanding | no input overflow | `make perf` |
+| line one pixel short followed at once by SOF, 3840 wide, commit pending | only the malformed frame lost, elastic buffer peak 800 of 1,024 pairs | no overflow | `make test` (`top_wide_short_line_commit`) |
 | pixel pairs per clock | 1, with at most 2 bubble cycles a line in each unit and 41 cycles at the start of a frame in shading | 1 | `make test` (unit tests) |
 | fixed-point against floating-point demosaic, CPSNR | -0.001 dB on average, -0.009 dB worst image | within 0.1 dB | `make cpsnr` |
 | demosaic CPSNR on the synthetic set (average) | BI 18.99 dB, ECI 24.94 dB, this design 33.97 dB | none | `make cpsnr` |
-| uncorrectable error to fault pair | 2 cycles from a line-buffer decoder report; at most 5 cycles after the latest documented read of the flipped word over every injection target; 2 cycles after the word ahead of a flipped Y or UV FIFO word leaves on W; at most 12 cycles for a DMA queue entry and 10 for a histogram bin, each after the earliest port event at which the entry or bin can be read | 16 | `make test` (`fault_linebuf_double`, `campaign_inject_*`, `record_fifo_double_*`) |
+| uncorrectable error to fault pair | 2 cycles from a line-buffer decoder report; at most 5 cycles after the latest documented read of the flipped word over every pipeline injection target, the stagger store banks included; 2 cycles after the word ahead of a flipped Y or UV FIFO word leaves on W; at most 14 cycles for a DMA queue or ledger entry and for a histogram bin, each after the earliest port event at which the entry or bin can be read | 16 | `make test` (`fault_linebuf_double`, `campaign_inject_*`, `hdr_fault_bank_*`, `record_fifo_double_*`) |
 | SLVERR to fault pair | 3 cycles | 16 | `make test` (`top_fault_latency`) |
-| second SOF after a single fault bit-exact, no reset | a single and a double flip in each of the 20 injection targets (the DMA queues also with two frames held in the DMA), and a double flip in the Y, UV and statistics FIFOs of a frame that has left the pixel units, recovery without reset | bit-exact | `make test` (`campaign_inject_*`, `record_fifo_double_*`) |
+| second SOF after a single fault bit-exact, no reset | a single and a double flip in each of the 26 injection targets (the DMA queues and ledger also with two frames held in the DMA, the stagger store banks with staggered frames), an upset of each of the six exposure line counter copies, and a double flip in the Y, UV and statistics FIFOs of a frame that has left the pixel units, recovery without reset | bit-exact | `make test` (`campaign_inject_*`, `hdr_fault_*`, `record_fifo_double_*`) |
 | corrections counted once, in the owning frame's record | records add up to `CORR_COUNT`, each correction in the record that the interface specification names | exact | `make test` (`record_corrections`, `dma_ecc_split`) |
-| commit, both table passes | 793 cycles | none (elastic buffer budget) | `make test` (`regs_directed`) |
-| proofs | 10 of 10 pass, the DMA's bounded at the depths its document states | all pass | `make formal` |
-| mutants | 30 drawn: 27 killed, 1 proved equivalent by eqy, 2 waived with reasons | all killed or proved equivalent, at most two waived | `make mutants` |
+| commit, both table passes | 795 cycles | none (elastic buffer budget) | `make test` (`regs_directed`) |
+| proofs | 13 of 13 pass, among them the stagger store order, the input checker's stagger rules and the exposure counter copies at 64-pixel lines; the DMA's bounded at the depths its document states | all pass | `make formal` |
+| mutants | 33 drawn (3 of them in the merge unit): 30 killed, 1 proved equivalent by eqy, 2 waived with reasons | all killed or proved equivalent, at most two waived | `make mutants` |
 | line and branch coverage of the RTL | 99.7% of lines, 98.9% of branches, every cover point hit (154 of 154, counted per instance where a checker is bound several times, one FIFO instance excluded with its reason) | 90% | `make coverage` |
-| register block size, synthesized alone without timing | 87,821 cells and 14,201 registers with 166 RAM macros, against 249,183 cells and 56,868 registers before its sets moved into RAM | none | `make size U=regs` |
-| worst setup slack, slow corner, 3.0 ns | +67.2 ps (+57 ps by the layout estimate), 431,647 cells, no port-to-port path | no negative slack | `make synth` |
-| routed units, setup at WC and hold at BC, 3.0 ns | 10 of 10 units pass with every net routed, no DRC violation, positive slack at both corners (worst +206.9 ps setup, +2.7 ps hold) and each routed netlist proved equal to its RTL | all pass | `make pnr` |
-| gate-level top-level test and reset from X | pass, every control output known in reset and after it | pass | `make gatesim` |
+| register block size, synthesized alone without timing | 97,163 cells and 15,619 registers with 176 RAM macros (138 register slots with the HDR registers), against 249,183 cells and 56,868 registers before its sets moved into RAM | none | `make size U=regs` |
+| statistics unit size, synthesized alone without timing | 68,534 cells, 13,950 registers and 17 RAM macros, against 141,653 cells with two histogram banks of flops | none | `make size U=stats` |
+| worst setup slack, slow corner, 3.0 ns | +15.4 ps (+7 ps by the layout estimate), 390,695 cells, no port-to-port path | no negative slack | `make synth` |
+| routed units, setup at WC and hold at BC, 3.0 ns | on release 1.0: 10 of 10 units passed with every net routed, no DRC violation, positive slack at both corners (worst +206.9 ps setup, +2.7 ps hold) and each routed netlist proved equal to its RTL; on this tree the merge unit alone (`PNR_UNITS=hdr`): every net routed, no DRC violation, +166.2 ps setup, +25.8 ps hold, proved equal; the other units not laid out again | all pass | `make pnr` |
+| gate-level top-level test and reset from X | on release 1.0: pass, every control output known in reset and after it; not run on this tree | pass | `make gatesim` |
 
 ## Layout
 
 | folder | contents |
 |---|---|
 | `rtl/` | the design, one folder a unit, `klt_isp.sv` the top; `klt_isp.f` is the shipped file list, `klt_isp_sim.f` adds the RAM macro models, `klt_isp_chk.f` the bound checkers |
-| `dv/` | reference model (`model/`), image generator (`gen/`), top-level harness and testbenches (`tb/`, `top/`, `fault/`), unit testbenches (`unit/`), gate-level runs (`gate/`), test lists (`lists/`), mutant table (`mutants/`) |
+| `dv/` | reference model (`model/`), image and HDR scene generators (`gen/`) and their committed small cases (`tests/cases/`), top-level harness and testbenches (`tb/`, `top/`, `fault/`), unit testbenches (`unit/`), gate-level runs (`gate/`), test lists (`lists/`), mutant table (`mutants/`) |
 | `formal/` | proof harnesses and SymbiYosys jobs |
 | `doc/` | the specification: `interface.rst` (ports and registers), `internal.rst`, one document a unit, `design_review.rst`, `verification.rst`, `coverage.rst`, `timing.rst`, `known_issues.rst` |
 | `syn/` | timing constraints, and the layout configuration and unit wrappers (`pnr/`) |
