@@ -103,7 +103,7 @@ file                             lines     reason
 rtl/cdiff/klt_cdiff.sv           159       default arm of the frame state case
 rtl/common/klt_recip_rom.sv      522       default arm of the reciprocal table, whose
                                            case lists all 512 addresses
-rtl/regs/klt_regs.sv             267       default arm of the commit state case
+rtl/regs/klt_regs.sv             274       default arm of the commit state case
 rtl/safety/klt_safety.sv         175       default arm of the run state case
 rtl/common/klt_crc32.sv          31-66     functions that build the ``ABSORB`` and
                                            ``SHIFT`` parameters, which run only at
@@ -272,10 +272,14 @@ Results
 -------
 
 These figures were measured by ``make coverage`` inside a clean
-``.ci/run`` on the 209 listed tests that are expected to pass and that run
-in Verilator, all of which passed (the top-level, fault, campaign, review
-and record tests among them). Coverage took 1,795 seconds on 8 cores beside
-the other stages of ``make check``.
+``.ci/run`` of this tree on the 291 listed tests that are expected to pass
+and that run in Verilator, all of which passed (the top-level, HDR, fault,
+campaign, review and record tests among them). Coverage took 2,922 seconds
+on 8 cores beside the other stages of ``make check``, a full-rate run and a
+layout. That run failed its report on one exclusion whose line had moved
+(the commit state case of ``klt_regs.sv``, now line 274); the report was
+run again on the same coverage data with the corrected line, and the
+figures below are that report's.
 
 =========  ===============  ========  ===============  ==========
 unit       lines            line %    branches         branch %
@@ -283,15 +287,16 @@ unit       lines            line %    branches         branch %
 cdiff      220 of 220       100.0     177 of 178       99.4
 color      127 of 127       100.0     71 of 72         98.6
 common     651 of 651       100.0     183 of 184       99.5
-dma        271 of 272       99.6      257 of 260       98.8
-frontend   97 of 97         100.0     72 of 72         100.0
+dma        271 of 272       99.6      271 of 274       98.9
+frontend   104 of 104       100.0     72 of 72         100.0
 green      132 of 132       100.0     78 of 78         100.0
-ingress    116 of 119       97.5      68 of 68         100.0
-regs       462 of 463       99.8      232 of 236       98.3
-safety     62 of 65         95.4      71 of 76         93.4
+hdr        96 of 96         100.0     88 of 90         97.8
+ingress    156 of 159       98.1      120 of 120       100.0
+regs       478 of 479       99.8      232 of 236       98.3
+safety     75 of 77         97.4      81 of 86         94.2
 shading    136 of 136       100.0     112 of 112       100.0
-stats      160 of 160       100.0     95 of 96         99.0
-total      2434 of 2442     99.7      1416 of 1432     98.9
+stats      173 of 173       100.0     108 of 110       98.2
+total      2619 of 2626     99.7      1593 of 1612     98.8
 =========  ===============  ========  ===============  ==========
 
 ``rtl/klt_isp.sv`` holds only instances and has no points of its own.
@@ -300,7 +305,9 @@ the safety manager and the saturation arms of the 32-bit counters, which no
 test runs long enough to reach. ``build/cov/missed.txt`` lists every missed
 point by file and line.
 
-Every one of the 154 cover points was hit in the same run. A point of the
+Every one of the 216 cover points was hit in the same run, among them the
+merge unit's, the input checker's exposure and stagger points and the
+injection points of targets 20 to 25, which the report lists by name. A point of the
 FIFO checker, which is bound to every FIFO, is also counted per instance of
 the block, and each instance inside ``klt_isp`` was filled by some test. A
 unit testbench that names its unit as the block does (``tb_dma`` holds

@@ -45,16 +45,19 @@ Targets
   pending, held at most 800 pairs in the 1,024-pair buffer
   (``top_wide_short_line_commit``).
 
-* ``make check`` took 31 minutes 4 seconds in the last clean ``.ci/run`` on
-  8 cores (33 minutes 44 seconds in the one before), above the half-hour
-  aim. It took 36 to 38 minutes while its stages ran one after another. They
-  now run side by side (see Tool bindings, Continuous-integration run): lint
-  578 s, tests 570 s, proofs 979 s and mutants 420 s all ended inside the
-  1,795 s of coverage. The run is bound by its processor time, about
-  19,600 s in all, of which coverage takes 13,500 s (its five builds of the
-  whole design while the tests share the cores, and the 209 runs of models
-  built without optimization).
-  Cutting it further needs less work in coverage, not a new schedule.
+* ``make check`` took 50 minutes 18 seconds (3,018 s) in the last clean
+  ``.ci/run``, on 8 cores that it shared with ``make perf`` and a layout of
+  the merge unit for most of its run, above the half-hour aim (31 minutes 4
+  seconds on release 1.0, alone). The stages run side by side (see Tool
+  bindings, Continuous-integration run): lint 697 s, tests 1,024 s, proofs
+  1,427 s and mutants 440 s all ended inside the 2,922 s of coverage. The
+  run is bound by its processor time, about 30,900 s in all, of which
+  coverage takes 22,000 s (its 26 builds and the 291 runs of models built
+  without optimization, 82 runs more than on release 1.0 with the HDR
+  tests). Cutting it needs less work in coverage, not a new schedule. That
+  run failed only its coverage report, on an exclusion whose line had moved
+  in the register block; the report passed on the same data with the line
+  corrected.
 
 Weaknesses
 ----------

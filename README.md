@@ -112,7 +112,7 @@ in `tools/` (see `tools/README.rst`).
 
 | command | what it does |
 |---|---|
-| `make check` | the continuous-integration set: `lint`, `test`, `elab`, `formal`, `cpsnr`, `mutants` and `coverage`, side by side (`scripts/check.sh`); `.ci/run` runs this, in 31 min 4 s on a clean clone on 8 cores, above the half-hour aim (see `doc/known_issues.rst`) |
+| `make check` | the continuous-integration set: `lint`, `test`, `elab`, `formal`, `cpsnr`, `mutants` and `coverage`, side by side (`scripts/check.sh`); `.ci/run` runs this, in 50 min 18 s on a clean clone on 8 cores shared with a full-rate run and a layout, above the half-hour aim (see `doc/known_issues.rst`) |
 | `make lint` | Verilator `-Wall` and slang on the shipped design, waivers with reasons in `rtl/lint_waivers.vlt`, and a Verible format check of every tracked SystemVerilog file |
 | `make test` | every unit and top-level test of `dv/lists/*.tests` in the simulator, assertions on; `make test T=regex` runs a subset |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
@@ -154,7 +154,7 @@ requirements' figures.
 | commit, both table passes | 795 cycles | none (elastic buffer budget) | `make test` (`regs_directed`) |
 | proofs | 13 of 13 pass, among them the stagger store order, the input checker's stagger rules and the exposure counter copies at 64-pixel lines; the DMA's bounded at the depths its document states | all pass | `make formal` |
 | mutants | 33 drawn (3 of them in the merge unit): 30 killed, 1 proved equivalent by eqy, 2 waived with reasons | all killed or proved equivalent, at most two waived | `make mutants` |
-| line and branch coverage of the RTL | 99.7% of lines, 98.9% of branches, every cover point hit (154 of 154, counted per instance where a checker is bound several times, one FIFO instance excluded with its reason) | 90% | `make coverage` |
+| line and branch coverage of the RTL | 99.7% of lines, 98.8% of branches, every cover point hit (216 of 216, counted per instance where a checker is bound several times, one FIFO instance excluded with its reason) | 90% | `make coverage` |
 | register block size, synthesized alone without timing | 97,163 cells and 15,619 registers with 176 RAM macros (138 register slots with the HDR registers), against 249,183 cells and 56,868 registers before its sets moved into RAM | none | `make size U=regs` |
 | statistics unit size, synthesized alone without timing | 68,534 cells, 13,950 registers and 17 RAM macros, against 141,653 cells with two histogram banks of flops | none | `make size U=stats` |
 | worst setup slack, slow corner, 3.0 ns | +15.4 ps (+7 ps by the layout estimate), 390,695 cells, no port-to-port path | no negative slack | `make synth` |
