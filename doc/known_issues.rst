@@ -80,7 +80,8 @@ Weaknesses
 * ``tb_regs`` and the fault testbench reach the register RAM contents by
   the generate paths of the RAM wrapper's macros for the wrapper's present
   tiling of the working and backup sets (three rows and two columns of
-  ``fakeram7_64x21``), kept in one accessor of each file. ``tb_regs`` stops
+  ``fakeram7_64x21``), kept in one shared include,
+  ``dv/tb/klt_tb_regs_ram.svh``. ``tb_regs`` stops
   with an error if the wrapper tiles the arrays differently, and then the
   paths must be changed.
 * ``tb_regs`` finds a path from an input to an output of the register block

@@ -1,3 +1,4 @@
++incdir+dv/tb
 -f rtl/klt_isp_sim.f
 -f rtl/klt_isp_chk.f
 dv/tb/klt_tb_pkg.sv

@@ -120,79 +120,17 @@ module klt_fault_tb;
     SET_SHADOW
   } reg_set_e;
 
-  // The register RAMs are tiled as rows of 64 words by two columns of 21 bits
-  function automatic logic [REG_CODE_W-1:0] reg_ram_word(input reg_set_e set,
-                                                         input int unsigned slot);
-    int unsigned address;
-    address = slot % 64;
-    case ({
-      set == SET_BACKUP, 2'(slot / 64)
-    })
-      3'b000:
-      return REG_CODE_W'({
-        `REG_MEM(u_working, 0, 1) [address], `REG_MEM(u_working, 0, 0) [address]
-      });
-      3'b001:
-      return REG_CODE_W'({
-        `REG_MEM(u_working, 1, 1) [address], `REG_MEM(u_working, 1, 0) [address]
-      });
-      3'b010:
-      return REG_CODE_W'({
-        `REG_MEM(u_working, 2, 1) [address], `REG_MEM(u_working, 2, 0) [address]
-      });
-      3'b100:
-      return REG_CODE_W'({`REG_MEM(u_backup, 0, 1) [address], `REG_MEM(u_backup, 0, 0) [address]});
-      3'b101:
-      return REG_CODE_W'({`REG_MEM(u_backup, 1, 1) [address], `REG_MEM(u_backup, 1, 0) [address]});
-      3'b110:
-      return REG_CODE_W'({`REG_MEM(u_backup, 2, 1) [address], `REG_MEM(u_backup, 2, 0) [address]});
-      default: $fatal(1, "slot %0d lies outside the register RAMs", slot);
-    endcase
-    return '0;
-  endfunction
+  // Read and flip the register RAMs through their tiling
+  `include "klt_tb_regs_ram.svh"
 
-  task automatic flip_ram_word(input reg_set_e set, input int unsigned slot,
-                               input logic [REG_CODE_W-1:0] mask);
-    logic [20:0] low, high;
-    int unsigned address;
-    address = slot % 64;
-    low = mask[20:0];
-    high = 21'(mask >> 21);
-    case ({
-      set == SET_BACKUP, 2'(slot / 64)
-    })
-      3'b000: begin
-        `REG_MEM(u_working, 0, 0) [address] ^= low;
-        `REG_MEM(u_working, 0, 1) [address] ^= high;
-      end
-      3'b001: begin
-        `REG_MEM(u_working, 1, 0) [address] ^= low;
-        `REG_MEM(u_working, 1, 1) [address] ^= high;
-      end
-      3'b010: begin
-        `REG_MEM(u_working, 2, 0) [address] ^= low;
-        `REG_MEM(u_working, 2, 1) [address] ^= high;
-      end
-      3'b100: begin
-        `REG_MEM(u_backup, 0, 0) [address] ^= low;
-        `REG_MEM(u_backup, 0, 1) [address] ^= high;
-      end
-      3'b101: begin
-        `REG_MEM(u_backup, 1, 0) [address] ^= low;
-        `REG_MEM(u_backup, 1, 1) [address] ^= high;
-      end
-      3'b110: begin
-        `REG_MEM(u_backup, 2, 0) [address] ^= low;
-        `REG_MEM(u_backup, 2, 1) [address] ^= high;
-      end
-      default: $fatal(1, "slot %0d lies outside the register RAMs", slot);
-    endcase
-  endtask
+  function automatic logic [REG_CODE_W-1:0] set_word(input reg_set_e set, input int unsigned slot);
+    return REG_CODE_W'(reg_ram_word(set == SET_BACKUP, slot));
+  endfunction
 
   task automatic flip_register(input reg_set_e set, input int unsigned slot,
                                input logic [REG_CODE_W-1:0] mask);
     case (set)
-      SET_WORKING, SET_BACKUP: flip_ram_word(set, slot, mask);
+      SET_WORKING, SET_BACKUP: reg_ram_flip(set == SET_BACKUP, slot, mask);
       SET_SHADOW:
       h.dut.u_regs.u_file.shadow_code[slot] = h.dut.u_regs.u_file.shadow_code[slot] ^ mask;
       default: h.dut.u_regs.u_file.reserve[slot] = h.dut.u_regs.u_file.reserve[slot] ^ mask;
@@ -354,13 +292,13 @@ module klt_fault_tb;
           do @(negedge h.clk); while (h.dut.u_regs.ctl.repair_done !== 1'b1);
         end
         @(negedge h.clk);
-        if (h.dut.u_regs.u_file.shadow_code[slot] !== reg_ram_word(SET_BACKUP, slot))
+        if (h.dut.u_regs.u_file.shadow_code[slot] !== set_word(SET_BACKUP, slot))
           tb_error($sformatf(
                    "shadow slot %0d is %h after the %s, backup %h",
                    slot,
                    h.dut.u_regs.u_file.shadow_code[slot],
                    shadow_upset ? "first repair cycle" : "repair",
-                   reg_ram_word(
+                   set_word(
                        SET_BACKUP, slot
                    )
                    ));
@@ -371,9 +309,9 @@ module klt_fault_tb;
     h.send(3);
     h.wait_records(4, 400000);
     h.check_fault(FLT_ECC_CONFIG_BIT);
-    if (h.dut.u_regs.u_file.shadow_code[slot] !== reg_ram_word(
+    if (h.dut.u_regs.u_file.shadow_code[slot] !== set_word(
             SET_BACKUP, slot
-        ) || h.dut.u_regs.u_file.reserve[slot] !== reg_ram_word(
+        ) || h.dut.u_regs.u_file.reserve[slot] !== set_word(
             SET_BACKUP, slot
         ))
       tb_error($sformatf(
@@ -381,7 +319,7 @@ module klt_fault_tb;
                slot,
                h.dut.u_regs.u_file.shadow_code[slot],
                h.dut.u_regs.u_file.reserve[slot],
-               reg_ram_word(
+               set_word(
                    SET_BACKUP, slot
                )
                ));
@@ -469,10 +407,10 @@ module klt_fault_tb;
       end
     join
     h.wait_records(2, 400000);
-    if (reg_ram_word(SET_WORKING, slot) !== h.dut.u_regs.u_file.reserve[slot])
+    if (set_word(SET_WORKING, slot) !== h.dut.u_regs.u_file.reserve[slot])
       tb_error($sformatf(
                "locked working word %h not repaired from the reserve %h",
-               reg_ram_word(
+               set_word(
                    SET_WORKING, slot
                ),
                h.dut.u_regs.u_file.reserve[slot]
@@ -505,10 +443,10 @@ module klt_fault_tb;
     flip_register(SET_BACKUP, slot, REG_CODE_W'(3));
     repeat (400) @(posedge h.clk);
     h.check_fault(FLT_ECC_BACKUP_BIT);
-    if (reg_ram_word(SET_BACKUP, slot) !== h.dut.u_regs.u_file.reserve[slot])
+    if (set_word(SET_BACKUP, slot) !== h.dut.u_regs.u_file.reserve[slot])
       tb_error($sformatf(
                "backup word %h not rewritten from the reserve %h",
-               reg_ram_word(
+               set_word(
                    SET_BACKUP, slot
                ),
                h.dut.u_regs.u_file.reserve[slot]

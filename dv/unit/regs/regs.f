@@ -1,3 +1,4 @@
++incdir+dv/tb
 rtl/common/klt_pkg.sv
 rtl/common/klt_secded_pkg.sv
 rtl/common/klt_pix_if.sv
