@@ -138,9 +138,10 @@ one pixel short followed at once by SOF loses only the malformed frame.
 The pipeline takes a frame only once the previous one has drained, and it
 moves a line through its line buffers in ``W/2 + 3`` clocks. A sensor must
 therefore leave at least 3 idle cycles after each line, and at least
-``9 (W/2 + 3) + 200`` clocks between the last beat of a frame and the first
-beat of the next (515 clocks at ``W`` = 64, 17,507 at 3,840, which the
-4400x2250 timing exceeds five times over). With statistics on, the first beats
+``10 (W/2 + 3) + 600`` clocks between the last beat of a frame and the first
+beat of the next (950 clocks at ``W`` = 64, 19,830 at 3,840, which the
+4400x2250 timing exceeds eleven times over). The tone unit's one-row delay
+and the build of its last zone row are part of this figure. With statistics on, the first beats
 of two frames in a row must also be at least twice the memory's write
 response time plus 400 clocks apart (with the memory ready three cycles in
 four), because the DMA holds the descriptors of two frames and writes a
@@ -349,7 +350,11 @@ offset  content (32-bit little-endian words)
 0x00    frame count of the frame
 0x04    status: [0] aborted, [1] bus error, [2] malformed,
         [3] recovery, [4] statistics written, [5] test
-        frame, [6] test frame failed
+        frame, [6] test frame failed, [7] tone grid valid,
+        [31:8] bits [23:0] of the frame count of the
+        frame whose pass built the tone grid that mapped
+        this frame (0 when bit 7 is clear, see
+        :doc:`tone`)
 0x08    CRC-32 of the Y plane (not defined if aborted)
 0x0C    CRC-32 of the UV plane (not defined if aborted)
 0x10    corrected-error count of the frame (see `Corrections
@@ -385,9 +390,10 @@ burst ledger, and the
 statistics zone bank and histogram
 RAM bank as the DMA reads them out
 any other store: the elastic buffer,   the frame in flight in the pixel units
-the line buffers, the chroma row, the  when the error is corrected, or, when no
-shadow registers, the active tables,   frame is in flight, the next frame
-the working, backup and reserve sets,  granted
+the line buffers, the tone grid        when the error is corrected, or, when no
+banks, the chroma row, the shadow      frame is in flight, the next frame
+registers, the active tables, the      granted
+working, backup and reserve sets,
 table staging and its backup, also
 when the scrubber finds the error
 between frames
@@ -453,7 +459,7 @@ tables alike, and for accesses that end in PSLVERR.
 An access waits, with ``pready`` low, in these cases:
 
 * a configuration register access while the hardware pass after reset writes
-  the register RAMs, which takes the first 138 cycles after reset;
+  the register RAMs, which takes the first 189 cycles after reset;
 * a table access while the block owns the table RAMs: during the hardware
   pass after reset (``STATUS.INIT_BUSY``), during a commit (reads only,
   because writes end in PSLVERR at once), during the repair pass of a
@@ -632,12 +638,37 @@ offset  name             fields                                        reset
                          of phase 0, [27:16] of phase 1
 0x824   HDR_BLACK_B[e]   at 0x824 + 8e: [11:0] black level of phase    0
                          2, [27:16] of phase 3
+0x900   TONE_CTRL        [8:0] STRENGTH (256 is full), [20:16] ALPHA   0x0010_0000
+0x904   TONE_WEIGHT      [7:0] R, [15:8] G, [23:16] B luma weight      0x0040_4040
+0x908   TONE_ZONE_X      [5:0] zone columns, [15:8] zone width in      0x2000_0401
+                         quads, [31:16] x step
+0x90C   TONE_ZONE_Y      [4:0] zone rows, [15:8] zone height in        0x2000_0401
+                         quads, [31:16] y step
+0x910   TONE_STEP_LAST   [15:0] x step, [31:16] y step of the last     0x2000_2000
+                         node interval
+0x914   TONE_LIMIT       [14:0] boost, [30:16] cut (1/4,096 stop)      0x4000_4000
+0x918   TONE_RECIP[a]    at 0x918 + 4a, a = 0..3: [15:0] mantissa,     0x0017_8000
+                         [21:16] shift of zone-area class a
+0x928   TONE_RANGE[n]    at 0x928 + 4n, n = 0..4: range weights 4n     0xFFFF_FFFF,
+                         to 4n + 3 in bytes 0 to 3 (entry 16 in        0xFF at n = 4
+                         [7:0] of n = 4)
+0x93C   TONE_CURVE[j]    at 0x93C + 4j, j = 0..32: [18:0] target log   10,240 j
+                         luma at 0.625 j stops (1/16,384 stop)
+0x9C0   EXPECT_Y2 (L)    expected Y plane CRC-32 of the second test    0
+                         frame
+0x9C4   EXPECT_UV2 (L)   expected UV plane CRC-32 of the second test   0
+                         frame
+0x9C8   EXPECT_STATS2    expected statistics block CRC-32 of the       0
+        (L)              second test frame
 ======  ===============  ============================================  ===========
 
 The reset curves are the identity: decompanding knee 0 is (x 0, y 0, slope
 0x0100) and knees 1 to 15 are (x 0xFFF, y 0xFFF, slope 0x0100); compression
 knee 0 is (x 0, y 0, slope 0x0040) and knees 1 to 15 are (x 0xFFFFF, y
-0x3FFF, slope 0x0040).
+0x3FFF, slope 0x0040). The compression curve belongs to the tone unit (see
+:doc:`tone`), which applies it after its gains. The tone registers at reset
+keep the gain at 1.0 (strength 0) and hold one zone, an identity target
+curve and flat range weights.
 
 Tables
 ~~~~~~
@@ -742,7 +773,7 @@ word to the next.
 scrubber       stores it walks             lap, no   lap, most  L, no     L
                                            traffic   traffic    traffic
 =============  ==========================  ========  =========  ========  ====
-register       slots 0 to 137 of the       276       414        277       415
+register       slots 0 to 188 of the       378       567        379       568
                working, backup, reserve
                and shadow sets
 shading table  8 staging and 8 backup      273       819        274       818
@@ -763,7 +794,7 @@ The register scrubber stops during the stage and apply passes of a commit,
 and a recovery repair replaces it with a repair walk over every slot. Both
 read every working word, so a commit or repair that starts before the word
 is found finds it itself, at the latest by its own end. The walk then starts
-again at slot 137 after a commit, and at slot 0 after a repair or a cancelled
+again at slot 188 after a commit, and at slot 0 after a repair or a cancelled
 commit.
 
 The table scrubbers stop while a commit, a recovery repair or a restore pass
@@ -903,6 +934,20 @@ exists, each line followed by 16 idle cycles. Each exposure is therefore two
 lines behind the one before, and the frame passes the stagger rules at every
 width. The merge uses the committed HDR registers.
 
+With ``TONE_CTRL.STRENGTH`` above 0 the request sends a sequence of two
+such frames, so the start-up check covers the tone unit's gain path. The
+tone grid is made not valid when the sequence starts, so the first frame
+is mapped with gain 1.0 and builds a grid, and the second frame is mapped
+with that grid at the programmed strength. Each frame is granted and
+recorded as a test frame. The first is checked against ``EXPECT_Y``,
+``EXPECT_UV`` and ``EXPECT_STATS``, the second against ``EXPECT_Y2``,
+``EXPECT_UV2`` and ``EXPECT_STATS2``. The generator sends the second frame
+right after the first, and the sequence ends when the second frame has
+ended in the pipeline. The grid is made not valid again at that end, so a
+test pattern never steers a live frame. A recovery or ``STOP`` during the
+sequence ends it, and no second frame is sent after it. Sensor beats are
+dropped until the sequence has ended, as for a single test frame.
+
 Fault injection
 ~~~~~~~~~~~~~~~
 
@@ -954,6 +999,10 @@ target  store                                       codeword   double flip raise
 23      stagger store bank 1                        32         ECC_DATA
 24      stagger store bank 2                        32         ECC_DATA
 25      stagger store bank 3                        32         ECC_DATA
+26      tone line buffer, RAM 0 (even rows)         64         ECC_DATA
+27      tone line buffer, RAM 1 (odd rows)          64         ECC_DATA
+28      tone grid bank 0                            64         ECC_DATA
+29      tone grid bank 1                            64         ECC_DATA
 ======  ==========================================  =========  ==================
 
 The next word written into a burst queue is the entry of the next burst
@@ -967,7 +1016,12 @@ and their check bits), which the DMA reads as block word 192. The next word writ
 pair of a longer exposure that the merge unit stores there (see :doc:`hdr`
 for which bank holds which rows), and every beat of the last exposure that
 merges with the word reads it again, so a single flip there is corrected and
-counted at each of those reads. Because the bins carry parity and not SECDED, a single flip
+counted at each of those reads. The next word written into a tone line-buffer RAM is the next pair of its row parity
+that the tone unit stores, and into a tone grid bank the next node that the
+tone unit builds into it. A node is read twice in every frame that its bank
+maps while the grid is valid (see :doc:`tone`), so a single flip there is
+counted at each of those reads, and a double flip in the bank in use also
+makes the grid not valid. Because the bins carry parity and not SECDED, a single flip
 there is found and not corrected, and it raises ``ECC_DATA`` as a double
 flip does.
 
@@ -994,9 +1048,9 @@ bit    name             cause
 =====  ===============  =====================================================
 0      EB_OVERFLOW      elastic buffer overflow
 1      MALFORMED        malformed frame
-2      ECC_DATA         double-bit error in a line buffer, FIFO, DMA queue
-                        or the elastic buffer, or a failed parity check
-                        of a histogram bin
+2      ECC_DATA         double-bit error in a line buffer, FIFO, DMA queue,
+                        tone grid bank or the elastic buffer, or a failed
+                        parity check of a histogram bin
 3      ECC_CONFIG       double-bit error in a shadow register or active table
 4      ECC_STAGING      double-bit error in a working register or table
                         staging word
@@ -1036,7 +1090,7 @@ Unit specifications
 The arithmetic of each unit, its latency and its limits are given in:
 
 * :doc:`common` (shared modules)
-* :doc:`ingress`, :doc:`hdr`, :doc:`frontend`, :doc:`shading`
+* :doc:`ingress`, :doc:`hdr`, :doc:`frontend`, :doc:`shading`, :doc:`tone`
 * :doc:`demosaic` (green and colour-difference reconstruction)
 * :doc:`color`, :doc:`stats`, :doc:`dma`
 * :doc:`regs`, :doc:`safety`

@@ -2,6 +2,7 @@ rtl/common/klt_pkg.sv
 rtl/common/klt_pix_if.sv
 rtl/common/klt_exp_if.sv
 rtl/common/klt_lines_if.sv
+rtl/common/klt_tone_if.sv
 rtl/common/klt_tbl_if.sv
 rtl/common/klt_fault_if.sv
 rtl/common/klt_frame_if.sv

@@ -89,9 +89,11 @@ package klt_pkg;
     TEST_CHECKER = 2'd3
   } test_pattern_e;
 
+  // test_pair: the test-frame sequence sends a second frame, mapped with the first one's grid
   typedef struct packed {
     test_pattern_e test_pattern;
     logic [1:0]    exposures;
+    logic          test_pair;
   } ingress_cfg_t;
 
   // -- hdr section --
@@ -146,10 +148,62 @@ package klt_pkg;
     logic [15:0]                           step_x;
     logic [15:0]                           step_y;
     logic [3:0][WB_GAIN_W-1:0]             wb_gain;
-    logic [PWL_KNEES-1:0][LIN_W-1:0]       cmp_x;
-    logic [PWL_KNEES-1:0][PIX_W-1:0]       cmp_y;
-    logic [PWL_KNEES-1:0][PWL_SLOPE_W-1:0] cmp_slope;
   } shading_cfg_t;
+
+  // -- tone section --
+  localparam int unsigned TONE_ZONES_X = 32;
+  localparam int unsigned TONE_ZONES_Y = 18;
+  localparam int unsigned TONE_NODES = TONE_ZONES_X * TONE_ZONES_Y;
+  localparam int unsigned TONE_NODE_ADDR_W = 10;
+  localparam int unsigned TONE_LOG_W = 19;
+  localparam int unsigned TONE_LOG_FRAC = 14;
+  localparam int unsigned TONE_LOG_MAX = 327679;
+  localparam int unsigned TONE_GAIN_W = 16;
+  localparam int unsigned TONE_GAIN_FRAC = 12;
+  localparam int unsigned TONE_GAIN_LIMIT = 16384;
+  localparam int unsigned TONE_SUM_W = 40;
+  localparam int unsigned TONE_FRAC_W = 12;
+  localparam int unsigned TONE_WEIGHT_W = 16;
+  localparam int unsigned TONE_WORD_W = 56;
+  localparam int unsigned TONE_CURVE_NODES = 33;
+  localparam int unsigned TONE_RANGE_ENTRIES = 17;
+  localparam int unsigned TONE_STRENGTH_W = 9;
+  localparam int unsigned TONE_ALPHA_W = 5;
+  localparam int unsigned TONE_LIMIT_W = 15;
+  localparam int unsigned TONE_AREAS = 4;
+  localparam int unsigned TONE_GRID_FRAME_W = 24;
+  localparam int unsigned TONE_LOOKUP_LATENCY = 4;
+
+  typedef struct packed {
+    logic [TONE_STRENGTH_W-1:0]                    strength;
+    logic [TONE_ALPHA_W-1:0]                       alpha;
+    logic [7:0]                                    weight_r;
+    logic [7:0]                                    weight_g;
+    logic [7:0]                                    weight_b;
+    logic [5:0]                                    zone_cols;
+    logic [4:0]                                    zone_rows;
+    logic [7:0]                                    zone_w;
+    logic [7:0]                                    zone_h;
+    logic [15:0]                                   step_x;
+    logic [15:0]                                   step_y;
+    logic [15:0]                                   step_x_last;
+    logic [15:0]                                   step_y_last;
+    logic [TONE_LIMIT_W-1:0]                       boost;
+    logic [TONE_LIMIT_W-1:0]                       cut;
+    logic [TONE_AREAS-1:0][15:0]                   recip_mantissa;
+    logic [TONE_AREAS-1:0][5:0]                    recip_shift;
+    logic [TONE_CURVE_NODES-1:0][TONE_LOG_W-1:0]   curve;
+    logic [TONE_RANGE_ENTRIES-1:0][7:0]            range;
+    logic [PWL_KNEES-1:0][LIN_W-1:0]               cmp_x;
+    logic [PWL_KNEES-1:0][PIX_W-1:0]               cmp_y;
+    logic [PWL_KNEES-1:0][PWL_SLOPE_W-1:0]         cmp_slope;
+  } tone_cfg_t;
+
+  // One node of the tone grid: mean log luma and signed log gain
+  typedef struct packed {
+    logic [TONE_LOG_W-1:0]         level;
+    logic signed [TONE_GAIN_W-1:0] gain;
+  } tone_node_t;
 
   // -- green section --
   localparam int unsigned GRN_RATIO_W = 12;
@@ -243,6 +297,9 @@ package klt_pkg;
     logic [31:0]           expect_crc_y;
     logic [31:0]           expect_crc_uv;
     logic [31:0]           expect_crc_stats;
+    logic [31:0]           expect2_crc_y;
+    logic [31:0]           expect2_crc_uv;
+    logic [31:0]           expect2_crc_stats;
     logic [1:0]            exposures;
   } dma_cfg_t;
 
@@ -254,8 +311,10 @@ package klt_pkg;
     REC_RECOVERY   = 3,
     REC_STATS      = 4,
     REC_TEST_FRAME = 5,
-    REC_TEST_FAIL  = 6
+    REC_TEST_FAIL  = 6,
+    REC_GRID       = 7
   } record_status_e;
+  localparam int unsigned REC_GRID_FRAME_LSB = 8;
 
   // -- safety section --
   typedef struct packed {
@@ -275,6 +334,7 @@ package klt_pkg;
     hdr_cfg_t      hdr;
     frontend_cfg_t frontend;
     shading_cfg_t  shading;
+    tone_cfg_t     tone;
     green_cfg_t    green;
     cdiff_cfg_t    cdiff;
     color_cfg_t    color;
@@ -313,7 +373,11 @@ package klt_pkg;
     INJ_STORE_BANK0  = 8'd22,
     INJ_STORE_BANK1  = 8'd23,
     INJ_STORE_BANK2  = 8'd24,
-    INJ_STORE_BANK3  = 8'd25
+    INJ_STORE_BANK3  = 8'd25,
+    INJ_TONE_ROW0    = 8'd26,
+    INJ_TONE_ROW1    = 8'd27,
+    INJ_GRID_BANK0   = 8'd28,
+    INJ_GRID_BANK1   = 8'd29
   } inj_target_e;
 
   typedef struct packed {

@@ -1,0 +1,299 @@
+Local tone mapping
+==================
+
+The tone unit (``klt_tone``) sits between the shading unit and the green
+reconstruction. It gives every 2x2 quad of the frame its own gain, chosen
+from the brightness of the zones around it in the previous frame, and then
+compresses the 20-bit linear result to 14 bits with the global curve that
+used to end the shading unit. The compression registers (``CMP_KNEE_A`` and
+``CMP_KNEE_B``) are unchanged and now belong to this unit.
+
+A frame's pass does two things at once. It maps the frame with the grid in
+use, and it measures the frame's zones and builds the next grid from them.
+The next grid replaces the one in use at a later grant, under the swap rule
+below, so a frame is always mapped with a grid built from an earlier frame.
+With ``TONE_CTRL.STRENGTH`` at 0 (its reset value) or no valid grid, every
+gain is exactly 1.0 and the unit's output equals what the shading unit
+gave before, bit for bit.
+
+The unit is split in two modules. ``klt_tone`` holds the pixel path: the
+luma and its logarithm, the range weights, the normalization, the gain,
+the one-row delay with its line buffer, the gain multiply and the global
+curve. ``klt_tone_grid`` holds the zone statistics, the grid build, the two
+grid banks with their node-row caches, the swap rule and the record of the
+grid in use, and it gives the pixel path the four nodes of each quad with
+their spatial weights.
+
+Ports
+-----
+
+=========  =====  ===========================================================
+port       dir    function
+=========  =====  ===========================================================
+clk        in     clock
+rst        in     synchronous reset
+geom       in     committed geometry (``W``, ``H``, Bayer phase)
+cfg        in     ``tone_cfg_t``, the committed tone registers
+frame      \-     ``klt_frame_if.unit``
+seq        \-     ``klt_tone_if.unit``, grants and starts in, grid in use out
+in         in     ``klt_pix_if.snk``, 20-bit linear lanes from the shading unit
+out        out    ``klt_pix_if.src``, 14-bit lanes to the green unit
+fault      out    ``klt_fault_if.src``
+inj        in     ``inj_req_t``, fault injection request
+inj_done   out    one-cycle pulse when a requested flip is written
+=========  =====  ===========================================================
+
+``klt_tone_if`` carries, from the safety manager, ``grant`` (one cycle, at
+every grant of a sensor or test frame) with ``frame_count`` (the count of
+the frame granted), ``start`` (one cycle when ``CTRL.START`` is accepted),
+``test_start`` and ``test_end`` (one cycle each at the start and at the end
+of a test-frame sequence). It carries back ``grid_valid`` and
+``grid_frame`` (bits [23:0] of the frame count of the frame whose pass
+built the grid that maps the current frame). These are fixed from the
+cycle after a grant to the next grant, and the safety manager copies them
+into the frame's record at its end.
+
+Notation
+--------
+
+Log values are in units of 1/16,384 stop (14 fraction bits), log gains in
+units of 1/4,096 stop (12 fraction bits). ``>>`` on a signed value is an
+arithmetic shift, so ``(v + 2^(n-1)) >> n`` rounds half up. A quad is the
+pixels of rows ``2k`` and ``2k + 1`` and columns ``2m`` and ``2m + 1``, with
+``k`` from 0 to ``QH - 1 = H/2 - 1`` and ``m`` from 0 to ``QW - 1 = W/2 -
+1``. One beat of the stream carries one row of a quad.
+
+Configuration
+-------------
+
+=================  ==============================================================
+field              meaning
+=================  ==============================================================
+strength           0 to 256 (256 is full strength); values above 256 count as 256
+alpha              temporal blend, 0 to 16 (16 takes the new gain); above 16
+                   counts as 16
+weight_r, _g, _b   luma weights (8 bits each)
+zone_cols, _rows   zone columns ``ZC`` (1 to 32) and rows ``ZR`` (1 to 18); 0
+                   counts as 1, larger values as 32 and 18
+zone_w, zone_h     zone width ``ZW`` and height ``ZH`` in quads
+step_x, step_y     spatial steps of the inner node intervals
+step_x_last,       spatial steps of the last node interval in each direction
+step_y_last
+boost, cut         limits of the log gain, 0 to 16,384 (4 stops)
+recip_mantissa[a]  zone-area reciprocals, ``a`` = 0 inner zone, 1 last column,
+recip_shift[a]     2 last row, 3 last column and row
+curve[j]           target log luma at ``j x 0.625`` stops, ``j`` = 0 to 32
+range[n]           range weight at ``n`` quarter stops, ``n`` = 0 to 16
+cmp_x, cmp_y,      global compression curve, as before
+cmp_slope
+=================  ==============================================================
+
+The zones tile the frame: columns 0 to ``ZC - 2`` are ``ZW`` quads wide and
+the last column takes the remainder ``RW = QW - (ZC - 1) ZW``; rows 0 to
+``ZR - 2`` are ``ZH`` quads high and the last row takes ``RH = QH - (ZR -
+1) ZH``. You must program ``ZW``, ``ZH``, ``RW`` and ``RH`` at least 4,
+the range weights at least 1, and the reciprocals and steps as below. Other
+values give gains that are not specified, and never change the timing of
+the frame or anything else the block writes.
+
+For each zone-area class ``a`` with area ``A`` in quads (``ZW x ZH``,
+``RW x ZH``, ``ZW x RH`` or ``RW x RH``) you program a mantissa ``M`` and a
+shift ``P`` with ``M`` close to ``2^P / A``, for example ``P = 16 +
+ceil(log2 A)`` and ``M = round(2^P / A)``. The steps are ``step_x =
+round(32768 / ZW)``, ``step_x_last = round(65536 / (ZW + RW))``, and the
+same for ``y`` with ``ZH`` and ``RH``.
+
+Quad luma and its logarithm
+---------------------------
+
+The Bayer phase names the colour of each pixel of the quad (``R``, ``Gr``,
+``Gb``, ``B``). The luma keeps 8 fraction bits::
+
+    Y8 = weight_r x R + weight_g x (Gr + Gb) + weight_b x B
+    X  = Y8 + 256                                   (below 2^31)
+
+With ``e`` the position of the leading one of ``X`` (8 to 30)::
+
+    N  = X << (30 - e)                              (bit 30 set)
+    i  = (N >> 24) mod 64,  t = (N >> 10) mod 16384
+    fl = LOG[i] + (((LOG[i+1] - LOG[i]) x t + 8192) >> 14)
+    lq = min(327679, (e - 8) x 16384 + fl)
+
+where ``LOG[i] = round(16384 x log2(1 + i/64))`` for ``i`` = 0 to 64. The
+quad log luma ``lq`` is ``log2(Y8/256 + 1)`` in 1/16,384 stop, up to 20
+stops.
+
+Zone statistics
+---------------
+
+Quad ``(k, m)`` belongs to zone column ``min(ZC - 1, floor(m / ZW))`` and
+zone row ``min(ZR - 1, floor(k / ZH))``. Each zone of the current zone row
+sums the ``lq`` of its quads in 40 bits. When the zone row's last quad row
+has been summed, every zone of the row gets its mean log luma with the
+reciprocal of its area class::
+
+    Lz = min(327679, (S x M + 2^(P-1)) >> P)        (no rounding term when P = 0)
+
+Grid build
+----------
+
+For each zone of the row, in column order, the node ``(Lz, g)`` is built
+and written into the next grid bank at address ``32 x row + column``:
+
+1. Target curve, with ``j`` the segment and ``f`` the position in it to 14
+   bits, and 0.625 stops = 10,240::
+
+     j = ((Lz >> 11) x 205) >> 10                    (= floor(Lz / 10240))
+     f = ((Lz - 10240 j) x 3277) >> 11
+     T = curve[j] + (((curve[j+1] - curve[j]) x f + 8192) >> 14)
+
+2. Raw log gain in 1/4,096 stop, limited::
+
+     raw = clamp((T - Lz + 2) >> 2, -cut, boost)
+
+3. Temporal blend, with ``gp`` the same node of the grid in use, or 0 when
+   no grid is valid::
+
+     g = gp + (((raw - gp) x alpha + 8) >> 4)
+
+``g`` lies between ``gp`` and ``raw``, so it stays within 4 stops. The node
+word holds ``Lz`` in bits [18:0] and ``g`` as a 16-bit two's complement
+number in bits [34:19]. Bits [55:35] are 0.
+
+Quad gain
+---------
+
+The nodes sit at the zone centres. In units of half a quad the centre of
+column ``c`` is ``Cx[c] = 2 c ZW + ZW`` for ``c < ZC - 1`` and ``Cx[ZC-1] =
+2 (ZC - 1) ZW + RW``, and the centre of quad column ``m`` is ``p = 2m + 1``.
+The quad takes the node columns ``c0`` and ``c1`` and the fraction ``Fx``
+(12 bits):
+
+* ``p < Cx[0]`` or ``p >= Cx[ZC-1]``: ``c0 = c1`` is the nearer outer
+  column and ``Fx = 0``;
+* otherwise ``c0`` is the last column with ``Cx[c0] <= p``, ``c1 = c0 + 1``
+  and ``Fx = min(4095, ((p - Cx[c0]) x s) >> 4)``, where ``s`` is
+  ``step_x_last`` when ``c0 = ZC - 2`` and ``step_x`` otherwise.
+
+Rows ``r0``, ``r1`` and ``Fy`` follow in the same way from quad row ``k``,
+``ZH``, ``RH``, ``step_y`` and ``step_y_last``. The spatial weights are::
+
+    ax0 = 4095 - Fx,  ax1 = Fx,  ay0 = 4095 - Fy,  ay1 = Fy
+    ws[u][v] = (ax[v] x ay[u]) >> 8                 (node (r_u, c_v))
+
+With no valid grid every node is taken as ``(0, 0)``. For each of the four
+nodes, with ``d = |lq - Lz|`` and ``n = d >> 12``::
+
+    wr = range[16] x 16                                     n >= 16
+    wr = (range[n] x 4096 + (range[n+1] - range[n]) x (d mod 4096)) >> 8
+    w  = (ws x wr) >> 12
+
+so the range weight is the table interpolated between quarter stops, in
+units of 1/16. Then, over the four nodes::
+
+    den = sum of w                  num = sum of w x g
+
+The reciprocal of ``den`` comes from the shared 10-bit reciprocal and one
+Newton-Raphson step. With ``(q, s)`` the mantissa and exponent of
+``klt_recip`` for ``den`` (an input of 0 counts as 1)::
+
+    dn = den >> (s - 15) if s >= 15, else den << (15 - s)
+    c  = 2^26 - dn x q
+    Y  = min(65535, (q x c + 2^18) >> 19)
+    lg = clamp((num x Y + 2^(s+15)) >> (s + 16), -16384, 16384)
+    ls = (lg x strength + 128) >> 8
+
+``Y`` is ``2^31 / dn`` to about 15 bits. ``ls`` is the quad's log gain in
+1/4,096 stop. Its linear gain ``G`` (12 fraction bits, 256 to 65,536)
+comes from a fixed table, with ``n = ls >> 12`` (-4 to 4) and ``f = ls mod
+4096``::
+
+    i = f >> 6,  t = f mod 64
+    h = EXP[i] + (((EXP[i+1] - EXP[i]) x t + 32) >> 6)
+    G = ((h << (n + 4)) + 64) >> 7
+
+where ``EXP[i] = round(32768 x 2^(i/64))`` for ``i`` = 0 to 64. Every pixel
+``v`` of the quad becomes::
+
+    v' = min(2^20 - 1, (v x G + 2048) >> 12)
+
+and leaves through the global curve (``klt_pwl`` with 12 slope fraction
+bits) as a 14-bit sample. With ``ls = 0``, ``G = 4096`` and ``v' = v``.
+
+The tables ``LOG`` and ``EXP`` are generated by
+``scripts/gen_tone_tables.py``, which writes ``rtl/tone/klt_tone_rom.sv``.
+
+One-row delay and line buffer
+-----------------------------
+
+The even row of a quad has to wait for its odd row. The unit stores each
+even row, emits it with its quad gains while the odd row arrives, stores
+the odd row with the gains and emits it while the next even row arrives.
+The output is the input delayed by one row, with ``sof`` on the first pair
+of row 0 and ``eol`` on the last pair of each row. After the frame's last
+row the unit emits the stored row ``H - 1`` at one pair a cycle.
+
+The line buffer is two single-port RAMs of ``W/2`` words in rotation: RAM 0
+holds even rows and RAM 1 odd rows. A word is the two 20-bit pixels (bits
+[39:0]) and the quad's ``ls`` (bits [55:40], 0 in RAM 0) with 8 SECDED
+check bits. Each RAM is accessed at one fixed stage of the pipeline: RAM 0
+at the input beat, where an even beat writes and an odd beat reads, and
+RAM 1 ``L`` stages later, where an odd beat writes its pixels with their
+gain and an even beat reads the stored odd row. A write and a read of one
+RAM are therefore a whole row apart at any line gap, down to back-to-back
+lines, and no RAM is accessed twice in a stage. The pixel path's stage
+count ``L`` is given in the table of the pipeline below. A RAM is read only
+when its flag says it holds a row of the current frame. The flags clear at
+reset, ``sof`` and flush.
+
+Grid store and swap rule
+------------------------
+
+The two grid banks are single-port RAMs of 576 node words with SECDED (the
+56-bit code of the line buffers). The bank in use is read by the pixel
+path, into flop caches of three node rows, and by the builder for ``gp``.
+The builder writes the next bank. Reads of the bank in use are arbitrated,
+the builder first. When a grid is valid, every node of the bank in use is
+read exactly twice in a frame that runs to its end: once into the node-row
+cache (rows 0, 1 and 2 when the frame starts and row ``r0 + 2`` whenever
+``r0`` advances, rows past ``ZR - 1`` not at all) and once by the builder.
+When no grid is valid the banks are not read.
+
+The swap follows the unit's own pass in stream order:
+
+* a pass starts at the first pair of a frame and builds every zone row in
+  turn; it becomes eligible when its last zone row is written with no
+  flush during the pass;
+* at a grant, an eligible pass swaps in: its bank becomes the bank in use,
+  the grid becomes valid and ``grid_frame`` takes the frame count of the
+  pass's frame;
+* a flush (frame abort or recovery) during a pass discards that pass, and
+  the grid in use stays;
+* ``start``, ``test_start``, ``test_end`` and a change of the zone grid make
+  the grid not valid and discard an eligible pass. The zone grid is ``W``,
+  ``H``, ``ZC``, ``ZR``, ``ZW`` and ``ZH``, and the unit compares it with
+  the one it saw last, so a commit that changes it takes effect at the
+  grant that loads it;
+* a double-bit error in a node of the bank in use raises ``ECC_DATA`` and
+  makes the grid not valid. The recovery that follows discards the pass
+  in flight.
+
+The record of each frame states ``grid_valid`` and ``grid_frame`` of the
+grid that mapped it (record word 0x04).
+
+Faults
+------
+
+=========================================  ========================================
+event                                      outcome
+=========================================  ========================================
+single-bit error in a line-buffer word or  corrected and counted, at every read
+a node word
+double-bit error in a line-buffer word     ``ECC_DATA``, recovery
+double-bit error in a node of the bank in  ``ECC_DATA``, recovery, grid not valid
+use
+=========================================  ========================================
+
+Injection targets 26 and 27 are RAM 0 and RAM 1 of the line buffer (the
+next even or odd pair stored), 28 and 29 the grid banks 0 and 1 (the next
+node that the builder writes into that bank).
