@@ -160,7 +160,10 @@ column names a test for each. The points marked "simulator only" moved to
 the block checker after the last Verilator run, and the test that should
 hit them was run in the simulator alone.
 The DMA and statistics checkers add their own points, which the report lists
-in the same way.
+in the same way. The merge unit's points and the input checker's exposure
+and stagger points are in the table, with a test that hit each one in the
+Verilator run of the results below (read from the coverage file of each
+test).
 
 ==============================  ====================  ========================================  ========================================
 point                           checker               condition                                 test that hits it
@@ -266,6 +269,45 @@ c_commit_with_start_refused     ``klt_isp_chk``       ``COMMIT`` and ``START`` i
                                                       reset
 ``c_apb_after_reset``           ``klt_isp_chk``       APB access in the first cycle after       top_slverr_last_burst
                                                       reset
+``c_two``                       ``klt_hdr_chk``       merged pair leaves with E = 2             hdr_small, top_hdr_e2_w64
+``c_three``                     ``klt_hdr_chk``       merged pair leaves with E = 3             hdr_small, top_hdr_e3_w64
+``c_band_first``                ``klt_hdr_chk``       weight of step 0 strictly inside the      hdr_small, top_hdr_e2_w64
+                                                      blend band
+``c_band_second``               ``klt_hdr_chk``       weight of step 1 strictly inside the      hdr_small, top_hdr_e3_w64
+                                                      blend band
+``c_clip_first``                ``klt_hdr_chk``       clip bound taken in step 0                hdr_small, top_hdr_e2_w64
+``c_clip_second``               ``klt_hdr_chk``       clip bound taken in step 1                hdr_small, top_hdr_e3_w64
+``c_corrected``                 ``klt_hdr_chk``       single-bit store error corrected          hdr_fault_bank_22_single
+``c_uncorrectable``             ``klt_hdr_chk``       double-bit store error                    hdr_fault_bank_22_double
+``c_write_bankN``               ``klt_hdr_chk``       store bank N written, N from 0 to 3       hdr_small (0, 1), top_hdr_e3_w64
+                                                                                                (2, 3)
+``c_read_bankN``                ``klt_hdr_chk``       store bank N read, N from 0 to 3          hdr_small (0, 1), top_hdr_e3_w64
+                                                                                                (2, 3)
+``c_store_overwrite``           ``klt_hdr_chk``       store word read in the cycle before it    hdr_wide_e2_limit, hdr_wide_e3_limit
+                                                      is overwritten (pool full)
+``c_upset``                     klt_hdr_lines_chk     exposure line counter copy flipped        hdr_fault_counter_04 to _09
+``c_frame_two``                 ``klt_ingress_chk``   staggered frame of two exposures ends     top_hdr_e2_w64
+``c_frame_three``               ``klt_ingress_chk``   staggered frame of three exposures ends   top_hdr_e3_w64
+``c_limit_two``                 ``klt_ingress_chk``   exposure 0 at the store limit with E = 2  top_hdr_e2_w64, top_hdr_e2_w3840
+``c_limit_three``               ``klt_ingress_chk``   exposure 0 at the store limit with E = 3  top_hdr_e3_w64, top_hdr_e3_w3840
+``c_hdr_early_sof``             ``klt_ingress_chk``   early SOF inside a staggered frame        top_hdr_early_sof_e2,
+                                                                                                top_hdr_early_sof_e3
+``c_index``                     ``klt_ingress_chk``   exposure index at or above E              top_hdr_random_16
+``c_switch``                    ``klt_ingress_chk``   index change on a beat that does not      top_hdr_tdest_change
+                                                      follow ``tlast``
+``c_sof_order``                 ``klt_ingress_chk``   SOF of exposure e before that of e - 1    top_hdr_sof_order
+``c_second_sof``                ``klt_ingress_chk``   second SOF of one exposure in a frame     top_hdr_random_193
+``c_before_sof``                ``klt_ingress_chk``   beat of an exposure before its SOF        top_hdr_random_119
+``c_after_end``                 ``klt_ingress_chk``   beat of an exposure after its line H - 1  top_hdr_random_26
+``c_room``                      ``klt_ingress_chk``   stagger rule broken: pool room            top_hdr_past_limit_e2,
+                                                                                                top_hdr_past_limit_e3
+``c_quad``                      ``klt_ingress_chk``   stagger rule broken: quad partner row     top_hdr_offset_zero_e2,
+                                                      not ended                                 top_hdr_offset_zero_e3
+g_exposures[e].c_exposures      ``klt_isp_chk``       frame granted with E = e, e from 1 to 3   top_frames_nv12 (1),
+                                                                                                top_hdr_e2_w64 (2), top_hdr_e3_w64
+                                                                                                (3)
+``c_linear_frame``              ``klt_frontend_chk``  frame with the linear bypass (E > 1)      top_hdr_e2_w64
+``c_companded_frame``           ``klt_frontend_chk``  frame with decompanding (E = 1)           top_frames_nv12
 ==============================  ====================  ========================================  ========================================
 
 Results
