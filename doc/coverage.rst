@@ -288,8 +288,8 @@ c_commit_with_start_refused     ``klt_isp_chk``       ``COMMIT`` and ``START`` i
 ``c_upset``                     klt_hdr_lines_chk     exposure line counter copy flipped        hdr_fault_counter_04 to _09
 ``c_frame_two``                 ``klt_ingress_chk``   staggered frame of two exposures ends     top_hdr_e2_w64
 ``c_frame_three``               ``klt_ingress_chk``   staggered frame of three exposures ends   top_hdr_e3_w64
-``c_limit_two``                 ``klt_ingress_chk``   exposure 0 at the store limit with E = 2  top_hdr_e2_w64, top_hdr_e2_w3840
-``c_limit_three``               ``klt_ingress_chk``   exposure 0 at the store limit with E = 3  top_hdr_e3_w64, top_hdr_e3_w3840
+``c_limit_two``                 ``klt_ingress_chk``   exposure 0 at the store limit with E = 2  top_hdr_e2_w64, top_hdr_past_limit_e2
+``c_limit_three``               ``klt_ingress_chk``   exposure 0 at the store limit with E = 3  top_hdr_e3_w64, top_hdr_past_limit_e3
 ``c_hdr_early_sof``             ``klt_ingress_chk``   early SOF inside a staggered frame        top_hdr_early_sof_e2,
                                                                                                 top_hdr_early_sof_e3
 ``c_index``                     ``klt_ingress_chk``   exposure index at or above E              top_hdr_random_16
