@@ -48,6 +48,10 @@ formal:
 cpsnr:
 	python3 dv/model/cpsnr.py
 
+.PHONY: precision
+precision:
+	python3 dv/model/precision.py
+
 mutants: test
 	@tools/run_mutants.sh
 

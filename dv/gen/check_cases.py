@@ -14,7 +14,7 @@ with tempfile.TemporaryDirectory() as folder:
     subprocess.run([sys.executable, str(here / "klt_images.py"), folder,
                     "--width", "64", "--height", "32"], check=True, stdout=subprocess.DEVNULL)
     made = sorted(p.name for p in pathlib.Path(folder).glob("*.npz"))
-    kept = sorted(p.name for p in cases.glob("*.npz") if not p.name.startswith("hdr_"))
+    kept = sorted(p.name for p in cases.glob("*.npz") if not p.name.startswith(("hdr_", "tone_")))
     if not made or made != kept:
         sys.exit(f"FAIL: generated {made}, committed {kept}")
     for name in made:

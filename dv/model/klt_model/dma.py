@@ -19,6 +19,9 @@ ST_RECOVERY = 1 << 3
 ST_STATS = 1 << 4
 ST_TEST_FRAME = 1 << 5
 ST_TEST_FAIL = 1 << 6
+ST_GRID = 1 << 7
+GRID_FRAME_LSB = 8
+GRID_FRAME_MASK = 0xFF_FFFF
 
 
 def pack_samples(samples, fmt):
@@ -46,6 +49,13 @@ def crc32(rows):
     for row in rows:
         crc = zlib.crc32(row, crc)
     return crc
+
+
+def grid_status(grid_valid, grid_frame):
+    """Status bits [31:7] of the tone grid that mapped a frame."""
+    if not grid_valid:
+        return 0
+    return ST_GRID | (grid_frame & GRID_FRAME_MASK) << GRID_FRAME_LSB
 
 
 def record_address(meta_base, frame_count):
@@ -85,18 +95,22 @@ def parse_record(data):
         "height": int((words[6] >> 16) & 0xFFF),
         "exposures": int((words[6] >> 28) & 0x3),
         "crc_stats": int(words[7]),
+        "grid_valid": int(words[1] >> 7) & 1,
+        "grid_frame": int(words[1] >> GRID_FRAME_LSB),
     }
 
 
-def run(luma, chroma, cfg, frame_count, status=0, corrected=0, faults=0, geom=None, stats=None, test=False):
+def run(luma, chroma, cfg, frame_count, status=0, corrected=0, faults=0, geom=None, stats=None, test=False,
+        test_second=False):
     """Writes of one completed frame: list of (address, bytes) and the CRCs.
 
     cfg is the dma section of the committed configuration. geom gives the
     width and height for the record (taken from luma when absent). stats is
     the frame's statistics block, written at stats_base when
     cfg["stats_enable"] is set. A test frame is checked against the expected
-    CRCs before its record is written, and a difference sets status bit 6
-    and test_failed.
+    CRCs before its record is written (EXPECT_*2 for the second frame of a
+    test sequence), and a difference sets status bit 6 and test_failed.
+    status may carry the tone grid bits [31:7].
     """
     fmt = cfg["format"]
     height, width = luma.shape
@@ -124,9 +138,10 @@ def run(luma, chroma, cfg, frame_count, status=0, corrected=0, faults=0, geom=No
     test_failed = False
     if test:
         status |= ST_TEST_FRAME
-        test_failed = crc_y != cfg.get("expect_crc_y", 0) or crc_uv != cfg.get("expect_crc_uv", 0)
+        prefix = "expect2_" if test_second else "expect_"
+        test_failed = crc_y != cfg.get(prefix + "crc_y", 0) or crc_uv != cfg.get(prefix + "crc_uv", 0)
         if written is not None:
-            test_failed |= crc_stats != cfg.get("expect_crc_stats", 0)
+            test_failed |= crc_stats != cfg.get(prefix + "crc_stats", 0)
         if test_failed:
             status |= ST_TEST_FAIL
 
@@ -142,6 +157,7 @@ def run(luma, chroma, cfg, frame_count, status=0, corrected=0, faults=0, geom=No
         "stats": written,
         "crc_stats": crc_stats,
         "test": bool(test),
+        "test_second": bool(test and test_second),
         "test_failed": test_failed,
         "record": record,
         "record_address": record_address(cfg["meta_base"], frame_count),

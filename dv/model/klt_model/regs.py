@@ -49,6 +49,32 @@ HDR_RESET.update({offset: 0x0C00_0800 for offset in HDR_BLEND})
 HDR_RESET.update({offset: 0x40 for offset in HDR_SLOPE})
 RESET.update({offset: value for offset, value in HDR_RESET.items() if value})
 
+# Tone registers
+TONE_CTRL = 0x900
+TONE_WEIGHT = 0x904
+TONE_ZONE_X = 0x908
+TONE_ZONE_Y = 0x90C
+TONE_STEP_LAST = 0x910
+TONE_LIMIT = 0x914
+TONE_RECIP = tuple(0x918 + 4 * a for a in range(4))
+TONE_RANGE = tuple(0x928 + 4 * n for n in range(5))
+TONE_CURVE = tuple(0x93C + 4 * j for j in range(33))
+EXPECT2 = (0x9C0, 0x9C4, 0x9C8)
+TONE_RANGE_ENTRIES = 17
+TONE_RESET = {
+    TONE_CTRL: 0x0010_0000,
+    TONE_WEIGHT: 0x0040_4040,
+    TONE_ZONE_X: 0x2000_0401,
+    TONE_ZONE_Y: 0x2000_0401,
+    TONE_STEP_LAST: 0x2000_2000,
+    TONE_LIMIT: 0x4000_4000,
+}
+TONE_RESET.update({offset: 0x0017_8000 for offset in TONE_RECIP})
+TONE_RESET.update({offset: 0xFFFF_FFFF for offset in TONE_RANGE[:4]})
+TONE_RESET[TONE_RANGE[4]] = 0xFF
+TONE_RESET.update({offset: 10240 * j for j, offset in enumerate(TONE_CURVE)})
+RESET.update({offset: value for offset, value in TONE_RESET.items() if value})
+
 # Demosaic thresholds: R, T1, T2 and De of green, then of cdiff
 DEMOSAIC_RESET = {
     0x300: 0x180,
@@ -95,7 +121,12 @@ def decode(regs):
         "bayer": field(get(0x104), 0, 2),
     }
     exposures = max(1, field(get(HDR_CTRL), 0, 2))
-    cfg["ingress"] = {"test_pattern": field(get(0x108), 0, 2), "exposures": exposures}
+    tone_ctrl = get(TONE_CTRL)
+    cfg["ingress"] = {
+        "test_pattern": field(get(0x108), 0, 2),
+        "exposures": exposures,
+        "test_pair": int(field(tone_ctrl, 0, 9) != 0),
+    }
     dpc = get(0x1A0)
     cfg["frontend"] = {
         "dec_x": [field(get(0x110 + 8 * k), 0, 12) for k in range(PWL_KNEES)],
@@ -115,10 +146,8 @@ def decode(regs):
         "cell_h": field(cell_y, 0, 8),
         "step_y": field(cell_y, 16, 16),
         "wb_gain": [field(get(0x210 + 4 * c), 0, 16) for c in range(4)],
-        "cmp_x": [field(get(0x220 + 8 * k), 0, 20) for k in range(PWL_KNEES)],
-        "cmp_y": [field(get(0x224 + 8 * k), 0, 14) for k in range(PWL_KNEES)],
-        "cmp_slope": [field(get(0x224 + 8 * k), 16, 16) for k in range(PWL_KNEES)],
     }
+    cfg["tone"] = decode_tone(get)
     for unit, base in (("green", 0x300), ("cdiff", 0x340)):
         cfg[unit] = {
             "ratio": field(get(base), 0, 12),
@@ -153,6 +182,9 @@ def decode(regs):
         "expect_crc_y": get(0x630) & 0xFFFF_FFFF,
         "expect_crc_uv": get(0x634) & 0xFFFF_FFFF,
         "expect_crc_stats": get(0x638) & 0xFFFF_FFFF,
+        "expect2_crc_y": get(EXPECT2[0]) & 0xFFFF_FFFF,
+        "expect2_crc_uv": get(EXPECT2[1]) & 0xFFFF_FFFF,
+        "expect2_crc_stats": get(EXPECT2[2]) & 0xFFFF_FFFF,
         "exposures": exposures,
     }
     cfg["hdr"] = decode_hdr(get, exposures)
@@ -166,6 +198,93 @@ def decode(regs):
         "lock": field(get(0x718), 0, 1),
     }
     return cfg
+
+
+def decode_tone(get):
+    """Tone settings keyed by the tone_cfg_t fields, as the registers hold them."""
+    ctrl, weight, limit, last = get(TONE_CTRL), get(TONE_WEIGHT), get(TONE_LIMIT), get(TONE_STEP_LAST)
+    zone_x, zone_y = get(TONE_ZONE_X), get(TONE_ZONE_Y)
+    ranges = [field(get(TONE_RANGE[n >> 2]), 8 * (n & 3), 8) for n in range(TONE_RANGE_ENTRIES)]
+    return {
+        "strength": field(ctrl, 0, 9),
+        "alpha": field(ctrl, 16, 5),
+        "weight_r": field(weight, 0, 8),
+        "weight_g": field(weight, 8, 8),
+        "weight_b": field(weight, 16, 8),
+        "zone_cols": field(zone_x, 0, 6),
+        "zone_rows": field(zone_y, 0, 5),
+        "zone_w": field(zone_x, 8, 8),
+        "zone_h": field(zone_y, 8, 8),
+        "step_x": field(zone_x, 16, 16),
+        "step_y": field(zone_y, 16, 16),
+        "step_x_last": field(last, 0, 16),
+        "step_y_last": field(last, 16, 16),
+        "boost": field(limit, 0, 15),
+        "cut": field(limit, 16, 15),
+        "recip_mantissa": [field(get(offset), 0, 16) for offset in TONE_RECIP],
+        "recip_shift": [field(get(offset), 16, 6) for offset in TONE_RECIP],
+        "curve": [field(get(offset), 0, 19) for offset in TONE_CURVE],
+        "range": ranges,
+        "cmp_x": [field(get(0x220 + 8 * k), 0, 20) for k in range(PWL_KNEES)],
+        "cmp_y": [field(get(0x224 + 8 * k), 0, 14) for k in range(PWL_KNEES)],
+        "cmp_slope": [field(get(0x224 + 8 * k), 16, 16) for k in range(PWL_KNEES)],
+    }
+
+
+def tone_recip(area):
+    """Mantissa and shift of a zone-area reciprocal: P = 15 + ceil(log2 A), M = round(2^P / A).
+
+    M then lies from 2^15 to 2^16 - 1 and fits its 16-bit field. The 16 of the
+    rule in the specification would give 2^16 for every power-of-two area.
+    """
+    area = max(int(area), 1)
+    shift = 15 + (area - 1).bit_length()
+    return min((2 * (1 << shift) + area) // (2 * area), 0xFFFF), shift
+
+
+def tone_steps(size, rest):
+    """Spatial steps of an inner and of the last node interval."""
+    return min((65536 + size) // (2 * size), 0xFFFF), min((2 * 65536 + size + rest) // (2 * (size + rest)), 0xFFFF)
+
+
+def tone_writes(width, height, strength=256, alpha=16, zones=(1, 1), zone_size=None, weights=(64, 64, 64),
+                boost=0x4000, cut=0x4000, curve=None, ranges=None, expect2=None):
+    """Register writes of a tone setting for a W x H frame.
+
+    zones is (ZC, ZR). zone_size (ZW, ZH) in quads defaults to the quad
+    count over the zone count, rounded down. The reciprocals and the steps
+    follow from the zone sizes. curve is the 33 target levels (identity
+    when None) and ranges the 17 range weights (flat when None).
+    """
+    quad_cols, quad_rows = width // 2, height // 2
+    columns, rows = zones
+    zone_w, zone_h = zone_size or (quad_cols // columns, quad_rows // rows)
+    rest_w = quad_cols - (columns - 1) * zone_w
+    rest_h = quad_rows - (rows - 1) * zone_h
+    curve = [10240 * j for j in range(33)] if curve is None else list(curve)
+    ranges = [255] * TONE_RANGE_ENTRIES if ranges is None else list(ranges)
+    step_x, step_x_last = tone_steps(zone_w, rest_w)
+    step_y, step_y_last = tone_steps(zone_h, rest_h)
+    writes = {
+        TONE_CTRL: (strength & 0x1FF) | (alpha & 0x1F) << 16,
+        TONE_WEIGHT: weights[0] | weights[1] << 8 | weights[2] << 16,
+        TONE_ZONE_X: columns | zone_w << 8 | step_x << 16,
+        TONE_ZONE_Y: rows | zone_h << 8 | step_y << 16,
+        TONE_STEP_LAST: step_x_last | step_y_last << 16,
+        TONE_LIMIT: boost | cut << 16,
+    }
+    areas = (zone_w * zone_h, rest_w * zone_h, zone_w * rest_h, rest_w * rest_h)
+    for offset, area in zip(TONE_RECIP, areas):
+        mantissa, shift = tone_recip(area)
+        writes[offset] = mantissa | shift << 16
+    for n, offset in enumerate(TONE_RANGE):
+        entries = ranges[4 * n : 4 * n + 4]
+        writes[offset] = sum((value & 0xFF) << (8 * index) for index, value in enumerate(entries))
+    for offset, level in zip(TONE_CURVE, curve):
+        writes[offset] = level & 0x7FFFF
+    if expect2 is not None:
+        writes.update(dict(zip(EXPECT2, expect2)))
+    return writes
 
 
 def decode_hdr(get, exposures):

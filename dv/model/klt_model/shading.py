@@ -2,11 +2,10 @@
 
 import numpy as np
 
-from . import cfa, pwl
+from . import cfa
 
 GRID = 33
-PIX_W = 14
-CMP_SLOPE_FRAC = 12
+LIN_MAX = (1 << 20) - 1
 
 
 def grid_position(index, cell, step):
@@ -44,7 +43,7 @@ def shading_gain(cfg, geom, grid):
 
 
 def run(linear, cfg, geom, grid):
-    """14-bit frame from a 20-bit linear frame (H, W)."""
+    """Shaded and white-balanced 20-bit frame from a 20-bit linear frame (H, W)."""
     linear = np.asarray(linear, dtype=np.int64)
     height, width = linear.shape
     geom = dict(geom, height=height, width=width)
@@ -53,5 +52,4 @@ def run(linear, cfg, geom, grid):
     wb_gain = np.asarray(cfg["wb_gain"], dtype=np.int64)[channel]
 
     gain = np.minimum((shading_gain(cfg, geom, grid) * wb_gain + 2048) >> 12, 65535)
-    scaled = np.minimum((linear * gain + 2048) >> 12, (1 << 20) - 1)
-    return pwl.evaluate(scaled, cfg["cmp_x"], cfg["cmp_y"], cfg["cmp_slope"], CMP_SLOPE_FRAC, PIX_W)
+    return np.minimum((linear * gain + 2048) >> 12, LIN_MAX)

@@ -1,17 +1,90 @@
-# Whole-block model
+"""Whole-block model.
+
+run() gives the expected memory writes and records of a stream of frames
+without faults. The tone grid is carried from frame to frame: each frame is
+mapped with the grid built by the frame before, except after the start of
+the run, a change of the zone grid, a test sequence or a malformed frame.
+Where a test knows that a flush hits a frame while its tone pass runs, or
+that a node error loses the grid, it passes those frame counts to run() as
+flushed and grid_lost.
+
+For fault runs, where a flush can discard a pass at a point the model does
+not know, check the tone bits of the records read back from memory with
+
+    violations = top.lineage(records, results)
+
+records holds the parsed records (dma.parse_record) of consecutive frames
+from one start, in frame-count order, and results holds the model's
+results of the same frames from run() on the same stream without the
+faults. The list is empty when every record names a frame whose pass could
+have completed and no later pass certainly completed before the grant. A
+frame whose record has the aborted bit clear has completed its pass. An
+aborted frame may or may not have, and after a frame with ECC_DATA in its
+fault flags the grid may have been lost. A record never names a frame from
+before the last start, test sequence or zone-grid change.
+
+    grids = top.lineage_grids(records, results)
+    expected = top.remap(result, grids[count], named_frame)
+
+lineage_grids() returns, per frame count, the grid that mapped the frame as
+the records describe it (None for no valid grid), rebuilt from the named
+frame and the grid that frame was itself mapped with. remap() gives a
+completed frame's planes, CRCs and record with that grid.
+"""
 
 import numpy as np
 
-from . import cdiff, color, dma, frontend, green, hdr, ingress, regs, shading, stats, testframe
+from . import cdiff, color, dma, frontend, green, hdr, ingress, regs, shading, stats, testframe, tone
 
 FLT_MALFORMED = 1 << 1
+FLT_ECC_DATA = 1 << 2
 FIRST_FRAME_COUNT = 1
 
 
-def pipeline(raw, cfg, grid, lut):
+class ToneGrid:
+    """The tone unit's grid in use and the pass that waits to swap in."""
+
+    def __init__(self):
+        self.in_use = None
+        self.frame = 0
+        self.eligible = None
+        self.zones = None
+
+    def invalidate(self):
+        self.in_use = None
+        self.frame = 0
+        self.eligible = None
+
+    def grant(self, cfg):
+        """Swap in an eligible pass at a grant; a changed zone grid invalidates first."""
+        zones = zone_key(cfg)
+        if self.zones is not None and zones != self.zones:
+            self.invalidate()
+        self.zones = zones
+        if self.eligible is not None:
+            self.in_use, self.frame = self.eligible
+            self.eligible = None
+        return self.in_use, self.frame
+
+    def passed(self, built, frame_count):
+        self.eligible = (built, frame_count)
+
+
+def zone_key(cfg):
+    """The zone grid that the tone unit compares at each grant."""
+    tone_cfg = cfg["tone"]
+    limits = tone.settings(tone_cfg)
+    return (cfg["geom"]["width"], cfg["geom"]["height"], limits["zone_cols"], limits["zone_rows"],
+            tone_cfg["zone_w"], tone_cfg["zone_h"])
+
+
+def pipeline(raw, cfg, grid, lut, tone_grid=None):
     """Luma, chroma, the statistics block and the intermediate planes of one well-formed 12-bit frame.
 
     raw is the (H, W) frame, or the list of E exposures of a staggered frame.
+    tone_grid is the tone grid in use, None for no valid grid. The tone
+    unit's 20-bit input is "shaded", its output "pixels", and "tone_built"
+    the grid that the frame's pass builds.
     """
     geom = cfg["geom"]
     if isinstance(raw, (list, tuple)):
@@ -21,15 +94,32 @@ def pipeline(raw, cfg, grid, lut):
         exposures = [np.asarray(raw, dtype=np.int64)]
         merged = exposures[0]
     linear = frontend.run(merged, cfg["frontend"], geom)
-    pixels = shading.run(linear, cfg["shading"], geom, grid)
+    shaded = shading.run(linear, cfg["shading"], geom, grid)
+    pixels, lq, ls, built = tone.run(shaded, geom["bayer"], cfg["tone"], tone_grid)
+    planes = after_tone(pixels, cfg, lut)
+    planes.update(
+        {
+            "raw": exposures[0],
+            "exposures": exposures,
+            "merged": merged,
+            "linear": linear,
+            "shaded": shaded,
+            "tone_lq": lq,
+            "tone_ls": ls,
+            "tone_grid": tone_grid,
+            "tone_built": built,
+        }
+    )
+    return planes
+
+
+def after_tone(pixels, cfg, lut):
+    """Demosaic, colour and statistics of the tone unit's 14-bit output."""
+    geom = cfg["geom"]
     greens = green.run(pixels, cfg["green"], geom)
     rgb = cdiff.run(pixels, greens, cfg["cdiff"], geom)
     luma, chroma = color.run(rgb, cfg["color"], lut)
     return {
-        "raw": exposures[0],
-        "exposures": exposures,
-        "merged": merged,
-        "linear": linear,
         "pixels": pixels,
         "green": greens,
         "rgb": rgb,
@@ -39,7 +129,7 @@ def pipeline(raw, cfg, grid, lut):
     }
 
 
-def run(segments, frame_count=FIRST_FRAME_COUNT):
+def run(segments, frame_count=FIRST_FRAME_COUNT, flushed=(), grid_lost=()):
     """Expected memory writes of every granted frame.
 
     segments is a list of dicts, each with "beats" (a list of ingress.Beat)
@@ -54,18 +144,32 @@ def run(segments, frame_count=FIRST_FRAME_COUNT):
     from its beats; a segment without one keeps the previous configuration.
     Every segment but the last must end at a frame boundary.
 
+    With TONE_CTRL.STRENGTH above 0 a test segment stands for a sequence
+    of two test frames: the first mapped with no grid, the second with the
+    first one's grid and checked against EXPECT_*2. The grid is not valid
+    after a test sequence.
+
     Returns one dict per granted frame with the frame count, the checker's
     verdict, the plane rows and writes of a completed frame, the statistics
     block when it is written (else None) and the record. An aborted frame's
     CRCs depend on how much of it reached memory, so its record fields crc_y
     and crc_uv are None and it has no plane writes. The TEST_FRAME fault of
     a failed test frame is raised after its end, so it is in no record's
-    fault flags here; test_failed tells that it is raised.
+    fault flags here; test_failed tells that it is raised. grid_valid and
+    grid_frame give the tone grid that mapped the frame, and "context" what
+    remap() needs.
+
+    flushed holds the frame counts of frames that a flush (a recovery or an
+    abort) hits while their tone pass runs, so their passes are discarded.
+    grid_lost holds those in which a double-bit error in a node makes the
+    grid not valid; their passes are discarded too. Neither changes the
+    frame's own result.
     """
     results = []
     register_image = regs.image()
     grid = regs.shading_reset()
     lut = regs.gamma_reset()
+    tone_state = ToneGrid()
 
     for index, segment in enumerate(segments):
         if "regs" in segment:
@@ -89,8 +193,13 @@ def run(segments, frame_count=FIRST_FRAME_COUNT):
                 frame = ingress.Frame(image=raw[0], lines=geom["height"])
             else:
                 frame = ingress.Frame(exposures=raw, lines=geom["height"])
-            results.append(_frame_result(frame, cfg, grid, lut, frame_count, test=True))
-            frame_count += 1
+            tone_state.invalidate()
+            for second in range(1 + cfg["ingress"]["test_pair"]):
+                results.append(_frame_result(frame, cfg, grid, lut, frame_count, tone_state, test=True,
+                                             test_second=bool(second)))
+                _tone_faults(tone_state, frame_count, flushed, grid_lost)
+                frame_count += 1
+            tone_state.invalidate()
             continue
 
         # Only the last segment may leave a frame open; that frame gets no record
@@ -101,9 +210,17 @@ def run(segments, frame_count=FIRST_FRAME_COUNT):
             frames.pop()
 
         for frame in frames:
-            results.append(_frame_result(frame, cfg, grid, lut, frame_count))
+            results.append(_frame_result(frame, cfg, grid, lut, frame_count, tone_state))
+            _tone_faults(tone_state, frame_count, flushed, grid_lost)
             frame_count += 1
     return results
+
+
+def _tone_faults(tone_state, frame_count, flushed, grid_lost):
+    if frame_count in grid_lost:
+        tone_state.invalidate()
+    elif frame_count in flushed:
+        tone_state.eligible = None
 
 
 def _tables(writes, grid, lut):
@@ -117,12 +234,22 @@ def _tables(writes, grid, lut):
     return grid, lut
 
 
-def _frame_result(frame, cfg, grid, lut, frame_count, test=False):
+def _frame_result(frame, cfg, grid, lut, frame_count, tone_state, test=False, test_second=False):
     geom = cfg["geom"]
     dma_cfg = cfg["dma"]
     address = dma.record_address(dma_cfg["meta_base"], frame_count)
+    tone_grid, grid_frame = tone_state.grant(cfg)
+    grid_bits = dma.grid_status(tone_grid is not None, grid_frame)
+    tone_fields = {
+        "grid_valid": int(tone_grid is not None),
+        "grid_frame": grid_frame & dma.GRID_FRAME_MASK if tone_grid is not None else 0,
+        "test_second": test_second,
+        "context": {"cfg": cfg, "lut": lut, "test": test, "test_second": test_second},
+    }
+
+    # A malformed frame is flushed while its pass runs, so its pass is discarded
     if frame.malformed:
-        status = dma.ST_ABORTED | dma.ST_MALFORMED
+        status = dma.ST_ABORTED | dma.ST_MALFORMED | grid_bits
         if test:
             status |= dma.ST_TEST_FRAME | dma.ST_TEST_FAIL
         fields = {
@@ -136,8 +263,11 @@ def _frame_result(frame, cfg, grid, lut, frame_count, test=False):
             "height": geom["height"],
             "exposures": dma_cfg["exposures"],
             "crc_stats": 0,
+            "grid_valid": tone_fields["grid_valid"],
+            "grid_frame": tone_fields["grid_frame"],
         }
         return {
+            **tone_fields,
             "frame_count": frame_count,
             "malformed": frame.malformed,
             "aborted": True,
@@ -151,10 +281,13 @@ def _frame_result(frame, cfg, grid, lut, frame_count, test=False):
             "record_address": address,
         }
 
-    planes = pipeline(frame.image if frame.exposures is None else frame.exposures, cfg, grid, lut)
+    planes = pipeline(frame.image if frame.exposures is None else frame.exposures, cfg, grid, lut, tone_grid)
+    tone_state.passed(planes["tone_built"], frame_count)
     out = dma.run(
-        planes["luma"], planes["chroma"], dma_cfg, frame_count, geom=geom, stats=planes["stats"], test=test
+        planes["luma"], planes["chroma"], dma_cfg, frame_count, status=grid_bits, geom=geom,
+        stats=planes["stats"], test=test, test_second=test_second,
     )
+    out.update(tone_fields)
     out.update(
         {
             "frame_count": frame_count,
@@ -193,3 +326,104 @@ def run_block(register_writes, frames, shading_grid=None, gamma_lut=None):
     if gamma_lut is not None:
         segment["gamma"] = gamma_lut
     return run([segment])
+
+
+def remap(result, tone_grid, grid_frame=0):
+    """The result of a completed frame as it is when tone_grid maps it (None for no valid grid)."""
+    context = result["context"]
+    cfg = context["cfg"]
+    geom = cfg["geom"]
+    shaded = result["planes"]["shaded"]
+    pixels, lq, ls, built = tone.run(shaded, geom["bayer"], cfg["tone"], tone_grid)
+    planes = dict(result["planes"])
+    planes.update(after_tone(pixels, cfg, context["lut"]))
+    planes.update({"tone_lq": lq, "tone_ls": ls, "tone_grid": tone_grid, "tone_built": built})
+    out = dma.run(
+        planes["luma"], planes["chroma"], cfg["dma"], result["frame_count"],
+        status=dma.grid_status(tone_grid is not None, grid_frame), geom=geom, stats=planes["stats"],
+        test=context["test"], test_second=context["test_second"],
+    )
+    out.update({key: result[key] for key in ("frame_count", "malformed", "aborted", "test_second", "context")})
+    out.update(
+        {
+            "grid_valid": int(tone_grid is not None),
+            "grid_frame": grid_frame & dma.GRID_FRAME_MASK if tone_grid is not None else 0,
+            "record_fields": dma.parse_record(out["record"]),
+            "planes": planes,
+        }
+    )
+    return out
+
+
+def _epochs(results):
+    """Epoch number of every frame: a start, a test sequence or a zone-grid change begins a new one."""
+    epochs = []
+    epoch = 0
+    previous = None
+    for index, result in enumerate(results):
+        zones = zone_key(result["context"]["cfg"])
+        test = result["context"]["test"]
+        starts_sequence = test and not result["context"]["test_second"]
+        after_sequence = index > 0 and results[index - 1]["context"]["test"] and not test
+        if index > 0 and (starts_sequence or after_sequence or zones != previous):
+            epoch += 1
+        epochs.append(epoch)
+        previous = zones
+    return epochs
+
+
+def _trace(records, results):
+    if len(records) != len(results):
+        raise ValueError(f"{len(records)} records for {len(results)} model results")
+    epochs = _epochs(results)
+    violations = []
+    grids = {}
+    built = {}
+
+    for index, (record, result) in enumerate(zip(records, results)):
+        count = result["frame_count"]
+        if record["frame_count"] != count:
+            raise ValueError(f"record {index} is of frame {record['frame_count']}, the model's of frame {count}")
+        candidates = [n for n in range(index) if epochs[n] == epochs[index]]
+        certain = [n for n in candidates if not records[n]["status"] & dma.ST_ABORTED]
+        latest = certain[-1] if certain else None
+        valid = record["status"] & dma.ST_GRID
+        named = record["status"] >> dma.GRID_FRAME_LSB
+
+        # A valid grid names a frame of the same epoch with no completed pass after it
+        grids[count] = None
+        if valid:
+            match = [n for n in candidates if records[n]["frame_count"] & dma.GRID_FRAME_MASK == named]
+            if not match:
+                violations.append(f"frame {count}: grid of frame {named}, which is no earlier frame since the "
+                                  f"last start, test sequence or zone-grid change")
+            elif latest is not None and match[-1] < latest:
+                violations.append(f"frame {count}: grid of frame {named}, but frame "
+                                  f"{records[latest]['frame_count']} completed later")
+            elif match[-1] not in built:
+                violations.append(f"frame {count}: grid of frame {named}, whose input was malformed")
+            else:
+                grids[count] = built[match[-1]]
+
+        # Without a valid grid, no pass may have completed since the last node error
+        elif latest is not None:
+            errors = [n for n in range(latest + 1, index) if records[n]["faults"] & FLT_ECC_DATA]
+            if not errors:
+                violations.append(f"frame {count}: no valid grid, but frame {records[latest]['frame_count']} "
+                                  f"completed its pass")
+
+        # Rebuild the pass of this frame from its input and the grid that mapped it
+        if "planes" in result:
+            cfg = result["context"]["cfg"]
+            built[index] = tone.build(result["planes"]["tone_lq"], cfg["tone"], grids[count])
+    return violations, grids
+
+
+def lineage(records, results):
+    """Violations of the tone swap rule in records read back from a fault run (see the module text)."""
+    return _trace(records, results)[0]
+
+
+def lineage_grids(records, results):
+    """Frame count to the tone grid that mapped the frame as its record says, rebuilt."""
+    return _trace(records, results)[1]

@@ -45,7 +45,7 @@ codes = np.arange(4096)
 decompanded = curves.decompand(codes, cfg["frontend"])
 checker.check(np.array_equal(decompanded, codes), "reset decompanding is the identity")
 linear = rng.integers(0, (1 << 20) - 1, 1000)
-compressed = curves.compress(linear, cfg["shading"])
+compressed = curves.compress(linear, cfg["tone"])
 checker.check(np.array_equal(compressed, (linear * 64 + 2048) >> 12), "reset compression is x / 64 rounded")
 
 # Sensor curve: strictly increasing, so every code survives the round trip
@@ -76,6 +76,6 @@ decoded = regs.decode(regs.image(curves.registers()))
 for key in ("dec_x", "dec_y", "dec_slope"):
     checker.check(decoded["frontend"][key] == list(curves.SENSOR_DEC_KNEES[key]), f"register field {key}")
 for key in ("cmp_x", "cmp_y", "cmp_slope"):
-    checker.check(decoded["shading"][key] == list(curves.SENSOR_CMP_KNEES[key]), f"register field {key}")
+    checker.check(decoded["tone"][key] == list(curves.SENSOR_CMP_KNEES[key]), f"register field {key}")
 
 checker.finish()

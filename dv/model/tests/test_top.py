@@ -79,7 +79,9 @@ checker.check(len(result) == 3, "three granted frames")
 checker.check([r["frame_count"] for r in result] == [1, 2, 3], "frame counts 1 to 3")
 aborted = result[1]["record_fields"]
 checker.check(result[1]["malformed"] == "line too short", "short line detected")
-checker.check(aborted["status"] == dma.ST_ABORTED | dma.ST_MALFORMED and aborted["faults"] == 1 << 1, "aborted record")
+checker.check(aborted["status"] & 0x7F == dma.ST_ABORTED | dma.ST_MALFORMED and aborted["faults"] == 1 << 1, "aborted record")
+checker.check(aborted["grid_valid"] == 1 and aborted["grid_frame"] == 1, "aborted frame mapped with frame 1's grid")
+checker.check(result[2]["record_fields"]["grid_frame"] == 1, "malformed frame's pass discarded")
 same = result[2]["crc_y"] == result[0]["crc_y"] and result[2]["crc_uv"] == result[0]["crc_uv"]
 checker.check(same, "next frame intact")
 

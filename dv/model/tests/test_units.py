@@ -4,7 +4,7 @@
 import numpy as np
 
 import model_test
-from klt_model import cfa, color, frontend, regs, shading
+from klt_model import cfa, color, frontend, regs, shading, tone
 
 SEED = 0x71E5
 HEIGHT, WIDTH = 18, 96
@@ -74,7 +74,7 @@ checker.check(np.array_equal(got, expected), "front end pixel by pixel")
 
 # Shading with a random grid, cells smaller than the frame needs and white balance
 print("shading")
-cfg = regs.decode(regs.image())["shading"]
+cfg = dict(regs.decode(regs.image())["shading"])
 cfg.update({"enable": 1, "cell_w": 3, "cell_h": 2, "step_x": round(65536 / 3), "step_y": 32768})
 cfg["wb_gain"] = rng.integers(0x0800, 0x3000, 4).tolist()
 cfg["cmp_x"] = [0] + sorted(rng.integers(1, 1 << 20, 15).tolist())
@@ -100,8 +100,14 @@ for bayer in (cfa.GRBG, cfa.BGGR):
             gain = rows[0] + (((rows[1] - rows[0]) * fx + 32768) >> 16)
             total = min((gain * cfg["wb_gain"][c] + 2048) >> 12, 65535)
             scaled = min((int(linear[y, x]) * total + 2048) >> 12, (1 << 20) - 1)
-            expected[y, x] = knee_curve(scaled, cfg["cmp_x"], cfg["cmp_y"], cfg["cmp_slope"], 12, 14)
+            expected[y, x] = scaled
     checker.check(np.array_equal(got, expected), f"shading {cfa.PHASE_NAMES[bayer]} pixel by pixel")
+
+    # Compress through the tone unit at unit gain
+    tone_cfg = {key: cfg[key] for key in ("cmp_x", "cmp_y", "cmp_slope")}
+    compressed = tone.apply(got, np.zeros((HEIGHT // 2, WIDTH // 2), dtype=np.int64), tone_cfg)
+    curve = np.vectorize(lambda v: knee_curve(int(v), cfg["cmp_x"], cfg["cmp_y"], cfg["cmp_slope"], 12, 14))
+    checker.check(np.array_equal(compressed, curve(expected)), f"compression {cfa.PHASE_NAMES[bayer]} at unit gain")
 
 # Colour with a signed matrix, offsets and a random gamma curve, both ranges
 print("colour")
