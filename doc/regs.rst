@@ -15,19 +15,30 @@ Storage
 
 Every configuration register is a 32-bit word with 7 Hsiao check bits
 (``klt_secded_enc`` and ``klt_secded_dec`` with ``CHECK_W`` of 7). Bits that
-the map does not list are stored as 0. There are 138 configuration words,
-numbered in address order from ``FRAME_SIZE`` (slot 0) to ``HDR_BLACK_B[2]``
-(slot 137). ``EXPECT_Y``, ``EXPECT_UV`` and ``EXPECT_STATS`` are slots 114 to
-116, ``WDG_CTRL`` is slot 117, ``LOCK`` is slot 123 and the HDR registers
-from ``HDR_CTRL`` to ``HDR_BLACK_B[2]`` are slots 124 to 137. Each slot exists
-four times:
+the map does not list are stored as 0. There are 189 configuration words,
+numbered in address order from ``FRAME_SIZE`` (slot 0) to ``EXPECT_STATS2``
+(slot 188).
+
+==========  ===============================================================
+slots       registers
+==========  ===============================================================
+114 to 116  ``EXPECT_Y``, ``EXPECT_UV`` and ``EXPECT_STATS``
+117         ``WDG_CTRL``
+123         ``LOCK``
+124 to 137  ``HDR_CTRL`` to ``HDR_BLACK_B[2]``
+138 to 185  ``TONE_CTRL`` to ``TONE_CURVE[32]``, slot ``s`` at offset
+            0x900 + 4 (``s`` - 138)
+186 to 188  ``EXPECT_Y2``, ``EXPECT_UV2`` and ``EXPECT_STATS2``
+==========  ===============================================================
+
+Each slot exists four times:
 
 =========  =================================  ===============================
 set        content                            storage
 =========  =================================  ===============================
-working    written by the host, read back by  single-port RAM of 138 words of
+working    written by the host, read back by  single-port RAM of 189 words of
            the host, the source of a commit   39 bits behind ``klt_ram_sp``
-backup     the latest committed set, written  single-port RAM of 138 words of
+backup     the latest committed set, written  single-port RAM of 189 words of
            by the stage pass of a commit      39 bits behind ``klt_ram_sp``
 reserve    a second copy of the latest        flops, so that a grant can copy
            committed set, written by the      every word in one cycle
@@ -44,10 +55,11 @@ it still holds the previous set. The reserve and the shadow take their
 encoded reset values in reset. The RAM contents are not reset: the hardware
 pass after reset writes both RAMs (see `Hardware pass after reset`_).
 
-Each register RAM holds 5,382 bits, and the RAM wrapper builds it from six
+Each register RAM holds 7,371 bits, and the RAM wrapper builds it from six
 ``fakeram7_64x21`` macros, three rows of 64 words by two columns of 21 bits.
-This is the tiling of least area for 138 words, which no longer fit the
-128-word macro.
+This is the tiling of least area for 189 words, which do not fit the
+128-word macro. The sets have room for three more slots before a fourth row
+is needed.
 
 The tables have a staging copy and a backup copy in ``klt_ram_sp``, with 8
 check bits on each word. The active copies live in the shading and colour
@@ -88,11 +100,29 @@ reaches ``cfg_out``. A double-bit error raises ``ECC_CONFIG`` in every cycle
 in which the word holds it.
 
 Every field of ``cfg_out`` is a copy of bits of one shadow word, except for
-those set from the exposure count. ``HDR_CTRL.EXPOSURES`` gives the exposure count ``E`` in
+those set from the exposure count and the clamped tone fields.
+``HDR_CTRL.EXPOSURES`` gives the exposure count ``E`` in
 ``cfg_out.hdr.exposures``, ``cfg_out.ingress.exposures`` and
 ``cfg_out.dma.exposures``, where a field of 0 gives 1, and
-``cfg_out.frontend.linear_input`` is set when ``E`` is 2 or 3. A read of
-``HDR_CTRL`` returns the field as written, 0 included.
+``cfg_out.frontend.linear_input`` is set when ``E`` is 2 or 3.
+
+The tone fields are limited to the ranges that :doc:`tone` gives them:
+
+=====================  ======================  ===============================
+field of ``cfg_out``   register field          decoded value
+=====================  ======================  ===============================
+``tone.strength``      ``TONE_CTRL[8:0]``      the field, 256 above 256
+``tone.alpha``         ``TONE_CTRL[20:16]``    the field, 16 above 16
+``tone.zone_cols``     ``TONE_ZONE_X[5:0]``    1 for 0, 32 above 32
+``tone.zone_rows``     ``TONE_ZONE_Y[4:0]``    1 for 0, 18 above 18
+``ingress.test_pair``  ``TONE_CTRL[8:0]``      1 when the field is not 0
+=====================  ======================  ===============================
+
+The range weights are taken byte by byte, entry ``n`` from byte ``n mod 4``
+of ``TONE_RANGE[n / 4]``. The compression knees (``CMP_KNEE_A`` and
+``CMP_KNEE_B``) decode into ``cfg_out.tone.cmp_x``, ``cmp_y`` and
+``cmp_slope``. A read of ``HDR_CTRL``, ``TONE_CTRL``, ``TONE_ZONE_X`` or
+``TONE_ZONE_Y`` returns the fields as written.
 
 Between the end of a commit and the next grant the reserve holds the new set
 and the shadow the previous one. A shadow word repaired in that time, by the
@@ -122,7 +152,7 @@ cycle in which each kind of write takes effect.
 An access waits with ``pready`` low while its store is owned by a pass:
 
 * a configuration register access while the hardware pass writes the register
-  RAMs (the first 138 cycles after reset);
+  RAMs (the first 189 cycles after reset);
 * a table access during the hardware pass after reset (``STATUS.INIT_BUSY``),
   during a commit (for reads, because writes end in PSLVERR at once), and
   during the repair pass of a recovery and the restore pass of a table backup;
@@ -185,7 +215,7 @@ the results in the cycle after that. A pass that must write the working RAM
 (a stage pass write-back) waits while the host reads. The word that it read
 in the cycle before is then lost, because the host read replaces the RAM
 output, and that slot is read again. The stage and apply passes each take
-138 cycles and one more for every host read that meets their read.
+189 cycles and one more for every host read that meets their read.
 
 The scrubber works on one slot at a time in three steps: read both RAMs,
 decode the words, and write back. It reads the next slot in its write-back
@@ -219,7 +249,7 @@ once.
 pass     work
 =======  ====================================================================
 stage    Every working word is decoded and written, re-encoded, into the
-         backup, one word a cycle (138 cycles). A corrected working word is
+         backup, one word a cycle (189 cycles). A corrected working word is
          also written back into the working RAM. Every table staging word is
          decoded and written into the table backup, all banks of a table in
          parallel (273 cycles for shading, 256 for gamma).
@@ -244,7 +274,7 @@ leaves a margin of 5 cycles. The gamma apply pass cannot start earlier, because 
 found late in the stage pass must still leave the whole old gamma table in
 force. At the end of the commit ``STATUS.COMMITTED`` is set,
 ``STATUS.COMMIT_FAILED`` is cleared, the sequencer gets ``commit_done`` and
-the shadow set is marked for loading at the next grant. At that grant all 138
+the shadow set is marked for loading at the next grant. At that grant all 189
 shadow words take the reserve in one cycle. The safety manager also pulses
 ``ctl.grant`` at a test start, so a test frame is generated with the
 committed set. No commit can complete before the test frame's own grant, and
@@ -256,7 +286,7 @@ A double-bit error in a staging word during the stage pass cancels the
 commit. The pass runs to its end, and then:
 
 * a restore walk writes every reserve word into the backup RAM, one a cycle
-  (138 cycles), so the backup holds the latest committed set again;
+  (189 cycles), so the backup holds the latest committed set again;
 * the table backups are restored from the active copies, read through
   ``klt_tbl_if`` (273 and 512 transfers in parallel);
 * ``STATUS.COMMIT_FAILED`` is set and ``commit_failed`` is pulsed; the
@@ -294,19 +324,19 @@ frame.
 Scrubbing
 ---------
 
-The register scrubber visits the slots 0 to 137 in turn. For each slot it
+The register scrubber visits the slots 0 to 188 in turn. For each slot it
 reads the working and backup words, decodes them in the next cycle, and in
 the write-back step decodes the reserve and shadow words and writes back what
 the table below asks for. When the write-back step writes no RAM word and the
 host leaves the working RAM free, it also reads the next slot, so a clean slot
-takes two cycles and a lap 276. A host access in the write-back step costs
+takes two cycles and a lap 378. A host access in the write-back step costs
 the next slot its own read cycle. Because an APB write takes three cycles, a
 host that writes configuration registers back to back holds every slot to
 three cycles. The walked slot is held both as a number
 and as a one-hot vector, which selects the reserve and shadow words without a
 compare. The scrubber stops during the stage and apply passes of a commit,
 and a commit starts only between two of its steps. After a commit the walk
-starts again at slot 137, and after a repair or a cancelled commit at slot 0.
+starts again at slot 188, and after a repair or a cancelled commit at slot 0.
 
 The table scrubber reads one address of every staging and backup bank of a
 table, and in the next cycle writes back each word that had a single-bit
@@ -402,7 +432,7 @@ Hardware pass after reset
 -------------------------
 
 After reset the register block writes both register RAMs with the encoded
-reset values, one slot a cycle (138 cycles). At the same time every staging
+reset values, one slot a cycle (189 cycles). At the same time every staging
 and backup word of both tables is written with the reset contents (shading
 gain 0x1000, gamma entry *i* equal to 4 *i*, with check bits), 273 cycles for
 shading and 256 for gamma. Then the active copies are written from the
@@ -410,7 +440,7 @@ backups by an apply pass. ``STATUS.INIT_BUSY`` is set and ``table_ready`` is
 low on both table ports until the pass ends, 875 cycles after reset as the
 unit testbench measures it. Configuration register accesses wait until the
 register RAMs are written, so an access in the first cycle after reset
-completes about 140 cycles later. Table accesses and ``CTRL`` writes that set
+completes about 190 cycles later. Table accesses and ``CTRL`` writes that set
 ``COMMIT`` or ``START`` wait until the whole pass ends, so an accepted write
 is never overwritten. Direct registers are served at once.
 
@@ -470,8 +500,10 @@ flipped bit lies at or above the codeword width of that target ends in
 PSLVERR and changes nothing. The widths come from the package constants of
 the stores (``REG_CODE_W``, ``SHD_CODE_W``, ``GAM_CODE_W`` and the widths
 built from ``RAW_W``, ``EXP_W``, ``LIN_W``, ``PIX_W``, ``CD_P1_PIX_W``,
-``CD_P2_PIX_W``, ``CHROMA_SUM_W``, ``AXI_DATA_W``, ``STATS_SUM_W`` and
-``STORE_DATA_W``), through ``inj_code_width`` in ``klt_regs_pkg``. The flip mask of the targets 0 to 2
+``CD_P2_PIX_W``, ``CHROMA_SUM_W``, ``AXI_DATA_W``, ``STATS_SUM_W``,
+``STORE_DATA_W`` and ``TONE_WORD_W``), through ``inj_code_width`` in
+``klt_regs_pkg``. The four tone targets (26 to 29) share ``TONE_CODE_W``, 64
+bits. The flip mask of the targets 0 to 2
 is decoded bit by bit, so no bit wraps around.
 
 The DMA queues, the DMA burst ledger and the histogram bank are held in
@@ -578,6 +610,13 @@ model of the sequencer and of both table units. It checks:
   mask of ``TEST_FRAME``, the ``STATUS`` test bits and ``TEST_DROPPED``;
 * the reset value and the mask of each of the 14 HDR registers, their reset
   view on ``cfg_out``, and PSLVERR on the first offset past them (0x838);
+* the reset value and the mask of each of the 51 tone registers, their reset
+  view on ``cfg_out`` with the reset compression curve, and PSLVERR on the
+  first offset past them (0x9CC);
+* random values in every tone register through a commit and a grant, and
+  six commits that put ``STRENGTH``, ``ALPHA`` and both zone counts at 0, at
+  their limits and one above, up to the largest field value, against the
+  clamps and ``test_pair`` above;
 * the wait states of direct, configuration and table accesses, reads and
   writes, and the wait during the hardware pass;
 * a configuration write in the first cycle of the hardware pass, which waits
@@ -589,8 +628,8 @@ model of the sequencer and of both table units. It checks:
   hardware pass fills late (gamma word 511) waits and then persists;
 * the reset contents of both active tables;
 * a commit and the shadow load at the grant, with ``cfg_out`` unchanged until
-  the grant, including the test pattern, the expected CRCs and random values
-  in every HDR register;
+  the grant, including the test pattern, the expected CRCs, random values
+  in every HDR register and the reset compression curve in ``cfg_out.tone``;
 * a commit and a grant of each ``EXPOSURES`` value from 0 to 3: the read-back
   is the written field, and the exposure counts and ``linear_input`` on
   ``cfg_out`` take 1, 1, 2 and 3 and 0, 0, 1 and 1 at the grant;
@@ -606,8 +645,9 @@ model of the sequencer and of both table units. It checks:
   the commit takes the staging words, and the gamma backup is restored from
   the active copy afterwards;
 * writes while ``BUSY`` end in PSLVERR;
-* lock: PSLVERR after the locking commit (also on the ``EXPECT`` registers
-  and ``HDR_CTRL``, while ``HDR_SAT`` stays writable), a double-bit error in
+* lock: PSLVERR after the locking commit (also on the ``EXPECT`` and
+  ``EXPECT_*2`` registers and ``HDR_CTRL``, while ``HDR_SAT`` and
+  ``TONE_CTRL`` stay writable), a double-bit error in
   the locked working words of ``FRAME_SIZE`` and ``HDR_CTRL`` repaired without
   reset and not reported again, and a commit that meets such an error in its
   stage pass;
@@ -621,7 +661,7 @@ model of the sequencer and of both table units. It checks:
 * ``INJ_CTRL`` with ``BIT`` at the last accepted value and one past it for
   every listed target, single and double, and the flips at the last bit of a
   working word landing on exactly those bits;
-* for the targets 15 to 25, single and double, the last accepted ``BIT``
+* for the targets 15 to 29, single and double, the last accepted ``BIT``
   accepted and every value above it up to 255 refused with ``INJ_CTRL``
   unchanged and no request to a unit;
 * for a counter upset of each of the ten counter copies, the highest ``BIT``
@@ -665,7 +705,7 @@ regs_directed        every directed check above except the suites below
 regs_random          the directed checks and 400 random steps
 regs_rand_init       the directed checks and 200 random steps, from a random
                      state of every flop and RAM model
-regs_inj_range       the ``INJ_CTRL`` ranges of the targets 15 to 25 and of
+regs_inj_range       the ``INJ_CTRL`` ranges of the targets 15 to 29 and of
                      the counter upsets (``+suite=inj_range``)
 regs_scrub_laps      the scrub laps and the latency of a flipped word
                      (``+suite=scrub_laps``)
@@ -713,18 +753,16 @@ scrubber    lap, no   lap, back-  flip found, no       flip found, back-to-
             traffic   to-back     traffic (bound)      back writes (bound)
                       writes
 ==========  ========  ==========  ===================  =====================
-register    276       414         275 (277)            412 (415)
+register    378       567         379 (379)            565 (568)
 shading     273       819         274 (274)            818 (818)
 gamma       256       768         257 (257)            767 (767)
 ==========  ========  ==========  ===================  =====================
 
 Each flip figure is the worst of three single and three double flips, each
 written just after the scrubber passed the word. The bounds come from
-``regs_scrub_bound``. The testbench does not reach the register bound of 415
+``regs_scrub_bound``. The testbench does not reach the register bound of 568
 cycles, because the ``INJ_CTRL`` write before the flip leaves the working RAM
-free for three cycles. Without traffic none of the six flips met the scrub
-step in its worst phase, so the register figure stays 2 cycles below its
-bound of 277.
+free for three cycles.
 
 The formal harness ``formal/regs_atomic.sby`` proves, for a register file of
 four words with its working and backup RAMs and by k-induction at depth 4,

@@ -70,6 +70,8 @@
 #define KLT_INJ_DMA_LEDGER      20u
 #define KLT_INJ_HIST_RAM        21u
 #define KLT_INJ_STORE_BANK(b)   (22u + (b))
+#define KLT_INJ_TONE_ROW(r)     (26u + (r))
+#define KLT_INJ_GRID_BANK(b)    (28u + (b))
 #define KLT_INJ_FRAME_A         0u
 #define KLT_INJ_FRAME_B         1u
 #define KLT_INJ_LINE_A          2u
@@ -168,6 +170,34 @@
 #define KLT_HDR_BLACK(e)        (0x820u + 8u * (e))
 #define KLT_HDR_BLACK_B(e)      (0x824u + 8u * (e))
 #define KLT_HDR_BLACK_VALUE(first, second) (((uint32_t)(first) & 0xFFFu) | (((uint32_t)(second) & 0xFFFu) << 16))
+#define KLT_TONE_CTRL           0x900u
+#define KLT_TONE_CTRL_VALUE(strength, alpha) (((uint32_t)(strength) & 0x1FFu) | (((uint32_t)(alpha) & 0x1Fu) << 16))
+#define KLT_TONE_STRENGTH_FULL  256u
+#define KLT_TONE_ALPHA_FULL     16u
+#define KLT_TONE_WEIGHT         0x904u
+#define KLT_TONE_WEIGHT_VALUE(r, g, b) (((uint32_t)(r) & 0xFFu) | (((uint32_t)(g) & 0xFFu) << 8) | (((uint32_t)(b) & 0xFFu) << 16))
+#define KLT_TONE_ZONE_X         0x908u
+#define KLT_TONE_ZONE_X_VALUE(cols, width, step) (((uint32_t)(cols) & 0x3Fu) | (((uint32_t)(width) & 0xFFu) << 8) | (((uint32_t)(step) & 0xFFFFu) << 16))
+#define KLT_TONE_ZONE_Y         0x90Cu
+#define KLT_TONE_ZONE_Y_VALUE(rows, height, step) (((uint32_t)(rows) & 0x1Fu) | (((uint32_t)(height) & 0xFFu) << 8) | (((uint32_t)(step) & 0xFFFFu) << 16))
+#define KLT_TONE_ZONES_X        32u
+#define KLT_TONE_ZONES_Y        18u
+#define KLT_TONE_STEP_LAST      0x910u
+#define KLT_TONE_STEP_LAST_VALUE(x, y) (((uint32_t)(x) & 0xFFFFu) | (((uint32_t)(y) & 0xFFFFu) << 16))
+#define KLT_TONE_LIMIT          0x914u
+#define KLT_TONE_LIMIT_VALUE(boost, cut) (((uint32_t)(boost) & 0x7FFFu) | (((uint32_t)(cut) & 0x7FFFu) << 16))
+#define KLT_TONE_RECIP(a)       (0x918u + 4u * (a))
+#define KLT_TONE_RECIP_VALUE(mantissa, shift) (((uint32_t)(mantissa) & 0xFFFFu) | (((uint32_t)(shift) & 0x3Fu) << 16))
+#define KLT_TONE_AREAS          4u
+#define KLT_TONE_RANGE(n)       (0x928u + 4u * (n))
+#define KLT_TONE_RANGE_WORDS    5u
+#define KLT_TONE_RANGE_ENTRIES  17u
+#define KLT_TONE_CURVE(j)       (0x93Cu + 4u * (j))
+#define KLT_TONE_CURVE_NODES    33u
+#define KLT_TONE_CURVE_MASK     0x7FFFFu
+#define KLT_EXPECT_Y2           0x9C0u
+#define KLT_EXPECT_UV2          0x9C4u
+#define KLT_EXPECT_STATS2       0x9C8u
 
 /* Tables */
 #define KLT_SHD_GRID(c, w)      (0x4000u + 4u * (576u * (c) + (w)))
@@ -185,6 +215,8 @@
 #define KLT_META_STATS          (1u << 4)
 #define KLT_META_TEST_FRAME     (1u << 5)
 #define KLT_META_TEST_FAIL      (1u << 6)
+#define KLT_META_GRID_VALID     (1u << 7)
+#define KLT_META_GRID_FRAME(status) (((uint32_t)(status) >> 8) & 0xFFFFFFu)
 #define KLT_META_EXPOSURES(size) (((uint32_t)(size) >> 28) & 0x3u)
 
 struct klt_meta_record {

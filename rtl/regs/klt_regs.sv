@@ -425,9 +425,50 @@ module klt_regs
   logic [1:0] exposures_field;
   logic [1:0] exposures;
 
+  // Tone slots
+  localparam int unsigned TONE_CTRL_SLOT = slot_of(16'h900);
+  localparam int unsigned TONE_WEIGHT_SLOT = slot_of(16'h904);
+  localparam int unsigned TONE_ZONE_X_SLOT = slot_of(16'h908);
+  localparam int unsigned TONE_ZONE_Y_SLOT = slot_of(16'h90C);
+  localparam int unsigned TONE_STEP_LAST_SLOT = slot_of(16'h910);
+  localparam int unsigned TONE_LIMIT_SLOT = slot_of(16'h914);
+  localparam int unsigned TONE_RECIP_SLOT = slot_of(16'h918);
+  localparam int unsigned TONE_RANGE_SLOT = slot_of(16'h928);
+  localparam int unsigned TONE_CURVE_SLOT = slot_of(16'h93C);
+  localparam logic [TONE_STRENGTH_W-1:0] STRENGTH_FULL = TONE_STRENGTH_W'(256);
+  localparam logic [TONE_ALPHA_W-1:0] ALPHA_FULL = TONE_ALPHA_W'(16);
+  localparam logic [5:0] ZONE_COLS_MAX = 6'(TONE_ZONES_X);
+  localparam logic [4:0] ZONE_ROWS_MAX = 5'(TONE_ZONES_Y);
+
+  logic [TONE_STRENGTH_W-1:0] strength_field;
+  logic [TONE_ALPHA_W-1:0] alpha_field;
+  logic [5:0] zone_cols_field;
+  logic [4:0] zone_rows_field;
+  logic [TONE_STRENGTH_W-1:0] strength;
+  logic [TONE_ALPHA_W-1:0] alpha;
+  logic [5:0] zone_cols;
+  logic [4:0] zone_rows;
+
   // Count an EXPOSURES field of 0 as one exposure
   assign exposures_field = shadow[HDR_CTRL_SLOT][1:0];
   assign exposures = {exposures_field[1], exposures_field[0] || !exposures_field[1]};
+
+  // Clamp the tone fields to their ranges, with no zones counted as one
+  assign strength_field = shadow[TONE_CTRL_SLOT][8:0];
+  assign alpha_field = shadow[TONE_CTRL_SLOT][20:16];
+  assign zone_cols_field = shadow[TONE_ZONE_X_SLOT][5:0];
+  assign zone_rows_field = shadow[TONE_ZONE_Y_SLOT][4:0];
+  assign strength = (strength_field > STRENGTH_FULL) ? STRENGTH_FULL : strength_field;
+  assign alpha = (alpha_field > ALPHA_FULL) ? ALPHA_FULL : alpha_field;
+
+  always_comb begin
+    zone_cols = zone_cols_field;
+    if (zone_cols_field == '0) zone_cols = 6'd1;
+    if (zone_cols_field > ZONE_COLS_MAX) zone_cols = ZONE_COLS_MAX;
+    zone_rows = zone_rows_field;
+    if (zone_rows_field == '0) zone_rows = 5'd1;
+    if (zone_rows_field > ZONE_ROWS_MAX) zone_rows = ZONE_ROWS_MAX;
+  end
 
   // Unpack the shadow set
   always_comb begin
@@ -437,6 +478,7 @@ module klt_regs
     cfg_out.geom.bayer = bayer_e'(shadow[slot_of(16'h104)][1:0]);
     cfg_out.ingress.test_pattern = test_pattern_e'(shadow[slot_of(16'h108)][1:0]);
     cfg_out.ingress.exposures = exposures;
+    cfg_out.ingress.test_pair = strength_field != '0;
     cfg_out.hdr.exposures = exposures;
     cfg_out.hdr.saturation[0] = shadow[HDR_SAT_SLOT][11:0];
     cfg_out.hdr.saturation[1] = shadow[HDR_SAT_SLOT][27:16];
@@ -456,9 +498,9 @@ module klt_regs
       cfg_out.frontend.dec_x[knee] = shadow[3+2*knee][11:0];
       cfg_out.frontend.dec_slope[knee] = shadow[3+2*knee][31:16];
       cfg_out.frontend.dec_y[knee] = shadow[4+2*knee][19:0];
-      cfg_out.shading.cmp_x[knee] = shadow[47+2*knee][19:0];
-      cfg_out.shading.cmp_y[knee] = shadow[48+2*knee][13:0];
-      cfg_out.shading.cmp_slope[knee] = shadow[48+2*knee][31:16];
+      cfg_out.tone.cmp_x[knee] = shadow[47+2*knee][19:0];
+      cfg_out.tone.cmp_y[knee] = shadow[48+2*knee][13:0];
+      cfg_out.tone.cmp_slope[knee] = shadow[48+2*knee][31:16];
     end
     for (int unsigned phase = 0; phase < 4; phase++) begin
       cfg_out.frontend.black[phase]  = shadow[35+phase][19:0];
@@ -472,6 +514,31 @@ module klt_regs
     cfg_out.shading.step_x = shadow[slot_of(16'h204)][31:16];
     cfg_out.shading.cell_h = shadow[slot_of(16'h208)][7:0];
     cfg_out.shading.step_y = shadow[slot_of(16'h208)][31:16];
+    cfg_out.tone.strength = strength;
+    cfg_out.tone.alpha = alpha;
+    cfg_out.tone.weight_r = shadow[TONE_WEIGHT_SLOT][7:0];
+    cfg_out.tone.weight_g = shadow[TONE_WEIGHT_SLOT][15:8];
+    cfg_out.tone.weight_b = shadow[TONE_WEIGHT_SLOT][23:16];
+    cfg_out.tone.zone_cols = zone_cols;
+    cfg_out.tone.zone_rows = zone_rows;
+    cfg_out.tone.zone_w = shadow[TONE_ZONE_X_SLOT][15:8];
+    cfg_out.tone.zone_h = shadow[TONE_ZONE_Y_SLOT][15:8];
+    cfg_out.tone.step_x = shadow[TONE_ZONE_X_SLOT][31:16];
+    cfg_out.tone.step_y = shadow[TONE_ZONE_Y_SLOT][31:16];
+    cfg_out.tone.step_x_last = shadow[TONE_STEP_LAST_SLOT][15:0];
+    cfg_out.tone.step_y_last = shadow[TONE_STEP_LAST_SLOT][31:16];
+    cfg_out.tone.boost = shadow[TONE_LIMIT_SLOT][14:0];
+    cfg_out.tone.cut = shadow[TONE_LIMIT_SLOT][30:16];
+    for (int unsigned area = 0; area < TONE_AREAS; area++) begin
+      cfg_out.tone.recip_mantissa[area] = shadow[TONE_RECIP_SLOT+area][15:0];
+      cfg_out.tone.recip_shift[area] = shadow[TONE_RECIP_SLOT+area][21:16];
+    end
+    for (int unsigned entry = 0; entry < TONE_RANGE_ENTRIES; entry++) begin
+      cfg_out.tone.range[entry] = shadow[TONE_RANGE_SLOT+entry/4][8*(entry%4)+:8];
+    end
+    for (int unsigned node = 0; node < TONE_CURVE_NODES; node++) begin
+      cfg_out.tone.curve[node] = shadow[TONE_CURVE_SLOT+node][TONE_LOG_W-1:0];
+    end
     cfg_out.green.ratio = shadow[slot_of(16'h300)][11:0];
     cfg_out.green.t1 = shadow[slot_of(16'h304)][19:0];
     cfg_out.green.t2 = shadow[slot_of(16'h308)][19:0];
@@ -503,6 +570,9 @@ module klt_regs
     cfg_out.dma.expect_crc_y = shadow[slot_of(16'h630)];
     cfg_out.dma.expect_crc_uv = shadow[slot_of(16'h634)];
     cfg_out.dma.expect_crc_stats = shadow[slot_of(16'h638)];
+    cfg_out.dma.expect2_crc_y = shadow[slot_of(16'h9C0)];
+    cfg_out.dma.expect2_crc_uv = shadow[slot_of(16'h9C4)];
+    cfg_out.dma.expect2_crc_stats = shadow[slot_of(16'h9C8)];
     cfg_out.dma.exposures = exposures;
     cfg_out.safety.wdg_enable = shadow[slot_of(16'h700)][0];
     cfg_out.safety.wdg_open = shadow[slot_of(16'h704)][23:0];

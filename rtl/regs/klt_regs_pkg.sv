@@ -3,7 +3,7 @@
 package klt_regs_pkg;
   import klt_pkg::*;
 
-  localparam int unsigned CFG_WORDS = 138;
+  localparam int unsigned CFG_WORDS = 189;
   localparam int unsigned SLOT_W = 8;
 
   // Direct register offsets
@@ -47,7 +47,7 @@ package klt_regs_pkg;
   localparam int unsigned GAM_CODE_W = GAM_DATA_W + RAM_CHECK_W;
 
   // Codeword widths of the injection targets
-  localparam int unsigned INJ_TARGETS = 26;
+  localparam int unsigned INJ_TARGETS = 30;
   localparam int unsigned ELASTIC_CODE_W = 2 * RAW_W + 3 + EXP_W + RAM_CHECK_W;
   localparam int unsigned FRONTEND_CODE_W = 2 * LIN_W + RAM_CHECK_W;
   localparam int unsigned GREEN_CODE_W = 2 * PIX_W + RAM_CHECK_W;
@@ -70,6 +70,7 @@ package klt_regs_pkg;
   localparam int unsigned DMA_LEDGER_CODE_W = DMA_LEDGER_ENTRY_W + RAM_CHECK_W;
   localparam int unsigned HIST_RAM_CODE_W = 2 * STATS_SUM_W + RAM_CHECK_W;
   localparam int unsigned STORE_CODE_W = STORE_DATA_W + RAM_CHECK_W;
+  localparam int unsigned TONE_CODE_W = TONE_WORD_W + RAM_CHECK_W;
 
   // Counter upset targets and the widths of their counter copies
   localparam int unsigned INJ_FRAME_COUNTER_W = 32;
@@ -103,6 +104,7 @@ package klt_regs_pkg;
       INJ_DMA_LEDGER: return DMA_LEDGER_CODE_W;
       INJ_HIST_RAM: return HIST_RAM_CODE_W;
       INJ_STORE_BANK0, INJ_STORE_BANK1, INJ_STORE_BANK2, INJ_STORE_BANK3: return STORE_CODE_W;
+      INJ_TONE_ROW0, INJ_TONE_ROW1, INJ_GRID_BANK0, INJ_GRID_BANK1: return TONE_CODE_W;
       default: return 256;
     endcase
   endfunction
@@ -133,7 +135,8 @@ package klt_regs_pkg;
     if (slot < 102) return 16'h500 + 16'(4 * (slot - 100));
     if (slot < 117) return 16'h600 + 16'(4 * (slot - 102));
     if (slot < 124) return 16'h700 + 16'(4 * (slot - 117));
-    return 16'h800 + 16'(4 * (slot - 124));
+    if (slot < 138) return 16'h800 + 16'(4 * (slot - 124));
+    return 16'h900 + 16'(4 * (slot - 138));
   endfunction
 
   // Slot of a byte offset (constant use only)
@@ -155,6 +158,9 @@ package klt_regs_pkg;
     if (offset >= 16'h400 && offset < 16'h424) return 32'h0000_FFFF;
     if (offset >= 16'h424 && offset < 16'h430) return 32'h0000_7FFF;
     if (offset >= 16'h820 && offset < 16'h838) return 32'h0FFF_0FFF;
+    if (offset >= 16'h918 && offset < 16'h928) return 32'h003F_FFFF;
+    if (offset >= 16'h928 && offset < 16'h938) return 32'hFFFF_FFFF;
+    if (offset >= 16'h93C && offset < 16'h9C0) return 32'h0007_FFFF;
     case (offset)
       16'h100: return 32'h0FFF_0FFF;
       16'h104: return 32'h0000_0003;
@@ -180,6 +186,14 @@ package klt_regs_pkg;
       16'h800: return 32'h0000_0003;
       16'h804, 16'h810, 16'h818: return 32'h0FFF_0FFF;
       16'h808, 16'h80C, 16'h814, 16'h81C: return 32'h0001_FFFF;
+      16'h900: return 32'h001F_01FF;
+      16'h904: return 32'h00FF_FFFF;
+      16'h908: return 32'hFFFF_FF3F;
+      16'h90C: return 32'hFFFF_FF1F;
+      16'h910: return 32'hFFFF_FFFF;
+      16'h914: return 32'h7FFF_7FFF;
+      16'h938: return 32'h0000_00FF;
+      16'h9C0, 16'h9C4, 16'h9C8: return 32'hFFFF_FFFF;
       default: return 32'h0;
     endcase
   endfunction
@@ -199,6 +213,9 @@ package klt_regs_pkg;
       return offset[2] ? 32'h0040_3FFF : 32'h000F_FFFF;
     end
     if (offset >= 16'h210 && offset < 16'h220) return 32'h0000_1000;
+    if (offset >= 16'h918 && offset < 16'h928) return 32'h0017_8000;
+    if (offset >= 16'h928 && offset < 16'h938) return 32'hFFFF_FFFF;
+    if (offset >= 16'h93C && offset < 16'h9C0) return 32'd10240 * 32'(slot - slot_of(16'h93C));
     case (offset)
       16'h100: return 32'h0010_0040;
       16'h204, 16'h208: return 32'h8000_0002;
@@ -221,6 +238,12 @@ package klt_regs_pkg;
       16'h808, 16'h80C: return 32'h0000_0100;
       16'h810, 16'h818: return 32'h0C00_0800;
       16'h814, 16'h81C: return 32'h0000_0040;
+      16'h900: return 32'h0010_0000;
+      16'h904: return 32'h0040_4040;
+      16'h908, 16'h90C: return 32'h2000_0401;
+      16'h910: return 32'h2000_2000;
+      16'h914: return 32'h4000_4000;
+      16'h938: return 32'h0000_00FF;
       default: return 32'h0;
     endcase
   endfunction
@@ -230,7 +253,8 @@ package klt_regs_pkg;
     logic [APB_ADDR_W-1:0] offset;
     offset = slot_offset(slot);
     return offset == 16'h100 || (offset >= 16'h62C && offset <= 16'h638) ||
-        (offset >= 16'h700 && offset <= 16'h718) || offset == 16'h800;
+        (offset >= 16'h700 && offset <= 16'h718) || offset == 16'h800 ||
+        (offset >= 16'h9C0 && offset <= 16'h9C8);
   endfunction
 
   // Lockable slots as a vector

@@ -583,6 +583,173 @@ module tb_regs;
     check_hdr(words, "HDR registers after the locked commit");
   endtask
 
+  // Tone registers from the register map, in address order from 0x900
+  localparam int unsigned TONE_WORDS = 51;
+  localparam int unsigned TONE_RECIP_INDEX = 6;
+  localparam int unsigned TONE_RANGE_INDEX = 10;
+  localparam int unsigned TONE_RANGE_LAST = 14;
+  localparam int unsigned TONE_CURVE_INDEX = 15;
+  localparam int unsigned TONE_EXPECT_INDEX = 48;
+
+  logic [31:0] tone_words[TONE_WORDS];
+
+  function automatic logic [15:0] tone_offset(int unsigned index);
+    return 16'(16'h900 + 4 * index);
+  endfunction
+
+  function automatic logic [31:0] tone_reset(int unsigned index);
+    if (index >= TONE_EXPECT_INDEX) return 32'h0;
+    if (index >= TONE_CURVE_INDEX) return 32'(10240 * (index - TONE_CURVE_INDEX));
+    if (index == TONE_RANGE_LAST) return 32'h0000_00FF;
+    if (index >= TONE_RANGE_INDEX) return 32'hFFFF_FFFF;
+    if (index >= TONE_RECIP_INDEX) return 32'h0017_8000;
+    case (index)
+      0: return 32'h0010_0000;
+      1: return 32'h0040_4040;
+      2, 3: return 32'h2000_0401;
+      4: return 32'h2000_2000;
+      default: return 32'h4000_4000;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] tone_mask(int unsigned index);
+    if (index >= TONE_EXPECT_INDEX) return 32'hFFFF_FFFF;
+    if (index >= TONE_CURVE_INDEX) return 32'h0007_FFFF;
+    if (index == TONE_RANGE_LAST) return 32'h0000_00FF;
+    if (index >= TONE_RANGE_INDEX) return 32'hFFFF_FFFF;
+    if (index >= TONE_RECIP_INDEX) return 32'h003F_FFFF;
+    case (index)
+      0: return 32'h001F_01FF;
+      1: return 32'h00FF_FFFF;
+      2: return 32'hFFFF_FF3F;
+      3: return 32'hFFFF_FF1F;
+      4: return 32'hFFFF_FFFF;
+      default: return 32'h7FFF_7FFF;
+    endcase
+  endfunction
+
+  // The committed tone view of the register words. Strength, alpha and the
+  // zone counts are clamped to their ranges, and no zones count as one.
+  function automatic cfg_t tone_view(input cfg_t base, input logic [31:0] words[TONE_WORDS]);
+    cfg_t expected;
+    int unsigned strength, alpha, cols, rows;
+    expected = base;
+    strength = words[0][8:0];
+    alpha = words[0][20:16];
+    cols = words[2][5:0];
+    rows = words[3][4:0];
+    expected.tone.strength = 9'((strength > 256) ? 256 : strength);
+    expected.tone.alpha = 5'((alpha > 16) ? 16 : alpha);
+    expected.tone.zone_cols = 6'((cols == 0) ? 1 : (cols > 32) ? 32 : cols);
+    expected.tone.zone_rows = 5'((rows == 0) ? 1 : (rows > 18) ? 18 : rows);
+    expected.tone.weight_r = words[1][7:0];
+    expected.tone.weight_g = words[1][15:8];
+    expected.tone.weight_b = words[1][23:16];
+    expected.tone.zone_w = words[2][15:8];
+    expected.tone.step_x = words[2][31:16];
+    expected.tone.zone_h = words[3][15:8];
+    expected.tone.step_y = words[3][31:16];
+    expected.tone.step_x_last = words[4][15:0];
+    expected.tone.step_y_last = words[4][31:16];
+    expected.tone.boost = words[5][14:0];
+    expected.tone.cut = words[5][30:16];
+    for (int unsigned area = 0; area < 4; area++) begin
+      expected.tone.recip_mantissa[area] = words[TONE_RECIP_INDEX+area][15:0];
+      expected.tone.recip_shift[area] = words[TONE_RECIP_INDEX+area][21:16];
+    end
+    for (int unsigned entry = 0; entry < 17; entry++) begin
+      expected.tone.range[entry] = words[TONE_RANGE_INDEX+entry/4][8*(entry%4)+:8];
+    end
+    for (int unsigned node = 0; node < 33; node++) begin
+      expected.tone.curve[node] = words[TONE_CURVE_INDEX+node][18:0];
+    end
+    expected.ingress.test_pair = strength != 0;
+    expected.dma.expect2_crc_y = words[TONE_EXPECT_INDEX];
+    expected.dma.expect2_crc_uv = words[TONE_EXPECT_INDEX+1];
+    expected.dma.expect2_crc_stats = words[TONE_EXPECT_INDEX+2];
+    return expected;
+  endfunction
+
+  // Check the tone view of cfg_out against the register words
+  task automatic check_tone(input logic [31:0] words[TONE_WORDS], input string label);
+    cfg_t expected;
+    expected = tone_view(cfg, words);
+    check(cfg.tone == expected.tone, $sformatf(
+          "%s: tone %h, expected %h", label, cfg.tone, expected.tone));
+    check(
+        cfg.ingress.test_pair == expected.ingress.test_pair, $sformatf(
+        "%s: test pair %0d, expected %0d", label, cfg.ingress.test_pair, expected.ingress.test_pair
+        ));
+    check(cfg.dma == expected.dma, $sformatf("%s: DMA %h, expected %h", label, cfg.dma, expected.dma
+          ));
+  endtask
+
+  task automatic tone_masks_test();
+    logic [31:0] data;
+    bit error;
+    int unsigned waits;
+    $display("test: tone register masks and reset values");
+    for (int unsigned index = 0; index < TONE_WORDS; index++) tone_words[index] = tone_reset(index);
+    check_tone(tone_words, "reset");
+    check(
+        cfg.tone.cmp_slope[0] == 16'h0040 && cfg.tone.cmp_x[1] == 20'hFFFFF &&
+              cfg.tone.cmp_y[15] == 14'h3FFF,
+        "compression curve reset");
+    for (int unsigned index = 0; index < TONE_WORDS; index++) begin
+      read_expect(tone_offset(index), tone_reset(index));
+      write_ok(tone_offset(index), 32'hFFFF_FFFF);
+      read_expect(tone_offset(index), tone_mask(index));
+      write_ok(tone_offset(index), 32'h0);
+      read_expect(tone_offset(index), 32'h0);
+      write_ok(tone_offset(index), tone_reset(index));
+    end
+    write_err(tone_offset(TONE_WORDS), 32'h1);
+    apb(1'b0, tone_offset(TONE_WORDS), 0, 4'h0, data, error, waits);
+    check(error && data == 0, "read past the last tone register");
+  endtask
+
+  // Random tone words through commit and grant, then the clamped fields at
+  // and around their limits
+  localparam int unsigned TONE_LIMIT_CASES = 6;
+
+  task automatic tone_test();
+    int unsigned strength[TONE_LIMIT_CASES] = '{0, 1, 255, 256, 257, 511};
+    int unsigned alpha[TONE_LIMIT_CASES] = '{0, 15, 16, 17, 31, 1};
+    int unsigned cols[TONE_LIMIT_CASES] = '{0, 1, 31, 32, 33, 63};
+    int unsigned rows[TONE_LIMIT_CASES] = '{0, 1, 17, 18, 19, 31};
+    int unsigned cycles;
+    cfg_t cfg_before;
+    $display("test: tone registers through commit and grant");
+    for (int unsigned index = 0; index < TONE_WORDS; index++) begin
+      tone_words[index] = $urandom & tone_mask(index);
+      write_ok(tone_offset(index), $urandom | ~tone_mask(index));
+      write_ok(tone_offset(index), tone_words[index]);
+      read_expect(tone_offset(index), tone_words[index]);
+    end
+    cfg_before = cfg;
+    commit(cycles);
+    check(cfg == cfg_before, "tone registers changed before the grant");
+    pulse_grant();
+    check_tone(tone_words, "tone registers after the grant");
+
+    $display("test: tone strength, alpha and zone counts at their limits");
+    for (int unsigned index = 0; index < TONE_LIMIT_CASES; index++) begin
+      tone_words[0] = {11'd0, 5'(alpha[index]), 7'd0, 9'(strength[index])};
+      tone_words[2][5:0] = 6'(cols[index]);
+      tone_words[3][4:0] = 5'(rows[index]);
+      write_ok(tone_offset(0), tone_words[0]);
+      write_ok(tone_offset(2), tone_words[2]);
+      write_ok(tone_offset(3), tone_words[3]);
+      commit(cycles);
+      pulse_grant();
+      check_tone(tone_words, $sformatf("tone limits case %0d", index));
+      $display("  STRENGTH %0d ALPHA %0d ZONES %0d x %0d: strength %0d alpha %0d zones %0d x %0d",
+               strength[index], alpha[index], cols[index], rows[index], cfg.tone.strength,
+               cfg.tone.alpha, cfg.tone.zone_cols, cfg.tone.zone_rows);
+    end
+    check(sets_agree(), "shadow, backup and reserve differ after the tone commits");
+  endtask
+
   // Walk states of the register file
   localparam logic [2:0] FILE_IDLE = 3'd1;
   localparam logic [2:0] FILE_STAGE = 3'd2;
@@ -620,7 +787,11 @@ module tb_regs;
       32,
       32,
       32,
-      32
+      32,
+      64,
+      64,
+      64,
+      64
   };
 
   // Wait between edges until the register file shows a mode, a step and a slot
@@ -664,10 +835,10 @@ module tb_regs;
   endtask
 
   // Scrub laps and detection bounds, from the interface specification
-  localparam int unsigned REG_LAP_QUIET = 276;
-  localparam int unsigned REG_LAP_BUSY = 414;
-  localparam int unsigned REG_FOUND_QUIET = 277;
-  localparam int unsigned REG_FOUND_BUSY = 415;
+  localparam int unsigned REG_LAP_QUIET = 378;
+  localparam int unsigned REG_LAP_BUSY = 567;
+  localparam int unsigned REG_FOUND_QUIET = 379;
+  localparam int unsigned REG_FOUND_BUSY = 568;
   localparam int unsigned SHD_LAP_QUIET = 273;
   localparam int unsigned SHD_LAP_BUSY = 819;
   localparam int unsigned SHD_FOUND_QUIET = 274;
@@ -965,6 +1136,7 @@ module tb_regs;
     for (int unsigned index = 0; index < 15; index++) offsets.push_back(16'(16'h600 + 4 * index));
     for (int unsigned index = 0; index < 7; index++) offsets.push_back(16'(16'h700 + 4 * index));
     for (int unsigned index = 0; index < 14; index++) offsets.push_back(16'(16'h800 + 4 * index));
+    for (int unsigned index = 0; index < TONE_WORDS; index++) offsets.push_back(tone_offset(index));
     if (offsets.size() != CFG_WORDS) begin
       $fatal(1, "register map lists %0d words, expected %0d", offsets.size(), CFG_WORDS);
     end
@@ -985,6 +1157,7 @@ module tb_regs;
     cfg_t expected;
     logic [31:0] word;
     logic [31:0] high;
+    logic [31:0] tone_set[TONE_WORDS];
     expected = '0;
 
     // Geometry and test frame
@@ -1033,10 +1206,10 @@ module tb_regs;
       word = set_word(set, 16'(16'h114 + 8 * knee));
       expected.frontend.dec_y[knee] = word[19:0];
       word = set_word(set, 16'(16'h220 + 8 * knee));
-      expected.shading.cmp_x[knee] = word[19:0];
+      expected.tone.cmp_x[knee] = word[19:0];
       word = set_word(set, 16'(16'h224 + 8 * knee));
-      expected.shading.cmp_y[knee] = word[13:0];
-      expected.shading.cmp_slope[knee] = word[31:16];
+      expected.tone.cmp_y[knee] = word[13:0];
+      expected.tone.cmp_slope[knee] = word[31:16];
     end
 
     // Front end and shading
@@ -1135,7 +1308,12 @@ module tb_regs;
     expected.safety.irq_mask = word[FAULT_W-1:0];
     word = set_word(set, 16'h718);
     expected.safety.lock = word[0];
-    return expected;
+
+    // Tone mapping, the test pair and the second expected CRCs
+    for (int unsigned index = 0; index < TONE_WORDS; index++) begin
+      tone_set[index] = set_word(set, tone_offset(index));
+    end
+    return tone_view(expected, tone_set);
   endfunction
 
   // Compare cfg_out with an expected view, section by section
@@ -1150,6 +1328,8 @@ module tb_regs;
           "%s: front end %h, expected %h", label, seen.frontend, expected.frontend));
     check(seen.shading == expected.shading, $sformatf(
           "%s: shading %h, expected %h", label, seen.shading, expected.shading));
+    check(seen.tone == expected.tone, $sformatf(
+          "%s: tone %h, expected %h", label, seen.tone, expected.tone));
     check(seen.green == expected.green, $sformatf(
           "%s: green %h, expected %h", label, seen.green, expected.green));
     check(seen.cdiff == expected.cdiff, $sformatf(
@@ -1890,6 +2070,7 @@ module tb_regs;
     read_expect(ADDR_TEST_DROPPED, 32'd11);
 
     hdr_masks_test();
+    tone_masks_test();
     read(ADDR_STATUS, data);
     check(data[9:8] == 2'b00, $sformatf("test bits of STATUS %h", data));
     test_pending = 1'b1;
@@ -1945,13 +2126,14 @@ module tb_regs;
           cfg.dma.expect_crc_stats == 32'h89AB_CDEF,
         "expected CRCs after grant");
     check(ctl.safety_cfg.pair_mask == 16'h0400, "safety cfg after grant");
-    check(cfg.frontend.dec_slope[0] == 16'h0100 && cfg.shading.cmp_slope[3] == 16'h0040,
+    check(cfg.frontend.dec_slope[0] == 16'h0100 && cfg.tone.cmp_slope[3] == 16'h0040,
           "curve resets");
     check(cfg.green.ratio == GRN_RATIO_RESET && cfg.cdiff.t2 == 20'h2000, "demosaic resets");
     check_hdr(hdr_words, "HDR registers after grant");
     check(sets_agree(), "shadow, backup and reserve differ after the grant");
 
     exposure_count_test(hdr_words);
+    tone_test();
 
     // Test frame requests once a commit has completed
     $display("test: test frame request");
@@ -2144,6 +2326,13 @@ module tb_regs;
       write_err(16'(16'h0630 + 4 * index), 32'h5);
     end
     read_expect(16'h0638, 32'h89AB_CDEF);
+    for (int unsigned index = TONE_EXPECT_INDEX; index < TONE_WORDS; index++) begin
+      read(tone_offset(index), data);
+      write_err(tone_offset(index), ~data);
+      read_expect(tone_offset(index), data);
+    end
+    write_ok(16'h0900, 32'h0000_0001);
+    read_expect(16'h0900, 32'h0000_0001);
     write_err(16'h0800, 32'h1);
     read_expect(16'h0800, 32'h3);
     write_ok(16'h0804, 32'h0123_0456);
