@@ -2,9 +2,10 @@ Shading and gain
 ================
 
 The shading unit (``klt_shading``) multiplies every linear sample by a lens
-shading gain and a white-balance gain and compresses the result from 20 to
-14 bits. The shading gain comes from a 33x33 grid per Bayer channel (R, Gr,
-Gb, B), interpolated bilinearly at every pixel. The unit prepares the
+shading gain and a white-balance gain, and passes the 20-bit result to the
+tone unit. The compression to 14 bits is done by the tone unit, after its
+local gains (see :doc:`tone`). The shading gain comes from a 33x33 grid per
+Bayer channel (R, Gr, Gb, B), interpolated bilinearly at every pixel. The unit prepares the
 vertically interpolated gains of each row (the row gains) before the row
 starts and interpolates horizontally per pixel, two pixels per clock.
 
@@ -21,7 +22,7 @@ cfg       in     ``shading_cfg_t``
 frame     \-     ``klt_frame_if.unit``
 tbl       \-     ``klt_tbl_if.slave``, 8 lanes, 9-bit address, 30-bit words
 in        in     ``klt_pix_if.snk``, 20-bit lanes
-out       out    ``klt_pix_if.src``, 14-bit lanes
+out       out    ``klt_pix_if.src``, 20-bit lanes
 fault     out    ``klt_fault_if.src``
 inj       in     ``inj_req_t``, fault injection request
 inj_done  out    one-cycle pulse when a requested flip is written
@@ -67,11 +68,8 @@ All shifts below are arithmetic, so ``>>`` rounds towards minus infinity.
    ``s = 4096``.
 3. Total gain: ``g = min((s * wb_gain[c] + 2048) >> 12, 65535)``, 16 bits
    with 12 fraction bits.
-4. Scaled sample: ``v = min((p * g + 2048) >> 12, 1048575)`` for the
-   20-bit input sample ``p``.
-5. Compression: ``v`` is mapped by the common PWL evaluator (``klt_pwl``)
-   with 20-bit input, 14-bit output and 12 slope fraction bits, using knees
-   ``cmp_x[k]``, ``cmp_y[k]`` and ``cmp_slope[k]``.
+4. Output sample: ``v = min((p * g + 2048) >> 12, 1048575)`` for the
+   20-bit input sample ``p``. The unit emits ``v`` on its 20-bit lane.
 
 Active grid
 -----------
@@ -116,7 +114,7 @@ Timing
 
 Each stage of the pixel path advances on one enable, which is high when the
 output register is empty or ``out.ready`` is high. With no stalls a pair
-leaves the unit 14 cycles after it was taken. The SOF of a frame is taken 41
+leaves the unit 8 cycles after it was taken. The SOF of a frame is taken 41
 cycles after it reached the head of the input skid buffer, while the
 engines prepare rows 0 and 1. At full rate the testbench measured 41 stall
 cycles at the start of a 96x16 frame and none after its first pair.

@@ -1,4 +1,4 @@
-// Lens shading, white balance and compression
+// Lens shading and white balance
 
 module klt_shading
   import klt_pkg::*;
@@ -17,7 +17,6 @@ module klt_shading
 );
 
   localparam int unsigned WORD_ADDR_W = 10;
-  localparam int unsigned PWL_LATENCY = 5;
   localparam int unsigned IN_W = 2 * LIN_W + 2;
   localparam int unsigned OFFSET_W = 12;
   localparam int unsigned GX_W = 5;
@@ -81,8 +80,8 @@ module klt_shading
   logic grid_error;
 
   // Pixel stages
-  logic [7:0] valid;
-  flags_t [7:0] flags;
+  logic [6:0] valid;
+  flags_t [6:0] flags;
   logic [7:0] row_odd;
   logic [6:0][1:0][LIN_W-1:0] pixel;
   logic [1:0][GX_W-1:0] s1_gx;
@@ -97,14 +96,6 @@ module klt_shading
   logic [1:0][GAIN_W-1:0] s6_gain;
   logic [1:0][PART_W-1:0] s7_low;
   logic [1:0][PART_W-1:0] s7_high;
-  logic [1:0][LIN_W-1:0] scaled;
-  logic scaled_valid;
-  flags_t scaled_flags;
-  logic [PWL_LATENCY-1:0] pwl_valids;
-  flags_t [PWL_LATENCY-1:0] pwl_flag_pipe;
-  logic pwl_valid;
-  flags_t pwl_flags;
-  logic [1:0][PIX_W-1:0] pwl_data;
 
   // Output
   logic out_valid;
@@ -258,7 +249,7 @@ module klt_shading
     if (rst || frame.flush) begin
       valid <= '0;
     end else if (en) begin
-      valid <= {valid[6:0], take};
+      valid <= {valid[5:0], take};
     end
   end
 
@@ -271,8 +262,10 @@ module klt_shading
       pixel[0] <= skid_data;
       s1_gx <= take_gx;
       s1_ox <= take_ox;
+      for (int stage = 1; stage < 7; stage++) begin
+        flags[stage] <= flags[stage-1];
+      end
       for (int stage = 1; stage < 8; stage++) begin
-        flags[stage]   <= flags[stage-1];
         row_odd[stage] <= row_odd[stage-1];
       end
       for (int stage = 1; stage < 7; stage++) begin
@@ -350,69 +343,26 @@ module klt_shading
     end
   end
 
+  // Saturate the scaled sample into the output stage
   always_ff @(posedge clk) begin
     logic [SCALE_W-1:0] sum;
     if (en) begin
       for (int lane = 0; lane < 2; lane++) begin
         sum = ({{(SCALE_W - PART_W) {1'b0}}, s7_low[lane]} + ({{(SCALE_W - PART_W) {1'b0}}, s7_high[lane]} << HALF_W)
                + SCALE_W'(1 << (SHD_GAIN_FRAC - 1))) >> SHD_GAIN_FRAC;
-        scaled[lane] <= (sum > SCALE_W'(20'hFFFFF)) ? '1 : LIN_W'(sum);
+        out.data[lane] <= (sum > SCALE_W'(20'hFFFFF)) ? '1 : LIN_W'(sum);
       end
+      out.sof  <= flags[6].sof;
+      out.eol  <= flags[6].eol;
+      out_last <= flags[6].last;
     end
   end
-
-  assign scaled_valid = valid[7];
-  assign scaled_flags = flags[7];
-
-  // Compress to 14 bits
-  for (genvar lane = 0; lane < 2; lane++) begin : g_compress
-    klt_pwl #(
-        .IN_W      (LIN_W),
-        .OUT_W     (PIX_W),
-        .SLOPE_W   (PWL_SLOPE_W),
-        .SLOPE_FRAC(CMP_SLOPE_FRAC)
-    ) u_pwl (
-        .clk   (clk),
-        .en    (en),
-        .x     (scaled[lane]),
-        .knee_x(cfg.cmp_x),
-        .knee_y(cfg.cmp_y),
-        .slope (cfg.cmp_slope),
-        .y     (pwl_data[lane])
-    );
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst || frame.flush) begin
-      pwl_valids <= '0;
-    end else if (en) begin
-      pwl_valids <= {pwl_valids[PWL_LATENCY-2:0], scaled_valid};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (en) begin
-      pwl_flag_pipe <= {pwl_flag_pipe[PWL_LATENCY-2:0], scaled_flags};
-    end
-  end
-
-  assign pwl_valid = pwl_valids[PWL_LATENCY-1];
-  assign pwl_flags = pwl_flag_pipe[PWL_LATENCY-1];
 
   always_ff @(posedge clk) begin
     if (rst || frame.flush) begin
       out_valid <= 1'b0;
     end else if (en) begin
-      out_valid <= pwl_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (en) begin
-      out.sof  <= pwl_flags.sof;
-      out.eol  <= pwl_flags.eol;
-      out.data <= pwl_data;
-      out_last <= pwl_flags.last;
+      out_valid <= valid[6];
     end
   end
 

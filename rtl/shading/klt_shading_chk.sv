@@ -12,7 +12,7 @@ module klt_shading_chk
     input logic                out_ready,
     input logic                out_sof,
     input logic                out_eol,
-    input logic [ 2*PIX_W-1:0] out_data,
+    input logic [ 2*LIN_W-1:0] out_data,
     input logic                idle,
     input logic                table_access,
     input logic [         1:0] engine_read,

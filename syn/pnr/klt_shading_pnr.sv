@@ -29,7 +29,7 @@ module klt_shading_pnr
     input  logic                                                  out_ready,
     output logic                                                  out_sof,
     output logic                                                  out_eol,
-    output logic             [             1:0][       PIX_W-1:0] out_data,
+    output logic             [             1:0][       LIN_W-1:0] out_data,
            klt_fault_if.src                                       fault,
     input  inj_req_t                                              inj,
     output logic                                                  inj_done
@@ -41,7 +41,7 @@ module klt_shading_pnr
       .DATA_W(TABLE_DATA_W)
   ) tbl ();
   klt_pix_if #(.LANE_W(LIN_W)) in ();
-  klt_pix_if #(.LANE_W(PIX_W)) out ();
+  klt_pix_if #(.LANE_W(LIN_W)) out ();
 
   assign tbl.valid = tbl_valid;
   assign tbl.we = tbl_we;

@@ -10,7 +10,6 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from klt_model import shading  # noqa: E402
 
-KNEES = 16
 GRID = 33
 LANE_WORDS = 273
 HALF_WORDS = 545
@@ -26,18 +25,6 @@ def pack(fields):
 
 def pack_array(values, width):
     return [(v, width) for v in reversed(list(values))]
-
-
-def curve(kind):
-    """Compression knees (x, y, slope) with 12 slope fraction bits."""
-    if kind == "identity":
-        return [0] + [0xFFFFF] * (KNEES - 1), [0] + [0x3FFF] * (KNEES - 1), [0x40] * KNEES
-    xs = [k * 65536 for k in range(KNEES)]
-    slopes = [256, 160, 128, 96, 80, 64, 48, 40, 32, 32, 24, 24, 16, 16, 16, 16]
-    ys = [0]
-    for k in range(1, KNEES):
-        ys.append(min(ys[-1] + ((65536 * slopes[k - 1] + 2048) >> 12), 0x3FFF))
-    return xs, ys, slopes
 
 
 def grid_of(rng, kind):
@@ -75,15 +62,15 @@ def image(rng, kind, height, width):
 
 
 CASES = [
-    # name, width, height, bayer, enable, cell w, cell h, grid, image, curve, wb gains
-    ("flat", 64, 16, 0, 1, 2, 2, "unity", "ramp", "identity", [4096, 4096, 4096, 4096]),
-    ("random", 64, 16, 0, 1, 2, 2, "random", "noise", "log", [6000, 4096, 4200, 7000]),
-    ("grbg", 96, 18, 1, 1, 3, 2, "random", "noise", "log", [5000, 4000, 4100, 9000]),
-    ("off", 64, 16, 3, 0, 2, 2, "random", "noise", "log", [4096, 8191, 3000, 4096]),
-    ("clamp", 96, 16, 2, 1, 4, 3, "max", "bright", "identity", [65535, 40000, 20000, 65535]),
-    ("short grid", 96, 18, 3, 1, 2, 2, "bowl", "ramp", "log", [4096, 4096, 4096, 4096]),
-    ("odd cells", 64, 18, 2, 1, 3, 5, "random", "noise", "log", [5000, 4500, 4400, 6000]),
-    ("free steps", 96, 16, 1, 1, 5, 4, "random", "noise", "log", [4096, 4096, 5000, 5000]),
+    # name, width, height, bayer, enable, cell w, cell h, grid, image, wb gains
+    ("flat", 64, 16, 0, 1, 2, 2, "unity", "ramp", [4096, 4096, 4096, 4096]),
+    ("random", 64, 16, 0, 1, 2, 2, "random", "noise", [6000, 4096, 4200, 7000]),
+    ("grbg", 96, 18, 1, 1, 3, 2, "random", "noise", [5000, 4000, 4100, 9000]),
+    ("off", 64, 16, 3, 0, 2, 2, "random", "noise", [4096, 8191, 3000, 4096]),
+    ("clamp", 96, 16, 2, 1, 4, 3, "max", "bright", [65535, 40000, 20000, 65535]),
+    ("short grid", 96, 18, 3, 1, 2, 2, "bowl", "ramp", [4096, 4096, 4096, 4096]),
+    ("odd cells", 64, 18, 2, 1, 3, 5, "random", "noise", [5000, 4500, 4400, 6000]),
+    ("free steps", 96, 16, 1, 1, 5, 4, "random", "noise", [4096, 4096, 5000, 5000]),
 ]
 
 # Steps that differ from 65536 / cell, which the registers allow
@@ -97,11 +84,10 @@ def main():
     rng = np.random.default_rng(seed)
     print(f"shading vectors, seed {seed}, {len(CASES)} cases into {out_dir}")
     for index, case in enumerate(CASES):
-        name, width, height, bayer, enable, cell_w, cell_h, grid_kind, image_kind, kind, wb = case
+        name, width, height, bayer, enable, cell_w, cell_h, grid_kind, image_kind, wb = case
         step_x = min(round(65536 / cell_w), 0xFFFF)
         step_y = min(round(65536 / cell_h), 0xFFFF)
         step_x, step_y = STEPS.get(name, (step_x, step_y))
-        xs, ys, slopes = curve(kind)
         cfg = {
             "enable": enable,
             "cell_w": cell_w,
@@ -109,9 +95,6 @@ def main():
             "step_x": step_x,
             "step_y": step_y,
             "wb_gain": wb,
-            "cmp_x": xs,
-            "cmp_y": ys,
-            "cmp_slope": slopes,
         }
         geom = {"width": width, "height": height, "bayer": bayer}
         grid = grid_of(rng, grid_kind)
@@ -122,9 +105,6 @@ def main():
             [(width, 12), (height, 12), (bayer, 2)]
             + [(enable, 1), (cell_w, 8), (cell_h, 8), (step_x, 16), (step_y, 16)]
             + pack_array(wb, 16)
-            + pack_array(xs, 20)
-            + pack_array(ys, 14)
-            + pack_array(slopes, 16)
         )
         base = os.path.join(out_dir, f"case{index}")
         with open(base + ".cfg", "w") as handle:
@@ -141,7 +121,7 @@ def main():
                 handle.write(f"{(int(pair[1]) << 20) | int(pair[0]):010x}\n")
         with open(base + ".out", "w") as handle:
             for pair in expected.reshape(-1, 2):
-                handle.write(f"{(int(pair[1]) << 14) | int(pair[0]):07x}\n")
+                handle.write(f"{(int(pair[1]) << 20) | int(pair[0]):010x}\n")
         print(f"case {index} {name}: {width}x{height}, output range {expected.min()} to {expected.max()}")
     with open(os.path.join(out_dir, "cases.hex"), "w") as handle:
         handle.write(f"{len(CASES):x}\n")

@@ -9,7 +9,6 @@ rtl/common/klt_secded_dec.sv
 rtl/common/klt_ram_sp.sv
 -f rtl/common/models/models.f
 rtl/common/klt_skid.sv
-rtl/common/klt_pwl.sv
 rtl/common/klt_inj_mask.sv
 rtl/shading/klt_shading_grid.sv
 rtl/shading/klt_shading_rows.sv

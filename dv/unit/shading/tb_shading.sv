@@ -19,7 +19,7 @@ module tb_shading;
 
   klt_frame_if frame ();
   klt_pix_if #(.LANE_W(LIN_W)) in ();
-  klt_pix_if #(.LANE_W(PIX_W)) out ();
+  klt_pix_if #(.LANE_W(LIN_W)) out ();
   klt_tbl_if #(
       .LANES (SHD_BANKS),
       .ADDR_W(9),
@@ -50,7 +50,7 @@ module tb_shading;
 
   klt_tb_stream #(
       .IN_LANE_W (LIN_W),
-      .OUT_LANE_W(PIX_W),
+      .OUT_LANE_W(LIN_W),
       .MAX_PAIRS (MAX_FRAME)
   ) u_stream (
       .clk   (clk),
