@@ -27,7 +27,9 @@ klt_hdr         ``frame``, ``in`` (klt_exp_if.snk, 12-bit lanes and exposure
 klt_frontend    ``frame``, ``in`` (20-bit lanes), ``out`` (20-bit lanes),
                 ``fault``
 klt_shading     ``frame``, ``tbl`` (klt_tbl_if.slave, 8 lanes, 9-bit address,
-                30-bit words), ``in`` (20-bit), ``out`` (14-bit), ``fault``
+                30-bit words), ``in`` (20-bit), ``out`` (20-bit), ``fault``
+klt_tone        ``frame``, ``seq`` (klt_tone_if.unit), ``in`` (20-bit), ``out``
+                (14-bit), ``fault``
 klt_green       ``frame``, ``in`` (14-bit), ``out`` (28-bit lanes: [13:0]
                 sample, [27:14] green), ``fault``
 klt_cdiff       ``frame``, ``in`` (28-bit), ``out`` (42-bit lanes: [13:0] R,
@@ -53,7 +55,7 @@ klt_safety      ``seq`` (klt_seq_if.ctrl), ``desc`` (klt_desc_if.ctrl),
 ==============  ==================================================================
 
 Every unit that holds a protected RAM (ingress, merge unit, frontend,
-shading, green, cdiff, colour, statistics and DMA) also has ``inj`` (``inj_req_t`` in) and
+shading, tone, green, cdiff, colour, statistics and DMA) also has ``inj`` (``inj_req_t`` in) and
 ``inj_done`` (out), see `Fault injection`_.
 
 ``flush`` of ``klt_safety`` goes to the pixel units behind the ingress and to
@@ -255,11 +257,13 @@ cdiff     ``u_linebuf2.g_slot[0..2].u_ram``        3      1920  96    fakeram7_2
 color     ``u_row`` (chroma row)                   1      1920  30    fakeram7_2048x39  1 x 1        1        72.1%
 color     ``u_gamma.g_copy[0..5].u_even, u_odd``   12     512   32    fakeram7_256x32   2 x 1        24       100.0%
 shading   ``u_grid.g_lane[0..7].u_ram``            8      273   38    fakeram7_64x21    5 x 2        80       77.2%
+tone      ``u_lines.g_ram[0..1].u_ram``            2      1920  64    fakeram7_128x64   15 x 1       30       100.0%
+tone      ``u_grid.g_bank[0..1].u_ram``            2      576   64    fakeram7_128x64   5 x 1        10       90.0%
 stats     ``u_zone.g_bank[0..1].u_ram``            2      192   144   fakeram7_256x32   1 x 5        10       67.5%
 stats     ``u_hist.u_ram`` (histogram RAM)         1      64    144   fakeram7_64x21    1 x 7        7        98.0%
 dma       ``u_y, u_uv .g_half[0..1].u_data``       4      128   144   fakeram7_128x64   1 x 3        12       75.0%
           (256 x 72 each, paired)
-regs      working and backup sets                  2      138   39    fakeram7_64x21    3 x 2        12       66.7%
+regs      working and backup sets                  2      189   39    fakeram7_64x21    3 x 2        12       91.4%
 regs      gamma staging and backup banks           4      256   32    fakeram7_256x32   1 x 1        4        100.0%
 regs      shading staging and backup banks         16     273   38    fakeram7_64x21    5 x 2        160      77.2%
 dma       statistics FIFO halves                   2      32    72    flops             \-           \-       \-
@@ -267,11 +271,11 @@ dma       burst queues ``u_burst``                 2      32    49    flops     
 dma       W order queue                            1      32    16    flops             \-           \-       \-
 dma       B order queue                            1      16    11    flops             \-           \-       \-
 dma       issued burst ledger                      1      16    20    flops             \-           \-       \-
-regs      reserve and shadow sets                  2      138   39    flops             \-           \-       \-
+regs      reserve and shadow sets                  2      189   39    flops             \-           \-       \-
 stats     histogram counting bank                  1      256   34    flops             \-           \-       \-
 ========= ======================================== ====== ===== ===== ================= ============ ======== ======
 
-The design places 544 macros: 259 ``fakeram7_64x21``, 192
+The design places 584 macros: 259 ``fakeram7_64x21``, 232
 ``fakeram7_128x64``, 44 ``fakeram7_256x32`` and 49 ``fakeram7_2048x39``.
 The register block's rows follow its own specification (working and backup
 sets in single-port RAM, gamma tables re-banked as 2 banks of 256 words).

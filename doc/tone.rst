@@ -79,7 +79,8 @@ zone_w, zone_h     zone width ``ZW`` and height ``ZH`` in quads
 step_x, step_y     spatial steps of the inner node intervals
 step_x_last,       spatial steps of the last node interval in each direction
 step_y_last
-boost, cut         limits of the log gain, 0 to 16,384 (4 stops)
+boost, cut         limits of the log gain, 0 to 16,384 (4 stops). Values above
+                   16,384 count as 16,384
 recip_mantissa[a]  zone-area reciprocals, ``a`` = 0 inner zone, 1 last column,
 recip_shift[a]     2 last row, 3 last column and row
 curve[j]           target log luma at ``j x 0.625`` stops, ``j`` = 0 to 32
@@ -98,8 +99,9 @@ the frame or anything else the block writes.
 
 For each zone-area class ``a`` with area ``A`` in quads (``ZW x ZH``,
 ``RW x ZH``, ``ZW x RH`` or ``RW x RH``) you program a mantissa ``M`` and a
-shift ``P`` with ``M`` close to ``2^P / A``, for example ``P = 16 +
-ceil(log2 A)`` and ``M = round(2^P / A)``. The steps are ``step_x =
+shift ``P`` with ``M`` close to ``2^P / A``, for example ``P = 15 +
+ceil(log2 A)`` and ``M = min(65535, round(2^P / A))``, which keeps ``M``
+within its 16 bits. The steps are ``step_x =
 round(32768 / ZW)``, ``step_x_last = round(65536 / (ZW + RW))``, and the
 same for ``y`` with ``ZH`` and ``RH``.
 
@@ -246,6 +248,77 @@ count ``L`` is given in the table of the pipeline below. A RAM is read only
 when its flag says it holds a row of the current frame. The flags clear at
 reset, ``sof`` and flush.
 
+Pipeline
+--------
+
+The pixel path is one stall pipeline with a single enable, as in the other
+units: every stage moves in a cycle in which the output register is empty
+or taken. A two-entry skid buffer takes the input, and stage 0 is the input
+beat, the cycle in which a pair leaves the skid buffer. Rows and columns
+are counted from ``sof`` and the committed ``W`` and ``H``. Pairs that
+arrive ahead of a ``sof`` are dropped.
+
+Every input beat emits the pair in the same column of the row above it, so
+the beats of row 0 emit nothing, an odd beat emits the even row that it has
+just read from RAM 0, and an even beat emits the odd row that it reads from
+RAM 1. After the last pair of row ``H - 1`` the unit takes no input for
+``W/2`` cycles, in which it feeds beats of its own that replay row ``H - 1``
+from RAM 1.
+
+========  ====================================================================
+stage     work
+========  ====================================================================
+0         input beat: row and column count, RAM 0 written (even row) or read
+          (odd row)
+1         RAM 0 word decoded
+2 to 10   luma (four products, two sums, ``X``), leading one, normalizing
+          shift, ``LOG`` table, interpolation, limit to ``lq``
+7         lookup to ``klt_tone_grid`` (``look_*``), on odd beats
+11        nodes and ``ws`` arrive beside ``lq``, and ``lq`` goes to the zone
+          sums (``stat_*``)
+12 to 33  distance, range weights, ``w``, the sums ``num`` and ``den``, the
+          reciprocal (3 stages), the Newton-Raphson step, the quotient and its
+          limit, the strength
+34        RAM 1 (``L`` = 34): an odd beat writes its pixels and ``ls``, an
+          even beat reads the stored odd row
+35        RAM 1 word decoded, emitted pair chosen
+36 to 41  ``EXP`` table, ``G``, gain multiply in two half products, rounding
+          and clip to 20 bits
+42 to 46  global curve (``klt_pwl``)
+47        output register
+========  ====================================================================
+
+A pair therefore leaves on ``out`` 48 en-cycles after the beat that emits
+it. At full rate this is ``W/2 + 49`` cycles after the pair was taken on
+``in`` (81 cycles at ``W`` = 64). The unit takes one pair a cycle with no
+bubble inside a line or between lines, back-to-back lines included.
+
+RAM 0 is read only while its flag is set, which the first even write of a
+frame does. The flag of RAM 1 clears when the frame's first pair passes stage
+34 and is set by the first odd write. Each RAM word is read exactly once
+after it is written, so a single-bit error is counted once on
+``fault.corrected``. A double-bit error raises ``ECC_DATA`` in the cycle
+after its word moves on from the decode stage, which is two cycles after
+the read when the pipeline does not stall. The corrections of the line
+buffer and of the grid module are added up in the cycle they occur.
+
+``frame.idle`` is high when no frame is between its first input pair and
+its last output pair, the skid buffer is empty and the grid module is not
+busy. A flush clears the skid buffer, the stage valid bits, the row count,
+the RAM flags and the pending error reports in one cycle, and the grid
+module clears its zone sums and its pass with the same flush.
+
+Limits
+~~~~~~
+
+* ``W`` and ``H`` are even, ``W`` is at most 3,840 and ``H`` at least 2. Each
+  RAM holds 1,920 words.
+* The unit holds its input for ``W/2`` cycles after a frame's last pair, and
+  its last output pair leaves ``W/2 + 49`` cycles after that pair. The
+  minimum blanking of the interface specification covers both.
+* The last statistic of a frame reaches the grid module 11 en-cycles after
+  the frame's last pair.
+
 Grid store and swap rule
 ------------------------
 
@@ -268,18 +341,177 @@ The swap follows the unit's own pass in stream order:
   the grid becomes valid and ``grid_frame`` takes the frame count of the
   pass's frame;
 * a flush (frame abort or recovery) during a pass discards that pass, and
-  the grid in use stays;
+  the grid in use stays. A flush after the pass has become eligible does
+  not discard it, so whether a frame that is aborted near its end leaves
+  a grid depends on where its last rows were when the abort came, and the
+  record of the next frame says which grid it was mapped with;
 * ``start``, ``test_start``, ``test_end`` and a change of the zone grid make
   the grid not valid and discard an eligible pass. The zone grid is ``W``,
-  ``H``, ``ZC``, ``ZR``, ``ZW`` and ``ZH``, and the unit compares it with
-  the one it saw last, so a commit that changes it takes effect at the
-  grant that loads it;
+  ``H``, ``ZC``, ``ZR``, ``ZW`` and ``ZH`` as the unit uses them (after the
+  rules for 0 and for large values), and the unit compares it with the one
+  it saw last, so a commit that changes it takes effect at the grant that
+  loads it;
 * a double-bit error in a node of the bank in use raises ``ECC_DATA`` and
   makes the grid not valid. The recovery that follows discards the pass
   in flight.
 
 The record of each frame states ``grid_valid`` and ``grid_frame`` of the
 grid that mapped it (record word 0x04).
+
+Grid module
+-----------
+
+``klt_tone_grid`` holds everything of the grid. Its zone sums are in
+``klt_tone_zones``, the builder in ``klt_tone_build``, and the node-row
+caches with the lookup pipeline in ``klt_tone_cache`` (node selection along
+each axis in ``klt_tone_cache_axis``). The two banks, their arbiter, the
+SECDED encoder and decoder and the swap rule are in ``klt_tone_grid``
+itself.
+
+==============  =====  =====================================================
+port            dir    function
+==============  =====  =====================================================
+en              in     stall enable of the pixel path. ``frame_start``,
+                       the lookup and the statistic are taken only with
+                       ``en`` high
+flush           in     clears the zone sums, the builder, the lookup
+                       pipeline and the pass in one cycle
+geom, cfg       in     committed geometry and tone registers
+seq             \-     ``klt_tone_if.unit``
+frame_start     in     the first pair of a frame enters the unit
+look_valid,     in     one lookup per quad, on the odd-row beat, with the
+look_col,              quad column ``m`` and quad row ``k``
+look_row
+node[3:0],      out    nodes and ``ws`` of the lookup issued 4 en-cycles
+spatial[3:0]           earlier, order (r0, c0), (r0, c1), (r1, c0),
+                       (r1, c1), held while ``en`` is low
+stat_valid,     in     the quad's ``lq`` for the zone sums, in quad order
+stat_col,
+stat_row,
+stat_level
+busy            out    a zone row waits or is built, a node is being
+                       written, or a node row is being loaded
+corrected       out    corrections of node reads in this cycle
+uncorrectable   out    double-bit error in a node read of the bank in use
+inj, inj_done   \-     injection targets 28 and 29
+==============  =====  =====================================================
+
+The lookups and the statistics must come in quad order: ``m`` from 0 to
+``QW - 1`` in each quad row and the quad rows in turn. The node selection is
+stepped from one quad to the next and restarts at ``m = 0`` and ``k = 0``.
+A statistic may come any fixed number of en-cycles after its lookup.
+
+Zone sums
+~~~~~~~~~
+
+A statistic is added into the sum of its zone column one cycle after it is
+taken, with one 40-bit adder. The zone column and zone row are counted from
+the quad position, so nothing divides. When the last quad of a zone row has
+been added, the 32 sums are copied into a shadow and cleared in the same
+cycle, and the row is handed to the builder. The sums of the next zone row
+start at once. The frame's last quad row always ends a zone row and the
+pass, even when the zone grid is programmed larger than the frame.
+
+Builder
+~~~~~~~
+
+The builder works on the shadow in two steps that run side by side, one
+node at a time in column order:
+
+=============  ======  =======================================================
+step           cycles  work
+=============  ======  =======================================================
+level          8       load ``S``, three 16 x 16 partial products of
+                       ``S x M``, their sum, the shift and limit to ``Lz``,
+                       the segment ``j`` and ``Lz - 10240 j``
+gain           6       ``f``, two partial products of the curve slope
+                       (low 14 bits and high 6 bits), ``T``, the limits,
+                       the blend multiply and the node write
+=============  ======  =======================================================
+
+Each step has its own multiplier and no stage holds more than one 16 x 16
+multiply. The level step hands each node to the gain step through one
+register, so a node leaves every 8 cycles. A zone row of ``ZC`` zones is
+written at most ``8 ZC + 10`` cycles after its last statistic (266 cycles at
+32 zones, measured). The minimum blanking allows 400 cycles from the frame's last
+pair to the end of the build, which leaves 134 cycles between the last pair
+and the last statistic for the pixel path. Inside a frame a zone row takes at
+least ``8 QW`` en-cycles, because ``ZH`` is at least 4 quad rows of two
+lines each, while a build takes at most ``2 QW + 10`` cycles, because ``ZW``
+is at least 4. The shadow therefore holds a row until its build is done.
+
+The builder reads ``gp`` of each node from the bank in use when it starts
+the node's gain step, and uses 0 without reading when no grid is valid. The
+node word is encoded, flipped when an injection asks for it, registered and
+written into the bank not in use in the next cycle. The pass becomes
+eligible when that write of its last node is made.
+
+Banks and arbitration
+~~~~~~~~~~~~~~~~~~~~~
+
+Each bank is one ``klt_ram_sp`` of 576 words of 64 bits (the 56-bit node
+word and 8 check bits at address ``32 x row + column``). The bank in use is
+only read and the other bank is only written, so a bank sees at most one
+access a cycle. The builder and the cache share the read port of the bank
+in use, the builder first. The builder reads once a node, at most once in 8
+cycles. A
+read is decoded in the cycle after it is made. A correction is counted on
+``corrected`` for every read, and a double-bit error pulses
+``uncorrectable`` and makes the grid not valid from the next cycle.
+
+Node-row caches
+~~~~~~~~~~~~~~~
+
+Three flop rows of 32 nodes hold node rows ``r``, ``r + 1`` and ``r + 2``,
+node row ``r`` in row ``r mod 3``. The lookup pipeline has four stages that
+advance with ``en``:
+
+1. Node selection gives ``c0``, ``c1`` and ``Fx`` (and once per quad row
+   ``r0``, ``r1`` and ``Fy``). The count of centres at or below ``p`` and
+   the product ``(p - Cx[c0]) x s`` are stepped by ``2 s`` from quad to
+   quad and restarted at each centre, which gives the same ``Fx`` as the
+   multiply.
+2. The cache is read (nodes forced to 0 with no valid grid), and the four
+   products ``ax[v] x ay[u]`` are formed.
+
+Stages 3 and 4 only register the answer, which therefore appears 4
+en-cycles after the lookup.
+
+In the cycle after a grant that leaves a valid grid, the cache starts to
+load node rows 0 to ``min(2, ZR - 1)`` at one node a cycle, less the cycles
+the builder takes. Between frames the builder is idle, so the load ends
+``3 ZC + 2`` cycles after the grant. The first lookup of a frame comes on
+the odd row of quad row 0, at least ``QW`` en-cycles after the frame's
+first pair. With ``ZW`` at least 4, ``3 ZC + 2`` is less than ``QW`` at
+every width, so the first rows are always there.
+
+Once the first lookup of a quad row with a new ``r0`` has read the cache,
+row ``min(ZR - 1, r0 + 2)`` is loaded into the slot that held ``r0 - 1``.
+Every older lookup has read the cache by then, so no lookup loses its row.
+The new row is needed when ``r0`` advances again, at least ``ZH`` quad rows
+(``8 QW`` en-cycles) later, while the load takes at most ``2 ZC + 2``
+cycles with the builder's reads. Rows past ``ZR - 1`` are never loaded. A flush,
+a grant or a grid that is not valid stops the loads, and the cycle after a
+grant that leaves a valid grid starts them again.
+
+Swap rule in the module
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The frame count of each grant is kept, and a pass takes it at
+``frame_start`` together with the bank not in use. ``frame_start`` also
+drops an eligible pass that no grant took, because its bank is about to be
+written again. ``start``, ``test_start``, ``test_end``, a zone-grid change
+and a double-bit error also spoil a pass in flight, so that it never
+becomes eligible. In the block only the double-bit error can come while a
+pass is built, and the recovery that follows discards that pass anyway.
+
+``grid_valid`` and ``grid_frame`` are registered at each grant. The
+register block loads its shadow set at the grant, so a changed zone grid
+reaches the unit one cycle later. A zone-grid change in the cycle after a
+grant therefore cancels the grid of that grant, and the outputs show the
+cancelled values from that cycle on. Note that a double-bit error during a
+frame leaves the outputs as they were at the grant, because they describe
+the grid that mapped the frame.
 
 Faults
 ------

@@ -15,6 +15,7 @@ rtl/common/klt_ctl_if.sv
 -f rtl/hdr/hdr.f
 -f rtl/frontend/frontend.f
 -f rtl/shading/shading.f
+-f rtl/tone/tone.f
 -f rtl/green/green.f
 -f rtl/cdiff/cdiff.f
 -f rtl/color/color.f

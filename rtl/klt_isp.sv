@@ -49,9 +49,9 @@ module klt_isp
     output logic                  fault_n
 );
 
-  localparam int unsigned PIPE_UNITS = 8;
-  localparam int unsigned FAULT_UNITS = 10;
-  localparam int unsigned INJ_UNITS = 9;
+  localparam int unsigned PIPE_UNITS = 9;
+  localparam int unsigned FAULT_UNITS = 11;
+  localparam int unsigned INJ_UNITS = 10;
 
   logic rst;
   cfg_t cfg;
@@ -68,7 +68,8 @@ module klt_isp
   klt_exp_if raw_pix ();
   klt_pix_if #(.LANE_W(LIN_W)) hdr_pix ();
   klt_pix_if #(.LANE_W(LIN_W)) lin_pix ();
-  klt_pix_if #(.LANE_W(PIX_W)) shd_pix ();
+  klt_pix_if #(.LANE_W(LIN_W)) shd_pix ();
+  klt_pix_if #(.LANE_W(PIX_W)) tone_pix ();
   klt_pix_if #(.LANE_W(2 * PIX_W)) grn_pix ();
   klt_pix_if #(.LANE_W(3 * PIX_W)) rgb_pix ();
   klt_pix_if #(.LANE_W(YUV_W)) y_pix ();
@@ -79,6 +80,7 @@ module klt_isp
   klt_frame_if hdr_frame ();
   klt_frame_if frontend_frame ();
   klt_frame_if shading_frame ();
+  klt_frame_if tone_frame ();
   klt_frame_if green_frame ();
   klt_frame_if cdiff_frame ();
   klt_frame_if color_frame ();
@@ -88,6 +90,7 @@ module klt_isp
   klt_fault_if hdr_fault ();
   klt_fault_if frontend_fault ();
   klt_fault_if shading_fault ();
+  klt_fault_if tone_fault ();
   klt_fault_if green_fault ();
   klt_fault_if cdiff_fault ();
   klt_fault_if color_fault ();
@@ -95,6 +98,7 @@ module klt_isp
   klt_fault_if dma_fault ();
   klt_fault_if regs_fault ();
   klt_seq_if seq ();
+  klt_tone_if tone_link ();
   klt_desc_if desc ();
   klt_stats_if stats ();
   klt_ctl_if ctl ();
@@ -122,6 +126,7 @@ module klt_isp
   assign hdr_frame.flush = flush;
   assign frontend_frame.flush = flush;
   assign shading_frame.flush = flush;
+  assign tone_frame.flush = flush;
   assign green_frame.flush = flush;
   assign cdiff_frame.flush = flush;
   assign color_frame.flush = flush;
@@ -131,9 +136,10 @@ module klt_isp
   // Pixel units and statistics only. The DMA stays busy until the record of
   // the frame is written, and that record waits for the frame end, so its
   // idle must not hold the frame end or the grant. The statistics idle also
-  // says that the bank the next frame will fill has been read out. The merge
-  // unit comes last, so the bits of the older units keep their places.
+  // says that the bank the next frame will fill has been read out. Units added
+  // later go last, so the bits of the older units keep their places.
   assign unit_idle = {
+    tone_frame.idle,
     hdr_frame.idle,
     stats_frame.idle,
     color_frame.idle,
@@ -146,6 +152,7 @@ module klt_isp
 
   // Fault collection
   assign unit_fault = {
+    tone_fault.fault,
     hdr_fault.fault,
     stats_fault.fault,
     regs_fault.fault,
@@ -158,6 +165,7 @@ module klt_isp
     ingress_fault.fault
   };
   assign unit_corrected = {
+    tone_fault.corrected,
     hdr_fault.corrected,
     stats_fault.corrected,
     regs_fault.corrected,
@@ -234,13 +242,27 @@ module klt_isp
       .inj_done(unit_inj_done[2])
   );
 
+  klt_tone u_tone (
+      .clk     (clk),
+      .rst     (rst),
+      .geom    (cfg.geom),
+      .cfg     (cfg.tone),
+      .frame   (tone_frame),
+      .seq     (tone_link),
+      .in      (shd_pix),
+      .out     (tone_pix),
+      .fault   (tone_fault),
+      .inj     (inj),
+      .inj_done(unit_inj_done[9])
+  );
+
   klt_green u_green (
       .clk  (clk),
       .rst  (rst),
       .geom (cfg.geom),
       .cfg  (cfg.green),
       .frame(green_frame),
-      .in   (shd_pix),
+      .in   (tone_pix),
       .out  (grn_pix),
       .fault(green_fault),
       .inj  (inj),
@@ -350,10 +372,12 @@ module klt_isp
   ) u_safety (
       .clk           (clk),
       .rst           (rst),
+      .test_pair     (cfg.ingress.test_pair),
       .seq           (seq),
       .desc          (desc),
       .ctl           (ctl),
       .lines         (exposure_lines),
+      .tone          (tone_link),
       .flush         (flush),
       .unit_idle     (unit_idle),
       .unit_fault    (unit_fault),

@@ -12,6 +12,10 @@ rtl/frontend/klt_frontend_chk.sv
 rtl/frontend/klt_frontend_bind.sv
 rtl/shading/klt_shading_chk.sv
 rtl/shading/klt_shading_bind.sv
+rtl/tone/klt_tone_chk.sv
+rtl/tone/klt_tone_grid_chk.sv
+rtl/tone/klt_tone_bind.sv
+rtl/tone/klt_tone_grid_bind.sv
 rtl/green/klt_green_chk.sv
 rtl/green/klt_green_bind.sv
 rtl/cdiff/klt_cdiff_chk.sv

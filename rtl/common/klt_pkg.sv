@@ -142,12 +142,12 @@ package klt_pkg;
   localparam int unsigned SHD_BANK_WORDS = 273;
 
   typedef struct packed {
-    logic                                  enable;
-    logic [7:0]                            cell_w;
-    logic [7:0]                            cell_h;
-    logic [15:0]                           step_x;
-    logic [15:0]                           step_y;
-    logic [3:0][WB_GAIN_W-1:0]             wb_gain;
+    logic                      enable;
+    logic [7:0]                cell_w;
+    logic [7:0]                cell_h;
+    logic [15:0]               step_x;
+    logic [15:0]               step_y;
+    logic [3:0][WB_GAIN_W-1:0] wb_gain;
   } shading_cfg_t;
 
   // -- tone section --
@@ -175,28 +175,28 @@ package klt_pkg;
   localparam int unsigned TONE_LOOKUP_LATENCY = 4;
 
   typedef struct packed {
-    logic [TONE_STRENGTH_W-1:0]                    strength;
-    logic [TONE_ALPHA_W-1:0]                       alpha;
-    logic [7:0]                                    weight_r;
-    logic [7:0]                                    weight_g;
-    logic [7:0]                                    weight_b;
-    logic [5:0]                                    zone_cols;
-    logic [4:0]                                    zone_rows;
-    logic [7:0]                                    zone_w;
-    logic [7:0]                                    zone_h;
-    logic [15:0]                                   step_x;
-    logic [15:0]                                   step_y;
-    logic [15:0]                                   step_x_last;
-    logic [15:0]                                   step_y_last;
-    logic [TONE_LIMIT_W-1:0]                       boost;
-    logic [TONE_LIMIT_W-1:0]                       cut;
-    logic [TONE_AREAS-1:0][15:0]                   recip_mantissa;
-    logic [TONE_AREAS-1:0][5:0]                    recip_shift;
-    logic [TONE_CURVE_NODES-1:0][TONE_LOG_W-1:0]   curve;
-    logic [TONE_RANGE_ENTRIES-1:0][7:0]            range;
-    logic [PWL_KNEES-1:0][LIN_W-1:0]               cmp_x;
-    logic [PWL_KNEES-1:0][PIX_W-1:0]               cmp_y;
-    logic [PWL_KNEES-1:0][PWL_SLOPE_W-1:0]         cmp_slope;
+    logic [TONE_STRENGTH_W-1:0]                  strength;
+    logic [TONE_ALPHA_W-1:0]                     alpha;
+    logic [7:0]                                  weight_r;
+    logic [7:0]                                  weight_g;
+    logic [7:0]                                  weight_b;
+    logic [5:0]                                  zone_cols;
+    logic [4:0]                                  zone_rows;
+    logic [7:0]                                  zone_w;
+    logic [7:0]                                  zone_h;
+    logic [15:0]                                 step_x;
+    logic [15:0]                                 step_y;
+    logic [15:0]                                 step_x_last;
+    logic [15:0]                                 step_y_last;
+    logic [TONE_LIMIT_W-1:0]                     boost;
+    logic [TONE_LIMIT_W-1:0]                     cut;
+    logic [TONE_AREAS-1:0][15:0]                 recip_mantissa;
+    logic [TONE_AREAS-1:0][5:0]                  recip_shift;
+    logic [TONE_CURVE_NODES-1:0][TONE_LOG_W-1:0] curve;
+    logic [TONE_RANGE_ENTRIES-1:0][7:0]          range;
+    logic [PWL_KNEES-1:0][LIN_W-1:0]             cmp_x;
+    logic [PWL_KNEES-1:0][PIX_W-1:0]             cmp_y;
+    logic [PWL_KNEES-1:0][PWL_SLOPE_W-1:0]       cmp_slope;
   } tone_cfg_t;
 
   // One node of the tone grid: mean log luma and signed log gain

@@ -1,0 +1,320 @@
+#!/usr/bin/env python3
+"""Tone grid unit vectors from the reference model."""
+
+import argparse
+import math
+import pathlib
+import sys
+
+import numpy as np
+
+HERE = pathlib.Path(__file__).resolve()
+sys.path.insert(0, str(HERE.parents[2] / "model"))
+
+from klt_model import tone  # noqa: E402
+
+MASK32 = 0xFFFFFFFF
+FIRST_TARGET = 28
+AREAS = 4
+
+
+def quad_levels(quad_rows, quad_cols, seed, offset, gx, gy, noise):
+    """The lq of every quad, from the hash that the testbench repeats."""
+    k = np.arange(quad_rows, dtype=np.uint64)[:, None]
+    m = np.arange(quad_cols, dtype=np.uint64)[None, :]
+    x = (k * np.uint64(2654435761) + m * np.uint64(40503) + np.uint64(seed * 97)) & np.uint64(MASK32)
+    x ^= x >> np.uint64(15)
+    x = (x * np.uint64(2246822519)) & np.uint64(MASK32)
+    x ^= x >> np.uint64(13)
+    ramp = np.uint64(offset) + np.uint64(gx) * m + np.uint64(gy) * k + x % np.uint64(noise + 1)
+    return (ramp % np.uint64(tone.LOG_MAX + 1)).astype(np.int64)
+
+
+def reciprocal(area):
+    shift = 15 + math.ceil(math.log2(area))
+    return min(65535, round((1 << shift) / area)), shift
+
+
+def make_cfg(width, height, cols, rows, zone_w, zone_h, alpha=8, boost=12288, cut=12288, curve="lift",
+             fields=None):
+    """Registers for a zone grid; fields, when given, are the zone counts as written."""
+    quad_cols, quad_rows = width // 2, height // 2
+    rest_w = quad_cols - (cols - 1) * zone_w
+    rest_h = quad_rows - (rows - 1) * zone_h
+    areas = [zone_w * zone_h, rest_w * zone_h, zone_w * rest_h, rest_w * rest_h]
+    recips = [reciprocal(area) for area in areas]
+    if curve == "lift":
+        nodes = [min(tone.LOG_MAX, 10240 * j + 24000 - 600 * j) for j in range(tone.CURVE_NODES)]
+    elif curve == "flat":
+        nodes = [163840] * tone.CURVE_NODES
+    else:
+        nodes = [min(tone.LOG_MAX, 10240 * j) for j in range(tone.CURVE_NODES)]
+    return {
+        "width": width,
+        "height": height,
+        "zone_w": zone_w,
+        "zone_h": zone_h,
+        "step_x": round(32768 / zone_w),
+        "step_y": round(32768 / zone_h),
+        "step_x_last": round(65536 / (zone_w + rest_w)),
+        "step_y_last": round(65536 / (zone_h + rest_h)),
+        "boost": boost,
+        "cut": cut,
+        "alpha": alpha,
+        "recip_mantissa": [mantissa for mantissa, _ in recips],
+        "recip_shift": [shift for _, shift in recips],
+        "curve": nodes,
+        "strength": 256,
+        "range": [255] * tone.RANGE_ENTRIES,
+        "zone_cols": cols if fields is None else fields[0],
+        "zone_rows": rows if fields is None else fields[1],
+    }
+
+
+def zone_key(cfg):
+    limits = tone.settings(cfg)
+    return (cfg["width"], cfg["height"], limits["zone_cols"], limits["zone_rows"], cfg["zone_w"], cfg["zone_h"])
+
+
+class Scenario:
+    """Frame-level swap rule, as the grid module specification states it."""
+
+    def __init__(self, path, cfg):
+        self.out = open(path, "w")
+        self.cfg = cfg
+        self.key = zone_key(cfg)
+        self.valid = False
+        self.grid = None
+        self.grid_frame = 0
+        self.eligible = None
+        self.use_bank = 0
+        self.count = 0
+        self.flips = {0: None, 1: None}
+        self.armed = None
+        self.write_config(cfg)
+
+    def write_config(self, cfg):
+        fields = [cfg[name] for name in (
+            "width", "height", "zone_cols", "zone_rows", "zone_w", "zone_h", "step_x", "step_y",
+            "step_x_last", "step_y_last", "boost", "cut", "alpha")]
+        for area in range(AREAS):
+            fields += [cfg["recip_mantissa"][area], cfg["recip_shift"][area]]
+        fields += list(cfg["curve"])
+        self.out.write("C " + " ".join(str(int(value)) for value in fields) + "\n")
+
+    def configure(self, cfg):
+        """Configuration that the next grant loads."""
+        self.cfg = cfg
+        self.write_config(cfg)
+
+    def event(self, name):
+        self.out.write(f"E {name}\n")
+        self.valid = False
+        self.eligible = None
+
+    def inject(self, bank, double, bit=5):
+        self.out.write(f"I {FIRST_TARGET + bank} {int(double)} {bit}\n")
+        self.armed = (bank, double)
+
+    def grant(self):
+        self.count += 1
+        if self.eligible is not None:
+            self.grid, frame, self.use_bank = self.eligible
+            self.valid = True
+            self.grid_frame = frame
+            self.eligible = None
+        key = zone_key(self.cfg)
+        if key != self.key:
+            self.valid = False
+            self.key = key
+        shown = self.grid_frame if self.valid else 0
+        self.out.write(f"G {self.count} {int(self.valid)} {shown}\n")
+
+    def frame(self, seed, offset, gx, gy, noise, flush_row=-1, lead=40, gap=None, rows=None):
+        cfg = self.cfg
+        quad_cols, quad_rows = cfg["width"] // 2, cfg["height"] // 2
+        gap = quad_cols if gap is None else gap
+        self.out.write(f"F {seed} {offset} {gx} {gy} {noise} {flush_row} {lead} {gap}\n")
+        lq = quad_levels(quad_rows, quad_cols, seed, offset, gx, gy, noise)
+        grid = self.grid if self.valid else None
+
+        # A double flip in the bank in use is found in this frame, which recovery ends
+        flip = self.flips[self.use_bank] if self.valid else None
+        broken = flip == "double"
+        corrected = 2 if flip == "single" and flush_row < 0 else 0
+
+        if not broken:
+            self.lookups(lq, grid, flush_row, rows)
+            built = tone.build(lq, cfg, grid)
+            words = tone.node_words(built)
+            columns, zone_rows = built["level"].shape[1], built["level"].shape[0]
+            for row in range(zone_rows):
+                for column in range(columns):
+                    address = 32 * row + column
+                    word = int(words[address])
+                    gain = (word >> tone.LEVEL_W) & 0xFFFF
+                    gain -= (gain & 0x8000) << 1
+                    self.out.write(f"B {address} {word & ((1 << tone.LEVEL_W) - 1)} {gain}\n")
+        self.out.write(f"X {corrected} {int(broken)}\n")
+        self.out.write("N\n")
+
+        next_bank = 1 - self.use_bank
+        if self.armed is not None and self.armed[0] == next_bank and not broken and flush_row < 0:
+            self.flips[next_bank] = "double" if self.armed[1] else "single"
+            self.armed = None
+        elif not broken and flush_row < 0:
+            self.flips[next_bank] = None
+        if broken:
+            self.valid = False
+            self.eligible = None
+        elif flush_row >= 0:
+            self.eligible = None
+        else:
+            self.eligible = (built, self.count & 0xFFFFFF, next_bank)
+
+    def lookups(self, lq, grid, flush_row, rows):
+        quad_rows, quad_cols = lq.shape
+        node_rows, node_cols, weights = tone.spatial_weights(quad_rows, quad_cols, self.cfg)
+        last = quad_rows if flush_row < 0 else flush_row
+        chosen = range(last) if rows is None else [row for row in rows if row < last]
+        for k in chosen:
+            for m in range(quad_cols):
+                fields = [k, m]
+                for corner in range(4):
+                    if grid is None:
+                        fields += [0, 0]
+                    else:
+                        row, column = node_rows[corner, k, m], node_cols[corner, k, m]
+                        fields += [int(grid["level"][row, column]), int(grid["gain"][row, column])]
+                fields += [int(weights[corner, k, m]) for corner in range(4)]
+                self.out.write("Q " + " ".join(str(value) for value in fields) + "\n")
+
+    def close(self):
+        self.out.close()
+
+
+def small(folder):
+    cfg = make_cfg(64, 16, 8, 2, 4, 4, alpha=6)
+    run = Scenario(folder / "small.txt", cfg)
+    for number in range(6):
+        run.grant()
+        run.frame(seed=number + 1, offset=20000 * number, gx=9000, gy=3000, noise=40000)
+    run.close()
+    print("small: 6 frames at 64x16 with 8 x 2 zones")
+
+
+def limits(folder):
+    cfg = make_cfg(64, 16, 8, 2, 4, 4, alpha=16, boost=16384, cut=16384, curve="flat")
+    run = Scenario(folder / "limits.txt", cfg)
+    for number in range(4):
+        run.grant()
+        run.frame(seed=number + 7, offset=0, gx=10000, gy=0, noise=2000)
+    run.close()
+    print("limits: gains at +-16384")
+
+
+def remainder(folder):
+    cfg = make_cfg(96, 40, 9, 3, 5, 6, alpha=9)
+    run = Scenario(folder / "remainder.txt", cfg)
+    for number in range(3):
+        run.grant()
+        run.frame(seed=number + 20, offset=5000, gx=6000, gy=9000, noise=60000)
+    run.configure(make_cfg(96, 40, 6, 3, 7, 6, alpha=9))
+    for number in range(3):
+        run.grant()
+        run.frame(seed=number + 30, offset=7000, gx=5000, gy=12000, noise=30000)
+    run.close()
+    print("remainder: 96x40 with remainders, then a zone-grid change")
+
+
+def events(folder):
+    cfg = make_cfg(64, 16, 8, 2, 4, 4, alpha=10)
+    run = Scenario(folder / "events.txt", cfg)
+    run.grant()
+    run.frame(seed=41, offset=1000, gx=8000, gy=4000, noise=20000)
+    run.grant()
+    run.frame(seed=42, offset=3000, gx=7000, gy=5000, noise=20000, flush_row=5)
+    run.grant()
+    run.frame(seed=43, offset=3000, gx=7000, gy=5000, noise=20000, flush_row=8)
+    run.grant()
+    run.frame(seed=43, offset=3000, gx=7000, gy=5000, noise=20000)
+    run.grant()
+    run.frame(seed=44, offset=2000, gx=9000, gy=2000, noise=20000)
+    run.event("start")
+    run.grant()
+    run.frame(seed=45, offset=2000, gx=9000, gy=2000, noise=20000)
+    run.grant()
+    run.frame(seed=46, offset=5000, gx=6000, gy=2000, noise=20000)
+    run.event("test_start")
+    run.grant()
+    run.frame(seed=47, offset=0, gx=9000, gy=1000, noise=1000)
+    run.grant()
+    run.frame(seed=47, offset=0, gx=9000, gy=1000, noise=1000)
+    run.event("test_end")
+    run.grant()
+    run.frame(seed=48, offset=8000, gx=3000, gy=3000, noise=20000)
+    run.grant()
+    run.frame(seed=49, offset=8000, gx=3000, gy=3000, noise=20000)
+    run.close()
+    print("events: flushes inside the frame and in the last build, start and a test sequence")
+
+
+def flips(folder):
+    for bank in (0, 1):
+        for double in (False, True):
+            name = f"flip_{'double' if double else 'single'}{bank}"
+            cfg = make_cfg(64, 16, 8, 2, 4, 4, alpha=12)
+            run = Scenario(folder / f"{name}.txt", cfg)
+            armed = False
+            for number in range(5):
+                run.grant()
+                if not armed and 1 - run.use_bank == bank and number > 0:
+                    run.inject(bank, double, bit=3 if double else 60)
+                    armed = True
+                run.frame(seed=60 + number, offset=4000, gx=8000, gy=6000, noise=30000)
+            run.close()
+            print(f"{name}: flip in bank {bank}")
+
+
+def clamp(folder):
+    cfg = make_cfg(64, 16, 1, 1, 4, 4, alpha=11, fields=(0, 0))
+    run = Scenario(folder / "clamp.txt", cfg)
+    for number in range(3):
+        run.grant()
+        run.frame(seed=70 + number, offset=9000, gx=4000, gy=9000, noise=50000)
+    run.configure(make_cfg(256, 144, 32, 18, 4, 4, alpha=7, fields=(40, 31)))
+    for number in range(3):
+        run.grant()
+        run.frame(seed=80 + number, offset=3000, gx=2500, gy=4000, noise=40000)
+    run.close()
+    print("clamp: zone counts of 0 and above the limits")
+
+
+def full(folder):
+    cfg = make_cfg(3840, 2160, 32, 18, 60, 60, alpha=16)
+    run = Scenario(folder / "full.txt", cfg)
+    rows = sorted({0, 1, 29, 30, 31, 59, 60, 90, 91, 540, 1019, 1020, 1049, 1050, 1051, 1079})
+    for number in range(2):
+        run.grant()
+        run.frame(seed=90 + number, offset=1000, gx=150, gy=300, noise=20000, lead=120, gap=16, rows=rows)
+    run.close()
+    print("full: 3840x2160 with 32 x 18 zones")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("folder")
+    args = parser.parse_args()
+    folder = pathlib.Path(args.folder)
+    folder.mkdir(parents=True, exist_ok=True)
+    small(folder)
+    limits(folder)
+    remainder(folder)
+    events(folder)
+    flips(folder)
+    clamp(folder)
+    full(folder)
+
+
+if __name__ == "__main__":
+    main()
