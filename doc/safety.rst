@@ -6,9 +6,11 @@ go wrong, brings the block back after a fault and tells the host and the
 safety controller what happened. It holds the run-state sequencer, the frame
 abort and recovery control, the fault collector with the fault pair and the
 interrupt, the descriptor and status queues to the DMA, and the redundant
-frame, line and exposure line counters. The host sees it through the direct
-registers of :doc:`interface`. Its configuration (masks and limits) comes
-from the committed safety registers over ``klt_ctl_if``.
+frame, line and exposure line counters. It also tells the tone unit of every
+grant, start and test sequence and records which tone grid mapped each frame.
+The host sees it through the direct registers of :doc:`interface`. Its
+configuration (masks and limits) comes from the committed safety registers
+over ``klt_ctl_if``.
 
 Run state
 ---------
@@ -52,11 +54,11 @@ with the tag and the new frame count and stays high until ``desc_ready``.
 
 ``commit_allow`` to the register block is high while no frame is in flight,
 every bit of ``unit_idle`` is high, no grant is given in this cycle, no
-recovery is in progress and no test frame has been started without being
-granted yet. A commit pending at a grant therefore waits for the end of that
-frame, and a grant waits for a running commit. The test frame must not meet
-a commit between its start and its grant, because the generator has latched
-the committed set of its start, which the checker will use for it.
+recovery is in progress and no test sequence waits for a grant. A commit
+pending at a grant therefore waits for the end of that frame, and a grant
+waits for a running commit. The test frame must not meet a commit between its
+start and its grant, because the generator has latched the committed set of
+its start, which the checker will use for it.
 
 The frame count of a frame is the value of the frame counter after its grant,
 so the first frame after reset has count 1. The primary frame counter in the
@@ -90,10 +92,11 @@ sees the geometry, Bayer phase and pattern of that set from the next cycle.
 The ingress then empties its buffer and feeds the test frame, whose SOF is
 granted like any other. The first grant after ``seq.test_start`` is the test
 frame's grant, and its descriptor has ``desc.desc_test`` set. Every other
-descriptor has it clear. No second ``seq.test_start`` is given between a
-start and that grant. If a recovery or a completed stop pulses
-``seq.restart`` before the grant, the test frame is dropped with the rest of
-the buffer and the next grant is an ordinary one.
+descriptor has it clear, except that of the second frame of a pair (see
+`Test frame pair`_). No second ``seq.test_start`` is given between a start
+and the last grant of its sequence. If a recovery or a completed stop
+pulses ``seq.restart`` before the grant, the test frame is dropped with the
+rest of the buffer and the next grant is an ordinary one.
 
 A ``COMMIT`` written after the test start raises ``hold``, but the commit may
 start only after the test frame, so the test frame's grant does not wait for
@@ -101,14 +104,75 @@ that hold. The shadow load at that grant finds no new set, because no commit
 can complete in between, and changes nothing.
 
 When the status record of the test frame is pushed, after a normal end or an
-abort, ``seq.test_end`` pulses for one cycle. The ingress keeps dropping
-sensor beats until the first sensor SOF after that pulse, so the next sensor
-frame meets an idle pipeline.
+abort, ``seq.test_end`` pulses for one cycle. It also pulses at a
+``seq.restart`` while a test sequence is open (from ``seq.test_start`` to
+its end), so every test start has exactly one test end. The ingress keeps
+dropping sensor beats until the first sensor SOF after that pulse, so the
+next sensor frame meets an idle pipeline.
 
 ``STATUS.TEST_RUNNING`` is ``seq.test_running`` and ``TEST_DROPPED`` is
 ``seq.test_dropped``, both passed on as the ingress drives them. A test
 frame is otherwise handled like a sensor frame, so an abort or a recovery
 applies to it in the same way.
+
+Test frame pair
+~~~~~~~~~~~~~~~
+
+With the input ``test_pair`` high (``TONE_CTRL.STRENGTH`` not 0), a test
+request sends a sequence of two test frames. The manager reads ``test_pair``
+at the first grant of the sequence, when the set committed at the test start
+is in place, because no commit can complete in between. The ingress latches
+the same flag for its generator.
+
+=====================================  ======================================
+event                                  outcome
+=====================================  ======================================
+first grant of a pair                  ``desc_test`` set, ``desc_test_second``
+                                       clear, the sequence stays armed
+second grant of a pair                 ``desc_test`` and ``desc_test_second``
+                                       set, the sequence is no longer armed
+status record of the first frame       no ``seq.test_end``
+status record of the second frame      ``seq.test_end``
+``seq.restart`` during the sequence    ``seq.test_end``, the sequence is
+(recovery, or a stop that takes        disarmed, and the next grant is an
+effect)                                ordinary one
+=====================================  ======================================
+
+While the sequence is armed the grant ignores ``hold`` and ``commit_allow``
+stays low, as between a test start and a single test frame's grant, so both
+frames are generated and checked with one committed set. A request written
+during the sequence is served after its end. A malformed or bus error abort
+of the first frame does not end the sequence, because the ingress still
+sends the second frame. Without ``test_pair`` the sequence is the single test
+frame described above.
+
+Tone unit link
+~~~~~~~~~~~~~~
+
+The manager drives the ``klt_tone_if.seq`` port ``tone`` as follows.
+
+================  ============================================================
+signal            behaviour
+================  ============================================================
+``grant``         one cycle, in the cycle of every grant (sensor or test
+                  frame)
+``frame_count``   the count the granted frame gets (the frame counter copy A
+                  plus one), valid with ``grant``
+``start``         ``ctl.start``, one cycle when the register block accepts
+                  ``START``
+``test_start``    ``seq.test_start`` delayed by one cycle
+``test_end``      ``seq.test_end`` delayed by one cycle
+================  ============================================================
+
+The two test events are registered because the tone unit's ``frame.idle``
+follows them in the same cycle while both of them depend on ``unit_idle``,
+which would close a combinational loop. The delay is harmless, because no
+grant can follow either pulse within four cycles.
+
+When a frame's status record is pushed (normal end or abort), the entry also
+takes ``tone.grid_valid`` and ``tone.grid_frame`` of that cycle. The grid
+frame is stored as 0 when ``grid_valid`` is low. The DMA writes both into
+record word ``0x04``.
 
 Elastic buffer budget
 ~~~~~~~~~~~~~~~~~~~~~
@@ -147,10 +211,10 @@ passed, needs no action here; the DMA marks that frame's record. The ingress
 handles the rest of a malformed frame itself, so a malformed frame gets no
 ``seq.drop``.
 
-The status record carries the frame's tag, the frame's correction count
-(see `Correction count`_) and the fault bits raised between its grant and
-its end. Records wait in a two-entry queue until the DMA takes them with
-``status_ready``.
+The status record carries the frame's tag, the frame's correction count (see
+`Correction count`_), the fault bits raised between its grant and its end and
+the tone grid that mapped the frame (see `Tone unit link`_). Records wait in a
+two-entry queue until the DMA takes them with ``status_ready``.
 
 ``frame_done`` pulses in the cycle in which a normal end pushes its record.
 It tells the statistics unit that the frame's bank may be handed to the DMA.
@@ -341,11 +405,16 @@ Ports
 ==============  =================================  ==============================
 port            type                               function
 ==============  =================================  ==============================
+test_pair       logic                              committed pair flag of the
+                                                   test sequence
 seq             klt_seq_if.ctrl                    gating of the ingress
 desc            klt_desc_if.ctrl                   descriptors, aborts, records
 ctl             klt_ctl_if.safety                  register block
 lines           klt_lines_if.mon                   exposure line counters of the
                                                    merge unit
+tone            klt_tone_if.seq                    grants and test sequence to
+                                                   the tone unit, grid in use
+                                                   back
 flush           logic                              pulse to the pixel units
                                                    behind the ingress
 frame_done      logic                              pulse to the statistics unit
@@ -359,20 +428,20 @@ fault_n
 irq             logic                              level interrupt
 ==============  =================================  ==============================
 
-The parameters ``PIPE_UNITS`` and ``FAULT_UNITS`` set the widths (8 and 10
-in ``klt_isp``, also the defaults). ``RECORDED_UNITS`` has one bit a unit of
+The parameters ``PIPE_UNITS`` and ``FAULT_UNITS`` set the widths (9 and 11 in
+``klt_isp``, also the defaults). ``RECORDED_UNITS`` has one bit a unit of
 ``unit_corrected`` and defaults to bits 6 and 8, the DMA and the statistics
-unit in ``klt_isp``. ``unit_idle`` carries the ``frame.idle``
-of the pixel units from the ingress to the colour unit in bits 0 to 5, that
-of the statistics unit in bit 6 and that of the merge unit in bit 7. The
-merge unit also reports its faults and corrections in the last unit of
-``unit_fault`` and ``unit_corrected`` (9), so the older units keep their
-places. The statistics unit holds its idle low
-until the bank that the next frame will fill has been read out, so the grant
-waits for the readout. The DMA is left out on purpose. Its idle stays low
-until the record of a frame has been answered, and that record is queued only
-at the frame end, so a frame end or grant that waited for it would never
-come. The DMA is instead gated by ``desc_ready``.
+unit in ``klt_isp``. ``unit_idle`` carries the ``frame.idle`` of the pixel
+units from the ingress to the colour unit in bits 0 to 5, that of the
+statistics unit in bit 6, that of the merge unit in bit 7 and that of the tone
+unit in bit 8. The merge unit reports its faults and corrections in unit 9 of
+``unit_fault`` and ``unit_corrected`` and the tone unit in unit 10, so the
+older units keep their places. The statistics unit holds its idle low until
+the bank that the next frame will fill has been read out, so the grant waits
+for the readout. The DMA is left out on purpose. Its idle stays low until the
+record of a frame has been answered, and that record is queued only at the
+frame end, so a frame end or grant that waited for it would never come. The
+DMA is instead gated by ``desc_ready``.
 
 Test plan
 ---------
@@ -417,10 +486,22 @@ ingress, the DMA, the pixel units and the register block. It checks:
 * a counter upset armed for a target that holds no counter (10): no effect
   and ``ARM`` kept;
 * ``frame_done`` exactly in the cycles in which a record without the aborted
-  bit is pushed, and ``test_end`` exactly when the record of a test frame is
-  pushed, after a normal end and after a bus error abort;
+  bit is pushed, and ``test_end`` exactly when the record of the last test
+  frame of a sequence is pushed (after a normal end and after a bus error
+  abort) or at a restart during a sequence;
 * ``ctl.grant`` at every grant and test start, and ``commit_allow`` low from
-  a test start to its grant;
+  a test start to the last grant of its sequence;
+* the tone link in every cycle: ``grant`` and ``start`` as they happen,
+  ``frame_count`` equal to the count the ingress counter takes, and the test
+  events one cycle late;
+* a test frame pair: both grants marked as test frames and only the second
+  as the second, the second granted through a commit hold, no test end after
+  the first record and one after the second, a request during the pair
+  served after it, and the grid bits of each record taken at its end (with
+  the frame count 0 when no grid is valid);
+* a pair ended by a recovery between its frames, by ``STOP`` between its
+  frames and by a recovery in its first frame: one test end each, no second
+  test frame, and the next grant an ordinary one;
 * a commit requested between a test start and its grant: the test frame is
   granted, and the commit starts after its end;
 * a failed test frame that keeps the pair at fault while a sensor frame
@@ -440,23 +521,25 @@ random state of every flop.
 
 The formal harness ``formal/safety_recovery.sby`` proves by k-induction at
 depth 20 that, with a register block that answers a repair within 8 cycles,
-recovery ends at most 9 cycles after it starts, for any faults, frames,
-test frame requests and host requests. The bound grows one for one with the
-repair time.
-``klt_safety_chk`` checks the full bound of 1,330 cycles as concurrent SVA in
-every simulation. It checks that a grant never meets a frame in flight or a
-recovery, and meets a commit hold only after a test start. It also checks
+recovery ends at most 9 cycles after it starts, for any faults, frames, test
+frame requests and host requests. The bound grows one for one with the repair
+time. ``klt_safety_chk`` checks the full bound of 1,330 cycles as concurrent
+SVA in every simulation. It checks that a grant never meets a frame in flight
+or a recovery, and meets a commit hold only after a test start. It also checks
 that a test start never meets a grant, a frame in flight, a commit hold or a
-recovery, that a descriptor has ``desc_test`` set only after a test start,
-that every frame end finds room for its record in the status queue, so
-no ``frame_done`` or ``test_end`` is lost, and that an upset of a line or
-exposure counter copy is seen in the next cycle.
+recovery, that a descriptor has ``desc_test`` set only after a test start and
+``desc_test_second`` exactly on the second grant of a pair, that test starts
+and ends alternate, that the tone link's grant and frame count match the grant
+and the descriptor, that every frame end finds room for its record in the
+status queue, so no ``frame_done`` or ``test_end`` is lost, and that an upset
+of a line or exposure counter copy is seen in the next cycle.
 
 ``formal/safety_watchdog.sby`` proves the watchdog window by k-induction at
 depth 20, for WDG_OPEN and WDG_CLOSE from 0 to 15 and over their full range.
 Both harnesses drive the safety manager through one shared environment,
 ``formal/klt_safety_hookup.sv``. It ties the commit reports, the interrupt
 controls and the corrected counts to 0, lets one unit report faults and
-leaves every other input free, the exposure line counters included. Each
+leaves every other input free, the exposure line counters, the pair flag
+and the tone unit's grid in use included. Each
 harness sets the fault clear (never for the recovery proof, in every cycle
 for the watchdog proof).

@@ -20,6 +20,7 @@ module klt_hdr_rules_formal
     input logic                         drop,
     input logic                         test_start,
     input logic                         test_end,
+    input logic                         test_pair,
     input logic                         flush,
     input logic                         out_ready,
     input logic          [HEIGHT_W-1:0] height,
@@ -67,7 +68,7 @@ module klt_hdr_rules_formal
   assign frame.flush = flush;
   assign out.ready = out_ready;
   assign geom = '{width: WIDTH_W'(2 << COLUMN_W), height: height, bayer: BAYER_RGGB};
-  assign cfg = '{test_pattern: test_pattern, exposures: 2'(EXPOSURES)};
+  assign cfg = '{test_pattern: test_pattern, exposures: 2'(EXPOSURES), test_pair: test_pair};
 
   klt_ingress u_ingress (
       .clk          (clk),

@@ -56,6 +56,12 @@ module klt_safety_hookup
   klt_desc_if desc ();
   klt_ctl_if ctl ();
   klt_lines_if lines ();
+  klt_tone_if tone ();
+
+  // Leave the pair flag and the grid in use free in every cycle
+  (* anyseq *) logic test_pair;
+  (* anyseq *) logic grid_valid;
+  (* anyseq *) logic [TONE_GRID_FRAME_W-1:0] grid_frame;
 
   // Reset in the first cycle only
   assign rst = !started;
@@ -71,8 +77,10 @@ module klt_safety_hookup
   assign seq.test_running = test_running;
   assign seq.test_dropped = test_dropped;
 
-  // Drive the merge unit side
+  // Drive the merge unit and tone unit sides
   assign lines.lines = exposure_lines;
+  assign tone.grid_valid = grid_valid;
+  assign tone.grid_frame = grid_frame;
 
   // Drive the DMA side
   assign desc.desc_ready = desc_ready;
@@ -109,10 +117,12 @@ module klt_safety_hookup
   ) u_safety (
       .clk           (clk),
       .rst           (rst),
+      .test_pair     (test_pair),
       .seq           (seq),
       .desc          (desc),
       .ctl           (ctl),
       .lines         (lines),
+      .tone          (tone),
       .flush         (flush),
       .unit_idle     (unit_idle),
       .unit_fault    ({((FAULT_UNITS - 1) * FAULT_W)'(0), unit_fault}),

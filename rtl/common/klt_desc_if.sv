@@ -4,37 +4,41 @@ interface klt_desc_if;
   import klt_pkg::*;
 
   // Descriptor queued at the grant
-  logic               desc_valid;
-  logic               desc_ready;
-  logic [  TAG_W-1:0] desc_tag;
-  logic [       31:0] desc_frame;
-  logic               desc_test;
+  logic                         desc_valid;
+  logic                         desc_ready;
+  logic [            TAG_W-1:0] desc_tag;
+  logic [                 31:0] desc_frame;
+  logic                         desc_test;
+  logic                         desc_test_second;
 
   // Frame abort by tag
-  logic               abort;
-  logic [  TAG_W-1:0] abort_tag;
+  logic                         abort;
+  logic [            TAG_W-1:0] abort_tag;
 
   // Record captured at the end of the frame in the pipeline
-  logic               status_valid;
-  logic               status_ready;
-  logic [  TAG_W-1:0] status_tag;
-  logic [       31:0] status_corrected;
-  logic [FAULT_W-1:0] status_faults;
-  logic               status_aborted;
+  logic                         status_valid;
+  logic                         status_ready;
+  logic [            TAG_W-1:0] status_tag;
+  logic [                 31:0] status_corrected;
+  logic [          FAULT_W-1:0] status_faults;
+  logic                         status_aborted;
+  logic                         status_grid_valid;
+  logic [TONE_GRID_FRAME_W-1:0] status_grid_frame;
 
   // Record written and its response collected
-  logic               done;
-  logic [  TAG_W-1:0] done_tag;
-  logic               done_aborted;
-  logic               bus_error;
-  logic [  TAG_W-1:0] error_tag;
-  logic               idle;
+  logic                         done;
+  logic [            TAG_W-1:0] done_tag;
+  logic                         done_aborted;
+  logic                         bus_error;
+  logic [            TAG_W-1:0] error_tag;
+  logic                         idle;
 
   modport ctrl(
       output desc_valid,
       output desc_tag,
       output desc_frame,
       output desc_test,
+      output desc_test_second,
       output abort,
       output abort_tag,
       output status_valid,
@@ -42,6 +46,8 @@ interface klt_desc_if;
       output status_corrected,
       output status_faults,
       output status_aborted,
+      output status_grid_valid,
+      output status_grid_frame,
       input desc_ready,
       input status_ready,
       input done,
@@ -56,6 +62,7 @@ interface klt_desc_if;
       input desc_tag,
       input desc_frame,
       input desc_test,
+      input desc_test_second,
       input abort,
       input abort_tag,
       input status_valid,
@@ -63,6 +70,8 @@ interface klt_desc_if;
       input status_corrected,
       input status_faults,
       input status_aborted,
+      input status_grid_valid,
+      input status_grid_frame,
       output desc_ready,
       output status_ready,
       output done,

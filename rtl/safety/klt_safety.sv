@@ -3,18 +3,20 @@
 module klt_safety
   import klt_pkg::*;
 #(
-    parameter int unsigned                   PIPE_UNITS     = 8,
-    parameter int unsigned                   FAULT_UNITS    = 10,
+    parameter int unsigned                   PIPE_UNITS     = 9,
+    parameter int unsigned                   FAULT_UNITS    = 11,
     // Units that count their own corrections in the frame records (the DMA
     // and the statistics readout in klt_isp)
     parameter logic        [FAULT_UNITS-1:0] RECORDED_UNITS = FAULT_UNITS'(9'b1_0100_0000)
 ) (
     input  logic                                            clk,
     input  logic                                            rst,
+    input  logic                                            test_pair,
            klt_seq_if.ctrl                                  seq,
            klt_desc_if.ctrl                                 desc,
            klt_ctl_if.safety                                ctl,
            klt_lines_if.mon                                 lines,
+           klt_tone_if.seq                                  tone,
     output logic                                            flush,
     input  logic             [ PIPE_UNITS-1:0]              unit_idle,
     input  logic             [FAULT_UNITS-1:0][FAULT_W-1:0] unit_fault,
@@ -83,11 +85,15 @@ module klt_safety
   logic [CORR_SUM_W-1:0] pipe_corrected_q;
   logic [31:0] frame_corrected_end;
 
-  // Test frame request
+  // Test frame request and sequence
   logic test_pending_q;
   logic test_armed_q;
+  logic test_second_q;
+  logic test_sequence_q;
   logic desc_test_q;
+  logic desc_second_q;
   logic test_start;
+  logic test_end;
 
   // Per-frame record
   logic [31:0] frame_corrected_q;
@@ -161,6 +167,7 @@ module klt_safety
       tag_q <= '0;
       desc_pending_q <= 1'b0;
       desc_test_q <= 1'b0;
+      desc_second_q <= 1'b0;
     end else begin
       case (run_q)
         RUN_STOPPED: if (ctl.start) run_q <= RUN_RUNNING;
@@ -181,6 +188,7 @@ module klt_safety
         tag_q <= tag_q + 1'b1;
         desc_pending_q <= 1'b1;
         desc_test_q <= test_armed_q;
+        desc_second_q <= test_armed_q && test_second_q;
       end else if (desc_pending_q && desc.desc_ready) begin
         desc_pending_q <= 1'b0;
       end
@@ -214,19 +222,27 @@ module klt_safety
   assign desc.desc_tag = tag_q;
   assign desc.desc_frame = frame_a_q;
   assign desc.desc_test = desc_test_q;
+  assign desc.desc_test_second = desc_second_q;
   assign desc.abort = (recovery_start && frame_active_q) || malformed_abort || bus_abort;
   assign desc.abort_tag = tag_q;
 
   // Serve a test frame request where a grant could be given. A request written
-  // between a start and the test frame's grant waits, so the grant after a
-  // start is always the test frame's own.
+  // between a start and the last grant of its sequence waits, so the grants
+  // after a start are always the sequence's own.
   assign test_start = grant_ready && test_pending_q && !test_armed_q;
   assign seq.test_start = test_start;
 
+  // End the sequence when its last frame has its record, or at a restart,
+  // which also drops a frame the generator has not sent yet
+  assign test_end = test_sequence_q && (restart || (status_push && desc_test_q && !test_armed_q));
+  assign seq.test_end = test_end;
+
   always_ff @(posedge clk) begin
     if (rst) begin
-      test_pending_q <= 1'b0;
-      test_armed_q   <= 1'b0;
+      test_pending_q  <= 1'b0;
+      test_armed_q    <= 1'b0;
+      test_second_q   <= 1'b0;
+      test_sequence_q <= 1'b0;
     end else begin
       if (ctl.stop) begin
         test_pending_q <= 1'b0;
@@ -236,11 +252,23 @@ module klt_safety
         test_pending_q <= 1'b0;
       end
 
-      // Drop the start at the grant, or when the ingress empties for a restart
+      // Stay armed after the first grant of a pair. The pair flag is read at
+      // that grant because commits are held from the start until then.
       if (test_start) begin
-        test_armed_q <= 1'b1;
-      end else if (grant || restart) begin
-        test_armed_q <= 1'b0;
+        test_armed_q  <= 1'b1;
+        test_second_q <= 1'b0;
+      end else if (restart) begin
+        test_armed_q  <= 1'b0;
+        test_second_q <= 1'b0;
+      end else if (grant) begin
+        test_armed_q  <= test_armed_q && !test_second_q && test_pair;
+        test_second_q <= test_armed_q && !test_second_q && test_pair;
+      end
+
+      if (test_start) begin
+        test_sequence_q <= 1'b1;
+      end else if (test_end) begin
+        test_sequence_q <= 1'b0;
       end
     end
   end
@@ -250,6 +278,8 @@ module klt_safety
   logic [STATUS_DEPTH-1:0][31:0] status_corrected;
   logic [STATUS_DEPTH-1:0][FAULT_W-1:0] status_faults;
   logic [STATUS_DEPTH-1:0] status_aborted;
+  logic [STATUS_DEPTH-1:0] status_grid_valid;
+  logic [STATUS_DEPTH-1:0][TONE_GRID_FRAME_W-1:0] status_grid_frame;
   logic [1:0] status_count_q;
   logic status_head_q;
   logic status_tail_q;
@@ -282,18 +312,21 @@ module klt_safety
       // detect_q holds it, so the reports of this cycle are taken as well.
       status_faults[status_tail_q] <= frame_faults_q | detect_q | detect_d;
       status_aborted[status_tail_q] <= !normal_end;
+      status_grid_valid[status_tail_q] <= tone.grid_valid;
+      status_grid_frame[status_tail_q] <= tone.grid_valid ? tone.grid_frame : '0;
     end
   end
 
   // Tell the statistics unit and the ingress how the frame ended
   assign frame_done = status_push && normal_end;
-  assign seq.test_end = status_push && desc_test_q;
 
   assign desc.status_valid = status_count_q != '0;
   assign desc.status_tag = status_tag[status_head_q];
   assign desc.status_corrected = status_corrected[status_head_q];
   assign desc.status_faults = status_faults[status_head_q];
   assign desc.status_aborted = status_aborted[status_head_q];
+  assign desc.status_grid_valid = status_grid_valid[status_head_q];
+  assign desc.status_grid_frame = status_grid_frame[status_head_q];
 
   // Count corrections and faults of the frame. The summed reports are
   // registered first, because they come straight from the decoders of
@@ -511,14 +544,36 @@ module klt_safety
     end
   end
 
-  assign ctl.inj_done = (counter_inject && !recovery_start) || forced_timeout;
+  assign ctl.inj_done  = (counter_inject && !recovery_start) || forced_timeout;
 
   // Lock and high injection bits are the register block's
   assign unused_inputs = ^{ctl.safety_cfg.lock, ctl.inj_bit[7:5]};
 
+  // Tell the tone unit of grants, starts and test sequences. The test events
+  // are registered because the tone unit's idle follows them in the same
+  // cycle, and both of them depend on the idle inputs here.
+  logic tone_test_start_q;
+  logic tone_test_end_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      tone_test_start_q <= 1'b0;
+      tone_test_end_q   <= 1'b0;
+    end else begin
+      tone_test_start_q <= test_start;
+      tone_test_end_q   <= test_end;
+    end
+  end
+
+  assign tone.grant = grant;
+  assign tone.frame_count = frame_a_q + 1'b1;
+  assign tone.start = ctl.start;
+  assign tone.test_start = tone_test_start_q;
+  assign tone.test_end = tone_test_end_q;
+
   // Report to the register block
   // Load the shadow at a test start as at a grant, and hold commits until the
-  // test frame's grant, so the generator and the checker see one set
+  // last grant of the test sequence, so the generator and the checker see one set
   assign ctl.commit_allow = !frame_active_q && all_idle && !grant && !recovering_q &&
       !recovery_start && !test_start && !test_armed_q;
   assign ctl.grant = grant || test_start;

@@ -28,7 +28,13 @@ module klt_safety_chk
     input logic [       23:0] wdg_close,
     input logic               wdg_fault,
     input logic               test_start,
+    input logic               test_end,
+    input logic               test_pair,
     input logic               desc_test,
+    input logic               desc_test_second,
+    input logic [       31:0] desc_frame,
+    input logic               tone_grant,
+    input logic [       31:0] tone_frame_count,
     input logic               end_frame,
     input logic               status_push,
     input logic [        1:0] run_state,
@@ -56,15 +62,52 @@ module klt_safety_chk
   assert property (@(posedge clk) disable iff (rst)
                    test_start |-> !grant && !frame_active && !hold && !recovering);
 
-  // Only the first grant after a test start carries the test mark
+  // Only the first grant after a test start, and the second one of a pair,
+  // carry the test mark
   logic test_started_q;
+  logic test_second_q;
+  logic test_sequence_q;
 
   always_ff @(posedge clk) begin
-    if (rst || grant) test_started_q <= 1'b0;
-    else if (test_start) test_started_q <= 1'b1;
+    if (rst) begin
+      test_started_q <= 1'b0;
+      test_second_q  <= 1'b0;
+    end else if (test_start) begin
+      test_started_q <= 1'b1;
+      test_second_q  <= 1'b0;
+    end else if (grant) begin
+      test_started_q <= test_started_q && !test_second_q && test_pair;
+      test_second_q  <= test_started_q && !test_second_q && test_pair;
+    end
   end
 
   assert property (@(posedge clk) disable iff (rst) grant |=> !desc_test || $past(test_started_q));
+
+  a_test_second :
+  assert property (@(posedge clk) disable iff (rst)
+      grant |=> desc_test_second == (desc_test && $past(
+      test_second_q
+  )))
+  else $error("second test frame of a pair marked wrongly");
+
+  // Every test start has exactly one test end
+  always_ff @(posedge clk) begin
+    if (rst || test_end) test_sequence_q <= 1'b0;
+    else if (test_start) test_sequence_q <= 1'b1;
+  end
+
+  a_test_end_once :
+  assert property (@(posedge clk) disable iff (rst)
+      (test_start |-> !test_sequence_q) and (test_end |-> test_sequence_q))
+  else $error("test start and end out of step");
+
+  // The tone unit sees every grant with the count the frame gets
+  a_tone_grant :
+  assert property (@(posedge clk) disable iff (rst)
+      tone_grant == grant and (grant |=> desc_frame == $past(
+      tone_frame_count
+  )))
+  else $error("tone unit grant or frame count differs from the descriptor");
 
   // One frame at a time, never during a recovery, and never during a commit
   // hold unless the hold came after a test start

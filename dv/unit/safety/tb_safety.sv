@@ -25,6 +25,15 @@ module tb_safety;
   klt_desc_if desc ();
   klt_ctl_if ctl ();
   klt_lines_if exposure_lines ();
+  klt_tone_if tone ();
+
+  // Test sequence length and the tone unit's grid in use
+  logic test_pair = 1'b0;
+  logic grid_valid = 1'b0;
+  logic [TONE_GRID_FRAME_W-1:0] grid_frame = '0;
+
+  assign tone.grid_valid = grid_valid;
+  assign tone.grid_frame = grid_frame;
 
   klt_safety #(
       .PIPE_UNITS (PIPE_UNITS),
@@ -32,10 +41,12 @@ module tb_safety;
   ) dut (
       .clk           (clk),
       .rst           (rst),
+      .test_pair     (test_pair),
       .seq           (seq),
       .desc          (desc),
       .ctl           (ctl),
       .lines         (exposure_lines),
+      .tone          (tone),
       .flush         (flush),
       .unit_idle     (unit_idle),
       .unit_fault    (unit_fault),
@@ -189,11 +200,14 @@ module tb_safety;
   logic [TAG_W-1:0] last_desc_tag;
   logic [31:0] last_desc_frame;
   logic last_desc_test;
+  logic last_desc_second;
   int unsigned desc_count = 0;
   logic [TAG_W-1:0] last_status_tag;
   logic [31:0] last_status_corrected;
   logic [FAULT_W-1:0] last_status_faults;
   logic last_status_aborted;
+  logic last_status_grid_valid;
+  logic [TONE_GRID_FRAME_W-1:0] last_status_grid_frame;
   int unsigned status_count = 0;
   int unsigned abort_count = 0;
   logic [TAG_W-1:0] last_abort_tag;
@@ -214,6 +228,7 @@ module tb_safety;
       last_desc_tag <= desc.desc_tag;
       last_desc_frame <= desc.desc_frame;
       last_desc_test <= desc.desc_test;
+      last_desc_second <= desc.desc_test_second;
       desc_count <= desc_count + 1;
     end
     if (!rst && desc.status_valid && desc.status_ready) begin
@@ -221,6 +236,8 @@ module tb_safety;
       last_status_corrected <= desc.status_corrected;
       last_status_faults <= desc.status_faults;
       last_status_aborted <= desc.status_aborted;
+      last_status_grid_valid <= desc.status_grid_valid;
+      last_status_grid_frame <= desc.status_grid_frame;
       status_count <= status_count + 1;
     end
     if (!rst && desc.abort) begin
@@ -230,34 +247,71 @@ module tb_safety;
   end
 
   // Frame end pulses against the records: with status_ready always high, a
-  // record pushed in one cycle is taken in the next
+  // record pushed in one cycle is taken in the next. A test sequence ends
+  // with the record of its last frame, or at a restart.
   logic test_tags[1<<TAG_W];
+  logic pair_first_tags[1<<TAG_W];
   logic frame_done_q = 1'b0;
   logic test_end_q = 1'b0;
+  logic test_start_q = 1'b0;
+  logic restart_q = 1'b0;
+  logic sequence_open_q = 1'b0;
   logic test_armed = 1'b0;
+  logic test_second = 1'b0;
+  logic test_end_expected;
   int unsigned frame_done_count = 0;
   int unsigned test_end_count = 0;
   int unsigned ctl_grant_count = 0;
 
+  always_comb begin
+    if (desc.status_valid && test_tags[desc.status_tag] === 1'b1) begin
+      test_end_expected = !pair_first_tags[desc.status_tag] || restart_q;
+    end else begin
+      test_end_expected = restart_q && sequence_open_q;
+    end
+  end
+
   always @(posedge clk) begin
     frame_done_q <= !rst && frame_done;
     test_end_q   <= !rst && seq.test_end;
+    test_start_q <= !rst && seq.test_start;
+    restart_q    <= !rst && seq.restart;
     if (rst) begin
       test_armed <= 1'b0;
+      test_second <= 1'b0;
+      sequence_open_q <= 1'b0;
     end else begin
-      if (desc.desc_valid && desc.desc_ready) test_tags[desc.desc_tag] <= desc.desc_test;
+      if (desc.desc_valid && desc.desc_ready) begin
+        test_tags[desc.desc_tag] <= desc.desc_test;
+        pair_first_tags[desc.desc_tag] <= desc.desc_test && !desc.desc_test_second && test_pair;
+      end
       if (frame_done) frame_done_count <= frame_done_count + 1;
       if (seq.test_end) test_end_count <= test_end_count + 1;
       if (ctl.grant) ctl_grant_count <= ctl_grant_count + 1;
+      if (seq.test_start) sequence_open_q <= 1'b1;
+      else if (test_end_q) sequence_open_q <= 1'b0;
       if (frame_done_q !== (desc.status_valid && !desc.status_aborted)) begin
         errors++;
         $error("frame_done %b in the cycle before record valid %b aborted %b at cycle %0d",
                frame_done_q, desc.status_valid, desc.status_aborted, cycle);
       end
-      if (test_end_q !== (desc.status_valid && test_tags[desc.status_tag] === 1'b1)) begin
+      if (test_end_q !== test_end_expected) begin
         errors++;
         $error("test_end %b in the cycle before record valid %b of tag %0d at cycle %0d",
                test_end_q, desc.status_valid, desc.status_tag, cycle);
+      end
+
+      // The tone unit sees grants and starts as they happen, and the test
+      // sequence events one cycle later
+      if (tone.grant !== seq.grant || tone.start !== ctl.start ||
+          tone.test_start !== test_start_q || tone.test_end !== test_end_q) begin
+        errors++;
+        $error("tone events differ at cycle %0d", cycle);
+      end
+      if (seq.grant && tone.frame_count !== primary_frames + 1) begin
+        errors++;
+        $error("tone frame count %0d at a grant, expected %0d at cycle %0d", tone.frame_count,
+               primary_frames + 1, cycle);
       end
 
       // The shadow set loads at a test start as at a grant, and no commit
@@ -267,11 +321,19 @@ module tb_safety;
         $error("ctl.grant %b with grant %b and test start %b at cycle %0d", ctl.grant, seq.grant,
                seq.test_start, cycle);
       end
-      if (seq.test_start) test_armed <= 1'b1;
-      else if (seq.grant || seq.restart) test_armed <= 1'b0;
+      if (seq.test_start) begin
+        test_armed  <= 1'b1;
+        test_second <= 1'b0;
+      end else if (seq.restart) begin
+        test_armed  <= 1'b0;
+        test_second <= 1'b0;
+      end else if (seq.grant) begin
+        test_armed  <= test_armed && !test_second && test_pair;
+        test_second <= test_armed && !test_second && test_pair;
+      end
       if ((test_armed || seq.test_start) && ctl.commit_allow) begin
         errors++;
-        $error("commit allowed between a test start and its grant at cycle %0d", cycle);
+        $error("commit allowed between a test start and its last grant at cycle %0d", cycle);
       end
     end
   end
@@ -1176,6 +1238,121 @@ module tb_safety;
       clean_frame();
       check(frame_done_count == done_mark + 1 && test_end_count == end_mark + 1,
             "clean frame after the aborted test frame");
+    end
+
+    // Test frame pairs: both frames granted as test frames, one test end
+    $display("test: test frame pair");
+    begin
+      int unsigned end_mark;
+      logic [TAG_W-1:0] first_tag;
+      test_pair = 1'b1;
+      grid_valid = 1'b1;
+      grid_frame = 24'hA5C3E1;
+      starts = test_start_count;
+      end_mark = test_end_count;
+      pulse(test_request);
+      wait_cycles(3);
+      check(test_start_count == starts + 1, "pair not started");
+      offer_frame(granted);
+      wait_cycles(2);
+      check(granted && last_desc_test && !last_desc_second, "first frame of a pair marked wrongly");
+      first_tag = dut.tag_q;
+      run_lines();
+      end_frame();
+      wait_cycles(2);
+      check(
+          last_status_tag == first_tag && last_status_grid_valid &&
+              last_status_grid_frame == 24'hA5C3E1,
+          "grid in use missing from the record");
+      check(test_end_count == end_mark, "test_end after the first frame of a pair");
+      check(!ctl.commit_allow, "commit allowed between the frames of a pair");
+      dma_done(first_tag, 1'b0);
+
+      // Request a test while the pair runs, and hold a commit before the second grant
+      pulse(test_request);
+      hold = 1'b1;
+      offer_frame(granted, 50);
+      wait_cycles(2);
+      check(granted && last_desc_test && last_desc_second,
+            "second frame of a pair not granted through the hold, or marked wrongly");
+      check(test_start_count == starts + 1, "request served inside a pair");
+      tag = dut.tag_q;
+      hold = 1'b0;
+      grid_valid = 1'b0;
+      run_lines();
+      end_frame();
+      wait_cycles(2);
+      check(test_end_count == end_mark + 1, "no test_end after the second frame of a pair");
+      check(last_status_tag == tag && !last_status_grid_valid && last_status_grid_frame == '0,
+            "grid bits of a frame mapped without a grid");
+      dma_done(tag, 1'b0);
+
+      // The waiting request starts the next pair; a recovery between its frames ends it
+      $display("test: test frame pair ended by a recovery between its frames");
+      wait_cycles(3);
+      check(test_start_count == starts + 2, "request made during a pair not served after it");
+      offer_frame(granted);
+      check(granted, "first frame of the next pair not granted");
+      tag = dut.tag_q;
+      run_lines();
+      end_frame();
+      dma_done(tag, 1'b0);
+      check(test_end_count == end_mark + 1, "test_end after the first frame of a pair");
+      report_fault(FLT_ECC_DATA);
+      wait_cycles(3);
+      check(test_end_count == end_mark + 2,
+            "recovery between the frames of a pair gave no test_end");
+      while (ctl.recovering) @(posedge clk);
+      test_running = 1'b0;
+      clean_frame();
+      check(!last_desc_test && !last_desc_second, "sensor frame after a cut pair marked as test");
+
+      $display("test: test frame pair ended by STOP between its frames");
+      pulse(test_request);
+      wait_cycles(3);
+      check(test_start_count == starts + 3, "pair not started");
+      offer_frame(granted);
+      tag = dut.tag_q;
+      run_lines();
+      end_frame();
+      dma_done(tag, 1'b0);
+      mark = restart_count;
+      pulse(stop);
+      wait_cycles(3);
+      check(restart_count == mark + 1 && test_end_count == end_mark + 3,
+            "STOP between the frames of a pair gave no restart or test_end");
+      offer_frame(granted, 50);
+      check(!granted, "second frame of a pair granted after STOP");
+      test_running = 1'b0;
+      pulse(start);
+      clean_frame();
+      check(!last_desc_test, "sensor frame after a stopped pair marked as test");
+
+      $display("test: test frame pair ended by a recovery in its first frame");
+      pulse(test_request);
+      wait_cycles(3);
+      check(test_start_count == starts + 4, "pair not started");
+      offer_frame(granted);
+      tag = dut.tag_q;
+      fork
+        run_lines();
+        begin
+          wait_cycles(100);
+          report_fault(FLT_ECC_DATA);
+        end
+      join
+      unit_idle = '1;
+      lines = '0;
+      wait_cycles(3);
+      check(last_status_tag == tag && last_status_aborted && test_end_count == end_mark + 4,
+            "recovery in the first frame of a pair: record or test_end wrong");
+      dma_done(tag, 1'b1);
+      while (ctl.recovering) @(posedge clk);
+      test_running = 1'b0;
+      clean_frame();
+      check(!last_desc_test, "sensor frame after a recovered pair marked as test");
+      clean_frame();
+      test_pair = 1'b0;
     end
 
     // Stop with a frame in flight
