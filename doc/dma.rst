@@ -64,6 +64,10 @@ Frames and descriptors
 
 The DMA holds up to two frames, each in a slot with its tag, frame count,
 test flag, ``cfg`` and ``geom`` as latched when the descriptor was taken.
+For the second frame of a test sequence (``desc_test_second``) the slot
+takes ``expect2_crc_y``, ``expect2_crc_uv`` and ``expect2_crc_stats`` as its
+expected CRCs, and for every other frame ``expect_crc_y``, ``expect_crc_uv``
+and ``expect_crc_stats``.
 ``desc_ready`` is high while a slot is free, the DMA is out of reset and it
 is not draining after a failed queue entry (see `Failed queue entries`_). A
 slot is freed when the response to the frame's record has been collected.
@@ -204,15 +208,23 @@ bit   set when
 5     the descriptor had ``desc_test`` (a test frame)
 6     a test frame whose record differs from the expected CRCs, or that
       was aborted
+7     ``status_grid_valid``: a tone grid mapped the frame
+31:8  ``status_grid_frame``, the frame count bits [23:0] of the frame
+      whose pass built that grid (0 when bit 7 is clear)
 ====  =================================================================
 
+Bits 7 to 31 are copied from the status entry as the sequencer captured
+them at the frame end, also for an aborted frame.
+
 For a test frame, the CRCs are compared in the cycle in which the record is
-granted: the Y and UV CRCs with ``expect_crc_y`` and ``expect_crc_uv``, and,
-when ``DMA_CTRL.STATS`` was set for the frame, record word ``0x1C`` with
-``expect_crc_stats``. A difference sets bit 6 and pulses ``FLT_TEST_FRAME``
-for one cycle, once per record. An aborted test frame also has bit 6 set but
-pulses no ``FLT_TEST_FRAME``, because the fault that aborted it has already
-been raised.
+granted with the slot's expected CRCs: the Y and UV CRCs always, and record
+word ``0x1C`` when ``DMA_CTRL.STATS`` was set for the frame. The first (or
+only) frame of a test sequence is therefore checked against ``EXPECT_Y``,
+``EXPECT_UV`` and ``EXPECT_STATS``, and the second against ``EXPECT_Y2``,
+``EXPECT_UV2`` and ``EXPECT_STATS2``. A difference sets bit 6 and pulses
+``FLT_TEST_FRAME`` for one cycle, once per record. An aborted test frame also
+has bit 6 set but pulses no ``FLT_TEST_FRAME``, because the fault that aborted
+it has already been raised.
 
 The corrected-error count of the record is ``status_corrected`` plus the
 corrections of the frame's own words in the DMA (see `Errors and
@@ -470,7 +482,10 @@ does and checks every plane and block byte of every clean frame and every word
 of every record against values it computes itself (zlib CRC-32 included). The
 expected corrected-error count is the status count plus the corrections that
 its statistics source reported with the words read and the flips that it made
-in the frame's FIFO words and queue entries. Most flips go through ``inj``.
+in the frame's FIFO words and queue entries. The status entries carry a
+grid bit and grid frame count that differ from frame to frame, with the bit
+clear in every third frame, so every record also checks status bits 7 to 31.
+Most flips go through ``inj``.
 To flip the W order or response order entry of a burst of one chosen frame,
 the testbench also forces extra flips into those queues' ``inject`` ports at
 that burst's grant. The samples come from a
@@ -537,9 +552,11 @@ dma_stats_errors    SLVERR on the last statistics burst, DECERR on the
 dma_test_frame      test frames that match with and without statistics,
                     differ in Y, UV or the statistics CRC, are aborted with
                     and without a CRC difference, or have ``rd_error`` in
-                    the block: status bits 5 and 6, and one
-                    ``FLT_TEST_FRAME`` pulse per record that differs and is
-                    not aborted
+                    the block, as the only or first frame of a sequence and
+                    as the second (checked against the second expected set,
+                    with the other set programmed to wrong values): status
+                    bits 5 and 6, and one ``FLT_TEST_FRAME`` pulse per
+                    record that differs and is not aborted
 dma_inject          single and double flips injected into the Y, UV and
                     statistics FIFOs (exactly one correction, counted in the
                     record, and memory exact, or ``FLT_ECC_DATA`` and a

@@ -120,6 +120,7 @@ module dma_beats_formal
   assign desc.desc_tag = desc_tag;
   assign desc.desc_frame = 32'(desc_tag);
   assign desc.desc_test = 1'b0;
+  assign desc.desc_test_second = 1'b0;
   assign desc.abort = abort;
   assign desc.abort_tag = abort_tag;
   assign desc.status_valid = status_valid;
@@ -127,6 +128,8 @@ module dma_beats_formal
   assign desc.status_corrected = '0;
   assign desc.status_faults = '0;
   assign desc.status_aborted = status_aborted;
+  assign desc.status_grid_valid = 1'b0;
+  assign desc.status_grid_frame = '0;
   assign stats.bank_valid = bank_valid;
   assign stats.bank = 1'b0;
   assign stats.rd_data = rd_data;

@@ -74,6 +74,9 @@ module klt_dma_record
 
   always_comb begin
     record_status = '0;
+    record_status[REC_GRID] = status_word[record_ptr][REC_GRID];
+    record_status[REC_GRID_FRAME_LSB+:TONE_GRID_FRAME_W] =
+        status_word[record_ptr][REC_GRID_FRAME_LSB+:TONE_GRID_FRAME_W];
     record_status[REC_ABORTED] = record_aborted;
     record_status[REC_BUS_ERROR] = bus_failed[record_ptr];
     record_status[REC_MALFORMED] = record_faults[FLT_MALFORMED];
@@ -86,6 +89,15 @@ module klt_dma_record
   end
 
   // Latch CRCs, status and the record word
+  logic [31:0] taken_status;
+
+  always_comb begin
+    taken_status = '0;
+    taken_status[REC_ABORTED] = desc.status_aborted;
+    taken_status[REC_GRID] = desc.status_grid_valid;
+    taken_status[REC_GRID_FRAME_LSB+:TONE_GRID_FRAME_W] = desc.status_grid_frame;
+  end
+
   always_ff @(posedge clk) begin
     if (y_end) begin
       crc_y[input_ptr] <= y_crc;
@@ -97,7 +109,7 @@ module klt_dma_record
       if (status_take[slot]) begin
         corrected_count[slot] <= desc.status_corrected;
         fault_flags[slot]     <= desc.status_faults;
-        status_word[slot]     <= {31'b0, desc.status_aborted};
+        status_word[slot]     <= taken_status;
       end
     end
 

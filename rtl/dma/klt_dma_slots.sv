@@ -130,6 +130,9 @@ module klt_dma_slots
   // Hold the input slot's settings in flops, so the slot select stays out of the plane paths
   slot_cfg_t taken_cfg;
   logic      input_next;
+  logic      second_test;
+
+  assign second_test = desc.desc_test_second;
 
   always_comb begin
     taken_cfg.tag              = desc.desc_tag;
@@ -143,9 +146,9 @@ module klt_dma_slots
     taken_cfg.meta_base        = cfg.meta_base;
     taken_cfg.format           = cfg.format;
     taken_cfg.stats_enable     = cfg.stats_enable;
-    taken_cfg.expect_crc_y     = cfg.expect_crc_y;
-    taken_cfg.expect_crc_uv    = cfg.expect_crc_uv;
-    taken_cfg.expect_crc_stats = cfg.expect_crc_stats;
+    taken_cfg.expect_crc_y     = second_test ? cfg.expect2_crc_y : cfg.expect_crc_y;
+    taken_cfg.expect_crc_uv    = second_test ? cfg.expect2_crc_uv : cfg.expect_crc_uv;
+    taken_cfg.expect_crc_stats = second_test ? cfg.expect2_crc_stats : cfg.expect_crc_stats;
     taken_cfg.width            = geom.width;
     taken_cfg.height           = geom.height;
     taken_cfg.exposures        = cfg.exposures;

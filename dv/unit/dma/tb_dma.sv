@@ -224,6 +224,7 @@ module tb_dma;
     logic            stats;
     longint unsigned stats_base;
     logic            test;
+    logic            second;
     logic [31:0]     expect_y;
     logic [31:0]     expect_uv;
     logic [31:0]     expect_stats;
@@ -623,23 +624,38 @@ module tb_dma;
     if (!y_bytes.exists(info.number)) prepare_frame(info);
     while (bank_queue.size() >= 2) @(negedge clk);
     @(negedge clk);
-    cfg.geom.width           = WIDTH_W'(info.width);
-    cfg.geom.height          = HEIGHT_W'(info.height);
-    cfg.dma.format           = info.format;
-    cfg.dma.y_base           = AXI_ADDR_W'(info.y_base);
-    cfg.dma.uv_base          = AXI_ADDR_W'(info.uv_base);
-    cfg.dma.y_stride         = 16'(info.y_stride);
-    cfg.dma.uv_stride        = 16'(info.uv_stride);
-    cfg.dma.stats_enable     = info.stats;
-    cfg.dma.stats_base       = AXI_ADDR_W'(info.stats_base);
-    cfg.dma.expect_crc_y     = info.expect_y;
-    cfg.dma.expect_crc_uv    = info.expect_uv;
-    cfg.dma.expect_crc_stats = info.expect_stats;
-    cfg.dma.exposures        = 2'(1 + info.number % 3);
-    desc.desc_valid          = 1'b1;
-    desc.desc_tag            = TAG_W'(info.number);
-    desc.desc_frame          = info.number;
-    desc.desc_test           = info.test;
+    cfg.geom.width        = WIDTH_W'(info.width);
+    cfg.geom.height       = HEIGHT_W'(info.height);
+    cfg.dma.format        = info.format;
+    cfg.dma.y_base        = AXI_ADDR_W'(info.y_base);
+    cfg.dma.uv_base       = AXI_ADDR_W'(info.uv_base);
+    cfg.dma.y_stride      = 16'(info.y_stride);
+    cfg.dma.uv_stride     = 16'(info.uv_stride);
+    cfg.dma.stats_enable  = info.stats;
+    cfg.dma.stats_base    = AXI_ADDR_W'(info.stats_base);
+    cfg.dma.exposures     = 2'(1 + info.number % 3);
+    desc.desc_valid       = 1'b1;
+    desc.desc_tag         = TAG_W'(info.number);
+    desc.desc_frame       = info.number;
+    desc.desc_test        = info.test;
+    desc.desc_test_second = info.second;
+
+    // Put the other expected set out of reach, so a frame checked against it fails
+    if (info.second) begin
+      cfg.dma.expect2_crc_y     = info.expect_y;
+      cfg.dma.expect2_crc_uv    = info.expect_uv;
+      cfg.dma.expect2_crc_stats = info.expect_stats;
+      cfg.dma.expect_crc_y      = ~info.expect_y;
+      cfg.dma.expect_crc_uv     = ~info.expect_uv;
+      cfg.dma.expect_crc_stats  = ~info.expect_stats;
+    end else begin
+      cfg.dma.expect_crc_y      = info.expect_y;
+      cfg.dma.expect_crc_uv     = info.expect_uv;
+      cfg.dma.expect_crc_stats  = info.expect_stats;
+      cfg.dma.expect2_crc_y     = ~info.expect_y;
+      cfg.dma.expect2_crc_uv    = ~info.expect_uv;
+      cfg.dma.expect2_crc_stats = ~info.expect_stats;
+    end
     do @(posedge clk); while (!desc.desc_ready);
     @(negedge clk);
     desc.desc_valid = 1'b0;
@@ -648,16 +664,25 @@ module tb_dma;
     cfg.dma.resp_limit = resp_limit;
   endtask
 
+  // Grid in use as the safety manager reports it, {frame, valid}, frame 0 when not valid
+  function automatic logic [TONE_GRID_FRAME_W:0] grid_of(input int unsigned number);
+    return (number % 3 == 1) ? '0 : {TONE_GRID_FRAME_W'(number * 977 + 5), 1'b1};
+  endfunction
+
   // Push the status, after the statistics bank when the frame was not aborted
   task automatic push_status(input int unsigned number, input logic aborted);
+    logic [TONE_GRID_FRAME_W:0] grid;
+    grid = grid_of(number);
     if (!aborted) provide_bank(number);
     @(negedge clk);
-    desc.status_valid     = 1'b1;
-    desc.status_tag       = TAG_W'(number);
-    desc.status_corrected = 32'(number * 3);
-    desc.status_faults    = aborted ? FAULT_W'(1 << FLT_MALFORMED) : '0;
-    pushed_faults[number] = desc.status_faults;
-    desc.status_aborted   = aborted;
+    desc.status_valid      = 1'b1;
+    desc.status_tag        = TAG_W'(number);
+    desc.status_corrected  = 32'(number * 3);
+    desc.status_faults     = aborted ? FAULT_W'(1 << FLT_MALFORMED) : '0;
+    pushed_faults[number]  = desc.status_faults;
+    desc.status_aborted    = aborted;
+    desc.status_grid_valid = grid[0];
+    desc.status_grid_frame = grid[TONE_GRID_FRAME_W:1];
     do @(posedge clk); while (!desc.status_ready);
     @(negedge clk);
     desc.status_valid = 1'b0;
@@ -714,7 +739,7 @@ module tb_dma;
       errors_seen++;
     end
     status = {
-      25'b0,
+      grid_of(number),
       expect_fail,
       info.test,
       expect_stats,
@@ -806,6 +831,7 @@ module tb_dma;
     info.stats = 1'b0;
     info.stats_base = 64'h3_0000_0000 + 64'h0001_0000 * number + 16 * $urandom_range(255);
     info.test = 1'b0;
+    info.second = 1'b0;
     info.expect_y = '0;
     info.expect_uv = '0;
     info.expect_stats = '0;
@@ -897,7 +923,10 @@ module tb_dma;
     desc.desc_tag = '0;
     desc.desc_frame = '0;
     desc.desc_test = 1'b0;
+    desc.desc_test_second = 1'b0;
     desc.status_valid = 1'b0;
+    desc.status_grid_valid = 1'b0;
+    desc.status_grid_frame = '0;
     desc.status_tag = '0;
     desc.status_corrected = '0;
     desc.status_faults = '0;
@@ -1148,6 +1177,7 @@ module tb_dma;
     cfg.dma.stats_base       = '0;
     cfg.dma.exposures        = 2'(1 + info.number % 3);
     desc.desc_test           = 1'b0;
+    desc.desc_test_second    = 1'b0;
     cfg.geom.width           = WIDTH_W'(info.width);
     cfg.geom.height          = HEIGHT_W'(info.height);
     cfg.dma.format           = info.format;
@@ -1414,7 +1444,8 @@ module tb_dma;
   // Test frames: compare with the expected CRCs
   task automatic test_frame(input logic stats_on, input logic [31:0] y_flip,
                             input logic [31:0] uv_flip, input logic [31:0] stats_flip,
-                            input int unsigned stop_row, input int error_word, input string what);
+                            input int unsigned stop_row, input int error_word, input string what,
+                            input logic second = 1'b0);
     logic aborted;
     frame_t info;
     int unsigned expected_before;
@@ -1431,6 +1462,7 @@ module tb_dma;
             4)
     );
     info.test = 1'b1;
+    info.second = second;
     info.stats = stats_on;
     info.error_word = error_word;
     record_broken[info.number] = (error_word >= 0);
@@ -1479,6 +1511,15 @@ module tb_dma;
     test_frame(1'b1, 0, 0, 0, 3, -1, "aborted");
     test_frame(1'b0, 32'h0000_0100, 0, 0, 5, -1, "aborted with a Y CRC difference");
     test_frame(1'b1, 0, 0, 0, 1000, $urandom_range(STATS_WORDS - 1), "read error in the block");
+
+    // Second frames of a sequence, checked against the second expected set
+    test_frame(1'b0, 0, 0, 0, 1000, -1, "second frame, match without statistics", 1'b1);
+    test_frame(1'b1, 0, 0, 0, 1000, -1, "second frame, match with statistics", 1'b1);
+    test_frame(1'b0, 0, 0, 0, 1000, -1, "first frame of a pair", 1'b0);
+    test_frame(1'b0, 32'h0040_0000, 0, 0, 1000, -1, "second frame, Y CRC differs", 1'b1);
+    test_frame(1'b0, 0, 32'h0000_0010, 0, 1000, -1, "second frame, UV CRC differs", 1'b1);
+    test_frame(1'b1, 0, 0, 32'h2000_0000, 1000, -1, "second frame, statistics CRC differs", 1'b1);
+    test_frame(1'b1, 0, 0, 0, 4, -1, "second frame aborted", 1'b1);
     run_clean(1, 1'b0);
     check_memory();
   endtask
