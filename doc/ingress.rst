@@ -18,8 +18,9 @@ port                dir    function
 ==================  =====  =================================================
 clk, rst            in     clock and synchronous reset
 geom                in     committed geometry (``W``, ``H``, Bayer phase)
-cfg                 in     ``ingress_cfg_t``, pattern of the test frame and
-                           exposure count ``E`` (0 counts as 1)
+cfg                 in     ``ingress_cfg_t``, pattern of the test frame,
+                           exposure count ``E`` (0 counts as 1) and the
+                           pair flag of the test sequence
 s_axis_*            in     sensor stream, as in the interface specification,
                            ``s_axis_tdest`` the exposure index
 seq                 \-     ``klt_seq_if.ingress``
@@ -224,8 +225,9 @@ move the count between frames.
 Known-answer test frame
 -----------------------
 
-A ``seq.test_start`` pulse replaces the sensor by the generator for one
-frame. The sequencer gives the pulse only while no frame is in flight and
+A ``seq.test_start`` pulse replaces the sensor by the generator for a test
+sequence of one frame, or of two frames when ``cfg.test_pair`` is set. The
+sequencer gives the pulse only while no frame is in flight and
 the pipeline is idle. As on a restart, the pulse clears the buffer, the read
 pipeline and a pending grant, so buffered sensor beats and the beat in the
 input register in that cycle are discarded uncounted. The checker state, the line counter and the frame
@@ -233,17 +235,17 @@ counter are kept. The input gate closes.
 
 The sequencer loads the committed set into the shadow registers at the pulse,
 and the new values reach ``geom`` and ``cfg`` one cycle later. The generator
-therefore latches ``geom``, ``cfg.test_pattern`` and ``cfg.exposures`` in the
-cycle after the pulse and writes one frame of ``E`` exposures of ``W`` x
-``H`` pixels with the pattern given in the interface specification's
-"Known-answer test frame". With the pulse in cycle ``T``, the SOF beat is
-written in cycle ``T + 3``. Each line is ``W/2`` beats in consecutive
-cycles, ``eol`` set on the last, followed by 16 idle cycles. Lane 0 holds the
-left pixel. The pixel values need no multiplier. The ramp adds constants per
-pair and per line, the bar index advances on a pair counter that is compared
-with ``W/16``, the LFSR steps twice per beat and the checker reads bit 2 of
-the pair index and bit 3 of the row. Test beats pass through the buffer, the
-grant and the frame checks exactly as sensor beats do.
+therefore latches ``geom``, ``cfg.test_pattern``, ``cfg.exposures`` and
+``cfg.test_pair`` in the cycle after the pulse and writes one frame of ``E``
+exposures of ``W`` x ``H`` pixels with the pattern given in the interface
+specification's "Known-answer test frame". With the pulse in cycle ``T``, the
+SOF beat is written in cycle ``T + 3``. Each line is ``W/2`` beats in
+consecutive cycles, ``eol`` set on the last, followed by 16 idle cycles. Lane
+0 holds the left pixel. The pixel values need no multiplier. The ramp adds
+constants per pair and per line, the bar index advances on a pair counter that
+is compared with ``W/16``, the LFSR steps twice per beat and the checker reads
+bit 2 of the pair index and bit 3 of the row. Test beats pass through the
+buffer, the grant and the frame checks exactly as sensor beats do.
 
 The generator steps through slots ``t = 0, 1, ...`` and in each slot sends
 line ``t - 2e`` of every exposure ``e`` in index order, where that line
@@ -251,6 +253,13 @@ exists. A slot position without a line is skipped in the idle cycles after
 the previous line, so every line is still followed by exactly 16 idle
 cycles. The frame ends with line ``H`` of the last exposure, in slot ``H - 1
 + 2 (E - 1)``. With ``E`` = 1 this is the frame described above.
+
+With the pair flag latched, the generator does not stop at the end of the
+first frame. It returns to slot 0 and row 0 and restarts the pattern, so
+the second frame is identical to the first, with the same settings and
+stagger. Its SOF beat is written after the 16 idle cycles that follow the
+first frame's last line, in the first cycle in which the buffer-full pause
+allows it. Each frame's SOF waits at the buffer head for its own grant.
 
 Exposure ``e`` repeats the row of exposure 0 shifted right by ``e`` pixels.
 The generator forms the pair of exposure 0 at the same position and keeps
@@ -266,18 +275,18 @@ slot ``t`` less ``262 e``.
 ``seq.test_running`` is high from the cycle after ``test_start`` until the
 test window ends. In the window every sensor beat is dropped without a fault
 and counted in ``seq.test_dropped``. The sequencer pulses ``seq.test_end``
-when the test frame has ended in the pipeline, that is when its status record
-is pushed, whether it was aborted or not. The window ends at the first sensor
-frame SOF that arrives on ``s_axis`` in or after the cycle of
-``seq.test_end`` and after the last test beat has been written into the
-buffer. That SOF is not counted. As after a restart, it opens the gate when
-``seq.run`` is high, and ``test_running`` falls two cycles after it arrives.
-A SOF of a later exposure does not end the window and is counted as a
-dropped beat. ``s_axis_tready`` stays
-high throughout. Because the window lasts until the test frame has drained,
-the sensor frame that follows meets an idle pipeline and never waits at the
-buffer head for the drain, which at 3,840 pixels a line would overflow the
-buffer.
+when the test sequence has ended in the pipeline, that is when the status
+record of its last frame is pushed, whether it was aborted or not. The window
+therefore covers both frames of a pair. The window ends at the first sensor
+frame SOF that arrives on ``s_axis`` in or after the cycle of ``seq.test_end``
+and after the last test beat has been written into the buffer. That SOF is not
+counted. As after a restart, it opens the gate when ``seq.run`` is high, and
+``test_running`` falls two cycles after it arrives. A SOF of a later exposure
+does not end the window and is counted as a dropped beat. ``s_axis_tready``
+stays high throughout. Because the window lasts until the test frame has
+drained, the sensor frame that follows meets an idle pipeline and never waits
+at the buffer head for the drain, which at 3,840 pixels a line would overflow
+the buffer.
 
 ==================  ===================================================
 signal              behaviour
@@ -292,9 +301,10 @@ signal              behaviour
 A ``test_start`` while ``test_running`` is still high (the previous test
 frame has ended and no sensor SOF has come yet) starts another test frame
 and the window goes on until a SOF after the ``seq.test_end`` of the new
-frame. ``seq.restart`` or ``frame.flush`` during a test
-frame stops the generator, ends the window and has its usual effect, so
-the next frame is the first sensor SOF after it. A sensor beat that arrived
+sequence. ``seq.restart`` or ``frame.flush`` during a test sequence,
+between the two frames of a pair included, stops the generator, ends the
+window and has its usual effect, so no further test frame is sent and the
+next frame is the first sensor SOF after it. A sensor beat that arrived
 in the cycle before the pulse is still counted. ``seq.drop`` during a test
 frame drops the remaining test beats at the buffer head while the generator
 runs on.
@@ -309,6 +319,10 @@ pulse still hold, so it grants the SOF at once. From the grant on the buffer
 drains one pair per cycle while ``out.ready`` is high, and the generator
 writes at most one pair per cycle, so the buffer holds only the few pairs
 written before the grant.
+
+The second frame of a pair is written while the first drains, and its SOF
+waits at the head until the first frame has ended and the sequencer grants
+it. This is the case of a late grant below.
 
 A late grant or a stalled pipeline is covered as well. The generator forms
 no beat while 1,023 or more pairs are held. A formed beat is written in the

@@ -139,7 +139,8 @@ The pipeline takes a frame only once the previous one has drained, and it
 moves a line through its line buffers in ``W/2 + 3`` clocks. A sensor must
 therefore leave at least 3 idle cycles after each line, and at least
 ``10 (W/2 + 3) + 600`` clocks between the last beat of a frame and the first
-beat of the next (950 clocks at ``W`` = 64, 19,830 at 3,840, which the
+beat of the next, counted from the cycle of the last beat to the cycle of
+the first (950 clocks at ``W`` = 64, 19,830 at 3,840, which the
 4400x2250 timing exceeds eleven times over). The tone unit's one-row delay
 and the build of its last zone row are part of this figure. With statistics on, the first beats
 of two frames in a row must also be at least twice the memory's write
@@ -870,9 +871,9 @@ a sensor. Writing ``CTRL.TEST`` sets ``STATUS.TEST_PENDING``. The request is
 served while the block is running, at the first cycle in which a grant could
 be given if a SOF were waiting: no frame in flight, every unit idle, no
 commit and no recovery. In that cycle the committed set is loaded into
-the units, as at a grant, and no commit is taken from then until the test
-frame's grant, so the test frame is generated and checked with the
-configuration committed when the request was served. The ingress then
+the units, as at a grant, and no commit is taken from then until the grant of the last frame of the
+test sequence, so every frame of the sequence is generated and checked
+with the configuration committed when the request was served. The ingress then
 empties the elastic buffer and feeds it, in place of the sensor, with one
 frame of the committed geometry, Bayer phase and ``TEST_FRAME`` pattern
 (``STATUS.TEST_RUNNING``). It emits one beat a cycle, with
@@ -892,8 +893,8 @@ meets an idle pipeline, so no sensor frame waits at the buffer head for the
 test frame's drain. While a frame is in flight the
 request waits for its end, so with the sensor streaming the test frame
 replaces the sensor frame that follows. A second ``TEST`` while a request
-is pending has no effect; one written while a test frame runs is served
-after it. ``STOP`` cancels a pending request.
+is pending has no effect, and one written while a test sequence runs is
+served after the sequence. ``STOP`` cancels a pending request.
 
 The record of a test frame is checked in the DMA before it is written. If
 ``DMA_CTRL.STATS`` is clear, the CRCs of the two planes are compared with
@@ -944,8 +945,10 @@ recorded as a test frame. The first is checked against ``EXPECT_Y``,
 ``EXPECT_UV2`` and ``EXPECT_STATS2``. The generator sends the second frame
 right after the first, and the sequence ends when the second frame has
 ended in the pipeline. The grid is made not valid again at that end, so a
-test pattern never steers a live frame. A recovery or ``STOP`` during the
-sequence ends it, and no second frame is sent after it. Sensor beats are
+test pattern never steers a live frame. A recovery during the sequence, or a
+``STOP`` that takes effect during it (after the frame in flight has ended),
+ends it, and no second frame is sent after it. A ``START`` written before
+such a ``STOP`` has taken effect cancels the stop, and the sequence goes on. Sensor beats are
 dropped until the sequence has ended, as for a single test frame.
 
 Fault injection

@@ -184,6 +184,7 @@ module klt_ingress
       .geom     (geom),
       .pattern  (cfg.test_pattern),
       .exposures(cfg.exposures),
+      .pair     (cfg.test_pair),
       .busy     (gen_busy),
       .valid    (gen_valid),
       .sof      (gen_sof),

@@ -21,6 +21,7 @@ bind klt_ingress klt_ingress_chk u_ingress_chk (
     .width        (geom.width),
     .height       (geom.height),
     .exposures    (cfg.exposures),
+    .test_pair    (cfg.test_pair),
     .drop         (seq.drop),
     .head_valid   (head_valid),
     .head_sof     (head.sof),

@@ -23,6 +23,7 @@ module klt_ingress_chk
     input logic [       WIDTH_W-1:0] width,
     input logic [      HEIGHT_W-1:0] height,
     input logic [         EXP_W-1:0] exposures,
+    input logic                      test_pair,
     input logic                      drop,
     input logic                      head_valid,
     input logic                      head_sof,
@@ -314,9 +315,15 @@ module klt_ingress_chk
   logic gen_line_ended_q;
   logic gen_load_q;
   logic [EXP_W-1:0] gen_last_q;
+  logic gen_second_q;
+  logic gen_frame_last;
 
   assign gen_line = (gen_exposure > gen_last_q) ? '0 : gen_lines_q[gen_exposure];
 
+  assign gen_frame_last = gen_valid && gen_eol && gen_exposure == gen_last_q &&
+      gen_line + 1'b1 == height;
+
+  // Count the second frame of a pair from line 0 again
   always_ff @(posedge clk) begin
     if (rst || restart || test_start) begin
       gen_pairs_q      <= '0;
@@ -327,20 +334,33 @@ module klt_ingress_chk
       gen_idle_q       <= '0;
       gen_line_ended_q <= gen_eol;
       gen_pairs_q      <= gen_eol ? '0 : gen_pairs_q + 1'b1;
-      if (gen_eol && gen_exposure <= gen_last_q) gen_lines_q[gen_exposure] <= gen_line + 1'b1;
+      if (gen_frame_last && gen_second_q) begin
+        gen_lines_q <= '0;
+      end else if (gen_eol && gen_exposure <= gen_last_q) begin
+        gen_lines_q[gen_exposure] <= gen_line + 1'b1;
+      end
     end else if (gen_idle_q != '1) begin
       gen_idle_q <= gen_idle_q + 1'b1;
     end
   end
 
-  // Take the exposure count as the generator does, in the cycle after the start
+  // Take the exposure count and the pair flag as the generator does, in the
+  // cycle after the start
   always_ff @(posedge clk) begin
     if (rst) begin
-      gen_load_q <= 1'b0;
-      gen_last_q <= '0;
+      gen_load_q   <= 1'b0;
+      gen_last_q   <= '0;
+      gen_second_q <= 1'b0;
     end else begin
       gen_load_q <= test_start && !restart;
       if (gen_load_q) gen_last_q <= last_of(exposures);
+      if (restart || test_start) begin
+        gen_second_q <= 1'b0;
+      end else if (gen_load_q) begin
+        gen_second_q <= test_pair;
+      end else if (gen_frame_last) begin
+        gen_second_q <= 1'b0;
+      end
     end
   end
 
@@ -399,9 +419,14 @@ module klt_ingress_chk
 
   a_gen_frame_end :
   assert property (@(posedge clk) disable iff (rst || restart)
-      gen_valid && gen_eol && gen_exposure == gen_last_q && gen_line + 1'b1 == height &&
-      !test_start |=> !gen_busy)
+      gen_frame_last && !gen_second_q && !test_start |=> !gen_busy)
   else $error("generator still busy after line H of the last exposure");
+
+  // The generator stays busy for the second frame of a pair
+  a_gen_pair :
+  assert property (@(posedge clk) disable iff (rst || restart)
+      gen_frame_last && gen_second_q && !test_start |=> gen_busy)
+  else $error("second test frame did not follow the first");
 
   a_gen_gap :
   assert property (@(posedge clk) disable iff (rst || restart)

@@ -11,6 +11,7 @@ module klt_ingress_gen
     input  geom_cfg_t                            geom,
     input  test_pattern_e                        pattern,
     input  logic          [EXP_W-1:0]            exposures,
+    input  logic                                 pair,
     output logic                                 busy,
     output logic                                 valid,
     output logic                                 sof,
@@ -61,6 +62,8 @@ module klt_ingress_gen
 
   // Slot and line
   logic load;
+  logic again;
+  logic second_due;
   logic running;
   logic seeking;
   logic [GAP_W-1:0] gap;
@@ -99,6 +102,7 @@ module klt_ingress_gen
   assign frame_end = line_end && slot_exposure == last_exposure && row == height_q - 1'b1;
   assign lfsr_next = lfsr_step(lfsr);
   assign busy = load || running || valid;
+  assign again = emit && frame_end && second_due;
 
   // Find the line of the slot. Exposure e sends line t - 2e in slot t.
   assign offset = HEIGHT_W'({slot_exposure, 1'b0});
@@ -115,7 +119,8 @@ module klt_ingress_gen
   end
   assign repeated = (slot_exposure == EXP_W'(1)) ? history[1] : history[3];
 
-  // Run one frame per start
+  // Run one frame per start, or two back to back for a pair. The second
+  // frame starts over from slot 0 behind the last line's idle cycles.
   // The settings are taken in the cycle after the start, because the shadow
   // set loaded at the start reaches geom and pattern only then.
   always_ff @(posedge clk) begin
@@ -139,7 +144,7 @@ module klt_ingress_gen
       gap     <= '0;
     end else begin
       valid <= emit;
-      if (emit && frame_end) running <= 1'b0;
+      if (emit && frame_end && !second_due) running <= 1'b0;
       if (step) begin
         seeking <= 1'b1;
       end else if (seeking && line_exists) begin
@@ -153,7 +158,7 @@ module klt_ingress_gen
     end
   end
 
-  // Latch the settings and step through the slots
+  // Latch the settings
   always_ff @(posedge clk) begin
     if (load) begin
       pattern_q     <= pattern;
@@ -162,6 +167,22 @@ module klt_ingress_gen
       last_pair     <= geom.width[WIDTH_W-1:1] - 1'b1;
       height_q      <= geom.height;
       last_bar_pair <= geom.width[WIDTH_W-1:4] - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || stop || start) begin
+      second_due <= 1'b0;
+    end else if (load) begin
+      second_due <= pair;
+    end else if (again) begin
+      second_due <= 1'b0;
+    end
+  end
+
+  // Step through the slots
+  always_ff @(posedge clk) begin
+    if (load || again) begin
       slot          <= '0;
       slot_exposure <= '0;
       ramp_slot     <= '0;
@@ -193,7 +214,7 @@ module klt_ingress_gen
   // of exposure 0 shifted right, so its first pair takes the last pair of
   // that row, kept since exposure 0 sent it.
   always_ff @(posedge clk) begin
-    if (load) begin
+    if (load || again) begin
       column   <= '0;
       row      <= '0;
       bar      <= '0;

@@ -138,6 +138,8 @@ module tb_ingress;
   bit test_model_due;
   bit test_end_auto;
   bit test_written;
+  bit test_pair_latched;
+  int window_ends;
   bit check_timing;
   bit check_dropped;
   bit start_test_with_sof;
@@ -575,17 +577,23 @@ module tb_ingress;
     end
   end
 
-  // End the test frame in the pipeline a few cycles after its last beat passed,
-  // as the sequencer does when it pushes the frame's record
+  // End the test sequence in the pipeline a few cycles after the last beat of
+  // its last frame passed, as the sequencer does when it pushes that frame's record
   initial begin
     seq.test_end = 1'b0;
+    window_ends  = 0;
     forever begin
       @(posedge clk);
-      if (seq.frame_end && window && test_written && test_end_auto && !rst) begin
-        repeat ($urandom_range(20)) @(posedge clk);
-        seq.test_end <= 1'b1;
-        @(posedge clk);
-        seq.test_end <= 1'b0;
+      if (rst || seq.test_start || seq.restart) begin
+        window_ends = 0;
+      end else if (seq.frame_end && window && test_end_auto) begin
+        window_ends++;
+        if (test_written && window_ends == (test_pair_latched ? 2 : 1)) begin
+          repeat ($urandom_range(20)) @(posedge clk);
+          seq.test_end <= 1'b1;
+          @(posedge clk);
+          seq.test_end <= 1'b0;
+        end
       end
     end
   end
@@ -665,7 +673,9 @@ module tb_ingress;
     // The generator takes the settings of the cycle after the start
     if (test_model_due) begin
       test_model_due = 1'b0;
+      test_pair_latched = cfg.test_pair;
       model_test_frame();
+      if (test_pair_latched) model_test_frame();
     end
 
     resume = staged_valid && window && test_over && test_written && staged.sof &&
@@ -725,7 +735,10 @@ module tb_ingress;
       end
       last_push_cycle = cycles;
       test_pushes++;
-      if (test_pushes == ((exposures == 0) ? 1 : exposures) * height * beats) test_written = 1'b1;
+      if (test_pushes == (test_pair_latched ? 2 : 1) * ((exposures == 0) ? 1 : exposures) *
+          height * beats) begin
+        test_written = 1'b1;
+      end
     end
 
     staged_valid = 1'b0;
@@ -769,6 +782,7 @@ module tb_ingress;
     test_model_due = 1'b0;
     test_end_auto = 1'b1;
     test_written = 1'b0;
+    test_pair_latched = 1'b0;
     check_timing = 1'b0;
     check_dropped = 1'b1;
     start_test_with_sof = 1'b0;
@@ -1250,6 +1264,82 @@ module tb_ingress;
       check_counts("test_end in a sensor frame");
       test_end_auto = 1'b1;
     end
+
+    // Two test frames back to back, the second behind the first one's last line gap
+    $display("test frame pairs");
+    ready_percent = 100;
+    check_timing  = 1'b1;
+    cfg.test_pair = 1'b1;
+    for (int shape = 0; shape < 3; shape++) begin
+      string name;
+      int starts_before;
+      starts_before = seen_start;
+      case (shape)
+        0: begin
+          set_geometry(64, 16, BAYER_GRBG);
+          cfg.test_pattern = TEST_LFSR;
+        end
+        1: begin
+          set_geometry(3840, 18, BAYER_BGGR);
+          cfg.test_pattern = TEST_RAMP;
+        end
+        default: begin
+          set_geometry(64, 16, BAYER_RGGB);
+          set_exposures(3);
+          cfg.test_pattern = TEST_BARS;
+        end
+      endcase
+      name = $sformatf(
+          "test frame pair %0dx%0d, E = %0d, pattern %0d",
+          width,
+          height,
+          (exposures == 0) ? 1 : exposures,
+          cfg.test_pattern
+      );
+      $display("%s", name);
+      pulse_test_start();
+      drain();
+      if (!test_written || !seq.test_running || seen_start != starts_before + 2) begin
+        $error("%s: written %b, test_running %b, %0d frames", name, test_written, seq.test_running,
+               seen_start - starts_before);
+        errors++;
+      end
+      check_counts(name);
+    end
+    check_timing = 1'b0;
+    set_exposures(0);
+    ready_percent = 70;
+    set_geometry(64, 16, BAYER_GRBG);
+    send_frame(GOOD);
+    drain();
+    check_counts("sensor frame after a test frame pair");
+
+    // A restart between the two frames sends no second frame
+    $display("test frame pair cut by a restart");
+    begin
+      int starts_before;
+      int ends_before;
+      starts_before = seen_start;
+      ends_before = seen_end;
+      cfg.test_pattern = TEST_CHECKER;
+      pulse_test_start();
+      wait (seen_start == starts_before + 1);
+      grant_enable = 1'b0;
+      wait (seen_end == ends_before + 1);
+      repeat (30) @(posedge clk);
+      pulse_restart(1'b0);
+      grant_enable = 1'b1;
+      repeat (3000) @(posedge clk);
+      if (seq.test_running || u_dut.gen_busy || seen_start != starts_before + 1) begin
+        $error("pair cut by a restart: test_running %b, generator busy %b, %0d frames",
+               seq.test_running, u_dut.gen_busy, seen_start - starts_before);
+        errors++;
+      end
+      send_frame(GOOD);
+      drain();
+      check_counts("test frame pair cut by a restart");
+    end
+    cfg.test_pair = 1'b0;
 
     // Flip bits on the way into the buffer
     $display("elastic buffer injection");
