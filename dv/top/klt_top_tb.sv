@@ -741,6 +741,71 @@ module klt_top_tb;
     h.check_faults_exactly(32'(h.param("faults")), "after the last record");
   endtask
 
+  // Tone mapping streams from sends.txt, one send a line (index, register
+  // set, records, kind): a sensor stream, a test-frame request or a stop and
+  // start, with a commit wherever the set changes
+  localparam int unsigned SEND_STREAM = 0;
+  localparam int unsigned SEND_TEST = 1;
+  localparam int unsigned SEND_RESTART = 2;
+
+  task automatic test_tone_streams();
+    string path;
+    int file;
+    int unsigned index, set, frames, kind, current, expected;
+    h.set_bus_load();
+    h.load_params("params.txt");
+    if (h.param("light") != 0) begin
+      h.scoreboard.light = 1;
+      h.mem.keep_bytes   = 0;
+    end
+    path = {h.vector_directory, "/sends.txt"};
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "cannot open %s", path);
+    current  = 0;
+    expected = 0;
+    h.bring_up(0);
+    while ($fscanf(
+        file, "%d %d %d %d\n", index, set, frames, kind
+    ) == 4) begin
+      if (set != current) begin
+        h.wait_records(expected, HDR_RECORD_LIMIT);
+        h.load_registers(set);
+        h.commit();
+        current = set;
+      end
+      expected += frames;
+      case (kind)
+        SEND_TEST: begin
+          h.apb.write(REG_CTRL, 32'd1 << CTRL_TEST);
+          $display("control: test sequence of %0d frames, set %0d, requested at cycle %0d", frames,
+                   set, h.cycle);
+          h.wait_records(expected, HDR_RECORD_LIMIT);
+          $display("control: test sequence recorded at cycle %0d", h.cycle);
+        end
+        SEND_RESTART: begin
+          h.wait_records(expected, HDR_RECORD_LIMIT);
+          h.apb.write(REG_CTRL, 32'd1 << CTRL_STOP);
+          h.wait_status(STATUS_RUNNING, 1'b0, 20000);
+          $display("control: stopped at cycle %0d", h.cycle);
+          h.start();
+        end
+        default: begin
+          $display("sensor: stream %0d at cycle %0d", index, h.cycle);
+          h.sensor.send_stream($sformatf("%s/stream_%0d.hex", h.vector_directory, index));
+          $display("sensor: stream %0d sent, %0d lines, at cycle %0d", index,
+                   h.sensor.stream_lines, h.cycle);
+        end
+      endcase
+    end
+    $fclose(file);
+    h.wait_records(expected, HDR_RECORD_LIMIT);
+    h.check_bursts_complete("after the last record");
+    h.check_faults_exactly(32'(h.param("faults")), "after the last record");
+
+    // Every run ends with a clean sensor frame, which clears the pair
+    h.wait_pair_clear(2000);
+  endtask
+
   initial begin
     h.begin_test();
     case (h.test_name)
@@ -764,6 +829,7 @@ module klt_top_tb;
       "full_rate": test_full_rate();
       "hdr_streams": test_hdr_streams();
       "hdr_full_rate": test_hdr_full_rate();
+      "tone_streams": test_tone_streams();
       default: $fatal(1, "unknown test %s", h.test_name);
     endcase
     h.end_test();
