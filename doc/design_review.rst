@@ -7,7 +7,8 @@ reported faults they could show. A second review of the plan added six
 cases, a third review of the statistics unit, the test frame and fault
 injection added eight, and a fourth review of the register storage, the RAM
 map and record attribution added ten. The plan of the staggered HDR merge
-had a review of its own, with five findings (H1 to H5). Each row gives the failing case, its
+had a review of its own, with five findings (H1 to H5), and so did the plan
+of local tone mapping (T1 to T5). Each row gives the failing case, its
 severity, the fix now in the design or the reason for none, and the test
 or run that covers it. A covering test marked *known* is in the suite but
 does not pass yet; it is listed in :doc:`known_issues`.
@@ -443,3 +444,79 @@ per bank and cycle, the 20-bit range and the multiply stages held.
      - ``top_hdr_tdest_change``, ``top_hdr_offset_zero_e2``,
        ``top_hdr_offset_zero_e3``, the proofs ``hdr_rules`` and
        ``hdr_store``
+
+Review of local tone mapping
+----------------------------
+
+The plan of local tone mapping was reviewed by a reviewer who had only the
+requirements and the plan, working frames of 3840x2160 and 64x16 and the
+HDR cases through it and recomputing its precision and budgets. The node
+count, the reads of the bank in use, the prefetch and mean-forming windows,
+the build before the swap, the value ranges, the multiply stages, the rate
+and the extra drain held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - T1
+     - Range weights that step every quarter stop: a quad at 8.2499 stops
+       takes weight 255 in the floating-point model and 128 in fixed point,
+       and the log gains differ by 18/256 stop, against a 1/32 stop target.
+     - high
+     - A 17-entry range table interpolated between entries, ``lq`` and
+       ``Lz`` carried to 1/16,384 stop in that path, and the luma's fraction
+       kept into the logarithm. The floating-point model uses the same
+       interpolated kernel.
+     - ``make precision`` (``model_tone_precision``) on the HDR scenes and
+       the window scene
+   * - T2
+     - A static scene at alpha 1: a blend held at 1/256 stop stops moving
+       once the gap is under 8 steps, and a 10-bit reciprocal alone costs up
+       to 2.75/256 stop at 4-stop gains.
+     - high
+     - Gains and the blend held to 1/4,096 stop with rounding, and the
+       normalizing reciprocal refined by one Newton-Raphson step with a
+       rounded quotient.
+     - ``make precision``, static scene held for 120 frames at alpha 1
+   * - T3
+     - SLVERR on the last UV burst of a frame with 300-cycle responses: the
+       next grant comes before the error, so a swap rule based on the
+       frame's outcome swaps with slow responses and not with fast ones.
+     - high
+     - The swap follows the tone unit's own pass (eligible when its last
+       zone row is built with no flush), and every record states the frame
+       whose pass built the grid that mapped it, which the model follows
+       and checks.
+     - ``tone_fault_slverr_y_fast``, ``tone_fault_slverr_uv_slow``,
+       ``tone_fault_slverr_uv_late``, ``tone_fault_downstream``,
+       ``tone_fault_control``
+   * - T4
+     - Back-to-back 64-pixel lines: the odd row's word can be written only
+       when its gain exists, while the same RAM is read at that column to
+       emit the row, so one single-port RAM needs a read and a write in
+       the same cycle.
+     - medium
+     - Each line-buffer RAM is accessed at one fixed stage: RAM 0 (even
+       rows) at the input beat and RAM 1 (odd rows with their gains)
+       ``L`` = 34 stages later, so a write and a read of one RAM are a row
+       apart at any line gap.
+     - ``tone_top_minimum_blanking`` (back-to-back 64x16 frames with no
+       idle cycles between lines), ``tone_vectors`` (full rate), the
+       checker's order assertions; the line-buffer order proof is not
+       written yet (see :doc:`known_issues`)
+   * - T5
+     - The start-up test frame runs right after a start, with no valid
+       grid, so the gain path is never exercised before live frames.
+     - medium
+     - With the strength above 0 the test-frame sequence sends two frames:
+       the first builds a grid, the second is mapped with it and checked
+       against its own expected CRCs, and the grid is made not valid at the
+       end of the sequence.
+     - ``tone_fault_kat``, ``tone_top_test_sequence``, and the planted
+       gain-path fault M43 of ``make mutants``

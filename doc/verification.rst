@@ -932,6 +932,57 @@ and ``top_hdr_random_193`` with their loads exchanged. The longest run,
 ``top_hdr_random_26``, takes 100,369 cycles, which the simulator ran in 124 s
 beside other jobs. ``make test T=top_hdr_random`` runs the list.
 
+Tone mapping tests
+~~~~~~~~~~~~~~~~~~
+
+``dv/top/gen_tone_vectors.py`` r    uns as the ``gen`` step of
+``dv/lists/tone_top.tests`` and     writes one folder a test under
+``build/vectors/tone_top``, in t    he format of the HDR tests. In
+``sends.txt`` the last field is     the kind of send (0 a sensor frame, 1 a
+test request, 2 a stop and start    ) and the third the records it completes,
+two for a test sequence at non-zero strength. ``params.txt`` also holds
+``light``, which selects the CRC    -only scoreboard. The tone setting is a
+target curve that pivots at 12 stops with slope 0.6, a range kernel of
+about 1.5 stops, boost 2.5 and cut 2 stops, and luma weights 54, 92 and 19.
+The generator checks the model's record bits 7 and [31:8] against the swap
+rule of :doc:`tone` and fails when a frame mapped at non-zero strength
+keeps every gain at 1.0. The procedure ``tone_streams`` plays the sends as
+``hdr_streams`` does, and at the     end it also requires the fault pair to be
+clear, because every test ends with a clean sensor frame. The scoreboard
+compares every record byte, so the grid bits are checked in every test.
+
+==================================  ===========================================================
+test                                content
+==================================  ===========================================================
+``tone_top_e1``                     one exposure on the tone scenes, 6 frames: NV12 at alpha 16,
+                                    then a commit to P010 at alpha 1 on a held scene (the grid
+                                    survives the commit)
+``tone_top_hdr``                    6 frames of HDR cases: two exposures in P010 at alpha 8,
+                                    then three in NV12 at alpha 16 with statistics
+``tone_top_zones``                  64x16 with 4-quad zones (8 x 2), zone-grid changes by
+                                    commit (one in the zone width alone), a last column
+                                    narrower and wider than the others, a row remainder, a stop
+                                    and start
+``tone_top_minimum_blanking``       6 back-to-back 64x16 frames with no idle cycle between lines
+                                    and 950 cycles from the last beat to the next SOF
+``tone_top_test_sequence``          test sequences with one exposure (ramp) and three (LFSR),
+                                    both expected sets from the model, statistics on, live
+                                    frames before and after; a third sequence with
+                                    ``EXPECT_UV2`` one bit off fails only its second record
+``tone_top_most_zones``             32 x 18 zones: two 3840x144 frames (build, then map) and one
+                                    3840x2160 frame, CRC-only scoreboard
+``tone_top_strength_zero``          the release ``minimum_blanking`` frames at strength 0 with
+                                    every other tone field set
+``tone_top_strength_zero_model``    five release tests regenerated with the tone registers at
+                                    reset and at strength 0, their plane and statistics CRCs
+                                    compared with the release values kept in the generator
+==================================  ===========================================================
+
+The 3840x2160 frame is a single frame, so it is mapped with gain 1.0 and
+checks the full-size build, the record bits and the absence of faults;
+mapping with a 32 x 18 grid is checked at 3840x144. The list takes about 5
+minutes of simulator time on one core.
+
 Full-rate runs
 ~~~~~~~~~~~~~~
 
@@ -1342,7 +1393,7 @@ pipeline stores (3 to    the sensor beat that carries the word's pixels, plus
                          the statistics unit, because its histogram moves first
 working register and     the completing cycle of the APB write, plus the bound of
 table staging (0 to 2)   the interface specification's "Scrub laps" for a write
-                         that is the only access to the RAM: 277 cycles for the
+                         that is the only access to the RAM: 379 cycles for the
                          register scrubber, 274 for shading and 257 for gamma
 response order queue     the response of the first burst shown on AW after the
 (18)                     arming (in flight), or of the third burst taken after
@@ -1649,6 +1700,38 @@ You run the list with ``JOBS=2 make test T=record``. The testbench prints the
 fill of the three DMA FIFOs at ``u_dma.data_count`` (the paths given in
 :doc:`dma`) when it arms a plane FIFO flip, so that you can see that the
 flip lands behind other words. The checks do not use these paths.
+
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own
+copy of the RTL and runs the row's test there, which must then fail. The
+rows are deliberate test bugs and never reach the product.
+``scripts/draw_mutants.sh`` draws each unit's share of the lines with a
+fixed seed and picks each fault from a fixed list of operators. The tone
+unit's share is three rows (M40 to M42). M43 is not drawn: it is the
+planted fault in the gain path that the start-up check must catch.
+
+=====  ========================  ==========================================  =========================
+row    file                      fault                                       killed by
+=====  ========================  ==========================================  =========================
+M40    ``klt_tone_build.sv``     the last zone row's area class inverted,    ``tone_grid_remainder``
+                                 so the wrong reciprocal forms ``Lz``
+M41    ``klt_tone_cache.sv``     the valid flag of a returning node read     ``tone_vectors``
+                                 cleared in every cycle outside reset
+M42    ``klt_tone_weight.sv``    the two partial products of the quotient    ``tone_vectors``
+                                 subtracted instead of added
+M43    ``klt_tone_apply.sv``     planted: the ``EXP`` interpolation shifts   ``tone_fault_kat``
+                                 by 7 instead of 6
+=====  ========================  ==========================================  =========================
+
+M40 survived the unit's own test, ``tone_vectors``, whose zones all share
+one reciprocal, and is killed by ``tone_grid_remainder``, whose last column
+and row take a remainder. M43 leaves a gain of exactly 1.0 unchanged, so
+the first frame of the test-frame sequence still passes its check. The
+second frame, mapped with the grid of the first, fails it: its record has
+status bit 6 and ``TEST_FRAME`` is raised, which the product does not do.
+The four rows were run with ``MUTANT_IDS``, each against its test.
 
 Formal proofs
 -------------
