@@ -104,7 +104,7 @@ rtl/cdiff/klt_cdiff.sv           159       default arm of the frame state case
 rtl/common/klt_recip_rom.sv      522       default arm of the reciprocal table, whose
                                            case lists all 512 addresses
 rtl/regs/klt_regs.sv             274       default arm of the commit state case
-rtl/safety/klt_safety.sv         175       default arm of the run state case
+rtl/safety/klt_safety.sv         182       default arm of the run state case
 rtl/common/klt_crc32.sv          31-66     functions that build the ``ABSORB`` and
                                            ``SHIFT`` parameters, which run only at
                                            elaboration
