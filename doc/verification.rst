@@ -223,6 +223,58 @@ with two and three exposures are kept in ``dv/tests/cases`` as
 ``hdr_*.npz``, and ``model_hdr_cases`` checks them. The top-level
 generator draws its larger scenes at test time.
 
+Tone model and precision
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tone.py`` models the tone unit bit-exact from :doc:`tone`, with its
+``LOG`` and ``EXP`` tables computed from their formulas, never read from
+the generated ROM. ``tone_float.py`` runs the same algorithm in floating
+point: exact ``log2`` of the quad luma, exact zone means and target-curve
+interpolation, no rounding of the limits or of the blend, the same
+interpolated range kernel with exact weights, an exact divide and an exact
+``2^x``. ``top.run`` carries the grid from frame to frame: each frame is
+mapped with the grid that the frame before built, or with none after a
+start, a zone-grid change or a test sequence. For runs with faults,
+``top.lineage`` takes the records read back and returns every record whose
+grid the swap rule does not allow, and ``top.lineage_grids`` and
+``top.remap`` rebuild the grids that the records name and map a frame with
+them. Note that ``top.lineage`` accepts more than the rule allows in two
+cases (see :doc:`known_issues`), so the fault tests narrow it further.
+
+``dv/gen/klt_tone_scenes.py`` draws two scenes: a bright window beside a
+dark wall and a static scene for long runs. Their 64x16 versions are kept
+in ``dv/tests/cases`` as ``tone_*.npz``, and ``model_tone_cases`` checks
+them.
+
+``make precision`` (``dv/model/precision.py``, also the test
+``model_tone_precision``) compares the quad log gains ``lg`` before the
+strength of the two models. The HDR scenes and the window scene are mapped
+with the grid of a first frame of the same scene, and the static scene is
+held for 120 frames at alpha 1 and compared after the last. The target
+curve is ``T = 0.55 L + 4.5`` stops with a range kernel of about 1.5
+stops, so the window scene drives its gains to the 4-stop limit. The
+targets are a mean within 1/256 stop and a worst within 1/32 stop. Figures
+in 1/256 stop, as ``make precision`` printed them on this tree:
+
+======================================  ======  =======  ===============
+scene                                   mean    worst    largest gain
+======================================  ======  =======  ===============
+hdr_edges_e2, _e3 (64x16)               0.049,  0.285,   1.12, 1.13
+                                        0.055   0.348    stops
+hdr_fences_e2, _e3                      0.036,  0.255,   2.62, 2.68
+                                        0.034   0.211
+hdr_noise_e2, _e3                       0.028,  0.293,   1.55, 1.56
+                                        0.032   0.292
+hdr_pulsed_light_e2, _e3                0.022,  0.084,   1.18, 1.19
+                                        0.022   0.076
+hdr_zone_plate_e2, _e3                  0.039,  0.380,   1.94, 2.04
+                                        0.043   0.431
+window, 640x360                         0.037   1.733    4.00
+static, 256x128, 120 frames at alpha 1  0.349   0.568    2.53
+======================================  ======  =======  ===============
+
+Every scene is within both targets, the worst by a factor of 4.6.
+
 CPSNR
 -----
 
@@ -935,19 +987,19 @@ beside other jobs. ``make test T=top_hdr_random`` runs the list.
 Tone mapping tests
 ~~~~~~~~~~~~~~~~~~
 
-``dv/top/gen_tone_vectors.py`` r    uns as the ``gen`` step of
-``dv/lists/tone_top.tests`` and     writes one folder a test under
-``build/vectors/tone_top``, in t    he format of the HDR tests. In
-``sends.txt`` the last field is     the kind of send (0 a sensor frame, 1 a
-test request, 2 a stop and start    ) and the third the records it completes,
+``dv/top/gen_tone_vectors.py`` runs as the ``gen`` step of
+``dv/lists/tone_top.tests`` and writes one folder a test under
+``build/vectors/tone_top``, in the format of the HDR tests. In
+``sends.txt`` the last field is the kind of send (0 a sensor frame, 1 a
+test request, 2 a stop and start) and the third the records it completes,
 two for a test sequence at non-zero strength. ``params.txt`` also holds
-``light``, which selects the CRC    -only scoreboard. The tone setting is a
+``light``, which selects the CRC-only scoreboard. The tone setting is a
 target curve that pivots at 12 stops with slope 0.6, a range kernel of
 about 1.5 stops, boost 2.5 and cut 2 stops, and luma weights 54, 92 and 19.
 The generator checks the model's record bits 7 and [31:8] against the swap
 rule of :doc:`tone` and fails when a frame mapped at non-zero strength
 keeps every gain at 1.0. The procedure ``tone_streams`` plays the sends as
-``hdr_streams`` does, and at the     end it also requires the fault pair to be
+``hdr_streams`` does, and at the end it also requires the fault pair to be
 clear, because every test ends with a clean sensor frame. The scoreboard
 compares every record byte, so the grid bits are checked in every test.
 
@@ -1567,6 +1619,58 @@ list with ``make test T=hdr_fault``. The two tests at 3840x18 take one and a
 half to eight minutes each, depending on the load, and the others one to
 four.
 
+Tone mapping fault tests
+------------------------
+
+The tone fault testbench, ``dv/fault/klt_tone_fault_tb.sv``, checks the
+grid lineage through faults and the tone unit's stores. It uses the shared
+harness and sees the block only at its ports. ``dv/fault/tone_fault_vectors.py``
+writes the vectors into ``build/vectors/tone_fault``. Every test uses
+64x16 frames at full strength, alpha 8, 4 x 2 zones, limits of 2 stops, a
+compressive target curve and falling range weights. Where the swap rule
+leaves a choice, because a flush may come before or after a pass has become
+eligible, the generator writes every grid lineage that the rule allows as a
+path of its own, with the expected planes, statistics and records of every
+frame (built with ``top.lineage_grids`` and ``top.remap``). As each record
+is written, the testbench drops the paths that disagree with its grid bits,
+and a record that no path allows fails the test. The generator narrows the
+choices by what each test knows, for example that a flush in mid-frame
+always discards the pass.
+
+===============================  ==============================================  ===============================================
+test                             stimulus                                        observed
+===============================  ==============================================  ===============================================
+``tone_fault_slverr_y_fast``     SLVERR on the last Y burst of frame 2,          frame 3 mapped with frame 2's grid, frames 3
+                                 1-cycle responses, minimum blanking, then six   to 8 bit-exact
+                                 frames
+``tone_fault_slverr_uv_slow``    the same on the last UV burst with 300-cycle    the same outcome
+                                 responses
+``tone_fault_slverr_uv_late``    the same with 1,000-cycle responses, so the     the error comes after frame 3's SOF and frame
+                                 error comes after the next grant                3 carries ``BUS_ERROR``; lineage as above
+``tone_fault_downstream``        double flip in the green line buffer in the     green: frame 3 keeps frame 1's grid (pass
+                                 last rows of frame 2, and in the chroma row     discarded); chroma: frame 5 takes frame 4's
+                                 250 cycles after frame 4's last beat            grid (pass already eligible)
+``tone_fault_control``           a short line followed at once by SOF in         grids by frame 1: none, 2: 1, 3: 1, 4: 3,
+                                 frame 2, a forced timeout in frame 4, then      5: 3, 6: none, 7: 6
+                                 STOP and START
+``tone_fault_kat``               START and TEST with tone mapping on             both test frames pass ``EXPECT_*`` and
+                                                                                 ``EXPECT_*2``, no grid on the first test frame
+                                                                                 or the first sensor frame after
+===============================  ==============================================  ===============================================
+
+The campaign covers targets 26 to 29 with ``campaign_inject_26`` to
+``_29``: a single flip in frame 2 and a double flip in frame 4. A
+line-buffer single flip is counted once, and the pair rises 48 (target 26)
+and 82 (target 27) cycles after the reference beat, inside the read windows
+that ``L`` = 34 gives. A grid-bank single flip is counted twice, in the
+frame after the pass that built the node, and a double flip raises the pair
+10 cycles after the SOF of the frame that loads the node, after which the
+next frame is mapped with no grid. The grid-bank tests read from
+``INJ_CTRL`` which pass took each flip. The ten tests take about 400 s of
+simulator time.
+
+Record attribution tests
+------------------------
 Record attribution tests
 ------------------------
 
