@@ -13,9 +13,11 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "model"))
 sys.path.insert(0, os.path.join(HERE, "..", "top"))
 sys.path.insert(0, os.path.join(HERE, "..", "gen"))
+sys.path.insert(0, os.path.join(HERE, "..", "tb"))
 
 from klt_model import cfa, dma, ecc, regs, stats, testframe, top  # noqa: E402
 import gen_vectors as top_vectors  # noqa: E402
+import grid_lineage  # noqa: E402
 import vector_tests  # noqa: E402
 
 # Fault bits of the interface specification
@@ -211,13 +213,17 @@ def write_params(directory, params):
             out.write(f"{key} {int(value)}\n")
 
 
-def write_results(directory, results, configs, overrides=None):
+def write_results(directory, results, configs, overrides=None, lineage=False):
     """expect.txt and the expected planes, blocks and records, one per result.
 
     An override with partial_stats keeps the model's block of an aborted frame
-    and marks it in expect.txt as a prefix that may be written.
+    and marks it in expect.txt as a prefix that may be written. An override's
+    status replaces bits [6:0] and keeps the model's tone grid bits. With
+    lineage set, grids.txt gives the tone grids that the swap rule allows
+    each record to name.
     """
     overrides = overrides or {}
+    records = []
     with open(os.path.join(directory, "expect.txt"), "w") as listing:
         for slot, (result, cfg) in enumerate(zip(results, configs)):
             fields = dict(result["record_fields"])
@@ -225,8 +231,10 @@ def write_results(directory, results, configs, overrides=None):
             change = overrides.get(slot, {})
             aborted = bool(change.get("aborted", False))
             partial = bool(change.get("partial_stats", False))
+            grid_bits = fields["status"] & ~0x7F
             fields.update({key: value for key, value in change.items()
                            if key not in ("aborted", "partial_stats")})
+            fields["status"] |= grid_bits
             block = None
             if cfg["dma"]["stats_enable"] and (partial or not aborted):
                 block = top_vectors.statistics_block(result, cfg)
@@ -238,12 +246,15 @@ def write_results(directory, results, configs, overrides=None):
             if partial and block is not None:
                 columns[11] = str(STATS_PARTIAL)
             listing.write(" ".join(columns) + "\n")
+            records.append(fields)
             kind = "test frame" if result.get("test") else "sensor frame"
             state = "aborted" if aborted else "good"
             if partial and block is not None:
                 state += ", statistics block may be cut short"
             print(f"  frame {result['frame_count']}: {kind}, {state}, status {fields['status']:#x}, "
                   f"faults {fields['faults']:#x}", flush=True)
+    if lineage:
+        grid_lineage.write(directory, results, records)
 
 
 def decode(entry):
@@ -273,26 +284,31 @@ def kat_test(directory, entry, layout, params=None):
     """layout lists the frames in grant order: "test" or a sensor frame index.
 
     Sensor frames named with a minus sign are sent but dropped for a test frame.
+    "start" stands for a STOP and a new START, after which the tone unit
+    starts without a grid.
     """
     write_sets(directory, [entry])
     geom = decode(entry)["geom"]
-    sensor = sorted({abs(item) for item in layout if item != "test"})
+    sensor = sorted({abs(item) for item in layout if item not in ("test", "start")})
     raws = [top_vectors.raw_frame(entry, index)[0] for index in range(max(sensor) + 1)]
     beats = write_frames(directory, raws)
 
-    segments = []
-    first = True
+    runs = [[]]
     for item in layout:
-        segment = segment_of(entry) if first else {}
-        first = False
+        if item == "start":
+            runs.append([])
+            continue
+        segment = {} if runs[-1] else segment_of(entry)
         if item == "test":
             segment["test"] = True
         elif item < 0:
             continue
         else:
             segment["beats"] = list(beats[item])
-        segments.append(segment)
-    results = top.run(segments)
+        runs[-1].append(segment)
+    results = []
+    for segments in runs:
+        results += top.run(segments, frame_count=top.FIRST_FRAME_COUNT + len(results))
     configs = [decode(entry)] * len(results)
     for result in results:
         if result.get("test"):
@@ -324,7 +340,7 @@ def kat_scenarios():
         d, kat_set(96, 16, cfa.BGGR, testframe.CHECKER, p010=True, stats=(6, 1, 0x2000)),
         [0, "test"])
     tests["kat_request_rules"] = lambda d: kat_test(
-        d, kat_set(64, 16, cfa.GBRG, testframe.BARS), [0, 1])
+        d, kat_set(64, 16, cfa.GBRG, testframe.BARS), [0, "start", 1])
     return tests
 
 
@@ -474,15 +490,22 @@ def campaign_test(directory, target, double, hold=0):
         beats = write_frames(directory, images[:frames])
         segments = [dict(segment_of(first), beats=[beat for frame in beats for beat in frame])]
         entries = [first] * frames
-    results = top.run(segments)
+
+    # A double flip in a pixel store ends in a recovery in mid-frame, which
+    # discards the tone pass of frame 2. A readout error comes near the end of
+    # the pass, so either outcome is allowed there.
+    readout = target in READOUT_TARGETS
+    flushed = {top.FIRST_FRAME_COUNT + 1} if double and not readout else ()
+    results = top.run(segments, flushed=flushed)
     overrides = {}
     if double:
         overrides[1] = {"aborted": True, "status": dma.ST_ABORTED | dma.ST_RECOVERY,
                         "faults": 1 << fault_bit(target)}
         # A readout error ends the block early and keeps the bursts issued before it
-        if target in READOUT_TARGETS:
+        if readout:
             overrides[1]["partial_stats"] = True
-    write_results(directory, results, [decode(entry) for entry in entries], overrides)
+    write_results(directory, results, [decode(entry) for entry in entries], overrides,
+                  lineage=double and readout)
     write_params(directory, params)
 
 
@@ -542,7 +565,7 @@ def queue_test(directory, target, double, held):
     params.update(moved_params(first, moved))
     print(f"  target {target} ({NAMES[target]}), {'double' if double else 'single'} flip, "
           f"{'frames 2 and 3 held in the DMA' if held else 'frame 2 in flight'}", flush=True)
-    write_results(directory, results, [decode(entry) for entry in entries], overrides)
+    write_results(directory, results, [decode(entry) for entry in entries], overrides, lineage=double)
     write_params(directory, params)
 
 
@@ -565,7 +588,11 @@ def histogram_test(directory, double, found_at):
     segments = [dict(segment_of(first), beats=beats[0]), dict(segment_of(moved), beats=beats[1]),
                 dict(segment_of(first), beats=beats[2] + beats[3])]
     entries = [first, moved, first, first]
-    results = top.run(segments)
+
+    # Found at an update, the recovery comes in mid-frame and discards the
+    # tone pass of frame 2. Found at the move, it comes near the end of the pass.
+    flushed = {top.FIRST_FRAME_COUNT + 1} if found_at == "update" else ()
+    results = top.run(segments, flushed=flushed)
 
     # The flip goes into the bin of the frame's first pixel
     bins = stats.luma_bin(results[1]["planes"]["rgb"])
@@ -599,7 +626,8 @@ def histogram_test(directory, double, found_at):
         check = stats_tail() + STATS_MOVE_CHECK + flipped // BINS_PER_WORD
         params.update({"ref_line": HEIGHT - 1, "ref_pair": WIDTH // 2 - 1, "transit_min": check,
                        "transit_max": check})
-    write_results(directory, results, [decode(entry) for entry in entries], overrides)
+    write_results(directory, results, [decode(entry) for entry in entries], overrides,
+                  lineage=found_at == "move")
     write_params(directory, params)
 
 
@@ -622,6 +650,17 @@ def campaign_scenarios():
             name = f"inject_19_{'double' if double else 'single'}_{found_at}"
             tests[name] = lambda d, x=double, f=found_at: histogram_test(d, x, f)
     return tests
+
+
+def tone_scenarios():
+    """Targets 26 to 29, one test each with a single and a double flip.
+
+    Their records name the tone grid that mapped each frame, so they run in
+    the tone fault testbench, which follows the lineage of the records.
+    """
+    import tone_fault_vectors
+
+    return tone_fault_vectors.inject_scenarios()
 
 
 # ----------------------------------------------------------------------
@@ -675,7 +714,7 @@ def main():
     args = parser.parse_args()
     if args.summary:
         return summary(args.outdir)
-    tests = dict(kat_scenarios(), **campaign_scenarios())
+    tests = dict(kat_scenarios(), **campaign_scenarios(), **tone_scenarios())
     return vector_tests.write_tests(tests, args.outdir, args.only)
 
 

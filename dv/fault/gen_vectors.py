@@ -152,7 +152,10 @@ def write_test(directory, test):
                         segment[table] = entry[table]
                 segments.append(segment)
 
-    results = top.run([{key: value for key, value in seg.items() if key != "set"} for seg in segments])
+    # Every recovery of these tests comes in mid-frame and discards that frame's tone pass
+    flushed = {top.FIRST_FRAME_COUNT + index for index, item in enumerate(test["frames"]) if item["recovery"]}
+    results = top.run([{key: value for key, value in seg.items() if key != "set"} for seg in segments],
+                      flushed=flushed)
     if len(results) != len(test["frames"]):
         raise RuntimeError(f"model granted {len(results)} frames for {len(test['frames'])} sent")
 
@@ -167,7 +170,7 @@ def write_test(directory, test):
             fields["faults"] |= item["faults"] | item["recovery"]
             fields["corrected"] = item["corrected"]
             if aborted:
-                fields["status"] = dma.ST_ABORTED | dma.ST_RECOVERY
+                fields["status"] = (fields["status"] & ~0x7F) | dma.ST_ABORTED | dma.ST_RECOVERY
             top_vectors.write_expectation(directory, listing, slot, result, cfg, fields, aborted)
             state = "aborted by recovery" if aborted else "good"
             print(f"  frame {result['frame_count']}: {geom['width']}x{geom['height']} {state}, "

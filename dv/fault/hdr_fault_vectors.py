@@ -9,9 +9,11 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "model"))
 sys.path.insert(0, os.path.join(HERE, "..", "top"))
 sys.path.insert(0, os.path.join(HERE, "..", "gen"))
+sys.path.insert(0, os.path.join(HERE, "..", "tb"))
 
 from klt_model import cfa, dma, ingress, regs, top  # noqa: E402
 import gen_vectors as top_vectors  # noqa: E402
+import grid_lineage  # noqa: E402
 import klt_hdr_scenes as scenes  # noqa: E402
 import vector_tests  # noqa: E402
 
@@ -208,15 +210,22 @@ def aborted_fields(status, fault_bit):
     return {"aborted": True, "status": dma.ST_ABORTED | status, "faults": 1 << fault_bit, "corrected": 0}
 
 
-def write_results(directory, results, cfg, overrides=None):
-    """expect.txt and the expected planes, blocks and records, one per result."""
+def write_results(directory, results, cfg, overrides=None, lineage=False):
+    """expect.txt and the expected planes, blocks and records, one per result.
+
+    With lineage set, grids.txt gives the tone grids that the swap rule
+    allows each record to name.
+    """
     overrides = overrides or {}
+    records = []
     with open(os.path.join(directory, "expect.txt"), "w") as listing:
         for slot, result in enumerate(results):
             fields = dict(result["record_fields"])
             fields.setdefault("crc_stats", 0)
             change = dict(overrides.get(slot, {}))
             aborted = bool(change.pop("aborted", False)) or result["aborted"]
+            if "status" in change:
+                change["status"] |= fields["status"] & ~0x7F
             fields.update(change)
             block = None
             if cfg["dma"]["stats_enable"] and not aborted:
@@ -226,14 +235,19 @@ def write_results(directory, results, cfg, overrides=None):
             line = io.StringIO()
             top_vectors.write_expectation(directory, line, slot, result, cfg, fields, aborted, block)
             listing.write(line.getvalue())
+            records.append(fields)
             state = "aborted" if aborted else "good"
             print(f"  frame {result['frame_count']}: E {fields['exposures']}, {state}, status "
                   f"{fields['status']:#x}, faults {fields['faults']:#x}, corrected {fields['corrected']}",
                   flush=True)
+    if lineage:
+        grid_lineage.write(directory, results, records)
 
 
-def run_model(entry, beats):
-    results = top.run([{"regs": entry["regs"], "beats": [beat for frame in beats for beat in frame]}])
+def run_model(entry, beats, flushed=()):
+    """Model results of one run; flushed lists the frame counts whose tone pass a recovery discards."""
+    results = top.run([{"regs": entry["regs"], "beats": [beat for frame in beats for beat in frame]}],
+                      flushed=flushed)
     if len(results) != len(beats):
         raise RuntimeError(f"the model granted {len(results)} frames for {len(beats)} streams")
     for result in results:
@@ -295,7 +309,7 @@ def bank_test(directory, target, double, wide=False, last=False):
     write_sets(directory, [entry])
     beats = write_streams(directory, entry, scene_frames(count, frames), {flipped: (first_reader, column)},
                           gaps)
-    results = run_model(entry, beats)
+    results = run_model(entry, beats, {top.FIRST_FRAME_COUNT + flipped} if double else ())
     if double:
         overrides = {flipped: aborted_fields(dma.ST_RECOVERY, FLT_ECC_DATA)}
     else:
@@ -325,7 +339,7 @@ def counter_test(directory, target, count):
           f"{COUNTER_BITS[target]}, E {count}", flush=True)
     write_sets(directory, [entry])
     beats = write_streams(directory, entry, scene_frames(count, 4))
-    results = run_model(entry, beats)
+    results = run_model(entry, beats, {top.FIRST_FRAME_COUNT + 1})
     write_results(directory, results, cfg, {1: aborted_fields(dma.ST_RECOVERY, FLT_COUNTER)})
     write_params(directory, {
         "target": target, "flip_bit": COUNTER_BITS[target], "exposures": count,
@@ -385,7 +399,7 @@ def recovery_test(directory, count):
     else:
         kind, target, flip_bit, fault_bit = KIND_COUNTER, 5, 2, FLT_COUNTER
     started = [exposure for exposure in range(count) if order.index((exposure, 0)) < arm_line]
-    results = run_model(entry, beats)
+    results = run_model(entry, beats, {top.FIRST_FRAME_COUNT + 1})
     write_results(directory, results, cfg, {1: aborted_fields(dma.ST_RECOVERY, fault_bit)})
     print(f"  kind {kind} target {target} after stream line {arm_line} of stream 1, with exposures {started} "
           f"started and the last one starting at line {last_sof}")
@@ -421,7 +435,7 @@ def slverr_test(directory):
     beats = write_streams(directory, entry, scene_frames(2, 4))
     results = run_model(entry, beats)
     bus_error = aborted_fields(dma.ST_BUS_ERROR, FLT_BUS_ERROR)
-    write_results(directory, results, cfg, {0: bus_error, 2: bus_error})
+    write_results(directory, results, cfg, {0: bus_error, 2: bus_error}, lineage=True)
     write_params(directory, {"exposures": 2, "frames": 4, "fault_bit": FLT_BUS_ERROR})
 
 

@@ -118,7 +118,9 @@ def fifo_double(directory, plane):
     if plane == "stats":
         overrides[1]["partial_stats"] = True
     write_model_data(directory, results[1], campaign.decode(entries[1]))
-    campaign.write_results(directory, results, [campaign.decode(entry) for entry in entries], overrides)
+    # The flipped word may leave its FIFO before or after frame 2's tone pass completes
+    campaign.write_results(directory, results, [campaign.decode(entry) for entry in entries], overrides,
+                           lineage=True)
     write_params(directory, params)
 
 
@@ -170,7 +172,9 @@ def inject_range(directory):
         # A bank or readout error may end the block early
         if target in (13, 14):
             overrides[slot]["partial_stats"] = True
-    campaign.write_results(directory, results, [campaign.decode(first)] * len(results), overrides)
+    # DMA and readout errors come near the end of a frame's tone pass
+    campaign.write_results(directory, results, [campaign.decode(first)] * len(results), overrides,
+                           lineage=True)
 
     # Targets with their codeword widths and highest accepted bits
     with open(os.path.join(directory, "targets.txt"), "w") as out:
@@ -195,8 +199,11 @@ def counter_range(directory):
     campaign.write_sets(directory, [first])
     count = 1 + 2 * len(ecc.COUNTER_WIDTHS)
     beats = campaign.write_frames(directory, images(count))
+
+    # Each upset comes in mid-frame, and its recovery discards that frame's tone pass
+    flushed = {campaign.top.FIRST_FRAME_COUNT + 1 + 2 * target for target in ecc.COUNTER_WIDTHS}
     results = campaign.top.run([dict(campaign.segment_of(first),
-                                     beats=[beat for frame in beats for beat in frame])])
+                                     beats=[beat for frame in beats for beat in frame])], flushed=flushed)
     overrides = {}
     for target in sorted(ecc.COUNTER_WIDTHS):
         overrides[1 + 2 * target] = {"aborted": True,

@@ -8,9 +8,11 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "model"))
 sys.path.insert(0, os.path.join(HERE, "..", "top"))
 sys.path.insert(0, os.path.join(HERE, "..", "gen"))
+sys.path.insert(0, os.path.join(HERE, "..", "tb"))
 
 from klt_model import cfa, dma, regs, testframe, top  # noqa: E402
 import gen_vectors as top_vectors  # noqa: E402
+import grid_lineage  # noqa: E402
 import vector_tests  # noqa: E402
 
 # Fault bits of the interface specification
@@ -86,14 +88,22 @@ def write_frames(directory, entry, count):
     return beats
 
 
-def write_results(directory, results, configs, overrides):
-    """expect.txt with the planes, blocks and records; overrides change one slot's record."""
+def write_results(directory, results, configs, overrides, lineage=False):
+    """expect.txt with the planes, blocks and records; overrides change one slot's record.
+
+    An override's status keeps the model's tone grid bits [31:7]. With
+    lineage set, grids.txt gives the tone grids that the swap rule allows
+    each record to name.
+    """
+    records = []
     with open(os.path.join(directory, "expect.txt"), "w") as listing:
         for slot, (result, cfg) in enumerate(zip(results, configs)):
             fields = dict(result["record_fields"])
             fields.setdefault("crc_stats", 0)
             change = dict(overrides.get(slot, {}))
             aborted = bool(change.pop("aborted", False))
+            if "status" in change:
+                change["status"] |= fields["status"] & ~0x7F
             fields.update(change)
             block = None
             if cfg["dma"]["stats_enable"] and not aborted:
@@ -101,10 +111,13 @@ def write_results(directory, results, configs, overrides):
             if aborted:
                 fields["crc_stats"] = 0
             top_vectors.write_expectation(directory, listing, slot, result, cfg, fields, aborted, block)
+            records.append(fields)
             kind = "test frame" if result.get("test") else "sensor frame"
             state = "aborted" if aborted else "good"
             print(f"  frame {result['frame_count']}: {kind}, {state}, status {fields['status']:#x}, "
                   f"faults {fields['faults']:#x}", flush=True)
+    if lineage:
+        grid_lineage.write(directory, results, records)
 
 
 def write_params(directory, entry, params):
@@ -135,7 +148,8 @@ def abort_sweep(directory, entry, offsets, status, faults, params=None):
     for slot in aborted:
         overrides[slot] = {"aborted": True, "status": status,
                            "faults": results[slot]["record_fields"]["faults"] | faults}
-    write_results(directory, results, [decode(entry)] * count, overrides)
+    # Each abort comes near the end of its frame's tone pass, before or after it completes
+    write_results(directory, results, [decode(entry)] * count, overrides, lineage=True)
     values = dict(params or {}, frames=count, offsets=len(offsets), error_row=ERROR_ROW)
     for index, offset in enumerate(offsets):
         values[f"offset_{index}"] = offset
@@ -162,7 +176,7 @@ def stats_readout_flush(directory):
     results = top.run([dict(segment_of(entry), beats=[beat for frame in beats for beat in frame])])
     overrides = {1: {"aborted": True, "status": dma.ST_ABORTED | dma.ST_BUS_ERROR,
                      "faults": FLT_BUS_ERROR}}
-    write_results(directory, results, [decode(entry)] * 4, overrides)
+    write_results(directory, results, [decode(entry)] * 4, overrides, lineage=True)
     write_params(directory, entry, {"frames": 4, "error_row": 0})
 
 

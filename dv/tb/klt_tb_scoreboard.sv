@@ -48,6 +48,12 @@ module klt_tb_scoreboard
   bit slot_recorded[MAX_SLOTS];
   string directory;
 
+  // Tone grid bits [31:7] that each record may hold, read from grids.txt
+  // where the swap rule leaves a choice. Other slots compare the word exactly.
+  localparam logic [31:0] GRID_MASK = ~32'h7F;
+  bit slot_grid_choice[MAX_SLOTS];
+  logic [31:0] slot_grids[MAX_SLOTS][$];
+
   // Keep no plane bytes; check the row order and stream the CRC instead
   bit light = 0;
   logic [31:0] crc_table[256];
@@ -148,12 +154,65 @@ module klt_tb_scoreboard
       slot_stats[slot] = stats_e'(stats);
       slot_stats_base[slot] = stats_base;
       slot_recorded[slot] = 0;
+      slot_grid_choice[slot] = 0;
+      slot_grids[slot].delete();
       slots++;
     end
     $fclose(file);
     if (slots == 0) $fatal(1, "scoreboard: %s/expect.txt lists no frame", directory);
     $display("scoreboard: %0d expected frames from %s", slots, directory);
+    load_grids();
   endtask
+
+  // Read the tone grid choices, if the generator wrote any
+  task automatic load_grids();
+    int file;
+    int fields;
+    int unsigned slot, count, lines;
+    logic [31:0] value;
+    file = $fopen({directory, "/grids.txt"}, "r");
+    if (file == 0) return;
+    lines = 0;
+    forever begin
+      fields = $fscanf(file, "%d %d", slot, count);
+      if (fields != 2) break;
+      if (slot >= slots || count == 0)
+        $fatal(1, "scoreboard: line %0d of grids.txt does not parse", lines + 1);
+      for (int index = 0; index < int'(count); index++) begin
+        if ($fscanf(file, " %h", value) != 1)
+          $fatal(1, "scoreboard: line %0d of grids.txt lists too few grids", lines + 1);
+        slot_grids[slot].push_back(value & GRID_MASK);
+      end
+      slot_grid_choice[slot] = 1;
+      lines++;
+    end
+    $fclose(file);
+    $display("scoreboard: tone grid choices of %0d frames from grids.txt", lines);
+  endtask
+
+  function automatic string grid_name(input logic [31:0] status);
+    if (!status[klt_pkg::REC_GRID]) return "no grid";
+    return $sformatf("the grid of frame %0d", status[31:klt_pkg::REC_GRID_FRAME_LSB]);
+  endfunction
+
+  // Bits of a record byte that are compared with the expected record
+  function automatic logic [7:0] record_mask(input int unsigned slot, input int unsigned index);
+    if (!slot_grid_choice[slot] || index < 4 || index > 7) return 8'hFF;
+    return ~GRID_MASK[8*(index-4)+:8];
+  endfunction
+
+  // Check the tone grid of a record against the choices of its slot
+  function automatic void check_grid(input int unsigned slot, input logic [31:0] count,
+                                     input logic [31:0] status);
+    foreach (slot_grids[slot][index]) begin
+      if ((status & GRID_MASK) == slot_grids[slot][index]) begin
+        $display("scoreboard: frame %0d mapped with %s, one of %0d that the swap rule allows",
+                 count, grid_name(status), slot_grids[slot].size());
+        return;
+      end
+    end
+    fail($sformatf("record of frame %0d names %s against the swap rule", count, grid_name(status)));
+  endfunction
 
   function automatic int find_group(input bit uv);
     for (int index = groups.size() - 1; index >= 0; index--)
@@ -493,6 +552,7 @@ module klt_tb_scoreboard
     int slot;
     int y_group, uv_group, stats_group;
     logic [31:0] y_crc, uv_crc, stats_crc;
+    logic [7:0] mask;
     string file;
     for (int index = 0; index < int'(RECORD_BYTES); index++)
     bytes[index] = burst.data[index/BEAT_BYTES][8*(index%BEAT_BYTES)+:8];
@@ -539,9 +599,11 @@ module klt_tb_scoreboard
       fail($sformatf("%s does not hold a record", file));
       return;
     end
+    if (slot_grid_choice[slot]) check_grid(slot, words[0], words[1]);
     for (int index = 0; index < int'(RECORD_BYTES); index++) begin
       if (slot_aborted[slot] && index >= 8 && index < 16) continue;
-      if (bytes[index] !== expected_record[index][7:0]) begin
+      mask = record_mask(slot, index);
+      if ((bytes[index] & mask) !== (expected_record[index][7:0] & mask)) begin
         fail($sformatf(
              "record of frame %0d byte %0d is %h, expected %h",
              words[0],

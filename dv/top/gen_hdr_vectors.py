@@ -364,14 +364,16 @@ def write_test(directory, test):
             print(f"  send {index}: {geom['width']}x{geom['height']} E {cfg['ingress']['exposures']} "
                   f"offset {item['offset']}, {sent} beats, {' '.join(verdicts) or 'no frame yet'}", flush=True)
 
-    results = top.run(model_segments(test, streams))
+    # A stall ends in a recovery in mid-frame, which discards that frame's tone pass
+    stalls = _stall_flags(test, counts)
+    flushed = {top.FIRST_FRAME_COUNT + slot for slot, stall in enumerate(stalls) if stall}
+    results = top.run(model_segments(test, streams), flushed=flushed)
     if len(results) != sum(counts):
         raise RuntimeError(f"model granted {len(results)} frames, the sends give {sum(counts)}")
 
     # Expected records, planes and statistics blocks
     set_of = [item["set"] for item, count in zip(test["sends"], counts) for _ in range(count)]
     test_of = [bool(item.get("test")) for item, count in zip(test["sends"], counts) for _ in range(count)]
-    stalls = _stall_flags(test, counts)
     faults = 0
     with open(os.path.join(directory, "expect.txt"), "w") as listing:
         for slot, result in enumerate(results):
@@ -380,7 +382,7 @@ def write_test(directory, test):
             fields.setdefault("crc_stats", 0)
             aborted = result["aborted"] or stalls[slot]
             if stalls[slot]:
-                fields["status"] = dma.ST_ABORTED | dma.ST_RECOVERY
+                fields["status"] = (fields["status"] & ~0x7F) | dma.ST_ABORTED | dma.ST_RECOVERY
                 fields["faults"] |= FLT_PROGRESS
                 fields["crc_stats"] = 0
             block = None

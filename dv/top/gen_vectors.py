@@ -11,8 +11,10 @@ import numpy as np
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "model"))
 sys.path.insert(0, os.path.join(HERE, "..", "gen"))
+sys.path.insert(0, os.path.join(HERE, "..", "tb"))
 
 from klt_model import cfa, curves, dma, ingress, regs, top  # noqa: E402
+import grid_lineage  # noqa: E402
 import klt_images  # noqa: E402
 import vector_tests  # noqa: E402
 
@@ -85,8 +87,12 @@ def gamma_curve():
 
 
 def frame(set_index, image, malformation=None, bus_error=False, bus_timeout=False, stall=False,
-          stats_error=False):
-    """One input frame; stats_error puts SLVERR on the last statistics burst."""
+          stats_error=False, start=False):
+    """One input frame; stats_error puts SLVERR on the last statistics burst.
+
+    start marks the first frame after a STOP and a new START, which the
+    tone unit sees as a new run.
+    """
     return {
         "set": set_index,
         "image": image,
@@ -95,6 +101,7 @@ def frame(set_index, image, malformation=None, bus_error=False, bus_timeout=Fals
         "bus_timeout": bus_timeout,
         "stall": stall,
         "stats_error": stats_error,
+        "start": start,
     }
 
 
@@ -118,6 +125,12 @@ def scenarios():
     tests["minimum_blanking"] = {
         "sets": [register_set(64, 16, cfa.RGGB)],
         "frames": [frame(0, index) for index in range(6)],
+    }
+
+    # The frame after STOP and START is the first of a new tone run
+    tests["requests_meet"] = {
+        "sets": [register_set(64, 16, cfa.RGGB)],
+        "frames": [frame(0, 0)] + [frame(0, index, start=index == 1) for index in range(1, 6)],
     }
 
     tests["reset_midframe"] = {
@@ -356,8 +369,8 @@ def write_test(directory, test):
                 for offset, value in sorted(regs.gamma_words(entry["gamma"]).items()):
                     out.write(f"{offset:04x} {value:08x}\n")
 
-    # Input frames and model segments
-    segments = []
+    # Input frames and model segments, a list of them for each START
+    runs = []
     with open(os.path.join(directory, "frames.txt"), "w") as listing:
         for index, item in enumerate(test["frames"]):
             entry = sets[item["set"]]
@@ -366,6 +379,9 @@ def write_test(directory, test):
             with open(os.path.join(directory, f"frame_{index}.hex"), "w") as out:
                 out.write("\n".join(f"{value:03x}" for value in raw.reshape(-1).tolist()) + "\n")
             beats = beats_of(raw, geom, item["malformation"])
+            if item["start"] or not runs:
+                runs.append([])
+            segments = runs[-1]
             if segments and segments[-1]["set"] == item["set"]:
                 segments[-1]["beats"].extend(beats)
             else:
@@ -375,11 +391,19 @@ def write_test(directory, test):
                 segments.append(segment)
             print(f"  input frame {index}: {geom['width']}x{geom['height']}", flush=True)
 
-    results = top.run([{key: value for key, value in seg.items() if key != "set"} for seg in segments])
+    # A stall ends in a recovery in mid-frame, which discards that frame's tone pass
+    flushed = {top.FIRST_FRAME_COUNT + index for index, item in enumerate(test["frames"]) if item["stall"]}
+    results = []
+    run_starts = []
+    for segments in runs:
+        run_starts.append(len(results))
+        results += top.run([{key: value for key, value in seg.items() if key != "set"} for seg in segments],
+                           frame_count=top.FIRST_FRAME_COUNT + len(results), flushed=flushed)
     if len(results) != len(test["frames"]):
         raise RuntimeError(f"model granted {len(results)} frames for {len(test['frames'])} sent")
 
     # Expected records, planes and statistics blocks
+    records = []
     with open(os.path.join(directory, "expect.txt"), "w") as listing:
         for slot, (item, result) in enumerate(zip(test["frames"], results)):
             cfg = regs.decode(regs.image(sets[item["set"]]["regs"]))
@@ -390,11 +414,11 @@ def write_test(directory, test):
             if cfg["dma"]["stats_enable"] and not result["aborted"]:
                 block = statistics_block(result, cfg)
             if item["bus_error"] or item["stats_error"]:
-                fields["status"] = dma.ST_ABORTED | dma.ST_BUS_ERROR
+                fields["status"] = (fields["status"] & ~0x7F) | dma.ST_ABORTED | dma.ST_BUS_ERROR
                 fields["faults"] |= FLT_BUS_ERROR
             if item["stall"]:
                 # The progress timeout starts a recovery, which aborts the frame
-                fields["status"] = dma.ST_ABORTED | dma.ST_RECOVERY
+                fields["status"] = (fields["status"] & ~0x7F) | dma.ST_ABORTED | dma.ST_RECOVERY
                 fields["faults"] |= FLT_PROGRESS
             if item["bus_timeout"]:
                 fields["faults"] |= FLT_BUS_TIMEOUT
@@ -405,10 +429,18 @@ def write_test(directory, test):
                 block = None
             write_expectation(directory, listing, slot, result, cfg, fields, aborted, block,
                               planes=not full_rate)
+            records.append(fields)
             state = "aborted" if aborted else "good"
             stats_note = "" if block is None else f", statistics CRC {zlib.crc32(block):08x}"
             print(f"  frame {result['frame_count']}: {cfg['geom']['width']}x{cfg['geom']['height']} "
                   f"{state}{stats_note}")
+
+    # A bus error near a frame's end may come before or after its tone pass completes
+    if any(item["bus_error"] or item["stats_error"] for item in test["frames"]):
+        for index, first in enumerate(run_starts):
+            last = run_starts[index + 1] if index + 1 < len(run_starts) else len(results)
+            grid_lineage.write(directory, results[first:last], records[first:last], first_slot=first,
+                               append=index > 0)
 
 
 def main():
