@@ -390,9 +390,11 @@ stat_col,
 stat_row,
 stat_level
 busy            out    a zone row waits or is built, a node is being
-                       written, or a node row is being loaded
-corrected       out    corrections of node reads in this cycle
-uncorrectable   out    double-bit error in a node read of the bank in use
+                       written, a node row is being loaded, or a read's
+                       report is still to leave
+corrected       out    a correction in a node read, two cycles after it
+uncorrectable   out    double-bit error in a node read of the bank in use,
+                       two cycles after it
 inj, inj_done   \-     injection targets 28 and 29
 ==============  =====  =====================================================
 
@@ -405,7 +407,9 @@ Zone sums
 ~~~~~~~~~
 
 A statistic is added into the sum of its zone column one cycle after it is
-taken, with one 40-bit adder. The zone column and zone row are counted from
+taken, with one 40-bit adder. The zone column is registered one-hot with
+the statistic, so only the selection of the sum lies in front of the add.
+The zone column and zone row are counted from
 the quad position, so nothing divides. When the last quad of a zone row has
 been added, the 32 sums are copied into a shadow and cleared in the same
 cycle, and the row is handed to the builder. The sums of the next zone row
@@ -430,7 +434,13 @@ gain           6       ``f``, two partial products of the curve slope
 =============  ======  =======================================================
 
 Each step has its own multiplier and no stage holds more than one 16 x 16
-multiply. The level step hands each node to the gain step through one
+multiply. The operand selects of the gain step and the alignment selects of
+the level step are flops set a cycle ahead, and the level step shifts ``S``
+down 16 bits after each partial product, so no state decode lies in front
+of a multiply. The level step starts its sum from the rounding term and adds
+each partial product as two 32-bit halves, the low half's carry entering
+the high half in the next cycle, so no carry chain is longer than 32 bits.
+The level step hands each node to the gain step through one
 register, so a node leaves every 8 cycles. A zone row of ``ZC`` zones is
 written at most ``8 ZC + 10`` cycles after its last statistic (266 cycles at
 32 zones, measured). The minimum blanking allows 400 cycles from the frame's last
@@ -454,10 +464,13 @@ word and 8 check bits at address ``32 x row + column``). The bank in use is
 only read and the other bank is only written, so a bank sees at most one
 access a cycle. The builder and the cache share the read port of the bank
 in use, the builder first. The builder reads once a node, at most once in 8
-cycles. A
-read is decoded in the cycle after it is made. A correction is counted on
-``corrected`` for every read, and a double-bit error pulses
-``uncorrectable`` and makes the grid not valid from the next cycle.
+cycles. A read is decoded in the cycle after it is made, and a double-bit
+error makes the grid not valid from the next cycle. The decoder's flags are
+registered before they leave the module, because the decoder output comes
+too late in the cycle for the fault collector. A correction is therefore
+counted on ``corrected``, and a double-bit error pulses ``uncorrectable``,
+two cycles after the read, in the first cycle in which the grid is not
+valid. The fault pair rises 4 cycles after the read.
 
 Node-row caches
 ~~~~~~~~~~~~~~~

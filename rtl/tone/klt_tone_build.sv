@@ -91,7 +91,12 @@ module klt_tone_build
   logic         [          15:0] a_factor;
   logic         [     ACC_W-1:0] a_acc;
   logic         [     ACC_W-1:0] a_rounding;
+  logic         [          31:0] a_low_addend;
+  logic         [          31:0] a_high_addend;
+  logic                          a_carry;
   logic         [     ACC_W-1:0] a_shifted;
+  logic                          a_pick_mid;
+  logic                          a_pick_high;
   logic         [TONE_LOG_W-1:0] a_level;
   logic         [ SEGMENT_W-1:0] a_segment;
   logic         [           1:0] a_area;
@@ -109,12 +114,25 @@ module klt_tone_build
   assign a_rounding = (a_shift == '0) ? '0 : ACC_W'(1) << (a_shift - 6'd1);
   assign a_shifted = a_acc >> a_shift;
 
+  // Take every factor from the low end of a_sum, which moves down 16 bits
+  // after each product, so no select sits in front of the multiply.
+  assign a_factor = a_sum[15:0];
+
+  // Add each product into a_acc as two 32-bit halves, the carry of the low
+  // half entering the high half a cycle later, because a 64-bit carry chain
+  // does not fit in the cycle. The last product has no low half, so the sum
+  // is still complete after the SUM step.
   always_comb begin
-    case (a_state)
-      A_LOW:   a_factor = a_sum[15:0];
-      A_MID:   a_factor = a_sum[31:16];
-      default: a_factor = 16'(a_sum[TONE_SUM_W-1:32]);
-    endcase
+    if (a_pick_mid) begin
+      a_low_addend  = a_product;
+      a_high_addend = '0;
+    end else if (a_pick_high) begin
+      a_low_addend  = {a_product[15:0], 16'd0};
+      a_high_addend = 32'(a_product[31:16]);
+    end else begin
+      a_low_addend  = '0;
+      a_high_addend = a_product;
+    end
   end
 
   // A new zone row restarts the level step. Only a zone grid below the
@@ -143,6 +161,17 @@ module klt_tone_build
     end
   end
 
+  // Set the alignment selects a cycle ahead
+  always_ff @(posedge clk) begin
+    if (rst || flush || row_ready) begin
+      a_pick_mid  <= 1'b0;
+      a_pick_high <= 1'b0;
+    end else begin
+      a_pick_mid  <= a_state == A_LOW;
+      a_pick_high <= a_pick_mid;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (row_ready) begin
       a_row      <= ready_row;
@@ -160,19 +189,12 @@ module klt_tone_build
         a_mantissa <= recip_mantissa[a_area];
         a_shift    <= recip_shift[a_area];
       end
-      A_LOW: begin
-        a_product <= 32'(a_factor) * 32'(a_mantissa);
-      end
-      A_MID: begin
-        a_acc     <= a_rounding + ACC_W'(a_product);
+      A_LOW, A_MID: begin
+        a_sum     <= a_sum >> 16;
         a_product <= 32'(a_factor) * 32'(a_mantissa);
       end
       A_HIGH: begin
-        a_acc     <= a_acc + (ACC_W'(a_product) << 16);
         a_product <= 32'(a_factor) * 32'(a_mantissa);
-      end
-      A_SUM: begin
-        a_acc <= a_acc + (ACC_W'(a_product) << 32);
       end
       A_SHIFT: begin
         a_level <= (a_shifted > ACC_W'(TONE_LOG_MAX)) ? TONE_LOG_W'(TONE_LOG_MAX) :
@@ -183,6 +205,17 @@ module klt_tone_build
       end
       default: ;
     endcase
+  end
+
+  // Accumulate the partial products
+  always_ff @(posedge clk) begin
+    if (a_state == A_LOW) begin
+      a_acc   <= a_rounding;
+      a_carry <= 1'b0;
+    end else if (a_state == A_MID || a_state == A_HIGH || a_state == A_SUM) begin
+      {a_carry, a_acc[31:0]} <= 33'(a_acc[31:0]) + 33'(a_low_addend);
+      a_acc[ACC_W-1:32] <= a_acc[ACC_W-1:32] + a_high_addend + 32'(a_carry);
+    end
   end
 
   // Hand the level to the gain steps
@@ -230,24 +263,34 @@ module klt_tone_build
   logic signed [     STEP_W-1:0] b_cut;
   logic signed [  TONE_GAIN_W:0] b_gap;
   logic signed [TONE_GAIN_W-1:0] b_gain;
+  logic                          b_pick_low;
+  logic                          b_pick_high;
 
   assign hand_take = hand_full && (b_state == B_IDLE || b_state == B_WRITE);
 
+  // Select the multiplier operands with flops set a cycle ahead, because the
+  // state decode in front of the 17 x 17 multiply does not fit in the cycle.
+  always_ff @(posedge clk) begin
+    if (rst || flush) begin
+      b_pick_low  <= 1'b0;
+      b_pick_high <= 1'b0;
+    end else begin
+      b_pick_low  <= hand_take;
+      b_pick_high <= b_pick_low;
+    end
+  end
+
   always_comb begin
-    case (b_state)
-      B_LOW: begin
-        b_left  = 17'(b_diff[FRACTION_W-1:0]);
-        b_right = 17'(b_product[FRACTION_W+10:11]);
-      end
-      B_HIGH: begin
-        b_left  = 17'($signed(b_diff[TONE_LOG_W:FRACTION_W]));
-        b_right = 17'(b_fraction);
-      end
-      default: begin
-        b_left  = 17'(hand_rest);
-        b_right = 17'(FRACTION_SCALE);
-      end
-    endcase
+    if (b_pick_low) begin
+      b_left  = 17'(b_diff[FRACTION_W-1:0]);
+      b_right = 17'(b_product[FRACTION_W+10:11]);
+    end else if (b_pick_high) begin
+      b_left  = 17'($signed(b_diff[TONE_LOG_W:FRACTION_W]));
+      b_right = 17'(b_fraction);
+    end else begin
+      b_left  = 17'(hand_rest);
+      b_right = 17'(FRACTION_SCALE);
+    end
   end
 
   assign b_offset = OFFSET_W'(b_base) + OFFSET_W'(b_acc >>> 14);
@@ -290,7 +333,7 @@ module klt_tone_build
   end
 
   always_ff @(posedge clk) begin
-    if (hand_take || b_state == B_LOW || b_state == B_HIGH) begin
+    if (hand_take || b_pick_low || b_pick_high) begin
       b_product <= PRODUCT_W'(b_left) * PRODUCT_W'(b_right);
     end
     case (b_state)

@@ -345,11 +345,30 @@ module klt_tone_grid
       .uncorrectable(read_broken)
   );
 
+  logic read_error;
+  logic report_fixed;
+  logic report_broken;
+
   assign read_node.level = read_word[TONE_LOG_W-1:0];
   assign read_node.gain = read_word[TONE_LOG_W+TONE_GAIN_W-1:TONE_LOG_W];
   assign prev_return = read_valid && read_builder;
-  assign corrected = CORR_W'(read_valid && read_fixed);
-  assign uncorrectable = read_valid && read_broken;
+  assign read_error = read_valid && read_broken;
+
+  // Report the decoder result from flops, because the decoder output comes
+  // too late in the cycle for the fault collector and the register block
+  // behind it. The grid itself goes invalid a cycle before the report.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      report_fixed  <= 1'b0;
+      report_broken <= 1'b0;
+    end else begin
+      report_fixed  <= read_valid && read_fixed;
+      report_broken <= read_error;
+    end
+  end
+
+  assign corrected = CORR_W'(report_fixed);
+  assign uncorrectable = report_broken;
 
   logic unused_word;
   assign unused_word = ^read_word[TONE_WORD_W-1:TONE_LOG_W+TONE_GAIN_W];
@@ -388,11 +407,11 @@ module klt_tone_grid
         use_bank   <= eligible_bank;
         grid_frame <= eligible_frame;
       end
-      if (discard || uncorrectable) begin
+      if (discard || read_error) begin
         grid_valid <= 1'b0;
       end
 
-      if (pass_done && pass_active && pass_clean && !flush && !discard && !uncorrectable) begin
+      if (pass_done && pass_active && pass_clean && !flush && !discard && !read_error) begin
         eligible       <= 1'b1;
         eligible_bank  <= pass_bank;
         eligible_frame <= pass_frame;
@@ -406,7 +425,7 @@ module klt_tone_grid
       end else if (flush || pass_done) begin
         pass_active <= 1'b0;
       end
-      if (discard || uncorrectable || flush) begin
+      if (discard || read_error || flush) begin
         pass_clean <= 1'b0;
       end
     end
@@ -440,8 +459,8 @@ module klt_tone_grid
     end else begin
       grant_seen <= seq.grant;
       if (seq.grant) begin
-        out_valid <= (grid_valid || swap) && !discard && !uncorrectable;
-        out_frame <= !(grid_valid || swap) || discard || uncorrectable ? '0 :
+        out_valid <= (grid_valid || swap) && !discard && !read_error;
+        out_frame <= !(grid_valid || swap) || discard || read_error ? '0 :
             (swap ? eligible_frame : grid_frame);
       end else if (out_cancel) begin
         out_valid <= 1'b0;
@@ -454,9 +473,14 @@ module klt_tone_grid
   assign seq.grid_frame = out_cancel ? '0 : out_frame;
 
   // Load the first node rows once the grid of the grant is settled
-  assign load_start = grant_seen && grid_valid && !discard && !uncorrectable;
+  logic load_due;
 
-  assign busy = zones_busy || build_busy || store_valid || cache_busy || load_start;
+  assign load_due = grant_seen && grid_valid && !discard;
+  assign load_start = load_due && !read_error;
+
+  // Keep the decoder out of busy, because busy leaves the unit as frame.idle
+  assign busy = zones_busy || build_busy || store_valid || cache_busy || load_due ||
+      report_fixed || report_broken;
 
   logic unused_cfg;
   assign unused_cfg = ^{geom.bayer, cfg.strength, cfg.weight_r, cfg.weight_g, cfg.weight_b,

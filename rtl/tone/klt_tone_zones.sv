@@ -72,13 +72,14 @@ module klt_tone_zones
     end
   end
 
-  // Register the quad
-  logic                  add_valid;
-  logic [     COL_W-1:0] add_zone;
-  logic [TONE_LOG_W-1:0] add_level;
-  logic                  add_done;
-  logic                  add_last;
-  logic [     ROW_W-1:0] add_row;
+  // Register the quad, with its zone column one-hot so that no decode sits
+  // in front of the 40-bit add
+  logic                    add_valid;
+  logic [TONE_ZONES_X-1:0] add_select;
+  logic [  TONE_LOG_W-1:0] add_level;
+  logic                    add_done;
+  logic                    add_last;
+  logic [       ROW_W-1:0] add_row;
 
   always_ff @(posedge clk) begin
     if (rst || flush) begin
@@ -90,32 +91,43 @@ module klt_tone_zones
 
   always_ff @(posedge clk) begin
     if (take) begin
-      add_zone  <= zone_col;
-      add_level <= stat_level;
-      add_done  <= zone_row_end;
-      add_last  <= frame_end;
-      add_row   <= zone_row;
+      add_select <= TONE_ZONES_X'(1) << zone_col;
+      add_level  <= stat_level;
+      add_done   <= zone_row_end;
+      add_last   <= frame_end;
+      add_row    <= zone_row;
     end
   end
 
   // Accumulate and hand the row over
   logic [TONE_ZONES_X-1:0][TONE_SUM_W-1:0] sum;
+  logic [  TONE_SUM_W-1:0]                 add_base;
   logic [  TONE_SUM_W-1:0]                 next_sum;
 
-  assign next_sum = sum[add_zone] + TONE_SUM_W'(add_level);
+  always_comb begin
+    add_base = '0;
+    for (int zone = 0; zone < TONE_ZONES_X; zone++) begin
+      add_base = add_base | (add_select[zone] ? sum[zone] : '0);
+    end
+  end
+
+  assign next_sum = add_base + TONE_SUM_W'(add_level);
 
   always_ff @(posedge clk) begin
     if (rst || flush || (add_valid && add_done)) begin
       sum <= '0;
     end else if (add_valid) begin
-      sum[add_zone] <= next_sum;
+      for (int zone = 0; zone < TONE_ZONES_X; zone++) begin
+        if (add_select[zone]) sum[zone] <= next_sum;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (add_valid && add_done) begin
-      shadow <= sum;
-      shadow[add_zone] <= next_sum;
+      for (int zone = 0; zone < TONE_ZONES_X; zone++) begin
+        shadow[zone] <= add_select[zone] ? next_sum : sum[zone];
+      end
     end
   end
 
