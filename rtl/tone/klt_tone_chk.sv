@@ -21,9 +21,11 @@ module klt_tone_chk
     input logic                                            en,
     input logic                                            take,
     input logic                                            take_eol,
+    input logic                                            frame_start,
     input logic        [                1:0]               ram_access,
     input logic        [                1:0]               ram_write,
     input logic        [                1:0][  PAIR_W-1:0] ram_addr,
+    input logic        [                1:0][HEIGHT_W-1:0] ram_row,
     input logic        [                1:0]               row_flag,
     input logic                                            row_first,
     input logic                                            gain_valid,
@@ -73,6 +75,35 @@ module klt_tone_chk
       end
       if (en && row_first) begin
         stored[1] <= '0;
+      end
+    end
+  end
+
+  // Note the row and frame that wrote each word. RAM 0 counts frames at the
+  // input beat and RAM 1 when a frame's first beat reaches its stage, both
+  // from the beat that starts the frame.
+  logic [1:0][7:0] frame_tag;
+  logic [1:0][7:0] access_tag;
+  logic [HEIGHT_W-1:0] written_row[2][MAX_PAIRS];
+  logic [7:0] written_tag[2][MAX_PAIRS];
+
+  always_ff @(posedge clk) begin
+    if (rst || flush) begin
+      frame_tag <= '0;
+    end else begin
+      if (frame_start) frame_tag[0] <= frame_tag[0] + 1'b1;
+      if (en && row_first) frame_tag[1] <= frame_tag[1] + 1'b1;
+    end
+  end
+
+  assign access_tag[0] = frame_tag[0] + 8'(frame_start);
+  assign access_tag[1] = frame_tag[1] + 8'(en && row_first);
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < 2; index++) begin
+      if (!rst && en && ram_access[index] && ram_write[index]) begin
+        written_row[index][ram_addr[index]] <= ram_row[index];
+        written_tag[index][ram_addr[index]] <= access_tag[index];
       end
     end
   end
@@ -129,6 +160,26 @@ module klt_tone_chk
     assert property (@(posedge clk) disable iff (rst || flush)
         en && ram_access[index] && ram_write[index] |-> !stored[index][ram_addr[index]])
     else $error("tone RAM %0d word %0d written before its read", index, ram_addr[index]);
+
+    a_read_row_above :
+    assert property (@(posedge clk) disable iff (rst || flush)
+        en && ram_access[index] && !ram_write[index] |->
+        written_row[index][ram_addr[index]] + 1'b1 == ram_row[index] &&
+        written_tag[index][ram_addr[index]] == access_tag[index])
+    else
+      $error(
+          "tone RAM %0d word %0d read by row %0d holds row %0d of another frame or row",
+          index,
+          $sampled(
+              ram_addr[index]
+          ),
+          $sampled(
+              ram_row[index]
+          ),
+          $sampled(
+              written_row[index][ram_addr[index]]
+          )
+      );
 
     c_corrected :
     cover property (@(posedge clk) disable iff (rst) en && read_pending[index] && read_corrected[index]);

@@ -5,6 +5,7 @@ module klt_tone_grid_chk (
     input logic        rst,
     input logic        en,
     input logic        flush,
+    input logic        frame_start,
     input logic        grant,
     input logic        start,
     input logic        test_start,
@@ -32,6 +33,9 @@ module klt_tone_grid_chk (
     input logic [ 9:0] cache_addr,
     input logic [ 1:0] cache_slot,
     input logic        bank_read,
+    input logic [ 1:0] bank_reads,
+    input logic [ 1:0] bank_writes,
+    input logic        eligible_bank,
     input logic        store_valid,
     input logic        store_bank,
     input logic        store_gain_high,
@@ -75,6 +79,90 @@ module klt_tone_grid_chk (
   a_read_one_reader :
   assert property (@(posedge clk) disable iff (rst) bank_read |-> builder_read || cache_read)
   else $error("tone grid bank read by no reader");
+
+  // Each RAM is read only while it is the bank in use, and written only while it is not
+  a_bank_reads :
+  assert property (@(posedge clk) disable iff (rst)
+      bank_reads != '0 |-> grid_valid && bank_reads == (2'b01 << use_bank))
+  else
+    $error(
+        "tone grid read of bank %b with bank %0d in use", $sampled(bank_reads), $sampled(use_bank)
+    );
+
+  a_bank_writes :
+  assert property (@(posedge clk) disable iff (rst)
+      bank_writes != '0 |-> bank_writes == (2'b10 >> use_bank))
+  else
+    $error(
+        "tone grid write of bank %b with bank %0d in use", $sampled(bank_writes), $sampled(use_bank)
+    );
+
+  // Follow the swap rule: a pass from its first pair, spoiled by a flush, a
+  // start, a test edge, a zone-grid change or a grid fault
+  logic discard;
+  logic pass_ok;
+  logic rule_eligible;
+  logic rule_bank;
+  logic swap_due;
+
+  assign discard  = start || test_start || test_end || zone_change;
+  assign swap_due = grant && rule_eligible && !discard;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pass_ok       <= 1'b0;
+      rule_eligible <= 1'b0;
+    end else begin
+      if (en && frame_start && !flush) pass_ok <= 1'b1;
+      if (flush || discard || (read_valid && read_broken) || pass_done) pass_ok <= 1'b0;
+      if (pass_done && pass_ok && !flush && !discard && !(read_valid && read_broken)) begin
+        rule_eligible <= 1'b1;
+        rule_bank     <= store_bank;
+      end else if (swap_due || discard || (en && frame_start)) begin
+        rule_eligible <= 1'b0;
+      end
+    end
+  end
+
+  a_eligible_rule :
+  assert property (@(posedge clk) disable iff (rst) eligible == rule_eligible)
+  else
+    $error(
+        "tone grid pass eligible %0d, the swap rule gives %0d",
+        $sampled(
+            eligible
+        ),
+        $sampled(
+            rule_eligible
+        )
+    );
+
+  a_eligible_bank :
+  assert property (@(posedge clk) disable iff (rst) rule_eligible |-> eligible_bank == rule_bank)
+  else
+    $error(
+        "tone grid eligible pass in bank %0d, written into bank %0d",
+        $sampled(
+            eligible_bank
+        ),
+        $sampled(
+            rule_bank
+        )
+    );
+
+  a_swap_rule :
+  assert property (@(posedge clk) disable iff (rst) $changed(
+      use_bank
+  ) || $rose(
+      grid_valid
+  ) |-> $past(
+      swap_due
+  ))
+  else $error("tone grid banks swapped against the swap rule");
+
+  a_swap_taken :
+  assert property (@(posedge clk) disable iff (rst) swap_due |=> use_bank == $past(rule_bank))
+  else $error("tone grid eligible pass not swapped in at the grant");
 
   // Swap only at a grant after an eligible pass
   a_swap_at_grant :
