@@ -245,8 +245,10 @@ gain and an even beat reads the stored odd row. A write and a read of one
 RAM are therefore a whole row apart at any line gap, down to back-to-back
 lines, and no RAM is accessed twice in a stage. The pixel path's stage
 count ``L`` is given in the table of the pipeline below. A RAM is read only
-when its flag says it holds a row of the current frame. The flags clear at
-reset, ``sof`` and flush.
+when its flag says it holds a row of the current frame. Both flags clear
+at reset and flush. The flag of RAM 1 also clears when a frame's first
+pair passes stage 34. The flag of RAM 0 stays set between frames, because
+every odd beat follows the even row of its own frame.
 
 Pipeline
 --------
