@@ -27,15 +27,16 @@ while read -r kind name script rest; do
 done <"$out/lines.txt"
 echo "perf: vectors written after $(($(date +%s) - start)) s"
 
-# Run the frames side by side
+# Run the frames side by side, PERF_JOBS at a time on a shared machine
 runs=$(grep -c '^sv\s' "$out/lines.txt")
 if [[ $runs -eq 0 ]]; then
   echo "FAIL: $list lists no run"
   exit 1
 fi
-echo "perf: $runs runs, time limit $TEST_TIME_LIMIT s each"
+jobs=${PERF_JOBS:-$runs}
+echo "perf: $runs runs, $jobs at a time, time limit $TEST_TIME_LIMIT s each"
 grep '^sv\s' "$out/lines.txt" | tr '\n' '\0' |
-  xargs -0 -P "$runs" -I{} bash -c 'tools/run_one.sh "$0" $1' "$out" {} | tee "$out/results.txt"
+  xargs -0 -P "$jobs" -I{} bash -c 'tools/run_one.sh "$0" $1' "$out" {} | tee "$out/results.txt"
 
 # Print the figures of each run
 for log in "$out"/perf_*.log; do

@@ -538,6 +538,22 @@ def full_rate_frame(directory, index, entry, scene, delays):
     return {key: result[key] for key in keys}
 
 
+def carry_tone_grid(results, sets):
+    """Give each frame modelled alone the tone grid of the frame before it, as one run would.
+
+    The grid changes no pixel at strength 0, so only the grid bits of the record differ.
+    """
+    previous = None
+    for result, entry in zip(results, sets):
+        cfg = regs.decode(regs.image(entry["regs"]))
+        if cfg["tone"]["strength"] != 0:
+            raise RuntimeError("frames modelled alone must leave tone mapping at strength 0")
+        zones = top.zone_key(cfg)
+        if previous is not None and previous[1] == zones:
+            result["record_fields"]["status"] |= dma.grid_status(True, previous[0])
+        previous = (result["frame_count"], zones)
+
+
 def write_full_rate(directory, test):
     sets = test["sets"]
     write_sets(directory, sets)
@@ -545,6 +561,7 @@ def write_full_rate(directory, test):
             in enumerate(zip(sets, test["scenes"]))]
     with multiprocessing.Pool(min(FULL_RATE_JOBS, len(jobs))) as pool:
         results = pool.starmap(full_rate_frame, jobs)
+    carry_tone_grid(results, sets)
 
     # Expected records and statistics blocks; the planes are checked by their CRCs
     with open(os.path.join(directory, "expect.txt"), "w") as listing:

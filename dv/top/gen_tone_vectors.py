@@ -3,6 +3,7 @@
 
 import functools
 import math
+import multiprocessing
 import os
 import struct
 import sys
@@ -544,13 +545,131 @@ def check_strength_zero():
     return 1 if failed else 0
 
 
+# ----------------------------------------------------------------------
+# Full-rate runs
+
+# Every exposure line takes a 2,200-cycle slot of the 4400x2250 timing, as
+# in the HDR full-rate runs, and the zones are 60 quads wide
+FULL_RATE_ZONE_W = 60
+FULL_RATE_SCENES = {1: ("window", "static"), **gen_hdr_vectors.FULL_RATE_SCENES}
+FULL_RATE_JOBS = 3
+
+
+def full_rate_zones(height):
+    """32 x 18 zones of 60 x 60 quads at 2,160 lines, fewer rows of at least 4 quads in a shorter frame."""
+    quad_rows = height // 2
+    rows = min(MOST_ZONES[1], quad_rows // 4)
+    return {"zones": (MOST_ZONES[0], rows), "zone_size": (FULL_RATE_ZONE_W, quad_rows // rows)}
+
+
+def full_rate_scenarios(height=FULL_HEIGHT):
+    """Two frames a run at full strength, the second with limited range, gamma and other statistics zones.
+
+    Both sets hold the same tone setting, so the commit between the frames keeps the grid.
+    """
+    tests = {}
+    zones = full_rate_zones(height)
+    for count, names in FULL_RATE_SCENES.items():
+        common = {"p010": True, "bases": gen_vectors.FULL_RATE_BASES}
+        sets = [
+            gen_hdr_vectors.hdr_set(FULL_WIDTH, height, count, full_range=True, stats=(240, 180, 0x3F00),
+                                    **common),
+            gen_hdr_vectors.hdr_set(FULL_WIDTH, height, count, full_range=False, gamma=gen_vectors.gamma_curve(),
+                                    stats=(200, 150, 0x3000), **common),
+        ]
+        delays = [0] if count == 1 else gen_hdr_vectors.full_rate_delays(count)
+        tests[f"full_rate_tone_e{count}"] = {"sets": [tone_set(entry, **zones) for entry in sets],
+                                             "scenes": names, "delays": delays}
+    return tests
+
+
+def full_rate_images(entry, scene):
+    cfg = regs.decode(regs.image(entry["regs"]))
+    geom = cfg["geom"]
+    if cfg["ingress"]["exposures"] == 1:
+        return [tone_scenes.raw(scene, geom["width"], geom["height"], geom["bayer"])], cfg
+    images, _ = gen_hdr_vectors.scene_exposures(entry, scene)
+    for step, (band, clipped) in enumerate(gen_hdr_vectors.step_coverage(images, cfg)):
+        print(f"  {scene}, step {step}: {band} pixels in the blend band, {clipped} at saturation", flush=True)
+        if band == 0 or clipped == 0:
+            raise RuntimeError(f"{scene} leaves step {step} without a blend band or a clipped area")
+    return images, cfg
+
+
+def full_rate_segment(directory, index, entry, scene, delays):
+    """Write one frame's stream in slot timing and return its model segment."""
+    images, cfg = full_rate_images(entry, scene)
+    words, order = gen_hdr_vectors.slot_stream(images, delays)
+    if order != ingress.stagger_slots(cfg["geom"]["height"], delays):
+        raise RuntimeError("the slot timing sends the lines out of the stagger order")
+    gen_hdr_vectors.write_words(os.path.join(directory, f"stream_{index}.hex"), words)
+    print(f"  frame {index}: {scene}, {len(words)} words, {int((words >> 31 == 0).sum())} beats, "
+          f"delays {delays}", flush=True)
+    segment = {"beats": gen_hdr_vectors.model_beats(images, order), "regs": entry["regs"]}
+    if entry.get("gamma") is not None:
+        segment["gamma"] = entry["gamma"]
+    return segment
+
+
+def write_full_rate(directory, test):
+    sets = test["sets"]
+    gen_hdr_vectors.write_sets(directory, sets)
+    segments = [full_rate_segment(directory, index, entry, scene, test["delays"])
+                for index, (entry, scene) in enumerate(zip(sets, test["scenes"]))]
+
+    # Model the frames in one run, so that the second is mapped with the first one's grid
+    results = top.run(segments)
+    if len(results) != len(sets) or any(result["aborted"] for result in results):
+        raise RuntimeError(f"the model did not pass the {len(sets)} frames whole")
+    check_grid_bits(results, [None] + [result["frame_count"] for result in results[:-1]])
+
+    # Expected records and statistics blocks; the planes are checked by their CRCs
+    with open(os.path.join(directory, "expect.txt"), "w") as listing:
+        for slot, result in enumerate(results):
+            cfg = regs.decode(regs.image(sets[slot]["regs"]))
+            fields = dict(result["record_fields"])
+            block = gen_vectors.statistics_block(result, cfg)
+            gen_vectors.write_expectation(directory, listing, slot, result, cfg, fields, False, block,
+                                          planes=False)
+            grid = f"grid of frame {fields['status'] >> 8}" if fields["status"] & dma.ST_GRID else "no grid"
+            print(f"  frame {result['frame_count']}: E {fields['exposures']}, {grid}, status "
+                  f"{fields['status']:08x}, record CRCs {fields['crc_y']:08x} {fields['crc_uv']:08x} "
+                  f"{fields['crc_stats']:08x}, {gain_note(result, cfg)}", flush=True)
+
+    count = len(test["delays"])
+    height = regs.decode(regs.image(sets[0]["regs"]))["geom"]["height"]
+    frame_cycles = (height + gen_hdr_vectors.BLANK_SLOTS) * count * gen_hdr_vectors.SLOT_CYCLES
+    with open(os.path.join(directory, "params.txt"), "w") as out:
+        out.write(f"faults 0\nexposures {count}\nframe_cycles {frame_cycles}\n")
+    print(f"  {len(results)} frames of {frame_cycles} cycles", flush=True)
+
+
+def write_one_full_rate(name, test, outdir):
+    return vector_tests.write_tests({name: functools.partial(write_full_rate, test=test)}, outdir)
+
+
+def write_full_rate_tests(outdir, height, only=None):
+    """The runs side by side, each modelled in its own process."""
+    jobs = [(name, test, outdir) for name, test in full_rate_scenarios(height).items() if not only or name == only]
+    if not jobs:
+        print(f"no full-rate run is named {only}")
+        return 1
+    with multiprocessing.Pool(min(FULL_RATE_JOBS, len(jobs))) as pool:
+        codes = pool.starmap(write_one_full_rate, jobs)
+    return max(codes)
+
+
 def main():
     parser = vector_tests.parser("write the top-level tone mapping test vectors")
     parser.add_argument("--strength-zero", action="store_true",
                         help="compare release tests regenerated at strength 0 with the release CRCs instead")
+    parser.add_argument("--full-rate", action="store_true", help="write the full-rate runs instead")
+    parser.add_argument("--height", type=int, default=FULL_HEIGHT, help="frame height of the full-rate runs")
     args = parser.parse_args()
     if args.strength_zero:
         return check_strength_zero()
+    if args.full_rate:
+        return write_full_rate_tests(args.outdir, args.height, args.only)
     tests = {name: functools.partial(write_test, test=test) for name, test in scenarios().items()}
     return vector_tests.write_tests(tests, args.outdir, args.only)
 
