@@ -28,7 +28,7 @@ FLT_ECC_STAGING = 4
 # Cycles from the completing cycle of an APB write of a working register or
 # staging word to the scrubber's report, when the write is the only access to
 # the scrubbed RAM (interface specification, "Scrub laps")
-REGISTER_SCRUB_FOUND = 277
+REGISTER_SCRUB_FOUND = 379
 SHADING_SCRUB_FOUND = 274
 GAMMA_SCRUB_FOUND = 257
 
@@ -49,23 +49,24 @@ STATS_BASE_LO = 0x618
 # Campaign frames: 64x16 with long line blanking, so that every unit has
 # finished its row before the next line arrives and an injection armed in
 # the blanking lands in the first word of each unit's next row. The colour
-# unit ends its row 122 cycles after the line's last beat, so the flip is
-# armed 135 cycles into the 160-cycle blanking.
+# unit ends its row 171 cycles after the line's last beat, so the flip is
+# armed 184 cycles into the 209-cycle blanking.
 WIDTH = 64
 HEIGHT = 16
-LINE_BLANK = 160
-ARM_DELAY = 135
+LINE_BLANK = 209
+ARM_DELAY = 184
 DARK = 16
 MOVED_STATS = 0x10_0000
 LONG_HOLD = 120_000
 
 # Documented pipeline timing with no stalls, in cycles from the sensor beat
-# at s_axis (ingress, merge, front end, shading, green, colour difference,
-# colour)
+# at s_axis (ingress, merge, front end, shading, tone, green, colour
+# difference, colour)
 INGRESS = 6
 MERGE = 15
 FRONTEND = 13
-SHADING = 14
+SHADING = 8
+TONE = 49
 GREEN = 15
 CDIFF = 40
 COLOR = 14
@@ -77,11 +78,14 @@ STATS_MOVE_CHECK = 9
 STATS_ZONES_X = 16
 UNTIMED = 16
 
-# Arrival of unit input row r, pair 0, after sensor line r + rows, pair pairs
+# Arrival of unit input row r, pair 0, after sensor line r + rows, pair pairs.
+# The tone unit emits row r with the beats of row r + 1, each 49 cycles after
+# the beat is taken on its input.
 SHADING_IN = (2, 0, INGRESS + MERGE + FRONTEND)
-GREEN_IN = (2, 0, SHADING_IN[2] + SHADING)
-CDIFF_IN = (5, 2, GREEN_IN[2] + GREEN)
-COLOR_IN = (9, 5, CDIFF_IN[2] + CDIFF)
+TONE_IN = (2, 0, SHADING_IN[2] + SHADING)
+GREEN_IN = (TONE_IN[0] + 1, 0, TONE_IN[2] + TONE)
+CDIFF_IN = (GREEN_IN[0] + 3, 2, GREEN_IN[2] + GREEN)
+COLOR_IN = (CDIFF_IN[0] + 4, 5, CDIFF_IN[2] + CDIFF)
 
 NAMES = {
     0: "working register",
@@ -117,8 +121,8 @@ READOUT_TARGETS = (13, 14, HISTOGRAM_RAM)
 
 # Sensor line of the frame with the flip at which a queue flip is armed in
 # flight, and line of the next frame at which a held bus is released
-QUEUE_ARM_LINE = 11
-RELEASE_LINE = 12
+QUEUE_ARM_LINE = 12
+RELEASE_LINE = 13
 
 # Histogram frames: with the dark corner every pixel of the top-left block
 # falls in bin 0, so the pair after the first updates the flipped bin again.
@@ -350,11 +354,13 @@ def kat_scenarios():
 def stats_tail():
     """Cycles from the frame's last sensor beat to its last pair at the statistics unit.
 
-    Two generated front-end rows, three green and four colour-difference rows
-    follow the last sensor beat.
+    Two generated front-end rows, the tone unit's replay of the last row,
+    three green and four colour-difference rows follow the last sensor beat.
+    The tone unit emits its last two rows back to back, and the green unit
+    takes the replayed row W/2 + 2 cycles after the row before it.
     """
     return (INGRESS + MERGE + (WIDTH // 2 + 1) + FRONTEND + WIDTH // 2 + SHADING
-            + 3 * (WIDTH // 2 + 2) + GREEN + 4 * (WIDTH // 2 + 2) + CDIFF)
+            + (WIDTH // 2 + 2) + TONE + 3 * (WIDTH // 2 + 2) + GREEN + 4 * (WIDTH // 2 + 2) + CDIFF)
 
 
 def timing(target):
@@ -373,23 +379,23 @@ def timing(target):
         return {"arm_line": 4, "ref_line": 5, "ref_pair": 0, "transit_min": INGRESS + MERGE,
                 "transit_max": INGRESS + MERGE + FRONTEND}
     if target == 5:
-        # Green row 2 is written while line 4 arrives and read with row 3 (line 5)
-        return {"arm_line": 4, "ref_line": 5, "ref_pair": 0, "transit_min": GREEN_IN[2],
+        # Green row 2 is written while line 5 arrives and read with row 3 (line 6)
+        return {"arm_line": 5, "ref_line": 6, "ref_pair": 0, "transit_min": GREEN_IN[2],
                 "transit_max": GREEN_IN[2] + GREEN}
     if target == 6:
-        # Colour-difference row 2 is taken during line 7 and read with row 3 (line 8)
+        # Colour-difference row 2 is taken during line 8 and read with row 3 (line 9)
         start = CDIFF_IN[2] + CDIFF_IN[1]
-        return {"arm_line": 7, "ref_line": 8, "ref_pair": 0, "transit_min": start,
+        return {"arm_line": 8, "ref_line": 9, "ref_pair": 0, "transit_min": start,
                 "transit_max": start + CDIFF}
     if target == 7:
-        # Pass-1 row 2 is produced during line 10 and read with pass-1 row 3 (line 11)
+        # Pass-1 row 2 is produced during line 11 and read with pass-1 row 3 (line 12)
         start = CDIFF_IN[2] + CDIFF_IN[1]
-        return {"arm_line": 10, "ref_line": 11, "ref_pair": 0, "transit_min": start,
+        return {"arm_line": 11, "ref_line": 12, "ref_pair": 0, "transit_min": start,
                 "transit_max": start + CDIFF}
     if target == 8:
-        # Colour row 2 (even) is taken during line 11 and read with row 3 (line 12)
+        # Colour row 2 (even) is taken during line 12 and read with row 3 (line 13)
         start = COLOR_IN[2] + COLOR_IN[1]
-        return {"arm_line": 11, "ref_line": 12, "ref_pair": 0, "transit_min": start,
+        return {"arm_line": 12, "ref_line": 13, "ref_pair": 0, "transit_min": start,
                 "transit_max": start + COLOR}
     if target == 9:
         # The engines read grid rows 0 and 1 while the SOF waits at the shading input
@@ -403,7 +409,7 @@ def timing(target):
     if target in (11, 12):
         # Word 0 of colour row 2 (Y) or 3 (UV) holds pairs 0 to 7
         start = COLOR_IN[2] + COLOR_IN[1] + 7 + COLOR + FIFO_HEAD
-        arm_line = 11 if target == 11 else 12
+        arm_line = 12 if target == 11 else 13
         return {"arm_line": arm_line, "ref_line": arm_line, "ref_pair": 0, "transit_min": start,
                 "transit_max": start + UNTIMED}
     # Targets 13 and 14 are read when the DMA reads the bank out, after the
@@ -413,7 +419,7 @@ def timing(target):
     tail = stats_tail() + STATS_HANDOVER + STATS_READ
     if target == 13:
         # The first record written after the arming is zone row 1, word 16
-        return {"arm_line": 11, "ref_line": HEIGHT - 1, "ref_pair": WIDTH // 2 - 1,
+        return {"arm_line": 12, "ref_line": HEIGHT - 1, "ref_pair": WIDTH // 2 - 1,
                 "transit_min": tail + STATS_ZONES_X, "transit_max": tail + STATS_ZONES_X + 4 * UNTIMED}
     if target == 14:
         # Block word 0 is the first word that enters the FIFO

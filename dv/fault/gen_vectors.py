@@ -22,10 +22,13 @@ FLT_ECC_CONFIG = 1 << 3
 FLT_ECC_STAGING = 1 << 4
 FLT_COUNTER = 1 << 9
 
-# The model has no ECC. A green line-buffer word upset at a read in line 8
-# of a 64x16 frame is read this many times before it is overwritten, and
-# each read is corrected and counted; the testbench counts the reads again.
-SINGLE_UPSET_READS = 3
+# The model has no ECC, so the corrections of a single upset follow the green
+# line-buffer schedule. The tone unit's row of delay brings green input row 3,
+# whose window (output row 0) is the first to read stored rows, into sensor
+# line 8. The testbench flips the lowest slot read there, which holds row 0.
+# Row 0 is read by the windows of output rows 0 to 3 before row 7 overwrites
+# it, and the testbench counts these reads again.
+SINGLE_UPSET_READS = 4
 
 LOCK_OFFSET = 0x718
 

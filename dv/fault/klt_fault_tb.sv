@@ -19,6 +19,11 @@ module klt_fault_tb;
   localparam int unsigned REG_CODE_W = 39;
   localparam int unsigned PAIR_LIMIT = 16;
 
+  // The register scrubber finds a working word by 379 cycles after it is
+  // stored when nothing else accesses the RAM, and by 568 under the most APB
+  // traffic
+  localparam int unsigned REG_SCRUB_FOUND = 379;
+
   // Time the fault pair from the decoders' reports as well
   logic linebuf_report;
   logic shadow_report;
@@ -387,6 +392,7 @@ module klt_fault_tb;
   // Double-bit error in a locked working word
   task automatic test_locked_double();
     int unsigned slot;
+    longint unsigned flipped;
     logic [31:0] status;
     int unsigned rises;
     h.set_bus_load();
@@ -402,8 +408,12 @@ module klt_fault_tb;
         wait (h.sensor.current_line == 3);
         @(negedge h.clk);
         flip_register(SET_WORKING, slot, REG_CODE_W'(3));
-        h.wait_pair(1'b1, 200);
-        $display("upset: fault pair at cycle %0d", h.cycle);
+        flipped = h.cycle;
+
+        // No register access is made until the pair rises, so the quiet bound holds
+        h.wait_pair(1'b1, REG_SCRUB_FOUND + PAIR_LIMIT);
+        $display("upset: fault pair at cycle %0d, %0d cycles after the flip (bound %0d)", h.cycle,
+                 h.cycle - flipped, REG_SCRUB_FOUND + PAIR_LIMIT);
       end
     join
     h.wait_records(2, 400000);

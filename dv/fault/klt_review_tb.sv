@@ -17,6 +17,7 @@ module klt_review_tb;
   localparam int unsigned STATS_FIFO_BURSTS = 2;
   localparam int unsigned ROW_KEY = 4096;
   localparam int unsigned COMMIT_HOLD_LIMIT = 100000;
+  localparam int unsigned RECOVERY_POLLS = 100;
 
   klt_tb_harness h (.extra_detect(1'b0));
 
@@ -158,6 +159,7 @@ module klt_review_tb;
     int unsigned row;
     longint unsigned anchor;
     longint unsigned landed;
+    longint unsigned recovering;
     longint unsigned error_cycle;
     int unsigned stats_issued;
     int unsigned frame;
@@ -202,6 +204,12 @@ module klt_review_tb;
             $display(
                 "strike: frame %0d, counter upset written %0d cycles from the expected last Y burst",
                 frame + 1, longint'(landed) - longint'(anchor));
+
+            // Hold the next SOF until the recovery has flushed, because the
+            // recovery waits for the first SOF after its flush and drops one
+            // that is already in the buffer
+            poll_status(STATUS_RECOVERING, RECOVERY_POLLS, recovering);
+            $display("strike: recovery seen at cycle %0d, next SOF sent after it", recovering);
           end else begin
             strike_slverr(frame, row, longint'(anchor) + offset, error_cycle, stats_issued);
             $display(

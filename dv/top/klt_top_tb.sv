@@ -183,6 +183,7 @@ module klt_top_tb;
   // setup phase of an APB read, which then completes after the reset
   task automatic test_reset_access();
     int unsigned bursts;
+    int unsigned sent;
     logic [31:0] value;
     bit hit;
     h.set_bus_load();
@@ -191,19 +192,25 @@ module klt_top_tb;
     h.wait_records(1, 400000);
 
     bursts = h.mem.aw_count;
+    sent = h.sensor.frames_sent;
     hit = 0;
     fork
       h.send(0);
       begin
-        wait (h.mem.aw_count >= bursts + 4);
+        // Start looking at frame 2's first burst. The tone unit's row of
+        // delay brings its later bursts after its last beat, and by the next
+        // frame the first bursts have been answered to the scoreboard.
+        wait (h.mem.aw_count > bursts);
 
         // Pulse reset in a cycle with a beat valid and a burst outstanding
-        while (!hit) begin
+        while (!hit && h.sensor.frames_sent == sent) begin
           @(negedge h.clk);
           hit = h.s_axis_tvalid === 1'b1 && h.mem.outstanding > 0;
         end
-        $display("reset: pulsed at cycle %0d with %0d bursts outstanding", h.cycle,
-                 h.mem.outstanding);
+        if (!hit) $fatal(1, "reset: frame 2 ended with no beat that meets an outstanding burst");
+        $display(
+            "reset: pulsed at cycle %0d with %0d bursts outstanding, sensor line %0d of frame 2",
+            h.cycle, h.mem.outstanding, h.sensor.current_line);
         fork
           h.apb.read(REG_ID, value);
           begin
