@@ -3,7 +3,9 @@ Known issues
 
 Each line names a test that is marked ``known`` in its list, a target that
 is not met, or a weakness found while building and checking the block, with
-the reason. Every feature of the requirements' three releases is built.
+the reason. Every feature of the requirements' three releases is built, and
+so are the two features of the later work, the staggered HDR merge and
+local tone mapping.
 
 Tests marked known
 ------------------
@@ -14,9 +16,10 @@ Tests marked known
   needs 1,003 cycles a frame against the 950 that this timing gives, so each
   grant comes about 52 cycles later than the one before and the elastic
   buffer overflows at frame 36. The specification now asks for at least 3
-  idle cycles a line and ``9 (W/2 + 3) + 200`` clocks between frames, and
-  ``top_sustained_spec_blanking`` runs 48 frames at that minimum with at
-  most 6 pairs held at a grant.
+  idle cycles a line and ``10 (W/2 + 3) + 600`` clocks between frames (the
+  tone unit added a row and its last zone-row build), and
+  ``top_sustained_spec_blanking`` runs 48 frames at that minimum, 950
+  clocks at ``W`` = 64.
 
 Targets
 -------
@@ -25,10 +28,12 @@ Targets
   of the walked slot in registers loaded a cycle ahead, was not proved
   equal to the earlier text (the check gave no answer in 20 minutes). The
   register, fault, first-commit and gate-level tests pass on it.
-* Place and route passes for all ten units (``make pnr``), with every net
-  routed, no DRC violation, positive slack at both corners and each routed
-  netlist proved equal to its RTL. Nine units keep paths from an input port
-  to an output port, each kind with its reason in the timing document.
+* Place and route passed for all eleven units of release 1.1 (``make pnr``),
+  with every net routed, no DRC violation, positive slack at both corners
+  and each routed netlist proved equal to its RTL. Nine units keep paths
+  from an input port to an output port, each kind with its reason in the
+  timing document. See the README for which units were laid out again on
+  this tree.
 * The layout is made unit by unit, so a path that crosses two units (for
   example the gamma word from the register block into the macros of the
   colour unit) is timed whole only in ``make synth``, and in each unit's
@@ -186,3 +191,28 @@ Weaknesses
   ``build/vectors``. Two ``make test`` runs started at once whose subsets
   both include a generator can rewrite a folder under the other's running
   tests.
+* ``top.lineage`` of the model accepts more grids than the swap rule
+  allows in two cases: it accepts a record with no grid after any recovery
+  for ``ECC_DATA``, although only a node error clears the grid, and it
+  treats the pass of every aborted frame as possibly complete, so it accepts
+  naming a frame whose pass a flush in mid-frame discarded. The tone fault
+  tests narrow the allowed grids by what each test knows, and the existing
+  fault tests accept no grid loss on an ``ECC_DATA`` recovery, because none
+  of them flips a node.
+* ``tone_top_most_zones`` maps its 3840x2160 frame with gain 1.0, because
+  it is the first frame after a start. Mapping with a 32 x 18 grid is
+  checked at 3840x144 in the same test, and at full size only by the
+  full-rate runs of ``make perf``.
+* The precision figures of the HDR scenes come from their 64x16 cases.
+* One stage of the tone unit's Newton-Raphson step multiplies 10 by 27 bits
+  (``q x c``). It has fewer partial-product rows than a 16x16 multiply but
+  is wider than the budget's wording, and it meets timing in ``make
+  synth``.
+* The safety manager gives the tone unit ``test_start`` and ``test_end`` one
+  cycle late, which breaks a combinational loop through the idle signals.
+  No grant can follow either edge within four cycles. A single test frame
+  cancelled by a restart before its grant now also gets a ``test_end``.
+* Whether a frame aborted near its end leaves a grid depends on whether its
+  tone pass had become eligible when the flush came, which the ports do not
+  show. Each record states the grid that mapped its frame, and the tests
+  check it against the rule instead of one fixed outcome.

@@ -494,8 +494,7 @@ The single-flip tests of the injection campaign hold the pair low from the
 arming of the flip. ``campaign_inject_05_single_long`` (seed 540) flips one
 bit of a green line-buffer word in the second frame, runs the third frame,
 idles for 120,000 cycles and then runs a fourth, so the pair is checked low
-well past the monitor's detection limit (135,126 cycles after the flip in
-its run).
+well past the monitor's detection limit (138,450 cycles after the flip in its run).
 Every frame must match the model, and ``CORR_COUNT`` must count the
 corrections.
 
@@ -1134,7 +1133,57 @@ run time                          1,742 s      1,891 s
 The two runs are part of the same ``make perf`` as the single-exposure
 runs. The buffer and FIFO peaks equal those of the single-exposure P010
 run, because each merged line reaches the front end at one pair a clock,
-like a sensor line.
+like a sensor line. The generator models each frame on its own and gives
+every later frame the grid of the frame before it in its record, which is
+exact because tone mapping stays at strength 0 in these runs.
+
+Full-rate tone mapping runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three more runs of ``make perf`` map full-size frames at full strength
+(``STRENGTH`` 256, ``ALPHA`` 16) with the tone settings of the top-level
+tone tests and 32 x 18 zones of 60 x 60 quads. Each run sends two frames in
+the line slots of the HDR runs, with one, two and three exposures, so the
+one-exposure run has the 4400x2250 timing of the single-exposure runs. The
+second set changes the range, gamma and statistics zones as in the other
+runs and keeps the tone setting, so the commit keeps the grid and the second
+frame is mapped with the grid that the first frame built. Both frames are
+in P010, and the memory load and pass criteria are those of the other
+full-rate runs. ``gen_tone_vectors.py --full-rate`` writes the runs into
+``build/perf/vectors`` (``full_rate_tone_e1``, ``_e2`` and ``_e3``) from
+the window and static tone scenes with one exposure and the scenes of the
+HDR runs with two and three. The model runs both frames of a run in one
+sequence, and the generator fails unless the second record names the first
+frame's grid and some quad gains of the second frame differ from 1.0.
+
+================================  ===========  ===========  ===========
+figure                            E = 1        E = 2        E = 3
+================================  ===========  ===========  ===========
+result                            pass         pass         pass
+cycles, both frames               9,724,198    19,566,997   29,220,597
+bursts                            200,104      200,104      200,104
+outstanding bursts, peak          16 of 16     16 of 16     16 of 16
+elastic buffer peak               45 of 1,024  45 of 1,024  45 of 1,024
+pairs held at the grants          8 and 8      8 and 8      8 and 8
+commit in the blanking (cycles)   20,249       20,249       20,249
+Y FIFO peak                       27 of 256    26 of 256    26 of 256
+UV FIFO peak                      26 of 256    26 of 256    26 of 256
+statistics FIFO peak              32 of 32     32 of 32     32 of 32
+second frame's log gains (stops)  -2.00 to     -1.10 to     -2.00 to
+                                  +2.50        +0.82        +2.50
+run time                          443 s        842 s        1,140 s
+================================  ===========  ===========  ===========
+
+``make perf`` on this tree (``PERF_JOBS=2``, two runs at a time, 3,302 s
+with 754 s of vectors) passed the two single-exposure runs and the three
+tone runs. The two HDR runs failed there on the record's grid bits, because
+their generator did not yet carry the grid, and passed when run again alone
+after that fix (747 s and 1,029 s); the whole target was not run again
+after it. The tables of the single-exposure and HDR runs above are from the
+tree before the tone unit. On this tree the P010 UV FIFO peak is 26, the
+three-exposure UV FIFO peak 27, the commit in the blanking about 20,250
+cycles with the tone registers, and the HDR runs take 19,566,854 and
+29,220,444 cycles.
 
 Running
 ~~~~~~~
@@ -1205,8 +1254,11 @@ requires. A frame that a recovery aborts gets the status aborted and
 recovery, and the fault bit that started the recovery. A good frame gets the
 fault bits raised while it was in flight and the single-bit corrections read
 in it. One figure comes from the line-buffer schedule and not from the
-model. A green line-buffer word upset at a read in line 8 of a 64x16 frame
-is read three times before it is overwritten. The testbench counts these
+model. A green line-buffer word upset at a read in line 8 of a 64x16 frame is read
+four times before it is overwritten. Behind the tone unit's row of delay,
+the first window that reads stored rows (output row 0) comes in line 8,
+the testbench flips the word of row 0 that this window reads, and row 0 is
+read by the windows of output rows 0 to 3. The testbench counts these
 reads itself and checks ``CORR_COUNT`` against its count.
 
 Tests
@@ -1259,8 +1311,10 @@ fault_counter_upset        ``INJ_CTRL`` kind 2 flips bit 1 of frame counter
                            fault may appear in the next 2,000 cycles.
 fault_locked_double        The set carries ``LOCK``. Two data bits of the
                            working ``PAIR_MASK`` word are flipped in line 3
-                           of the second frame. The pair must rise, the word
-                           must equal its reserve again, the frame's record
+                           of the second frame. The pair must rise within
+                           395 cycles of the flip (the register scrubber's
+                           bound of 379 cycles for a quiet RAM, plus 16), the
+                           word must equal its reserve again, the frame's record
                            must hold ``ECC_STAGING``, and the pair must drop
                            after the next clean frame without a reset and
                            never rise again.
@@ -1308,7 +1362,7 @@ known-answer test frame and one injection into every store that
 its ports. ``dv/fault/campaign_vectors.py`` writes the vectors into
 ``build/campaign/vectors`` from the model, with the ``ecc`` rules for the
 records of a faulted frame. The frames are 64x16 images of the project's set
-with 160 idle cycles after each line, so that every unit has finished its
+with 209 idle cycles after each line, so that every unit has finished its
 row before the next line arrives, and with a dark top-left corner, so that
 gamma entry 0 is read by the first pair. Statistics are on. The frame that
 takes a flip in a DMA store, a DMA queue or a statistics bank writes its
@@ -1359,7 +1413,7 @@ pair must rise exactly once and clear after the next clean frame, and
 test                              stimulus and checks
 ================================  =================================================
 campaign_inject_NN_single,        Targets 3 to 14 and 21. The flip is armed in the
-campaign_inject_NN_double         line blanking, 135 cycles after the line's last
+campaign_inject_NN_double         line blanking, 184 cycles after the line's last
                                   beat, just before the target's first word of the
                                   next row is written (the active tables at the
                                   next commit, the statistics stores before the
@@ -1381,7 +1435,7 @@ campaign_inject_05_single_long    A green line-buffer flip, then 120,000 idle
                                   checked low well past the monitor's detection
                                   limit.
 campaign_inject_NN_single,        Targets 15 to 18 and 20 with frame 2 in flight.
-campaign_inject_NN_double         The flip is armed 135 cycles into the blanking
+campaign_inject_NN_double         The flip is armed 184 cycles into the blanking
                                   after line 11 and lands in the next burst closed
                                   for the plane (15, 16) or issued (17, 18, 20). A
                                   single flip must be counted once, in frame 2's
@@ -1392,7 +1446,7 @@ campaign_inject_NN_double_held    the DMA. The bus is held from the grant of fra
                                   2, so that all of frame 2 waits in the DMA, and
                                   frame 3 is sent behind it. Once frame 3 is
                                   granted the flip is armed, and the bus is
-                                  released at line 12 of frame 3. A burst queue
+                                  released at line 13 of frame 3. A burst queue
                                   flip lands in the first burst of frame 3 and must
                                   be counted in frame 3's record, an order queue or
                                   ledger flip in the first burst issued after the
@@ -1439,10 +1493,12 @@ store                    reference for the pair latency
 =======================  ========================================================
 pipeline stores (3 to    the sensor beat that carries the word's pixels, plus
 14)                      the documented transit of each unit up to the read
-                         (the merge unit's 15 cycles included), 16 cycles for a
-                         stage that no document times. A statistics bank is
-                         complete 73 cycles after the frame's last pair reaches
-                         the statistics unit, because its histogram moves first
+                         (the merge unit's 15 cycles included, and for the units
+                         behind the tone unit its row of delay and 49 cycles),
+                         16 cycles for a stage that no document times. A
+                         statistics bank is complete 73 cycles after the
+                         frame's last pair reaches the statistics unit, because
+                         its histogram moves first
 working register and     the completing cycle of the APB write, plus the bound of
 table staging (0 to 2)   the interface specification's "Scrub laps" for a write
                          that is the only access to the RAM: 379 cycles for the
@@ -1459,11 +1515,11 @@ issued burst ledger      arming, one cycle after the address taken two bursts
 burst queues (15, 16)    the later of the earliest grant of the plane's last burst
                          shown ahead of the rise, which is the entry ahead of the
                          flipped one, and the closing of the flipped burst's data
-histogram bin, update    colour row 0, pair 1 (sensor line 9), plus the documented
-                         transit to the colour unit and the 5 cycles to the
-                         histogram counters
+histogram bin, update    colour row 0, pair 1 (sensor line 10), plus the
+                         documented transit to the colour unit and the 5 cycles
+                         to the histogram counters
 histogram bin, move      the frame's last sensor beat, plus the documented tail
-                         to the statistics unit (406 cycles at 64x16) and the
+                         to the statistics unit (483 cycles at 64x16) and the
                          9 + k cycles after which the move raises the fault for
                          bins 4k to 4k + 3 (k = 62 for bin 251)
 histogram RAM bank (21)  block word 160 taken on W, because the DMA reads block
@@ -1481,7 +1537,7 @@ of ``campaign_vectors.py``, which the record generator also passes on.
 Results
 ~~~~~~~
 
-Every test of the list was run at its listed seed, and all 65 pass. The
+Every test of the list was run at its listed seed, and all 69 pass. The
 testbench was also read by Verilator 5.052 with ``--lint-only --timing``,
 which reported only width warnings in it. The table names the tests without
 their ``campaign_inject_`` prefix.
@@ -1490,24 +1546,28 @@ their ``campaign_inject_`` prefix.
 fault pair latency, bound from the     tests               measured   target
 ports
 =====================================  ==================  =========  ======
+pipeline stores, from the latest       03_double to        -45 to 5   16
+documented read                        14_double
 Y burst queue, in flight and held      15_double(_held)    9, 14      16
 UV burst queue, in flight and held     16_double(_held)    9, 3       16
-W order queue, in flight and held      17_double(_held)    12, 8      16
+W order queue, in flight and held      17_double(_held)    12, 6      16
 response order queue, in flight and    18_double(_held)    3, 3       16
 held
-issued burst ledger, in flight and     20_double(_held)    11, 5      16
+issued burst ledger, in flight and     20_double(_held)    11, 6      16
 held
 histogram bin at its update            19_single_update,   5 to 10    16
                                        19_double_update
 histogram bin at the move              19_single_move,     14, 14     16
                                        19_double_move
 histogram RAM word at the readout      21_double           5          16
-working register, from the APB write   00_double           203        293
-shading staging, from the APB write    01_double           76         290
-gamma staging, from the APB write      02_double           139        273
+working register, from the APB write   00_double           7          395
+shading staging, from the APB write    01_double           109        290
+gamma staging, from the APB write      02_double           70         273
 =====================================  ==================  =========  ======
 
-The staging targets are bounded by the scrubber's figure plus 16 cycles,
+The pipeline figures are counted from the latest documented read of the
+flipped word, so a negative figure is a pair that rose before it. The
+staging targets are bounded by the scrubber's figure plus 16 cycles,
 counted from the write. For the histogram update the figure is given from
 the earliest and the latest documented arrival of the second pair at the
 counters. The move figure is taken from the documented arrival of the
@@ -1519,7 +1579,7 @@ the block of frame 2 after 3,072 of its 4,096 bytes, at the burst boundary
 ahead of block word 192.
 
 You run the list with ``make test T=campaign_``. An injection test of
-targets 15 to 21 took 10 to 38 s on the loaded machine.
+targets 15 to 21 took 12 to 46 s, depending on the load of the machine.
 
 HDR merge fault tests
 ---------------------
@@ -1661,8 +1721,7 @@ test                             stimulus                                       
 The campaign covers targets 26 to 29 with ``campaign_inject_26`` to
 ``_29``: a single flip in frame 2 and a double flip in frame 4. A
 line-buffer single flip is counted once, and the pair rises 48 (target 26)
-and 82 (target 27) cycles after the reference beat, inside the read windows
-that ``L`` = 34 gives. A grid-bank single flip is counted twice, in the
+and 82 (target 27) cycles after the reference beat, 5 to 6 cycles after the read windows that ``L`` = 34 gives. A grid-bank single flip is counted twice, in the
 frame after the pass that built the node, and a double flip raises the pair
 10 cycles after the SOF of the frame that loads the node, after which the
 next frame is mapped with no grid. The grid-bank tests read from
@@ -1899,6 +1958,21 @@ hdr_lines          without an upset both copies of each       k-induction at dep
                    unit's counter of the cycle before, and    that ends a line (assumed),
                    an upset of one copy outside recovery      free safety manager inputs
                    raises COUNTER in the next cycle
+tone_grid          cache loads and the builder's reads of     k-induction at depth 16, 64x16  4 s, 3
+                   ``gp`` come only from the valid bank in    frames, 2 x 2 and 3 x 3 zones   min
+                   use, the builder writes only the other     of 4 x 4 quads, RAMs and node   (cover)
+                   bank (the one its pass took at its         selection cut, grants only to
+                   start), and the banks swap only at a       an idle module between frames
+                   grant after an eligible pass               (assumed); cover of both
+                                                              swaps, a spoiled pass and a
+                                                              grid fault at 8x8 frames
+tone_lines         each line-buffer RAM is accessed by the    k-induction at depth 4, 64-     3 min
+                   beat at its stage in that beat's column,   pixel lines, heights 2 to 30,
+                   no word is read before the row above has   one symbolic address a RAM,
+                   written it in the same frame, and none is  arithmetic, grid and RAMs cut,
+                   written again before it is read            free input, stalls and
+                                                              flushes, and back-to-back
+                                                              lines; cover at 4-pixel lines
 =================  =========================================  ==============================  ========
 
 A proof that does not finish, or ends in anything but a pass, fails the
@@ -1920,6 +1994,32 @@ unit freely and does not check what it counts, which the unit tests compare
 with a model. The merge unit's checker states the same rules and properties
 in every simulation, and ``klt_hdr_lines_chk``, bound into the safety
 manager, states those of ``hdr_lines``.
+
+The jobs ``tone_grid`` and ``tone_lines`` cover the two stores of the tone
+unit. ``tone_grid`` runs the grid module with its bank RAMs and node
+selection cut, so read data, corrections, double-bit errors and the rows of
+a lookup are free. Its harness keeps a reference of the swap rule: a pass
+starts at the first pair of a frame, is spoiled by a flush, ``start``,
+``test_start``, ``test_end``, a zone-grid change or a double-bit error in a
+read of the bank in use, and becomes eligible at the write of the node of
+the frame's last zone row and column. The harness assumes the contract that
+the block keeps: grants come only while the module is idle, each frame start
+follows its own grant, statistics come in quad order at up to one a cycle,
+and the zone grid changes only between frames. It leaves out the node data,
+the node selection and whether the cache holds the rows a lookup needs
+(``a_cache_holds_rows`` in simulation), the record outputs and the build
+time. ``tone_lines`` runs the tone unit with its RAMs, arithmetic, zone
+sums, grid and curve cut, counts the beats with its own feed state and
+carries each beat's frame parity, row and column beside the pipeline to
+stage 34, where RAM 1 is accessed. Task ``gaps`` leaves the input, flags,
+flushes, output stalls and injections free, and task ``full`` offers a pair
+in every cycle with no stall, so lines and frames follow back to back. The
+data, the correction reports and the output order are left to the unit
+tests. The code of the node and line-buffer words is the one
+``secded_56_8`` proves (``klt_secded_enc`` and ``klt_secded_dec`` with
+``DATA_W`` 56 and ``CHECK_W`` 8). The same properties are concurrent
+assertions in ``klt_tone_grid_chk`` and ``klt_tone_chk``. The times of the
+two tone jobs are those of single runs on a loaded machine.
 
 The three safety jobs (``safety_recovery``, ``safety_watchdog`` and
 ``hdr_lines``) read the sources they share (the package, the
