@@ -359,6 +359,9 @@ module klt_tone_grid_chk (
   c_no_swap_flushed :
   cover property (@(posedge clk) disable iff (rst) grant && pass_flushed && !eligible);
 
+  c_kept_flush :
+  cover property (@(posedge clk) disable iff (rst) flush && grid_valid ##1 grid_valid);
+
   c_invalid_start :
   cover property (@(posedge clk) disable iff (rst) start && (grid_valid || eligible));
 
