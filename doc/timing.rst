@@ -110,7 +110,7 @@ Measured results
 ----------------
 
 These figures come from ``make synth`` at the slow corner and the 3.0 ns
-target. The first column is the first run on the complete design; its
+target. The first column is the first run on the complete design. Its
 failing paths were then fixed in the RTL (register block address decode and
 scrub, CRC-32 matrices, demosaic weight rounding, shading and colour
 multiplies, front-end compare tree, a register slice on AW and registered
@@ -121,46 +121,80 @@ fixes described below. The fourth is the run after the arrays moved into
 the macros, with eight threads, after the two RTL fixes and with the
 buffering described below. The fifth is the run on release 1.0, which adds
 the DMA's issued burst ledger and the parity of the histogram bins, after
-one more fix described below. The sixth is the run on this tree, which adds
-the HDR merge unit, the larger register set, the histogram RAM bank and the
-ledger's SECDED, after three fixes described below.
+one more fix described below. The sixth is the run on release 1.1 (commit
+557dad7), which adds the HDR merge unit, the larger register set, the
+histogram RAM bank and the ledger's SECDED, after three fixes described
+below. The seventh is the run on this tree, which adds the local tone
+mapping unit, after the changes to it described below.
 
-===================================  ==================  ==================  ==================  ===================  ===================  ===================
-figure                               first run           statistics added    before the macros   macros               release 1.0          this tree
-===================================  ==================  ==================  ==================  ===================  ===================  ===================
-cells                                401,582             519,306             519,086             398,826              431,647              390,695
-registers                            85,801              115,101             115,195             75,723               77,225               72,972
-area                                 323,342 um2         368,532 um2         368,534 um2         210,078 um2          214,835 um2          \-
-worst setup slack (ideal clock)      -361.5 ps           -141.7 ps           +78.5 ps            +39.3 ps             +67.2 ps             +15.4 ps
-total negative slack (ideal clock)   -280,464 ps         -660.8 ps           0 ps                0 ps                 0 ps                 0 ps
-worst setup slack (layout estimate)  -231 ps             +3 ps               +5 ps               +14 ps               +57 ps               +7 ps
-failing endpoints                    4,061 in 13 groups  12 in 6 groups      none                none                 none                 none
-run time                             92 to 114 s         94 s (2 threads)    74 s (4 threads)    115 s (8 threads)    280 s (8 threads)    242 s (8 threads)
-===================================  ==================  ==================  ==================  ===================  ===================  ===================
+===================================  ==================  ================  =================  =================  =================  =================  =================
+figure                               first run           statistics added  before the macros  macros             release 1.0        release 1.1        this tree
+===================================  ==================  ================  =================  =================  =================  =================  =================
+cells                                401,582             519,306           519,086            398,826            431,647            390,695            491,792
+registers                            85,801              115,101           115,195            75,723             77,225             72,972             92,822
+area                                 323,342 um2         368,532 um2       368,534 um2        210,078 um2        214,835 um2        \-                 344,670 um2
+worst setup slack (ideal clock)      -361.5 ps           -141.7 ps         +78.5 ps           +39.3 ps           +67.2 ps           +15.4 ps           +31.5 ps
+total negative slack (ideal clock)   -280,464 ps         -660.8 ps         0 ps               0 ps               0 ps               0 ps               0 ps
+worst setup slack (layout estimate)  -231 ps             +3 ps             +5 ps              +14 ps             +57 ps             +7 ps              +14 ps
+failing endpoints                    4,061 in 13 groups  12 in 6 groups    none               none               none               none               none
+run time                             92 to 114 s         94 s (2 threads)  74 s (4 threads)   115 s (8 threads)  280 s (8 threads)  242 s (8 threads)  147 s (8 threads)
+===================================  ==================  ================  =================  =================  =================  =================  =================
 
-The run on this tree meets the clock. Its worst endpoint is in the merge
+The run on this tree meets the clock. Its worst endpoint is in the DMA,
+from the response head of the issued burst ledger (``b_code``) through its
+SECDED decoder into the correction count of a record slot
+(``placed_fixed``), at +31.5 ps. The worst endpoint of the tone unit
+(+67.6 ps) is in its gain weighting, where the reciprocal of the weight sum
+is refined by one multiply (``r3_mantissa`` into ``r4_estimate``). The
+worst path by the layout estimate (+14 ps) runs from a shadow word of the
+register block (``shadow``) to the shadow double-error flags
+(``shadow_dbl_q``), as in release 1.1. No output port is reached from an
+input port without a register. Synthesis took 147 s with eight threads, on
+a machine shared with a layout run and a continuous-integration run.
+
+The first three runs on this tree missed by 323.8 ps, 43.6 ps and
+215.9 ps, the worst slack of each run, all in the tone unit. The RTL of the
+tone unit was then changed in four places, which Zone sums, Builder and
+Banks and arbitration in Local tone mapping describe:
+
+* The level step of the grid builder takes each multiplier factor from the
+  low 16 bits of the zone sum, which it shifts down 16 bits after each
+  partial product, and the gain step takes its operands through selects
+  that flops set a cycle ahead. No state decode lies in front of either
+  multiply.
+* The level step starts its sum from the rounding term and adds each
+  partial product as two 32-bit halves. The carry of the low half enters
+  the high half in the next cycle, and the alignment of each product is
+  chosen by flops set a cycle ahead.
+* The zone sums register the zone column of each statistic one-hot, so only
+  the selection of the sum lies in front of the 40-bit add.
+* The grid reports corrected and uncorrectable node reads from flops, one
+  cycle later than before, and the grid still goes invalid in the cycle
+  after the read. The unit stays busy until the report has left.
+
+The run on release 1.1 met the clock. Its worst endpoint was in the merge
 unit, from the carried blend weight of the second step to one of its
-partial products (+15.4 ps). The worst by the layout estimate (+7 ps) runs
+partial products (+15.4 ps). The worst by the layout estimate (+7 ps) ran
 from the SOF flag at the ingress buffer head through the grant decode to the
-shadow double-error flags of the register block (+18.5 ps ideal). No output
-port is reached from an input port without a register. The area of this run
-was not taken from its report.
+shadow double-error flags of the register block (+18.5 ps ideal). The area
+of that run was not taken from its report.
 
-The first run on this tree missed by 181.6 ps, in the blend of the merge
-unit's second step, from the carried weight into its 21 x 14-bit product,
-and by 26.1 ps in the colour-difference unit, where synthesis had merged
-the threshold registers of the red and blue estimates of pass 2 again. Each
-blend now forms two partial products, of the low 7 and the high 6 weight
-bits, and the next stage adds them to the rounding half and the longer
-input in one sum, at the same latency. Each estimate now loads its copy
-under a load condition of its own, and the blue estimate of pass 2 loads
-only while neither of the last two stages of pass 2 holds a pair. The
-second run then missed by 22.6 ps from ``pwdata`` through the injection
-range check, the host's claim on the working RAM and the start of a
-recovery repair into the shadow double-error flags of all 138 register
+The first run on the tree of release 1.1 missed by 181.6 ps, in the blend
+of the merge unit's second step, from the carried weight into its 21 x
+14-bit product, and by 26.1 ps in the colour-difference unit, where
+synthesis had merged the threshold registers of the red and blue estimates
+of pass 2 again. Each blend now forms two partial products, of the low 7
+and the high 6 weight bits, and the next stage adds them to the rounding
+half and the longer input in one sum, at the same latency. Each estimate
+now loads its copy under a load condition of its own, and the blue estimate
+of pass 2 loads only while neither of the last two stages of pass 2 holds a
+pair. The second run then missed by 22.6 ps from ``pwdata`` through the
+injection range check, the host's claim on the working RAM and the start of
+a recovery repair into the shadow double-error flags of all 138 register
 slots, a path that grew with the HDR registers. A register pass now starts
 only when the scrubber is idle in its read step, built from flops, and the
-scrubber holds off while a pass waits (see :doc:`regs`).
+scrubber holds off while a pass waits (see Register RAM ports in Register
+block).
 
 The first run on release 1.0 missed by 249.5 ps at 16 endpoints, all in the
 colour-difference unit, from the registered thresholds ``cfg_q`` of the
@@ -201,7 +235,7 @@ pin of many macros: the odd gamma word goes to the 12 macros of six copies,
 ``pwdata`` and the shading words to every row macro of their banks, and a
 row select of a stacked bank to the read multiplexer of all its rows. The
 layout buffers these nets, and every unit meets the clock after routing
-with at least 270 ps to spare (see Routed results). With buffer trees on
+(see Routed results). With buffer trees on
 nets that reach four or more data pins and register copies, one endpoint
 still missed by 12.8 ps, from the statistics address of the DMA through its
 burst arbitration into the count of the UV burst queue, where nets of 54 to
@@ -301,7 +335,7 @@ four gamma banks one ``fakeram7_256x32`` each, and the 16 shading banks ten
 results) brings ``klt_regs_file`` to 54,193 cells and 12,721 registers, and
 the block to 88,228 cells and 14,201 registers. The counter upset range
 check and the table correction count of release 1.0 bring the block to
-87,821 cells, and the 14 HDR registers of this tree, which take the working
+87,821 cells, and the 14 HDR registers of release 1.1, which take the working
 and backup sets to 138 words in six ``fakeram7_64x21`` each, to 97,163 cells,
 15,619 registers and 176 macros.
 
@@ -338,9 +372,9 @@ cells for ``klt_stats_hist`` alone without the RAM bank and its move. The
 seven new macros are the ``fakeram7_64x21`` tiles of the histogram RAM.
 
 Every unit of release 1.0 (``make size U=<unit>``), with the register block
-and the statistics unit also measured on this tree. The merge unit, and
-the ingress, front end, safety manager and DMA as this tree changed them,
-were not measured:
+and the statistics unit also measured on release 1.1. The merge and tone
+units were not measured, nor the other units as release 1.1 and this tree
+changed them:
 
 =========  =======  =========  ======
 unit       cells    registers  macros
@@ -358,20 +392,20 @@ safety     2,858    437        0
 total      438,428  77,093     495
 =========  =======  =========  ======
 
-On this tree the statistics unit takes 68,534 cells, 13,950 registers and
+On release 1.1 the statistics unit takes 68,534 cells, 13,950 registers and
 17 macros, and the register block 97,163 cells, 15,619 registers and 176
 macros.
 
 Running the layout
 ------------------
 
-The block is placed and routed unit by unit, because the whole design (over
-500,000 cells) is far larger than one run of the router should take. You run
-it with ``make pnr``, which takes the eleven units in turn: ``ingress``,
-``hdr``, ``frontend``, ``shading``, ``green``, ``cdiff``, ``color``, ``stats``,
-``dma``, ``regs`` and ``safety``. ``PNR_UNITS="color dma" make pnr`` runs
-a subset, and ``NUM_CORES`` (4 by default) sets the threads. Each unit goes
-through four steps:
+The block is placed and routed unit by unit, because the whole design (some
+490,000 cells) is far larger than one run of the router should take. You run
+it with ``make pnr``, which takes the twelve units in turn: ``ingress``,
+``hdr``, ``frontend``, ``shading``, ``tone``, ``green``, ``cdiff``,
+``color``, ``stats``, ``dma``, ``regs`` and ``safety``.
+``PNR_UNITS="color dma" make pnr`` runs a subset, and ``NUM_CORES`` (4 by
+default) sets the threads. Each unit goes through four steps:
 
 #. Synthesis of the unit alone, with the settings of ``make synth`` and the
    constraints above. The run keeps a copy of the sources it read.
@@ -402,9 +436,10 @@ RAM macros                 the nine ``fakeram7`` macros named in Running
                            synthesis, LEF and Liberty as shipped with the
                            platform, placed with a 2 um halo. Their Liberty
                            models have one corner, which serves both.
-macros placed              495 in all: 240 ``fakeram7_64x21``, 194
+macros placed              584 in all on this tree, the same choice as
+                           in ``make synth``: 259 ``fakeram7_64x21``, 232
                            ``fakeram7_128x64``, 44 ``fakeram7_256x32`` and
-                           17 ``fakeram7_2048x39``
+                           49 ``fakeram7_2048x39``
 core utilization           45%, aspect ratio 1, 2 um margin
 placement density          0.60
 clock                      3.0 ns, as constrained above
@@ -450,96 +485,108 @@ synthesis of the whole block.
 Routed results
 --------------
 
-These figures come from ``make pnr`` on release 1.0, with four threads a
-unit, except the merge unit's row, which comes from ``PNR_UNITS=hdr make
-pnr`` on this tree with two threads. The other units have not been laid out
-again on this tree, and the ingress, front end, colour-difference unit,
-statistics unit, DMA, register block and safety manager have changed since.
-On release 1.0 every unit was laid out from its final RTL: ingress, front end,
-shading, green, colour and the safety manager in one run of seven units,
-then the DMA, the statistics unit and the register block in one run of
-three, and the colour-difference unit alone after the change to its
-thresholds (see Measured results). Slacks are in picoseconds against the
-3.0 ns clock, setup at WC and hold at BC. Cells count logic cells and RAM
-macros, and the macro column counts the RAM macros alone. The run time is
-that of the layout, without the equivalence check.
+These figures come from ``make pnr`` on this tree, on which every unit was
+laid out from its final RTL in two runs:
+``PNR_UNITS="regs tone shading safety ingress dma" make pnr`` and
+``PNR_UNITS="hdr stats cdiff frontend green color" make pnr``. Both ran
+with four threads a unit at low priority, on a machine shared with a
+continuous-integration run, so their run times are longer than those of a
+unit alone. Slacks are in picoseconds against the 3.0 ns clock, setup at WC
+and hold at BC. Cells count logic cells and RAM macros, and the macro
+column counts the RAM macros alone. The run time is that of the layout,
+without the equivalence check.
 
-=========  =======  ======  ========  =======  ===  ========  ===========  ========
-unit       cells    macros  setup WC  hold BC  DRC  unrouted  equivalence  run time
-=========  =======  ======  ========  =======  ===  ========  ===========  ========
-ingress    5,255    6       +623.5    +16.4    0    0         proved       90 s
-frontend   19,095   75      +459.3    +22.2    0    0         proved       258 s
-shading    42,876   80      +321.5    +22.0    0    0         proved       445 s
-green      15,574   7       +494.2    +29.0    0    0         proved       253 s
-cdiff      54,960   114     +255.4    +17.5    0    0         proved       286 s
-color      26,038   25      +556.0    +16.7    0    0         proved       277 s
-stats      137,690  10      +206.9    +15.6    0    0         proved       541 s
-dma        63,714   12      +509.7    +13.2    0    0         proved       785 s
-regs       128,441  166     +321.3    +5.5     0    0         proved       760 s
-safety     3,910    0       +656.8    +2.7     0    0         proved       118 s
-hdr        18,858   32      +166.2    +25.8    0    0         proved       1,102 s
-=========  =======  ======  ========  =======  ===  ========  ===========  ========
+========  =======  ======  ========  =======  ===  ========  ===========  ========
+unit      cells    macros  setup WC  hold BC  DRC  unrouted  equivalence  run time
+========  =======  ======  ========  =======  ===  ========  ===========  ========
+ingress   7,067    6       +656.7    +14.7    0    0         proved       42 s
+hdr       18,858   32      +166.2    +25.8    0    0         proved       107 s
+frontend  19,497   75      +414.1    +23.1    0    0         proved       110 s
+shading   37,089   80      +313.6    +23.5    0    0         proved       103 s
+tone      81,803   40      +149.2    +18.5    0    0         proved       231 s
+green     15,574   7       +494.2    +29.0    0    0         proved       78 s
+cdiff     57,211   114     +275.8    +22.8    0    0         proved       221 s
+color     26,038   25      +556.0    +16.7    0    0         proved       111 s
+stats     76,660   17      +269.5    +12.2    0    0         proved       166 s
+dma       65,286   12      +534.7    +14.2    0    0         proved       154 s
+regs      185,879  176     +321.0    +1.3     0    0         proved       338 s
+safety    5,210    0       +636.5    +8.2     0    0         proved       44 s
+========  =======  ======  ========  =======  ===  ========  ===========  ========
 
-All ten units of release 1.0 passed, and so does the merge unit on this
-tree, whose synthesis alone estimated the clock met with 1 ps to spare
-before the layout. The runs shared the machine with simulation and proof
-jobs, so their run times are longer than those of a unit alone. The
-equivalence proofs took 5 s (ingress) to 271 s (statistics unit).
+All twelve units pass. The tone unit has the least setup slack (+149.2 ps),
+although its synthesis alone had estimated the clock met with 1 ps to
+spare. The register block has the least hold slack (+1.3 ps). The
+equivalence proofs took 3 s (ingress and safety manager) to 112 s (register
+block).
 
-The statistics unit grew from 103,829 to 137,690 cells with the parity of
-its histogram bins, and the DMA from 64,188 to 63,714 cells with its ledger
-and the drain after a failed queue entry (synthesis draws the unit anew, so
-the two do not add up). The register block has 128,441 cells, against
-327,262 before its sets moved into RAM.
+The register block has 185,879 cells, against 327,262 before its sets moved
+into RAM, and the statistics unit 76,660, against 137,690 on release 1.0,
+before its histogram moved into a RAM bank (see Statistics unit size).
+
+Release 1.1 (commit 557dad7) was laid out in full too. Its worst setup
+slack was +166.2 ps (merge unit) and its worst hold slack +4.6 ps (safety
+manager), and every unit passed. Every unit of release 1.0 passed as well.
 
 Paths from an input port to an output port
 ------------------------------------------
 
 Every unit but the register block has paths from an input port to an output
 port that pass no register. The summary of ``make pnr`` lists them, and the
-pairs of each unit are in ``6_unit.rpt``. The slacks are the worst over the
-pairs of the unit.
+pairs of each unit are in ``6_unit.rpt``. The figures below come from the
+two runs of Routed results, and the slacks are the worst over the pairs of
+the unit.
 
-=========  ==========  ======  ========  =======  ==============================================
-unit       port pairs  groups  setup WC  hold BC  inputs and outputs
-=========  ==========  ======  ========  =======  ==============================================
-ingress    15          7       +623.5    +44.5    ``inj``, ``out_ready``, ``frame.flush`` and
-                                                  ``seq`` controls to ``inj_done``, ``rst`` to
-                                                  ``s_axis_tready``
-frontend   10          2       +459.3    +62.1    ``inj``, ``out_ready`` to ``inj_done``
-shading    15          7       +503.9    +53.3    ``inj``, ``rst`` and the table handshake to
-                                                  ``inj_done``, ``rst`` and
-                                                  ``tbl_table_ready`` to ``tbl_ready``
-green      12          4       +582.3    +48.9    ``inj``, ``out_ready`` to ``inj_done``,
-                                                  ``rst`` to ``in_ready`` and ``out_valid``
-cdiff      11          3       +255.4    +66.8    ``inj`` to ``inj_done``, ``rst`` to
-                                                  ``in_ready`` and ``out_valid``
-color      13          5       +598.1    +65.4    ``inj``, the table handshake and both
-                                                  ``out_ready`` to ``inj_done``
-stats      38          4       +206.9    +75.6    ``cfg``, ``geom``, ``inj`` and
-                                                  ``frame.flush`` to ``inj_done``
-dma        16          5       +509.7    +34.0    ``inj`` and ``stats.rd_error`` to
-                                                  ``inj_done``, ``desc.desc_valid`` and
-                                                  ``desc.status_tag`` to
-                                                  ``desc.status_ready``, ``rst`` to
-                                                  ``m_axi_bready``
-regs       0           0       \-        \-
-hdr        13          4       +166.2    +77.9    ``cfg``, ``inj``, ``frame.flush`` and
-                                                  ``out_ready`` to ``inj_done``
-safety     160         41      +656.8    +2.7     unit idle flags, ``ctl.hold``,
-                                                  ``desc.desc_ready``, ``seq`` and descriptor
-                                                  errors to the grant, abort, flush, drop and
-                                                  test outputs, ``seq`` status to ``ctl``,
-                                                  the frame counter to ``seq.count_value``,
-                                                  ``rst`` to ``fault_p`` and ``fault_n``
-=========  ==========  ======  ========  =======  ==============================================
+========  ==========  ======  ========  =======  ==============================================
+unit      port pairs  groups  setup WC  hold BC  inputs and outputs
+========  ==========  ======  ========  =======  ==============================================
+ingress   15          7       +656.7    +41.8    ``inj``, ``out_ready``, ``frame.flush`` and
+                                                 ``seq`` controls to ``inj_done``, ``rst`` to
+                                                 ``s_axis_tready``
+hdr       13          4       +166.2    +77.9    ``cfg``, ``inj``, ``frame.flush`` and
+                                                 ``out_ready`` to ``inj_done``
+frontend  10          2       +414.1    +92.2    ``inj``, ``out_ready`` to ``inj_done``
+shading   15          7       +400.4    +46.4    ``inj``, ``rst`` and the table handshake to
+                                                 ``inj_done``, ``rst`` and ``tbl_table_ready``
+                                                 to ``tbl_ready``
+tone      1,440       20      +149.2    +57.4    ``cfg``, ``geom``, ``rst``, ``seq_start``,
+                                                 ``seq_test_start`` and ``seq_test_end`` to
+                                                 ``frame.idle``, ``seq_grid_valid`` and
+                                                 ``seq_grid_frame``, ``inj`` and ``out_ready``
+                                                 to ``inj_done``
+green     12          4       +582.3    +48.9    ``inj``, ``out_ready`` to ``inj_done``,
+                                                 ``rst`` to ``in_ready`` and ``out_valid``
+cdiff     11          3       +275.8    +77.9    ``inj`` to ``inj_done``, ``rst`` to
+                                                 ``in_ready`` and ``out_valid``
+color     13          5       +598.1    +65.4    ``inj``, the table handshake and both
+                                                 ``out_ready`` to ``inj_done``
+stats     38          4       +269.5    +48.9    ``cfg``, ``geom``, ``inj`` and ``frame.flush``
+                                                 to ``inj_done``
+dma       16          5       +534.7    +72.0    ``inj`` and ``stats.rd_error`` to
+                                                 ``inj_done``, ``desc.desc_valid`` and
+                                                 ``desc.status_tag`` to ``desc.status_ready``,
+                                                 ``rst`` to ``m_axi_bready``
+regs      0           0       \-        \-
+safety    187         47      +636.5    +8.2     unit idle flags, ``ctl.hold``,
+                                                 ``desc.desc_ready``, ``seq`` and descriptor
+                                                 errors to the grant, commit, abort, flush,
+                                                 drop, frame-done and test outputs
+                                                 (``tone.grant`` among them), ``ctl.start`` to
+                                                 ``tone.start``, ``seq.restart`` and
+                                                 ``seq.test_end``, the injection request to
+                                                 ``ctl.inj_done``, ``seq`` test status to
+                                                 ``ctl``, the frame counter to
+                                                 ``seq.count_value``, ``rst`` to ``fault_p``
+                                                 and ``fault_n``
+========  ==========  ======  ========  =======  ==============================================
 
 Each kind has a reason in the design:
 
 * ``inj_done`` is asserted in the cycle of the store write that takes the
   armed flip, so that the register block clears ``ARM`` on exactly that
   write. The write strobe depends on the unit's handshake and
-  configuration inputs.
+  configuration inputs. The safety manager asserts ``ctl.inj_done`` in the
+  cycle in which it applies an armed injection to a frame counter or to
+  the progress timer.
 * ``s_axis_tready``, ``in_ready``, ``out_valid``, ``tbl_ready`` and
   ``m_axi_bready`` are held low while ``rst`` is asserted, so that no beat
   moves during reset. The shading grid also refuses the table port in the
@@ -547,20 +594,37 @@ Each kind has a reason in the design:
   and an engine never share a cycle at the single-port lane RAMs.
 * The DMA takes a new descriptor status only when its slot is free, which it
   decides from ``desc.desc_valid`` and the status tag in the same cycle.
+* The tone unit discards its grids in the cycle of a start, a test start
+  or a test end from the safety manager (``seq_start``, ``seq_test_start``
+  and ``seq_test_end``), and in the cycle in which the zone grid changes. A
+  change is found by comparing the zone counts and sizes of ``cfg`` and the
+  frame size of ``geom`` with their values of the cycle before, outside
+  reset, so ``rst`` takes part as well. The grid of a grant is reported in
+  the next cycle (``seq_grid_valid`` and ``seq_grid_frame``), and a discard
+  in that cycle cancels the report at once, because the configuration
+  loaded at the grant reaches the unit only then. In the same cycle the
+  unit counts the load of its first node rows as busy only when no discard
+  stops the load, so ``frame.idle`` follows the discard too.
 * The safety manager grants, aborts and flushes a frame in the cycle in
-  which the unit idle flags and the descriptor status allow it, votes the
-  frame count of three counters of which one is the input, and passes
-  the test status from the sequencer to the register block. The fault pair
-  shows a fault while ``rst`` is asserted.
+  which the unit idle flags and the descriptor status allow it, and gives
+  the grant to the tone unit in the same cycle as to the sequencer
+  (``tone.grant``). It passes the start command of the register block on
+  to the tone unit unregistered (``tone.start``), so that the grids are
+  discarded in the cycle of the start. It votes the frame count of three
+  counters of which one is the input, and passes the test status from the
+  sequencer to the register block. The fault pair shows a fault while
+  ``rst`` is asserted. The test start and end reach the tone unit through
+  flops, because they depend on the idle flags and the tone unit's idle
+  follows them, which would otherwise close a loop without a register in
+  the whole block.
 
 In the whole block, ``rst`` comes from the register of the reset
 synchronizer and the other ports of a unit connect to its neighbours, so
 each such path is timed whole, with the logic on both sides, by ``make
 synth``, which finds no path from an input port of the block to an output
-port. In the
-layout of a unit such a path is timed against both port budgets at once.
-The register block, whose APB and control outputs now come from flops, has
-none left, and its hold misses of the earlier run are gone with them.
+port. In the layout of a unit such a path is timed against both port
+budgets at once. The register block, whose APB and control outputs come
+from flops, has none.
 
 Gate-level simulation
 ---------------------
@@ -581,23 +645,30 @@ testbenches run:
 The harness of the top-level testbench reads the occupancy of the elastic
 buffer inside the ingress, which the flat netlist does not keep. A probe is
 bound into the netlist (``dv/gate/``) that leaves the occupancy unknown, so
-the test prints the elastic-buffer peak as not measured there. The peak
-cannot be taken from the ports instead, because the pairs that leave the
-buffer for the front end are not visible at them. The gate-level run on
-release 1.0 printed it so (``elastic buffer peak not measured, occupancy
-unknown``).
+the test prints the elastic-buffer peak as not measured there
+(``elastic buffer peak not measured, occupancy unknown``). The peak cannot
+be taken from the ports instead, because the pairs that leave the buffer
+for the front end are not visible at them.
 
-``make gatesim`` on the netlist of the synthesis run on release 1.0 passed
-both. It has not been repeated on this tree:
+``make gatesim`` on the netlist of the synthesis run on this tree (see
+Measured results) passed both testbenches. The times are those of the
+simulator with two threads, on a machine shared with a layout run and a
+continuous-integration run:
 
 ================================  ===================================================
 testbench                         result
 ================================  ===================================================
-``klt_gate_reset_tb``             pass in 1 s, every control output known in the
-                                  reset cycles and in the 8 cycles after release
-``top_frames_nv12``               pass in 38 s, 4 records good and none aborted, 138
-                                  bursts with at most 14 outstanding, 17,364 cycles
+``klt_gate_reset_tb``             pass in 3 s, every control output known in the
+                                  8 cycles after release, and already at the end
+                                  of the 16 reset cycles
+``top_frames_nv12``               pass in 48 s, 4 records good and none aborted, 138
+                                  bursts with at most 15 outstanding, 17,873 cycles,
+                                  no check failed
 ================================  ===================================================
+
+On release 1.0 the same run passed both, ``top_frames_nv12`` in 38 s with
+at most 14 bursts outstanding and 17,364 cycles. It was not repeated on
+release 1.1.
 
 The simulator runs the netlist without cell delays, so this shows the
 function of the netlist and says nothing about its timing.
