@@ -135,8 +135,8 @@ import sys
 
 out, elapsed = sys.argv[1], sys.argv[2]
 units = {
-    "u_ingress": "ingress", "u_frontend": "frontend", "u_shading": "shading",
-    "u_green": "green", "u_cdiff": "cdiff", "u_color": "color", "u_stats": "stats",
+    "u_ingress": "ingress", "u_hdr": "hdr", "u_frontend": "frontend", "u_shading": "shading",
+    "u_tone": "tone", "u_green": "green", "u_cdiff": "cdiff", "u_color": "color", "u_stats": "stats",
     "u_dma": "dma", "u_regs": "regs", "u_safety": "safety",
 }
 
