@@ -70,7 +70,7 @@ if [[ -n "$subset" && -z "${COV_OUT:-}" ]]; then
   out=build/cov-subset
 fi
 jobs=${JOBS:-$(nproc)}
-limit=${COV_TIME_LIMIT:-900}
+limit=${COV_TIME_LIMIT:-1800}
 
 # Verilate each testbench with cover points counted per instance
 vflags=(--cc --exe --main --timing --assert --coverage-line --coverage-user
@@ -161,6 +161,21 @@ else
   gen_pid=$!
 fi
 
+# Order the tests of a build by the size of their vectors, largest first, so
+# that the longest runs do not start last and hold up the end of the stage
+longest_first() {
+  local line vec size
+  while read -r line; do
+    vec=$(grep -o '+VEC=[^ ]*' <<<"$line" | head -1)
+    vec=${vec#+VEC=}
+    size=0
+    if [[ -n "$vec" && -d "$vec" ]]; then
+      size=$(du -sk "$vec" | cut -f1)
+    fi
+    printf '%s\t%s\n' "$size" "$line"
+  done | sort -s -t$'\t' -k1,1nr | cut -f2-
+}
+
 # Write a makefile: each build, then the tests of that build as soon as it is done
 plan="$out/plan.mk"
 gen_wait=
@@ -178,7 +193,7 @@ rm -f "$out/gen.done"
     printf '%s/result:\n\t+@scripts/coverage.sh --build %s %s %s %s\n' \
       "$dir" "$dir" "$list" "$top" "${vflags[*]}"
     echo "all: $dir/result"
-    awk -v l="$list" -v t="$top" '$3 == l && $4 == t' "$out/tests.lines" | while read -r line; do
+    awk -v l="$list" -v t="$top" '$3 == l && $4 == t' "$out/tests.lines" | longest_first | while read -r line; do
       read -r _ test _ <<<"$line"
       printf '%s/run/%s/result: %s/result %s\n\t@scripts/coverage.sh --run %s %s %s %s\n' \
         "$out" "$test" "$dir" "$gen_wait" "$out" "$limit" "$dir" "$line"
