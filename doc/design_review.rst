@@ -1,9 +1,9 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan. They worked concrete cases through it and
-reported faults they could show. A second review of the plan added six
+The plan was reviewed before design work against the requirements alone,
+by working concrete cases through it, and each fault that could be shown
+was reported. A second review of the plan added six
 cases, a third review of the statistics unit, the test frame and fault
 injection added eight, and a fourth review of the register storage, the RAM
 map and record attribution added ten. The plan of the staggered HDR merge
@@ -85,9 +85,11 @@ First review
      - The histogram needs a data-dependent read-modify-write of two bins
        every cycle, which one port of a single-port macro cannot give.
      - high
-     - Histogram banks in flops; zone sums for the current zone row in flops,
-       written once per zone row.
-     - Not built: the statistics unit is not part of the design yet.
+     - The histogram is counted in one bank of flops with two parity bits a
+       bin and moves into a SECDED RAM bank at the end of the frame; zone
+       sums for the current zone row are in flops, written once per zone row.
+     - ``stats_noise_full_rate``, ``stats_hist_forward``,
+       ``stats_hist_parity_update``, ``top_stats_nv12``
    * - 9
      - A withheld BVALID stopped the DMA abort forever, so the recovery
        bound had a trivial counterexample.
@@ -102,7 +104,8 @@ First review
      - medium
      - The grant also waits until the DMA has read out the bank the new
        frame will fill.
-     - Not built: the statistics unit is not part of the design yet.
+     - ``stats_slow_reader``, ``stats_release_unread``,
+       ``top_stats_back_to_back``
 
 Second review
 -------------
@@ -169,8 +172,8 @@ Second review
        against 1,024. The suggested 600 cycles is not reached, because
        the gamma copy writes 512 words through one lane after the
        273-cycle check of the staging.
-     - ``safety_directed`` (pending commit after an aborted frame); not
-       yet run at the top level at full width
+     - ``safety_directed`` (pending commit after an aborted frame),
+       ``top_wide_short_line_commit`` (at full width, peak 800 pairs)
 
 Third review
 ------------
@@ -334,7 +337,7 @@ the word.
        cycle.
      - medium
      - Both are stalls of their pass. The commit still ends within 800
-       cycles (794 measured).
+       cycles (795 measured).
      - ``regs_directed`` (double-bit errors during the stage and apply
        passes, lock)
    * - 31
@@ -378,9 +381,9 @@ the word.
 Review of the HDR merge
 -----------------------
 
-The plan of the staggered multi-exposure HDR merge was reviewed by a
-reviewer who had only the requirements and the plan, working concrete cases
-through it and recomputing its budgets. The input rate, the single access
+The plan of the staggered multi-exposure HDR merge was reviewed against
+the requirements alone, by working concrete cases through it and
+recomputing its budgets. The input rate, the single access
 per bank and cycle, the 20-bit range and the multiply stages held.
 
 .. list-table::
@@ -448,8 +451,8 @@ per bank and cycle, the 20-bit range and the multiply stages held.
 Review of local tone mapping
 ----------------------------
 
-The plan of local tone mapping was reviewed by a reviewer who had only the
-requirements and the plan, working frames of 3840x2160 and 64x16 and the
+The plan of local tone mapping was reviewed against the requirements
+alone, by working frames of 3840x2160 and 64x16 and the
 HDR cases through it and recomputing its precision and budgets. The node
 count, the reads of the bank in use, the prefetch and mean-forming windows,
 the build before the swap, the value ranges, the multiply stages, the rate
@@ -508,8 +511,7 @@ and the extra drain held.
        apart at any line gap.
      - ``tone_top_minimum_blanking`` (back-to-back 64x16 frames with no
        idle cycles between lines), ``tone_vectors`` (full rate), the
-       checker's order assertions; the line-buffer order proof is not
-       written yet (see :doc:`known_issues`)
+       checker's order assertions, the proof ``tone_lines``
    * - T5
      - The start-up test frame runs right after a start, with no valid
        grid, so the gain path is never exercised before live frames.

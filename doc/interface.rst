@@ -141,7 +141,7 @@ therefore leave at least 3 idle cycles after each line, and at least
 ``10 (W/2 + 3) + 600`` clocks between the last beat of a frame and the first
 beat of the next, counted from the cycle of the last beat to the cycle of
 the first (950 clocks at ``W`` = 64, 19,830 at 3,840, which the
-4400x2250 timing exceeds eleven times over). The tone unit's one-row delay
+4400x2250 timing exceeds ten times over). The tone unit's one-row delay
 and the build of its last zone row are part of this figure. With statistics on, the first beats
 of two frames in a row must also be at least twice the memory's write
 response time plus 400 clocks apart (with the memory ready three cycles in

@@ -284,7 +284,7 @@ Three kinds of flop storage are kept on purpose although they exceed
 4,096 bits. The histogram counting bank (8,704 bits, every bin with two
 parity bits) is updated at two data-dependent bins in one cycle and read four
 bins a cycle by the move, which no single-port macro can serve. The
-reserve and shadow register sets (5,382 bits each) are copied whole in one
+reserve and shadow register sets (7,371 bits each) are copied whole in one
 cycle at a grant, and every shadow word is decoded in every cycle. Each
 paired FIFO also keeps its assembly, pending and head-queue registers in
 flops (11 entries).

@@ -372,9 +372,9 @@ cells for ``klt_stats_hist`` alone without the RAM bank and its move. The
 seven new macros are the ``fakeram7_64x21`` tiles of the histogram RAM.
 
 Every unit of release 1.0 (``make size U=<unit>``), with the register block
-and the statistics unit also measured on release 1.1. The merge and tone
-units were not measured, nor the other units as release 1.1 and this tree
-changed them:
+and the statistics unit also measured on release 1.1. The merge unit was not
+measured, nor the other units as release 1.1 changed them, and this tree
+adds the tone unit and register block below:
 
 =========  =======  =========  ======
 unit       cells    registers  macros
@@ -394,7 +394,27 @@ total      438,428  77,093     495
 
 On release 1.1 the statistics unit takes 68,534 cells, 13,950 registers and
 17 macros, and the register block 97,163 cells, 15,619 registers and 176
-macros.
+macros. On this tree the register block, with the 51 tone slots and the
+second set of expected test-frame CRCs (189 slots), takes 126,497 cells,
+20,818 registers and 176 macros (``make size U=regs``).
+
+The tone unit on this tree takes 72,951 cells, 14,825 registers and 40
+macros (``make size U=tone``). Its largest modules:
+
+===================  =========  ======  =========  ======
+module               instances  cells   registers  macros
+===================  =========  ======  =========  ======
+klt_tone_cache       1          17,898  4,000      0
+klt_tone_weight      1          13,941  2,234      0
+klt_tone             1          9,884   3,674      0
+klt_tone_zones       1          9,024   2,652      0
+klt_pwl              2          5,092   386        0
+klt_tone_build       1          4,650   463        0
+klt_tone_luma        1          2,790   371        0
+klt_tone_apply       1          2,703   390        0
+klt_ram_sp           4          1,496   14         40
+klt_tone_grid        1          1,413   317        0
+===================  =========  ======  =========  ======
 
 Running the layout
 ------------------
@@ -667,8 +687,8 @@ testbench                         result
 ================================  ===================================================
 
 On release 1.0 the same run passed both, ``top_frames_nv12`` in 38 s with
-at most 14 bursts outstanding and 17,364 cycles. It was not repeated on
-release 1.1.
+at most 14 bursts outstanding and 17,364 cycles, and on release 1.1
+(commit 557dad7) it passed both as well.
 
 The simulator runs the netlist without cell delays, so this shows the
 function of the netlist and says nothing about its timing.
