@@ -61,7 +61,14 @@ that starts from ``x`` gets ``+verilator+rand+reset+0``, so every flop and
 RAM starts at zero, because Verilator has no unknown value. A test that
 starts from ``rand:MODULE`` gets ``+verilator+rand+reset+2`` and starts
 with random values in every flop and RAM of the whole model, not only under
-the named module. Each test has a time limit of 900 s (``COV_TIME_LIMIT``).
+the named module. The tests of each model start longest first, by the size
+of their vectors, and each test has a time limit of 1,800 s
+(``COV_TIME_LIMIT``).
+
+Set ``COV_TESTS`` to a regular expression to build and run only the tests
+whose names match it. A subset run writes into ``build/cov-subset``, or into
+``COV_OUT`` if that is set, and a cover point that it misses does not fail
+it.
 
 The coverage files of the passing tests are merged with
 ``verilator_coverage`` into ``build/cov/merged.dat``, and
@@ -156,14 +163,11 @@ flight before it started.
 
 The points of the design's own checkers are listed below. Where a loop
 writes one point per index, the row stands for every index, and the test
-column names a test for each. The points marked "simulator only" moved to
-the block checker after the last Verilator run, and the test that should
-hit them was run in the simulator alone.
-The DMA and statistics checkers add their own points, which the report lists
-in the same way. The merge unit's points and the input checker's exposure
-and stagger points are in the table, with a test that hit each one in the
-Verilator run of the results below (read from the coverage file of each
-test).
+column names a test for each. Every test named was read from the coverage
+file of that test in the Verilator run of `Results`_, except for
+``c_kept_flush``, which was added after that run (see `Results`_). The DMA
+and statistics checkers add their own points, which the report lists in the
+same way.
 
 ==============================  ====================  ========================================  ========================================
 point                           checker               condition                                 test that hits it
@@ -185,8 +189,9 @@ point                           checker               condition                 
                                                                                                 fault_shadow_double (3, 10),
                                                                                                 campaign_inject_02_double (4),
                                                                                                 top_slverr_last_burst (5)
-g_counter[i].c_counter_upset    ``klt_safety_chk``    counter upset of copy i (frame A, frame   safety_rand_init (0, 1, 3),
-                                                      B, line A, line B)                        safety_directed (2)
+g_counter[i].c_counter_upset    ``klt_safety_chk``    counter upset of target i, i from 0 to 9  safety_rand_init, safety_directed
+                                                      (frame, line and exposure line counter
+                                                      copies)
 ``c_forced_timeout``            ``klt_safety_chk``    forced timeout applied                    safety_rand_init
 ``c_wdg_early``                 ``klt_safety_chk``    watchdog serviced before ``WDG_OPEN``     safety_rand_init
 ``c_wdg_late``                  ``klt_safety_chk``    watchdog not serviced by ``WDG_CLOSE``    safety_rand_init
@@ -202,13 +207,13 @@ g_counter[i].c_counter_upset    ``klt_safety_chk``    counter upset of copy i (f
 ``c_irq_clear_meets_set``       ``klt_safety_chk``    ``IRQ_STATUS`` clear in the cycle of a    safety_directed
                                                       new event on that bit
 ``c_two_faults``                ``klt_safety_chk``    two faults in one cycle                   fault_shadow_double
-``c_start_with_stop``           ``klt_isp_chk``       ``START`` and ``STOP`` in one write       top_requests_meet (simulator only)
-``c_test_with_stop``            ``klt_isp_chk``       ``TEST`` and ``STOP`` in one write        top_requests_meet (simulator only)
+``c_start_with_stop``           ``klt_isp_chk``       ``START`` and ``STOP`` in one write       top_requests_meet
+``c_test_with_stop``            ``klt_isp_chk``       ``TEST`` and ``STOP`` in one write        top_requests_meet
 ``c_correction_at_grant``       ``klt_safety_chk``    correction outside the DMA in the cycle   record_corrections
                                                       of a grant
 ``c_correction_at_frame_end``   ``klt_safety_chk``    correction outside the DMA in the cycle   safety_rand_init
                                                       of a frame end
-``c_host_write_walked``         ``klt_regs_chk``      APB write on a working word that the      review_test_commit_hold
+``c_host_write_walked``         ``klt_regs_chk``      APB write on a working word that the      regs_random
                                                       scrubber has read and not written back
 ``c_write_back_stalled``        ``klt_regs_chk``      APB access in the cycle of a scrub or     regs_scrub_laps
                                                       pass write-back
@@ -231,16 +236,14 @@ c_host_write_table_scrubbed     ``klt_regs_chk``      APB table write on the wor
 ``c_inj_write_meets_apply``     ``klt_regs_chk``      ``INJ_CTRL`` write completes in the       regs_directed (unit acknowledge),
                                                       cycle of an applied flip                  regs_requests_meet (safety manager
                                                                                                 acknowledge)
-``g_target[t].c_inj_single``    ``klt_isp_chk``       single flip applied in injection target   campaign_inject_NN_single and
-                                                      t, t from 0 to 19                         review_inject_rearm for 0 to 10,
-                                                                                                record_inject_range for 11 to 14,
-                                                                                                campaign_inject_NN_single_held for 15
-                                                                                                to 18, campaign_inject_19_single_update
-``g_target[t].c_inj_double``    ``klt_isp_chk``       double flip applied in injection target   campaign_inject_NN_double for 0 to 10,
-                                                      t, t from 0 to 19
-                                                                                                record_inject_range for 11 to 14,
-                                                                                                campaign_inject_NN_double_held for 15
-                                                                                                to 18; 19 not hit
+``g_target[t].c_inj_single``    ``klt_isp_chk``       single flip applied in injection target   campaign_inject_NN_single for 0 to 18,
+                                                      t, t from 0 to 25                         20 and 21,
+                                                                                                campaign_inject_19_single_update (19),
+                                                                                                hdr_fault_bank_NN_single for 22 to 25
+``g_target[t].c_inj_double``    ``klt_isp_chk``       double flip applied in injection target   campaign_inject_NN_double for 0 to 18,
+                                                      t, t from 0 to 25                         20 and 21,
+                                                                                                campaign_inject_19_double_update (19),
+                                                                                                hdr_fault_bank_NN_double for 22 to 25
 ``g_phase[p].c_phase_nv12``     ``klt_isp_chk``       frame granted in NV12 with Bayer phase p  record_inject_range (0),
                                                                                                 review_stats_abort_upset (1),
                                                                                                 fault_locked_double (2),
@@ -260,7 +263,7 @@ c_host_write_table_scrubbed     ``klt_regs_chk``      APB table write on the wor
                                                       accepted
 c_commit_with_start_refused     ``klt_isp_chk``       ``COMMIT`` and ``START`` in one write     top_requests_meet
                                                       before the first commit, refused
-``c_reset_sensor_beat``         ``klt_isp_chk``       ``rst_n`` asserted while a sensor beat    top_reset_midframe
+``c_reset_sensor_beat``         ``klt_isp_chk``       ``rst_n`` asserted while a sensor beat    top_reset_access
                                                       is valid
 ``c_reset_apb_access``          ``klt_isp_chk``       ``rst_n`` asserted during an APB access   top_reset_access
 ``c_reset_burst_outstanding``   ``klt_isp_chk``       ``rst_n`` asserted with a burst           top_reset_midframe
@@ -308,20 +311,67 @@ g_exposures[e].c_exposures      ``klt_isp_chk``       frame granted with E = e, 
                                                                                                 (3)
 ``c_linear_frame``              ``klt_frontend_chk``  frame with the linear bypass (E > 1)      top_hdr_e2_w64
 ``c_companded_frame``           ``klt_frontend_chk``  frame with decompanding (E = 1)           top_frames_nv12
+``c_swap``                      klt_tone_grid_chk     grant after an eligible pass, which       tone_top_e1
+                                                      swaps the banks
+``c_no_swap_flushed``           klt_tone_grid_chk     grant after a pass spoiled by a flush,    tone_vectors, top_abort_early
+                                                      with no swap
+``c_kept_flush``                klt_tone_grid_chk     flush with a valid grid, which stays      tone_fault_downstream,
+                                                      valid                                     tone_fault_control,
+                                                                                                tone_fault_slverr_y_fast (subset run
+                                                                                                only)
+``c_invalid_start``             klt_tone_grid_chk     ``START`` with a valid grid or an         tone_top_zones
+                                                      eligible pass
+``c_invalid_zone_change``       klt_tone_grid_chk     zone grid change with a valid grid or an  tone_top_zones
+                                                      eligible pass
+``c_invalid_test_start``        klt_tone_grid_chk     test sequence start with a valid grid or  tone_grid_events
+                                                      an eligible pass
+``c_invalid_test_end``          klt_tone_grid_chk     test sequence end with a valid grid or    tone_fault_kat
+                                                      an eligible pass
+``c_invalid_fault``             klt_tone_grid_chk     double-bit error read from the grid in    campaign_inject_28, campaign_inject_29
+                                                      use
+``c_zone_remainder``            klt_tone_grid_chk     pass ends on a grid whose last zone       tone_top_zones, top_wide_nv12
+                                                      column and last zone row are both
+                                                      partial
+``c_zones_full``                klt_tone_grid_chk     pass of 32 x 18 zones ends                tone_grid_full
+``c_gain_high``                 klt_tone_grid_chk     node gain of 16 (boost limit) written     tone_grid_limits
+``c_gain_low``                  klt_tone_grid_chk     node gain of 1/16 (cut limit) written     tone_grid_limits
+``g_bank[b].c_corrected``       klt_tone_grid_chk     single-bit error corrected in grid bank   campaign_inject_28 (0),
+                                                      b, b from 0 to 1                          campaign_inject_29 (1)
+``g_bank[b].c_uncorrectable``   klt_tone_grid_chk     double-bit error read from grid bank b    campaign_inject_28 (0),
+                                                                                                campaign_inject_29 (1)
+``g_ram[r].c_corrected``        ``klt_tone_chk``      single-bit error corrected in             campaign_inject_26 (0),
+                                                      line-buffer RAM r, r from 0 to 1          campaign_inject_27 (1)
+``g_ram[r].c_uncorrectable``    ``klt_tone_chk``      double-bit error read from line-buffer    campaign_inject_26 (0),
+                                                      RAM r                                     campaign_inject_27 (1)
+``c_range_first``               ``klt_tone_chk``      range distance of node 0 or 3 below a     tone_top_e1
+                                                      quarter stop
+``c_range_last``                ``klt_tone_chk``      range distance of node 0 or 3 of four     tone_top_e1
+                                                      stops or more (last table entry)
+``c_boost_limit``               ``klt_tone_chk``      quad gain of 16 (boost limit)             tone_vectors
+``c_cut_limit``                 ``klt_tone_chk``      quad gain of 1/16 (cut limit)             tone_vectors
+``c_clipped``                   ``klt_tone_chk``      pixel clipped after the gain multiply     tone_vectors
+``c_back_to_back``              ``klt_tone_chk``      beat taken in the cycle after the end of  tone_vectors
+                                                      a line
 ==============================  ====================  ========================================  ========================================
 
 Results
 -------
 
 These figures were measured by ``make coverage`` inside a clean
-``.ci/run`` of this tree on the 291 listed tests that are expected to pass
-and that run in Verilator, all of which passed (the top-level, HDR, fault,
-campaign, review and record tests among them). Coverage took 2,922 seconds
-on 8 cores beside the other stages of ``make check``, a full-rate run and a
-layout. That run failed its report on one exclusion whose line had moved
-(the commit state case of ``klt_regs.sv``, now line 274); the report was
-run again on the same coverage data with the corrected line, and the
-figures below are that report's.
+``.ci/run`` of this tree, before ``c_kept_flush`` was added, on 8 cores
+shared with a layout and a synthesis run. The coverage stage took 3,361
+seconds and failed. Of the 323 listed tests that are expected to pass and
+that run in Verilator, 322 passed. ``tone_top_most_zones`` was stopped at
+the time limit of 900 s that the script had then, because its full-size
+frame of 32 x 18 zones takes longer than that in a model built without
+optimization. Its coverage file was not written, so its points are not in
+the figures below. The limit has since been raised to 1,800 s, and no full
+coverage run has been made with it. ``top_sustained_minimum_blanking`` is
+left out because its list does not mark it as expected to pass.
+
+The figures are those of the report over the 322 coverage files. They met
+the target, but they are not a pass of ``make coverage``, because the run
+failed on the time-out.
 
 =========  ===============  ========  ===============  ==========
 unit       lines            line %    branches         branch %
@@ -329,33 +379,50 @@ unit       lines            line %    branches         branch %
 cdiff      220 of 220       100.0     177 of 178       99.4
 color      127 of 127       100.0     71 of 72         98.6
 common     651 of 651       100.0     183 of 184       99.5
-dma        271 of 272       99.6      271 of 274       98.9
+dma        279 of 280       99.6      277 of 280       98.9
 frontend   104 of 104       100.0     72 of 72         100.0
 green      132 of 132       100.0     78 of 78         100.0
 hdr        96 of 96         100.0     88 of 90         97.8
-ingress    156 of 159       98.1      120 of 120       100.0
-regs       478 of 479       99.8      232 of 236       98.3
-safety     75 of 77         97.4      81 of 86         94.2
-shading    136 of 136       100.0     112 of 112       100.0
+ingress    162 of 165       98.2      124 of 124       100.0
+regs       507 of 508       99.8      244 of 248       98.4
+safety     83 of 85         97.6      87 of 92         94.6
+shading    132 of 132       100.0     106 of 106       100.0
 stats      173 of 173       100.0     108 of 110       98.2
-total      2619 of 2626     99.7      1593 of 1612     98.8
+tone       532 of 534       99.6      280 of 284       98.6
+total      3198 of 3207     99.7      1895 of 1918     98.8
 =========  ===============  ========  ===============  ==========
 
-``rtl/klt_isp.sv`` holds only instances and has no points of its own.
-Among the points that were missed are two of the counter upset targets in
-the safety manager and the saturation arms of the 32-bit counters, which no
-test runs long enough to reach. ``build/cov/missed.txt`` lists every missed
-point by file and line.
+``rtl/klt_isp.sv`` holds only instances and has no points of its own. The
+nine exclusions of `Exclusions`_ were applied and took out 47 line and 16
+branch points. The two lines missed in the tone unit are the default arms
+of the two 64-entry tables in ``klt_tone_rom.sv``, whose cases list every
+address. They cannot be taken and are not yet excluded. The four branches
+missed there are the clamp of a temporal blend (alpha) above 16, a
+builder hand-off that waits, the saturation of the correction count and
+the clamp of the interpolation fraction in the cache. ``build/cov/missed.txt``
+lists every missed point by file and line.
 
-Every one of the 216 cover points was hit in the same run, among them the
-merge unit's, the input checker's exposure and stagger points and the
-injection points of targets 20 to 25, which the report lists by name. A point of the
-FIFO checker, which is bound to every FIFO, is also counted per instance of
-the block, and each instance inside ``klt_isp`` was filled by some test. A
-unit testbench that names its unit as the block does (``tb_dma`` holds
-``u_dma``, for example) counts for that instance of the block, so the DMA's
-plane FIFOs, burst queues and W order queue are counted full from
-``dma_fill``.
+Every one of the 241 cover points was hit in the same run, among them the
+tone unit's points in the table above and the injection points of targets
+0 to 25, which the report lists by name. Injection targets 26 to 29 (the
+tone line buffer's RAMs and the grid banks) have no ``g_target`` point,
+because the loop in ``klt_isp_chk`` ends at target 25. Their flips are
+applied by ``campaign_inject_26`` to ``campaign_inject_29``, and the
+corrections and double-bit errors that follow are counted by the
+``g_ram`` and ``g_bank`` points of the tone checkers.
 
-``c_full`` of the elastic buffer's FIFO is excluded, because that FIFO
-never fills (see `Cover points`_).
+A point of the FIFO checker, which is bound to every FIFO, is also counted
+per instance of the block, and each instance inside ``klt_isp`` was filled
+by some test. A unit testbench that names its unit as the block does
+(``tb_dma`` holds ``u_dma``, for example) counts for that instance of the
+block, so the DMA's plane FIFOs, burst queues and W order queue are counted
+full from ``dma_fill``. ``c_full`` of the elastic buffer's FIFO is
+excluded, because that FIFO never fills (see `Cover points`_).
+
+``c_kept_flush`` was added after that run, which therefore neither hit nor
+missed it. A subset run of ``make coverage`` on the tree with the point,
+with ``COV_TESTS`` set to
+``^tone_fault_(downstream|control|slverr_y_fast)$``, hit it five times, in
+every one of the three tests, and the three tests also passed in the
+simulator with ``make test``. The subset run adds nothing to the figures
+above.
