@@ -120,6 +120,8 @@ rtl/common/klt_ram_sp.sv         42-63     function that picks the RAM macro and
 rtl/cdiff/klt_cdiff_window1.sv   111-114   ``if`` arms whose body is a ``return``
 rtl/cdiff/klt_cdiff_pass2.sv     220-221   ``if`` arms whose body is a ``return``
 rtl/regs/klt_regs_table.sv       118       ``if`` arm whose body is a ``return``
+rtl/tone/klt_tone_rom.sv         78, 148   default arms of the ``LOG`` and ``EXP``
+                                           tables, whose cases list all 64 addresses
 ===============================  ========  ============================================
 
 Each state register above is reset and is only ever loaded with a named
