@@ -1069,21 +1069,25 @@ outstanding bursts, peak          16 of 16     16 of 16
 (ports and inside the DMA)
 elastic buffer peak               45 of 1,024  45 of 1,024
 pairs held at the grants          8 and 8      8 and 8
-commit in the blanking            18,283       18,283
+commit in the blanking            20,251       20,251
 (cycles from the first register
 write to its end)
 Y FIFO peak                       26 of 256    21 of 256
-UV FIFO peak                      25 of 256    20 of 256
+UV FIFO peak                      26 of 256    20 of 256
 statistics FIFO peak              32 of 32     32 of 32
+run time                          324 s        300 s
 ================================  ===========  ===========
 
-``make perf`` took 2,470 s on this tree, on a machine shared with the
-continuous-integration checks and a layout, all four runs side by side after
-the vectors (579 s). The register block was being changed while the runs
-started, so they ran with its last timing change in some state of progress,
-which moves the start of a register pass by a few cycles and no data. The plane FIFOs stay below 11% of their
-depth. The statistics FIFO does fill up, and its reader then waits for
-room, which :doc:`dma` allows.
+The figures of this section and of the two that follow are from one
+``make perf`` on commit ``e583cad`` with ``PERF_JOBS=3``, three runs at a
+time on 8 cores. It passed all seven runs in 1,713 s, of which the vectors
+took 364 s. The machine was shared with a complete ``make check`` of a
+later commit, which ran for the whole time, a coverage run of another clone
+and short synthesis runs, and its load average reached 68. The run times in
+the tables are those of each run under that load.
+
+The plane FIFOs stay below 11% of their depth. The statistics FIFO does
+fill up, and its reader then waits for room, which :doc:`dma` allows.
 
 Full-rate HDR runs
 ~~~~~~~~~~~~~~~~~~
@@ -1117,25 +1121,26 @@ last.
 figure                            E = 2        E = 3
 ================================  ===========  ===========
 result                            pass         pass
-cycles, both frames               19,564,898   29,218,481
+cycles, both frames               19,566,854   29,220,444
 bursts                            200,104      200,104
 outstanding bursts, peak          16 of 16     16 of 16
 (ports and inside the DMA)
 elastic buffer peak               45 of 1,024  45 of 1,024
 pairs held at the grants          8 and 8      8 and 8
-commit in the blanking (cycles)   18,285       18,285
+commit in the blanking (cycles)   20,249       20,249
 Y FIFO peak                       26 of 256    26 of 256
-UV FIFO peak                      26 of 256    25 of 256
+UV FIFO peak                      26 of 256    27 of 256
 statistics FIFO peak              32 of 32     32 of 32
-run time                          1,742 s      1,891 s
+run time                          588 s        868 s
 ================================  ===========  ===========
 
 The two runs are part of the same ``make perf`` as the single-exposure
-runs. The buffer and FIFO peaks equal those of the single-exposure P010
-run, because each merged line reaches the front end at one pair a clock,
-like a sensor line. The generator models each frame on its own and gives
-every later frame the grid of the frame before it in its record, which is
-exact because tone mapping stays at strength 0 in these runs.
+runs. The buffer and FIFO peaks are within one word of those of the
+single-exposure P010 run, because each merged line reaches the front end at
+one pair a clock, like a sensor line. The generator models each frame on
+its own and gives every later frame the grid of the frame before it in its
+record, which is exact because tone mapping stays at strength 0 in these
+runs.
 
 Full-rate tone mapping runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1171,19 +1176,13 @@ UV FIFO peak                      26 of 256    26 of 256    26 of 256
 statistics FIFO peak              32 of 32     32 of 32     32 of 32
 second frame's log gains (stops)  -2.00 to     -1.10 to     -2.00 to
                                   +2.50        +0.82        +2.50
-run time                          443 s        842 s        1,140 s
+run time                          276 s        503 s        749 s
 ================================  ===========  ===========  ===========
 
-``make perf`` on this tree (``PERF_JOBS=2``, two runs at a time, 3,302 s
-with 754 s of vectors) passed the two single-exposure runs and the three
-tone runs. The two HDR runs failed there on the record's grid bits, because
-their generator did not yet carry the grid, and passed when run again alone
-after that fix (747 s and 1,029 s); the whole target was not run again
-after it. The tables of the single-exposure and HDR runs above are from the
-tree before the tone unit. On this tree the P010 UV FIFO peak is 26, the
-three-exposure UV FIFO peak 27, the commit in the blanking about 20,250
-cycles with the tone registers, and the HDR runs take 19,566,854 and
-29,220,444 cycles.
+The three runs are part of the same ``make perf`` as the other four. In
+each of them the second record names the first frame's grid (status
+``0x190``). The log gains are the smallest and largest over the second
+frame's quads, as the generator prints them from the model.
 
 Running
 ~~~~~~~
@@ -1902,71 +1901,76 @@ Formal proofs
 ``make formal`` runs every SymbiYosys job of ``formal/proofs.list``, several
 at a time. Each property is also written as a concurrent assertion in the
 unit's bound checker, so the unit and top-level tests check it in
-simulation. The run times are those of ``make formal`` on 8 cores.
+simulation. The times are those of the proof stage of one ``make check``
+on commit ``760f1ce``, from the first to the last line of each job's log.
+That stage ran eight jobs at a time on 8 cores beside the lint, tests and
+coverage of the same check, so the times are those of a loaded machine,
+not of ``make formal`` alone. The stage took 1,106 s, which
+``dma_beats_block`` sets.
 
 =================  =========================================  ==============================  ========
 job                property                                   method and size                 time
 =================  =========================================  ==============================  ========
-secded_32_7        every single flip of a 32-bit word with 7  complete at depth 1 (no state)  36 s
+secded_32_7        every single flip of a 32-bit word with 7  complete at depth 1 (no state)  39 s
                    check bits is corrected, every double
                    flip flagged
-secded_56_8        the same for 56 data bits and 8 check      complete at depth 1             61 s
+secded_56_8        the same for 56 data bits and 8 check      complete at depth 1             94 s
                    bits
-linebuf_order      no line-buffer row is read before it is    k-induction at depth 4, 4 rows  3 s
+linebuf_order      no line-buffer row is read before it is    k-induction at depth 4, 4 rows  7 s
                    written or overwritten before it is read   of 64-pixel lines, free
                                                               stalls, clears and aborts
-regs_atomic        the pipeline sees the whole old or the     k-induction at depth 4, a       60 s
+regs_atomic        the pipeline sees the whole old or the     k-induction at depth 4, a       76 s
                    whole new shadow set within a frame        four-word register file, no
                                                               upsets assumed
-safety_recovery    recovery returns to run within a bound     k-induction at depth 20,        2 s
+safety_recovery    recovery returns to run within a bound     k-induction at depth 20,        4 s
                    (9 cycles plus the repair)                 repair answered within 8
                                                               cycles (assumed)
-dma_beats          the DMA loses and duplicates no beats of   bounded: depth 30 (count) and   4 min
+dma_beats          the DMA loses and duplicates no beats of   bounded: depth 30 (count) and   512 s
                    the planes and the statistics block        20 (data, four parallel tasks
                    (count), and a chosen word leaves on W     by plane and format), 64-pixel
                    unchanged and in its place (data)          and 16x2 frames, small FIFOs,
                                                               free ECC flags
-dma_beats_block    the same counts with a 2-word statistics   bounded: depth 33, 16x2 frames  9 min
+dma_beats_block    the same counts with a 2-word statistics   bounded: depth 33, 16x2 frames  1,106 s
                    block, where statistics beats (from step   at fixed addresses, smaller
                    32) and record beats (from step 14) reach  FIFOs, free ECC flags; cover
                    W within the bound                         of both beats
-dma_beats_burst    every burst sent on AW gets its AWLEN + 1  bounded: depth 24 with the      3 min
+dma_beats_burst    every burst sent on AW gets its AWLEN + 1  bounded: depth 24 with the      942 s
                    beats and one WLAST, and the DMA's ledger  sizes of dma_beats, depth 27
                    names every intact W order entry of a      with those of dma_beats_block
                    sent burst
-ingress_malformed  every malformed frame of one, two or       k-induction at depth 20,        34 s
+ingress_malformed  every malformed frame of one, two or       k-induction at depth 20,        139 s
                    three exposures is flagged at its          64-pixel lines, 2 to 4 lines;
                    deciding beat, no well-formed frame is,    cover at depth 48 of the
                    and a beat with an index of E or more      staggered malformations
                    never passes
-safety_watchdog    a service inside the window never faults,  k-induction at depth 20, small  2 s
+safety_watchdog    a service inside the window never faults,  k-induction at depth 20, small  6 s
                    one outside always does                    and full 24-bit windows
-hdr_rules          every beat that the input checker offers   k-induction at depth 3,         77 s
+hdr_rules          every beat that the input checker offers   k-induction at depth 3,         88 s
                    to the merge unit keeps the exposure and   64-pixel lines, heights 16 to
                    stagger rules                              2160, two and three exposures,
                                                               buffer RAM cut, free
                                                               sequencer; cover of a frame
                                                               end
-hdr_store          every stagger store access follows the     k-induction at depth 3, sizes   60 s
+hdr_store          every stagger store access follows the     k-induction at depth 3, sizes   59 s
                    pool map, a read finds the word its beat   of hdr_rules, one symbolic
                    needs, written in this frame, no word is   word, RAMs cut, input held to
                    overwritten before both rows of its quad   the rules of hdr_rules
                    have read it, and every word of a frame    (assumed); cover of both reads
                    is read by its end                         and a frame end
-hdr_lines          without an upset both copies of each       k-induction at depth 4, free    6 s
+hdr_lines          without an upset both copies of each       k-induction at depth 4, free    4 s
                    exposure line counter equal the merge      merge unit input with no SOF
                    unit's counter of the cycle before, and    that ends a line (assumed),
                    an upset of one copy outside recovery      free safety manager inputs
                    raises COUNTER in the next cycle
-tone_grid          cache loads and the builder's reads of     k-induction at depth 16, 64x16  4 s, 3
-                   ``gp`` come only from the valid bank in    frames, 2 x 2 and 3 x 3 zones   min
+tone_grid          cache loads and the builder's reads of     k-induction at depth 16, 64x16  5 s,
+                   ``gp`` come only from the valid bank in    frames, 2 x 2 and 3 x 3 zones   788 s
                    use, the builder writes only the other     of 4 x 4 quads, RAMs and node   (cover)
                    bank (the one its pass took at its         selection cut, grants only to
                    start), and the banks swap only at a       an idle module between frames
                    grant after an eligible pass               (assumed); cover of both
                                                               swaps, a spoiled pass and a
                                                               grid fault at 8x8 frames
-tone_lines         each line-buffer RAM is accessed by the    k-induction at depth 4, 64-     3 min
+tone_lines         each line-buffer RAM is accessed by the    k-induction at depth 4, 64-     855 s
                    beat at its stage in that beat's column,   pixel lines, heights 2 to 30,
                    no word is read before the row above has   one symbolic address a RAM,
                    written it in the same frame, and none is  arithmetic, grid and RAMs cut,
@@ -1976,8 +1980,7 @@ tone_lines         each line-buffer RAM is accessed by the    k-induction at dep
 =================  =========================================  ==============================  ========
 
 A proof that does not finish, or ends in anything but a pass, fails the
-run. The times of ``ingress_malformed`` and of the three ``hdr_`` jobs are
-those of single runs on a loaded machine, not of ``make formal``.
+run.
 
 The jobs ``hdr_rules`` and ``hdr_store`` split one argument. ``hdr_rules``
 proves that the input checker passes only beats that keep the stagger
@@ -2018,8 +2021,7 @@ data, the correction reports and the output order are left to the unit
 tests. The code of the node and line-buffer words is the one
 ``secded_56_8`` proves (``klt_secded_enc`` and ``klt_secded_dec`` with
 ``DATA_W`` 56 and ``CHECK_W`` 8). The same properties are concurrent
-assertions in ``klt_tone_grid_chk`` and ``klt_tone_chk``. The times of the
-two tone jobs are those of single runs on a loaded machine.
+assertions in ``klt_tone_grid_chk`` and ``klt_tone_chk``.
 
 The three safety jobs (``safety_recovery``, ``safety_watchdog`` and
 ``hdr_lines``) read the sources they share (the package, the
