@@ -32,7 +32,7 @@ regs          ``image(writes)``                   reset values with the given wr
 ingress       ``split(beats, W, H)``              granted frames in stream order, each well formed
                                                   with its pixels or malformed with its reason
 frontend      ``run(raw, cfg, geom)``             20-bit linear frame from 12-bit codes
-shading       ``run(linear, cfg, geom, grid)``    14-bit frame
+shading       ``run(linear, cfg, geom, grid)``    20-bit frame, shaded and white-balanced
 green         ``run(raw, cfg, geom)``             green plane, the sample at green sites
 cdiff         ``run(raw, green, cfg, geom)``      R, G and B, shape (H, W, 3)
 color         ``run(rgb, cfg, lut)``              luma (H, W) and chroma (H/2, W/2, 2), 10 bits
@@ -735,10 +735,10 @@ when this section was written, with the statistics unit and its DMA path in
 place. Every test passes at its listed seed except
 ``top_sustained_minimum_blanking``, which is marked ``known``. The
 statistics and full-width tests also passed at seeds 311 and 312.
-On this tree, with the merge unit in the path, the tests were run again at
-their listed seeds in ``make check``, and the full-width short-line figure
-below was measured again. The other figures of the table are those of the
-earlier run.
+On release 1.1, with the merge unit in the path, the tests were run again
+at their listed seeds in ``make check``, and the full-width short-line
+figure below was measured again. The other figures of the table are those
+of the earlier run. On this tree the tests pass again in ``make check``.
 
 ================================  ===============================================
 figure                            measured
@@ -755,11 +755,13 @@ pairs held at the grant, frames   6, 58, 108, 178, 226 and 278
 ================================  ===============================================
 
 At 64x16 with 2 cycles of line blanking and 12 line times of frame
-blanking, each grant comes about 52 cycles later after its SOF than the one
-before, with or without statistics. The backlog therefore grows by that
-much every frame, and ``top_sustained_minimum_blanking`` overflows the
-elastic buffer at its 36th frame (a record with ``EB_OVERFLOW`` and the
-recovery bit). The later frames of that test then differ from the model,
+blanking, each grant came about 52 cycles later after its SOF than the one
+before on release 1.1. With the tone unit's row on this tree it comes about
+200 cycles later (8, 212, 412, 612 and 812 cycles for frames 1 to 5). The
+backlog therefore grows by that much every frame, and
+``top_sustained_minimum_blanking`` overflows the elastic buffer in its
+10th frame (a record with ``EB_OVERFLOW`` and the recovery bit) and ends on
+the watchdog after 39 records. The later frames of that test then differ from the model,
 which has no overflow.
 
 =======================================  =========  ======
@@ -1722,13 +1724,12 @@ The campaign covers targets 26 to 29 with ``campaign_inject_26`` to
 line-buffer single flip is counted once, and the pair rises 48 (target 26)
 and 82 (target 27) cycles after the reference beat, 5 to 6 cycles after the read windows that ``L`` = 34 gives. A grid-bank single flip is counted twice, in the
 frame after the pass that built the node, and a double flip raises the pair
-10 cycles after the SOF of the frame that loads the node, after which the
+11 cycles after the SOF of the frame that loads the node (which reads it
+within 22 cycles of that SOF), after which the
 next frame is mapped with no grid. The grid-bank tests read from
 ``INJ_CTRL`` which pass took each flip. The ten tests take about 400 s of
 simulator time.
 
-Record attribution tests
-------------------------
 Record attribution tests
 ------------------------
 
