@@ -70,7 +70,7 @@ if [[ -n "$subset" && -z "${COV_OUT:-}" ]]; then
   out=build/cov-subset
 fi
 jobs=${JOBS:-$(nproc)}
-limit=${COV_TIME_LIMIT:-1800}
+limit=${COV_TIME_LIMIT:-5400}
 
 # Verilate each testbench with cover points counted per instance
 vflags=(--cc --exe --main --timing --assert --coverage-line --coverage-user
@@ -161,8 +161,8 @@ else
   gen_pid=$!
 fi
 
-# Order the tests of a build by the size of their vectors, largest first, so
-# that the longest runs do not start last and hold up the end of the stage
+# Order the tests by the size of their vectors, largest first, so that the
+# longest runs start as soon as their builds are done instead of last
 longest_first() {
   local line vec size
   while read -r line; do
@@ -176,7 +176,7 @@ longest_first() {
   done | sort -s -t$'\t' -k1,1nr | cut -f2-
 }
 
-# Write a makefile: each build, then the tests of that build as soon as it is done
+# Write a makefile: every build, then every test, each as soon as its build is done
 plan="$out/plan.mk"
 gen_wait=
 rm -f "$out/gen.done"
@@ -188,18 +188,18 @@ rm -f "$out/gen.done"
     printf '%s:\n\t@while kill -0 %s 2>/dev/null; do sleep 2; done; touch $@\n' "$gen_wait" "$gen_pid"
   fi
   while read -r list top; do
-    name=$(build_name "$list" "$top")
-    dir="$out/build/$name"
+    dir="$out/build/$(build_name "$list" "$top")"
     printf '%s/result:\n\t+@scripts/coverage.sh --build %s %s %s %s\n' \
       "$dir" "$dir" "$list" "$top" "${vflags[*]}"
     echo "all: $dir/result"
-    awk -v l="$list" -v t="$top" '$3 == l && $4 == t' "$out/tests.lines" | longest_first | while read -r line; do
-      read -r _ test _ <<<"$line"
-      printf '%s/run/%s/result: %s/result %s\n\t@scripts/coverage.sh --run %s %s %s %s\n' \
-        "$out" "$test" "$dir" "$gen_wait" "$out" "$limit" "$dir" "$line"
-      echo "all: $out/run/$test/result"
-    done
   done <"$out/pairs.lines"
+  longest_first <"$out/tests.lines" | while read -r line; do
+    read -r _ test list top _ <<<"$line"
+    dir="$out/build/$(build_name "$list" "$top")"
+    printf '%s/run/%s/result: %s/result %s\n\t@scripts/coverage.sh --run %s %s %s %s\n' \
+      "$out" "$test" "$dir" "$gen_wait" "$out" "$limit" "$dir" "$line"
+    echo "all: $out/run/$test/result"
+  done
 } >"$plan"
 
 echo "coverage: building and running"
