@@ -10,11 +10,12 @@ if [[ "${1:-}" == --build ]]; then
   mkdir -p "$dir"
   rm -rf "$dir/obj"
   start=$SECONDS
-  # Compile without optimization, because the builds take minutes and the runs seconds
+  # Optimize only the evaluation code and the runtime: the full-size frames run
+  # several times faster, while the large constructors still compile quickly
   niceness=${COV_BUILD_NICE:-0}
   if nice -n "$niceness" verilator "$@" --top-module "$top" -f "$list" --Mdir "$dir/obj" -o sim \
     >"$dir/build.log" 2>&1 &&
-    nice -n "$niceness" make -C "$dir/obj" -f "V$top.mk" OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
+    nice -n "$niceness" make -C "$dir/obj" -f "V$top.mk" OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
       >>"$dir/build.log" 2>&1; then
     echo "BUILT $list $top ($((SECONDS - start)) s)" | tee "$dir/result"
   else
