@@ -10,12 +10,16 @@ if [[ "${1:-}" == --build ]]; then
   mkdir -p "$dir"
   rm -rf "$dir/obj"
   start=$SECONDS
-  # Optimize only the evaluation code and the runtime: the full-size frames run
-  # several times faster, while the large constructors still compile quickly
+  # Optimize the evaluation code and the runtime of the top-level model only,
+  # whose full-size frames run four times faster so; the unit and fault models
+  # compile without optimization, because the DMA and register testbenches take
+  # over half an hour to compile at -O1
   niceness=${COV_BUILD_NICE:-0}
+  level=-O0
+  [[ " ${COV_OPT_TOPS:-klt_top_tb} " == *" $top "* ]] && level=-O1
   if nice -n "$niceness" verilator "$@" --top-module "$top" -f "$list" --Mdir "$dir/obj" -o sim \
     >"$dir/build.log" 2>&1 &&
-    nice -n "$niceness" make -C "$dir/obj" -f "V$top.mk" OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+    nice -n "$niceness" make -C "$dir/obj" -f "V$top.mk" OPT_FAST="$level" OPT_SLOW=-O0 OPT_GLOBAL="$level" \
       >>"$dir/build.log" 2>&1; then
     echo "BUILT $list $top ($((SECONDS - start)) s)" | tee "$dir/result"
   else
