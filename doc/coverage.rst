@@ -54,16 +54,22 @@ Run it from the repository root:
 The script ``scripts/coverage.sh`` reads ``dv/lists/*.tests``, runs the
 vector generators of the lists, builds one model per pair of file list and
 top in ``build/cov/build``, and runs the tests in ``build/cov/run``, all on
-as many jobs as ``nproc`` gives (set ``JOBS`` to change it). The models are
-compiled without C++ optimization, because the builds take far longer than
-the runs. Each run gets ``+verilator+seed+N`` with the test's seed. A test
+as many jobs as ``nproc`` gives (set ``JOBS`` to change it). The
+evaluation code and the Verilator runtime of the top-level model
+(``COV_OPT_TOPS``, ``klt_top_tb`` by default) are compiled at ``-O1``, and
+every other model and the top-level model's constructors without
+optimization, because the DMA and register unit testbenches did not compile
+within 30 minutes at ``-O1``. Each run gets ``+verilator+seed+N`` with the test's seed. A test
 that starts from ``x`` gets ``+verilator+rand+reset+0``, so every flop and
 RAM starts at zero, because Verilator has no unknown value. A test that
 starts from ``rand:MODULE`` gets ``+verilator+rand+reset+2`` and starts
 with random values in every flop and RAM of the whole model, not only under
-the named module. The tests of each model start longest first, by the size
-of their vectors, and each test has a time limit of 1,800 s
-(``COV_TIME_LIMIT``).
+the named module. The tests start longest first across all models, by the
+size of their vectors, each as soon as its model is built, and each test
+has a time limit of 5,400 s (``COV_TIME_LIMIT``). The full-size frame of
+``tone_top_most_zones`` took more than 30 minutes in a model built wholly
+without optimization, against about 4 minutes in the simulator, and runs
+about four times faster at ``-O1``.
 
 Set ``COV_TESTS`` to a regular expression to build and run only the tests
 whose names match it. A subset run writes into ``build/cov-subset``, or into
@@ -166,8 +172,7 @@ flight before it started.
 The points of the design's own checkers are listed below. Where a loop
 writes one point per index, the row stands for every index, and the test
 column names a test for each. Every test named was read from the coverage
-file of that test in the Verilator run of `Results`_, except for
-``c_kept_flush``, which was added after that run (see `Results`_). The DMA
+file of that test in a clean ``.ci/run`` of this tree. The DMA
 and statistics checkers add their own points, which the report lists in the
 same way.
 
@@ -239,13 +244,15 @@ c_host_write_table_scrubbed     ``klt_regs_chk``      APB table write on the wor
                                                       cycle of an applied flip                  regs_requests_meet (safety manager
                                                                                                 acknowledge)
 ``g_target[t].c_inj_single``    ``klt_isp_chk``       single flip applied in injection target   campaign_inject_NN_single for 0 to 18,
-                                                      t, t from 0 to 25                         20 and 21,
+                                                      t, t from 0 to 29                         20 and 21,
                                                                                                 campaign_inject_19_single_update (19),
-                                                                                                hdr_fault_bank_NN_single for 22 to 25
+                                                                                                hdr_fault_bank_NN_single for 22 to 25,
+                                                                                                campaign_inject_NN for 26 to 29
 ``g_target[t].c_inj_double``    ``klt_isp_chk``       double flip applied in injection target   campaign_inject_NN_double for 0 to 18,
-                                                      t, t from 0 to 25                         20 and 21,
+                                                      t, t from 0 to 29                         20 and 21,
                                                                                                 campaign_inject_19_double_update (19),
-                                                                                                hdr_fault_bank_NN_double for 22 to 25
+                                                                                                hdr_fault_bank_NN_double for 22 to 25,
+                                                                                                campaign_inject_NN for 26 to 29
 ``g_phase[p].c_phase_nv12``     ``klt_isp_chk``       frame granted in NV12 with Bayer phase p  record_inject_range (0),
                                                                                                 review_stats_abort_upset (1),
                                                                                                 fault_locked_double (2),
@@ -318,9 +325,7 @@ g_exposures[e].c_exposures      ``klt_isp_chk``       frame granted with E = e, 
 ``c_no_swap_flushed``           klt_tone_grid_chk     grant after a pass spoiled by a flush,    tone_vectors, top_abort_early
                                                       with no swap
 ``c_kept_flush``                klt_tone_grid_chk     flush with a valid grid, which stays      tone_fault_downstream,
-                                                      valid                                     tone_fault_control,
-                                                                                                tone_fault_slverr_y_fast (subset run
-                                                                                                only)
+                                                      valid                                     tone_fault_control, top_abort_early
 ``c_invalid_start``             klt_tone_grid_chk     ``START`` with a valid grid or an         tone_top_zones
                                                       eligible pass
 ``c_invalid_zone_change``       klt_tone_grid_chk     zone grid change with a valid grid or an  tone_top_zones
@@ -360,20 +365,18 @@ Results
 -------
 
 These figures were measured by ``make coverage`` inside a clean
-``.ci/run`` of this tree, before ``c_kept_flush`` was added, on 8 cores
-shared with a layout and a synthesis run. The coverage stage took 3,361
-seconds and failed. Of the 323 listed tests that are expected to pass and
-that run in Verilator, 322 passed. ``tone_top_most_zones`` was stopped at
-the time limit of 900 s that the script had then, because its full-size
-frame of 32 x 18 zones takes longer than that in a model built without
-optimization. Its coverage file was not written, so its points are not in
-the figures below. The limit has since been raised to 1,800 s, and no full
-coverage run has been made with it. ``top_sustained_minimum_blanking`` is
-left out because its list does not mark it as expected to pass.
-
-The figures are those of the report over the 322 coverage files. They met
-the target, but they are not a pass of ``make coverage``, because the run
-failed on the time-out.
+``.ci/run`` of this tree with every checker and exclusion of the final
+tree, on 8 cores. The coverage stage took 3,694 s and failed on one test:
+``tone_top_most_zones`` reached the time limit of 1,800 s that the script
+then had, because its full-size frame started among the last runs in a
+model built without optimization, so its coverage file is not in the
+figures. The other 322 of the 323 listed tests that are expected to pass
+passed. ``top_sustained_minimum_blanking`` is left out, because its list
+marks it ``known``. A later clean run, with the runs ordered longest first
+and the top-level model at ``-O1``, passed ``tone_top_most_zones`` in
+1,044 s and every other run it finished, but was stopped before its
+report, and no complete run of the final settings was made (see
+:doc:`known_issues`).
 
 =========  ===============  ========  ===============  ==========
 unit       lines            line %    branches         branch %
@@ -390,28 +393,21 @@ regs       507 of 508       99.8      244 of 248       98.4
 safety     83 of 85         97.6      87 of 92         94.6
 shading    132 of 132       100.0     106 of 106       100.0
 stats      173 of 173       100.0     108 of 110       98.2
-tone       532 of 534       99.6      280 of 284       98.6
-total      3198 of 3207     99.7      1895 of 1918     98.8
+tone       532 of 532       100.0     280 of 284       98.6
+total      3198 of 3205     99.8      1895 of 1918     98.8
 =========  ===============  ========  ===============  ==========
 
 ``rtl/klt_isp.sv`` holds only instances and has no points of its own. The
-nine exclusions of `Exclusions`_ were applied and took out 47 line and 16
-branch points. The two lines missed in the tone unit are the default arms
-of the two 64-entry tables in ``klt_tone_rom.sv``, whose cases list every
-address. They cannot be taken and are not yet excluded. The four branches
-missed there are the clamp of a temporal blend (alpha) above 16, a
-builder hand-off that waits, the saturation of the correction count and
-the clamp of the interpolation fraction in the cache. ``build/cov/missed.txt``
-lists every missed point by file and line.
+eleven exclusions of `Exclusions`_ were applied. The four branches missed in
+the tone unit are the clamp of a temporal blend (alpha) above 16, a builder
+hand-off that waits, the saturation of the correction count and the clamp
+of the interpolation fraction in the cache. ``build/cov/missed.txt`` lists
+every missed point by file and line.
 
-Every one of the 241 cover points was hit in the same run, among them the
-tone unit's points in the table above and the injection points of targets
-0 to 25, which the report lists by name. Injection targets 26 to 29 (the
-tone line buffer's RAMs and the grid banks) have no ``g_target`` point,
-because the loop in ``klt_isp_chk`` ends at target 25. Their flips are
-applied by ``campaign_inject_26`` to ``campaign_inject_29``, and the
-corrections and double-bit errors that follow are counted by the
-``g_ram`` and ``g_bank`` points of the tone checkers.
+Every one of the 250 cover points was hit in the same run, among them
+the tone unit's points in the table above, ``c_kept_flush``, and the
+injection points of every target from 0 to 29, which the report lists by
+name.
 
 A point of the FIFO checker, which is bound to every FIFO, is also counted
 per instance of the block, and each instance inside ``klt_isp`` was filled
@@ -420,11 +416,3 @@ by some test. A unit testbench that names its unit as the block does
 block, so the DMA's plane FIFOs, burst queues and W order queue are counted
 full from ``dma_fill``. ``c_full`` of the elastic buffer's FIFO is
 excluded, because that FIFO never fills (see `Cover points`_).
-
-``c_kept_flush`` was added after that run, which therefore neither hit nor
-missed it. A subset run of ``make coverage`` on the tree with the point,
-with ``COV_TESTS`` set to
-``^tone_fault_(downstream|control|slverr_y_fast)$``, hit it five times, in
-every one of the three tests, and the three tests also passed in the
-simulator with ``make test``. The subset run adds nothing to the figures
-above.

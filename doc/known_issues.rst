@@ -12,10 +12,12 @@ Tests marked known
 
 * ``top_sustained_minimum_blanking`` sends 48 frames of 64x16 with 2 idle
   cycles after each line and 12 line times between frames, which was the
-  minimum blanking that the interface specification first gave. The block
-  needs 1,003 cycles a frame against the 950 that this timing gives, so each
-  grant comes about 52 cycles later than the one before and the elastic
-  buffer overflows at frame 36. The specification now asks for at least 3
+  minimum blanking that the interface specification first gave. With the
+  tone unit's row the block needs about 200 cycles a frame more than the 950
+  that this timing gives, so each grant comes about 200 cycles later than
+  the one before. From frame 6 each grant falls behind the next SOF, the
+  elastic buffer overflows in frame 10, and the run ends on the watchdog
+  after 39 records. The specification now asks for at least 3
   idle cycles a line and ``10 (W/2 + 3) + 600`` clocks between frames (the
   tone unit added a row and its last zone-row build), and
   ``top_sustained_spec_blanking`` runs 48 frames at that minimum, 950
@@ -28,12 +30,13 @@ Targets
   of the walked slot in registers loaded a cycle ahead, was not proved
   equal to the earlier text (the check gave no answer in 20 minutes). The
   register, fault, first-commit and gate-level tests pass on it.
-* Place and route passed for all eleven units of release 1.1 (``make pnr``),
-  with every net routed, no DRC violation, positive slack at both corners
-  and each routed netlist proved equal to its RTL. Nine units keep paths
-  from an input port to an output port, each kind with its reason in the
-  timing document. See the README for which units were laid out again on
-  this tree.
+* Place and route passed for all twelve units of this tree (``make pnr``),
+  as it did for the eleven units of release 1.1, with every net routed, no
+  DRC violation, positive slack at both corners and each routed netlist
+  proved equal to its RTL. The register block's hold slack at BC is the
+  smallest, +1.3 ps. Every unit but the register block keeps paths from an
+  input port to an output port, each kind with its reason in the timing
+  document.
 * The layout is made unit by unit, so a path that crosses two units (for
   example the gamma word from the register block into the macros of the
   colour unit) is timed whole only in ``make synth``, and in each unit's
@@ -50,19 +53,21 @@ Targets
   pending, held at most 800 pairs in the 1,024-pair buffer
   (``top_wide_short_line_commit``).
 
-* ``make check`` took 50 minutes 18 seconds (3,018 s) in the last clean
-  ``.ci/run``, on 8 cores that it shared with ``make perf`` and a layout of
-  the merge unit for most of its run, above the half-hour aim (31 minutes 4
-  seconds on release 1.0, alone). The stages run side by side (see Tool
-  bindings, Continuous-integration run): lint 697 s, tests 1,024 s, proofs
-  1,427 s and mutants 440 s all ended inside the 2,922 s of coverage. The
-  run is bound by its processor time, about 30,900 s in all, of which
-  coverage takes 22,000 s (its 26 builds and the 291 runs of models built
-  without optimization, 82 runs more than on release 1.0 with the HDR
-  tests). Cutting it needs less work in coverage, not a new schedule. That
-  run failed only its coverage report, on an exclusion whose line had moved
-  in the register block; the report passed on the same data with the line
-  corrected.
+* ``make check`` is above the half-hour aim, and no complete clean
+  ``.ci/run`` of the final coverage settings was made. The last complete
+  run took 63 minutes 49 seconds (3,829 s) on 8 cores, with the stages side
+  by side: coverage 3,694 s, proofs 1,122 s, tests 957 s and lint 448 s,
+  and about 31,000 s of processor time, most of it in coverage's 29 models
+  and 323 runs. Release 1.1 passed in 46 minutes 56 seconds, and release
+  1.0 in 31 minutes 4 seconds. The runs on this tree failed only in
+  coverage, because the full-size frame of ``tone_top_most_zones`` took
+  more than 900 s, then more than 1,800 s, in models built without
+  optimization, while it started among the last. The runs now start
+  longest first across all models, with a limit of 5,400 s, and the
+  top-level model's evaluation code is compiled at ``-O1``, which ran that
+  frame in 1,044 s in a later run that was stopped before its report. The
+  unit and fault models stay at ``-O0``, because the DMA and register unit
+  testbenches did not compile within 30 minutes at ``-O1``.
 
 Weaknesses
 ----------
@@ -102,8 +107,9 @@ Weaknesses
   needs the slot only when the frame's first pixels reach it. Shading
   prepares its first row gains only when the SOF reaches it (41 cycles),
   and the row gap of the front end and the row end of green do not
-  overlap, so a line takes ``W/2 + 3`` clocks through the chain. These set
-  the minimum blanking of the interface specification. None of them limits
+  overlap, so a line takes ``W/2 + 3`` clocks through the chain. The tone
+  unit adds a row of delay and the build of the last zone row at the end of
+  the frame. These set the minimum blanking of the interface specification. None of them limits
   the 4400x2250 timing (elastic-buffer peak 45 of 1,024 pairs, ``make
   perf``).
 * The histogram is counted in one bank of flops, the stated exception of
@@ -115,7 +121,8 @@ Weaknesses
   reads out. The rework took the statistics unit from 141,653 to 68,534
   cells (``make size U=stats``). The move takes 64 cycles after the previous
   bank's release, which brings the shortest sustained blanking at ``W`` = 64
-  with 300-cycle responses to about 505 clocks, inside the specified 515.
+  with 300-cycle responses to about 505 clocks, inside the 950 that the
+  specification now gives at that width.
 * Zone words are not scrubbed, so a zone word with a double-bit error
   reports it at every read until the bank is written again.
 * After a W order entry that fails its check is skipped for a burst that
@@ -181,8 +188,6 @@ Weaknesses
   The HDR proofs fix the width at 64 pixels, hold the exposure count and
   height within a run, cut the RAMs and read internal signal names of the
   input checker and the merge unit, so a rename there breaks them.
-* The HDR proofs ``hdr_rules``, ``hdr_store`` and ``hdr_lines`` were timed
-  in single runs on a loaded machine, not in ``make formal``.
 * The full-rate HDR runs give each exposure line a slot of 2,200 cycles,
   as the single-exposure runs do, which is more load than the 30 and 20
   frames a second of the targets. The model takes about 3.5 minutes to
@@ -200,7 +205,8 @@ Weaknesses
   fault tests accept no grid loss on an ``ECC_DATA`` recovery, because none
   of them flips a node.
 * ``tone_top_most_zones`` maps its 3840x2160 frame with gain 1.0, because
-  it is the first frame after a start. Mapping with a 32 x 18 grid is
+  the commit of the full-size set before it changes the zone grid, which
+  leaves no valid grid. Mapping with a 32 x 18 grid is
   checked at 3840x144 in the same test, and at full size only by the
   full-rate runs of ``make perf``.
 * The precision figures of the HDR scenes come from their 64x16 cases.

@@ -10,24 +10,30 @@ on one 333 MHz clock. Every line buffer, FIFO, table and configuration
 register carries SECDED, faults are reported on a dual-rail pair, and the
 block recovers at frame level without a reset.
 
-This is release 1.0 with the first feature of the later work added: the
-staggered multi-exposure HDR merge. It holds every feature of the
-requirements' three releases and the merge, listed below. Every figure below
-was measured on this tree, except where a row names release 1.0: the layout
-of the units other than the merge unit and the gate-level run have not been
-repeated, so release 1.1 is not claimed yet. The misses and weaknesses that remain are in
-`doc/known_issues.rst`; none of them is a known data corruption, hang or
-record that describes a damaged frame as good.
+Release 1.1, the staggered multi-exposure HDR merge on top of release 1.0,
+is commit `557dad7`. Its closure checks passed on that commit (the
+full-rate runs on the tree one register-block timing change before it), and its
+continuous-integration run passed in 46 min 56 s, above the half-hour aim.
+This tree adds the second feature of the later work, local tone mapping,
+built, wired in and tested at the top level. Its closure checks pass on
+this tree: the full-rate runs, the precision target, the proofs, coverage,
+the mutants, synthesis, the layout of every unit and the gate-level run, as
+the rows below give, with coverage measured over all runs but one. The
+continuous-integration run takes longer than the half-hour aim, and no
+complete run of its final coverage settings was made, so release 1.2 is
+not claimed. That miss and the weaknesses
+that remain are in `doc/known_issues.rst`. None of them is a known data
+corruption, hang or record that describes a damaged frame as good.
 
 ```
- s_axis ──> ingress ──> hdr ──> frontend ──> shading ──> green ──> cdiff ──┬──> color ──> dma ──> m_axi
- (tdest)    (elastic    (stagger (decompand,  (lens grid,  (edge-    (R-G, B-G │   (CCM,      (NV12/P010,
-             buffer,     store,   black level, white       directed  two-pass  │    gamma,     CRC-32,
-             checks per  exposure defects)     balance,    green)    rebuild)  │    BT.709,    statistics
-             exposure,   merge)                compress)                       │    4:2:0)     block,
-             test frame)                                                       └──> stats ──>  records)
-                                                                                  (zones, histogram,
-                                                                                   flop and RAM banks)
+ s_axis ──> ingress ──> hdr ──> frontend ──> shading ──> tone ──> green ──> cdiff ──┬──> color ──> dma ──> m_axi
+ (tdest)    (elastic    (stagger (decompand,  (lens grid,  (zone    (edge-    (R-G, B-G │   (CCM,      (NV12/P010,
+             buffer,     store,   black level, white       grid,    directed  two-pass  │    gamma,     CRC-32,
+             checks per  exposure defects)     balance)    quad     green)    rebuild)  │    BT.709,    statistics
+             exposure,   merge)                            gains,                       │    4:2:0)     block,
+             test frame)                                   compress)                    └──> stats ──>  records)
+                                                                                           (zones, histogram,
+                                                                                            flop and RAM banks)
  APB ──> regs (working, backup, reserve and shadow sets, tables, scrub, lock, injection)
          safety (sequencer, frame abort, recovery, fault collector, watchdog,
                  progress timeout, triple frame counter) ──> fault_p/fault_n, irq
@@ -54,7 +60,20 @@ record that describes a damaged frame as good.
 * Front end: 16-knee PWL decompanding to 20 bits, per-phase black level,
   defect correction from the eight same-colour neighbours of a 5x5 window.
 * Shading and gain: a 33x33 lens-shading grid per Bayer channel, bilinear at
-  two pixels per clock, white balance, 16-knee PWL compression to 14 bits.
+  two pixels per clock, and white balance, out at 20 bits.
+* Local tone mapping: each 2x2 quad gets its own gain from a grid of up to
+  32 x 18 zones built from the previous frame. The quad's luma and its
+  logarithm to 1/16,384 stop, zone means from host-programmed reciprocals,
+  a 33-node target curve with boost and cut limits and a temporal blend
+  held to 1/4,096 stop, two SECDED grid banks swapped by the unit's own
+  pass, and a joint bilateral interpolation of the four surrounding nodes
+  (bilinear spatial weights, an interpolated 17-entry range table, a
+  reciprocal refined by a Newton-Raphson step, no divide). The gain, from
+  1/16 to 16, multiplies the quad's pixels behind a one-row SECDED line
+  buffer, and the 16-knee PWL compression to 14 bits follows. At strength
+  0 every gain is exactly 1.0. Each record names the frame whose pass
+  built the grid that mapped it, and the test-frame sequence sends a
+  second frame mapped with the first one's grid.
 * Demosaic after the thesis "Effective color-difference-based interpolation
   algorithm for CFA images demosaicking", Chapter 3: edge-directed green
   with the five cases and run-time R, T1, T2 and De, then the diagonal and
@@ -98,7 +117,7 @@ record that describes a damaged frame as good.
   counters with a majority vote, duplicated line counters and exposure line
   counters, and fault injection into every checked store (registers, table
   staging and active copies, the elastic buffer, the stagger store banks,
-  every line buffer, the chroma row, the DMA FIFOs, queues and issued burst
+  every line buffer, the tone grid banks, the chroma row, the DMA FIFOs, queues and issued burst
   ledger, and the statistics zone, histogram and histogram RAM banks), the
   counters and the timeouts. An injection armed past the target's codeword
   or past the counter's width ends in PSLVERR.
@@ -112,7 +131,7 @@ in `tools/` (see `tools/README.rst`).
 
 | command | what it does |
 |---|---|
-| `make check` | the continuous-integration set: `lint`, `test`, `elab`, `formal`, `cpsnr`, `mutants` and `coverage`, side by side (`scripts/check.sh`); `.ci/run` runs this, in 50 min 18 s on a clean clone on 8 cores shared with a full-rate run and a layout, above the half-hour aim (see `doc/known_issues.rst`) |
+| `make check` | the continuous-integration set: `lint`, `test`, `elab`, `formal`, `cpsnr`, `mutants` and `coverage`, side by side (`scripts/check.sh`); `.ci/run` runs this. Its last complete clean run on this tree took 63 min 49 s on 8 cores and failed only on the coverage time limit of the full-size tone frame, which is now higher; no complete run of the final coverage settings was made (see `doc/known_issues.rst`) |
 | `make lint` | Verilator `-Wall` and slang on the shipped design, waivers with reasons in `rtl/lint_waivers.vlt`, and a Verible format check of every tracked SystemVerilog file |
 | `make test` | every unit and top-level test of `dv/lists/*.tests` in the simulator, assertions on; `make test T=regex` runs a subset |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
@@ -120,13 +139,13 @@ in `tools/` (see `tools/README.rst`).
 | `make mutants` | the drawn one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each applied to a copy and run against its test |
 | `make cpsnr` | the CPSNR table of the demosaic on the synthetic image set |
 | `make coverage` | line and branch coverage with Verilator |
-| `make perf` | two full-rate 3840x2160 frames in 4400x2250 timing, in P010 and in NV12, and two frames each with two and with three staggered exposures (outside CI, 2,470 s on 8 cores beside other runs) |
+| `make perf` | full-rate 3840x2160 runs in 4400x2250 timing: two frames in P010 and two in NV12, two frames each with two and with three staggered exposures, and two frames each with tone mapping at full strength with one, two and three exposures (outside CI, 1,713 s with three runs at a time on 8 cores shared with a CI run) |
 | `make synth` | full-size synthesis and timing at the slow corner (outside CI) |
 | `make pnr` | place and route of each unit on ASAP7 at the slow and fast corners, and an equivalence check of each routed netlist against its RTL (outside CI) |
 | `make size U=unit` | cells, registers and RAM macros by module of one unit, synthesized without timing (outside CI) |
 | `make gatesim` | the netlist of `make synth` in the simulator: reset from an unknown state and one top-level test (outside CI) |
 
-Place and route runs unit by unit: each of the eleven units is synthesized,
+Place and route runs unit by unit: each of the twelve units is synthesized,
 placed and routed on its own from one configuration and one constraint file
 (`syn/pnr/`), and paths between units are timed only against the port
 budget of each side. The whole block is timed in `make synth` (see
@@ -139,27 +158,32 @@ requirements' figures.
 
 | figure | measured | target | make target |
 |---|---|---|---|
-| unit, model, top-level, HDR, fault, campaign, review and record tests | 311 of 312 pass; `top_sustained_minimum_blanking` fails as listed, below the specification's minimum blanking | all pass | `make test` |
+| unit, model, top-level, HDR, tone, fault, campaign, review and record tests | 349 of 350 pass; `top_sustained_minimum_blanking` fails as listed, below the specification's minimum blanking | all pass | `make test` |
 | staggered HDR frames against the model | bit-exact with two and three exposures at 64 and 3,840 pixels, at offsets of one line, mid-range and the store's limit, with the blend band and clipped areas; each HDR malformation flagged with exactly one aborted record and the next frame bit-exact; 8 random seeds of 6 to 10 frames with random malformations | bit-exact | `make test` (`top_hdr_*`, `hdr_fault_*`) |
-| full rate, 3840x2160 in 4400x2250 timing, AWREADY and WREADY low on 25% of cycles, BRESP 300 cycles after the last beat, statistics on, a commit between the frames | no input overflow and record CRCs equal to the model's, in P010 and in NV12; elastic buffer peak 45 of 1,024 pairs, Y FIFO 26 and UV FIFO 25 of 256 words (P010), 16 of 16 bursts outstanding | no input overflow | `make perf` |
+| full rate, 3840x2160 in 4400x2250 timing, AWREADY and WREADY low on 25% of cycles, BRESP 300 cycles after the last beat, statistics on, a commit between the frames | no input overflow and record CRCs equal to the model's, in P010 and in NV12; elastic buffer peak 45 of 1,024 pairs, Y FIFO 26 and UV FIFO 26 of 256 words (P010), 16 of 16 bursts outstanding | no input overflow | `make perf` |
 | full rate with staggered HDR, every 3840x2160 exposure in the same line timing, two exposures 32 lines apart and three 7 and 14 lines apart, memory load, statistics and commit as above | no input overflow and record CRCs equal to the model's, with two and with three exposures; elastic buffer peak 45 of 1,024 pairs, Y FIFO 26 and UV FIFO 26 of 256 words (two exposures), 16 of 16 bursts outstanding | no input overflow | `make perf` |
+| full rate with tone mapping at full strength, 32 x 18 zones of 60 x 60 quads, one, two and three 3840x2160 exposures in the line timing above, memory load, statistics and commit as above | no input overflow and record CRCs equal to the model's with one, two and three exposures, the second frame mapped with the first one's grid (log gains from -2.0 to +2.5 stops); elastic buffer peak 45 of 1,024 pairs, Y FIFO 27 and UV FIFO 26 of 256 words (one exposure), 16 of 16 bursts outstanding | no input overflow | `make perf` |
+| tone-mapped frames against the model | bit-exact over runs of six frames at full strength with one, two and three exposures, NV12 and P010, alpha 1, 8 and 16, on the tone and HDR scenes; zone grids from 64x16 with 4-quad zones to 32 x 18 zones at 3,840 pixels, with remainders and changes by commit; back-to-back 64x16 frames at the new minimum blanking with no idle cycles between lines; the two-frame test sequence; strength 0 giving the release frames; every record's grid checked against the swap rule | bit-exact | `make test` (`tone_top_*`, `tone_*`) |
+| tone grid lineage through faults | SLVERR on a plane's last burst with 1-, 300- and 1,000-cycle responses, downstream double-bit errors near a frame's end, a malformed frame, a forced timeout, stop and start: every record names a grid that the swap rule allows and every later frame is bit-exact | bit-exact | `make test` (`tone_fault_*`) |
+| quad log gains, fixed point against floating point | mean at most 0.349/256 stop and worst at most 1.733/256 stop over the HDR scenes, a window scene at the 4-stop limit and a static scene after 120 frames at alpha 1 | mean within 1/256, worst within 1/32 stop | `make precision` |
 | line one pixel short followed at once by SOF, 3840 wide, commit pending | only the malformed frame lost, elastic buffer peak 800 of 1,024 pairs | no overflow | `make test` (`top_wide_short_line_commit`) |
 | pixel pairs per clock | 1, with at most 2 bubble cycles a line in each unit and 41 cycles at the start of a frame in shading | 1 | `make test` (unit tests) |
 | fixed-point against floating-point demosaic, CPSNR | -0.001 dB on average, -0.009 dB worst image | within 0.1 dB | `make cpsnr` |
 | demosaic CPSNR on the synthetic set (average) | BI 18.99 dB, ECI 24.94 dB, this design 33.97 dB | none | `make cpsnr` |
-| uncorrectable error to fault pair | 2 cycles from a line-buffer decoder report; at most 5 cycles after the latest documented read of the flipped word over every pipeline injection target, the stagger store banks included; 2 cycles after the word ahead of a flipped Y or UV FIFO word leaves on W; at most 14 cycles for a DMA queue or ledger entry and for a histogram bin, each after the earliest port event at which the entry or bin can be read | 16 | `make test` (`fault_linebuf_double`, `campaign_inject_*`, `hdr_fault_bank_*`, `record_fifo_double_*`) |
+| uncorrectable error to fault pair | 2 cycles from a line-buffer decoder report; at most 5 cycles after the latest documented read of the flipped word over every pipeline injection target, the stagger store banks included; 11 cycles after the SOF of the frame that loads a flipped tone grid node, which it reads within 22 cycles of that SOF (design: 4 cycles after the read); 2 cycles after the word ahead of a flipped Y or UV FIFO word leaves on W; at most 14 cycles for a DMA queue or ledger entry and for a histogram bin, each after the earliest port event at which the entry or bin can be read | 16 | `make test` (`fault_linebuf_double`, `campaign_inject_*`, `hdr_fault_bank_*`, `record_fifo_double_*`) |
 | SLVERR to fault pair | 3 cycles | 16 | `make test` (`top_fault_latency`) |
-| second SOF after a single fault bit-exact, no reset | a single and a double flip in each of the 26 injection targets (the DMA queues and ledger also with two frames held in the DMA, the stagger store banks with staggered frames), an upset of each of the six exposure line counter copies, and a double flip in the Y, UV and statistics FIFOs of a frame that has left the pixel units, recovery without reset | bit-exact | `make test` (`campaign_inject_*`, `hdr_fault_*`, `record_fifo_double_*`) |
+| second SOF after a single fault bit-exact, no reset | a single and a double flip in each of the 30 injection targets (the DMA queues and ledger also with two frames held in the DMA, the stagger store banks with staggered frames, the tone grid banks with the grid lost after a double flip), an upset of each of the six exposure line counter copies, and a double flip in the Y, UV and statistics FIFOs of a frame that has left the pixel units, recovery without reset | bit-exact | `make test` (`campaign_inject_*`, `hdr_fault_*`, `record_fifo_double_*`) |
 | corrections counted once, in the owning frame's record | records add up to `CORR_COUNT`, each correction in the record that the interface specification names | exact | `make test` (`record_corrections`, `dma_ecc_split`) |
 | commit, both table passes | 795 cycles | none (elastic buffer budget) | `make test` (`regs_directed`) |
-| proofs | 13 of 13 pass, among them the stagger store order, the input checker's stagger rules and the exposure counter copies at 64-pixel lines; the DMA's bounded at the depths its document states | all pass | `make formal` |
-| mutants | 33 drawn (3 of them in the merge unit): 30 killed, 1 proved equivalent by eqy, 2 waived with reasons | all killed or proved equivalent, at most two waived | `make mutants` |
-| line and branch coverage of the RTL | 99.7% of lines, 98.8% of branches, every cover point hit (216 of 216, counted per instance where a checker is bound several times, one FIFO instance excluded with its reason) | 90% | `make coverage` |
-| register block size, synthesized alone without timing | 97,163 cells and 15,619 registers with 176 RAM macros (138 register slots with the HDR registers), against 249,183 cells and 56,868 registers before its sets moved into RAM | none | `make size U=regs` |
+| proofs | 15 of 15 pass in `make formal` beside other runs, among them the stagger store order, the input checker's stagger rules, the exposure counter copies, the tone grid's bank ownership and swap rule and the tone line buffer's order at 64-pixel lines; the DMA's bounded at the depths its document states | all pass | `make formal` |
+| mutants | 37 rows, 36 drawn (3 of them in the merge unit and 3 in the tone unit) and one planted fault in the tone unit's gain path: 34 killed, 1 proved equivalent by eqy, 2 waived with reasons | all killed or proved equivalent, at most two waived | `make mutants` |
+| line and branch coverage of the RTL | 99.8% of lines (3,198 of 3,205), 98.8% of branches (1,895 of 1,918), every cover point hit (250 of 250, counted per instance where a checker is bound several times, one FIFO instance excluded with its reason), over 322 of the 323 runs; `tone_top_most_zones` reached the time limit there, and passed alone in a later run whose report was not completed | 90% | `make coverage` |
+| register block size, synthesized alone without timing | 126,497 cells and 20,818 registers with 176 RAM macros (189 register slots with the tone registers), against 97,163 cells with the 138 slots of release 1.1 and 249,183 cells before its sets moved into RAM | none | `make size U=regs` |
+| tone unit size, synthesized alone without timing | 72,951 cells, 14,825 registers and 40 RAM macros | none | `make size U=tone` |
 | statistics unit size, synthesized alone without timing | 68,534 cells, 13,950 registers and 17 RAM macros, against 141,653 cells with two histogram banks of flops | none | `make size U=stats` |
-| worst setup slack, slow corner, 3.0 ns | +15.4 ps (+7 ps by the layout estimate), 390,695 cells, no port-to-port path | no negative slack | `make synth` |
-| routed units, setup at WC and hold at BC, 3.0 ns | on release 1.0: 10 of 10 units passed with every net routed, no DRC violation, positive slack at both corners (worst +206.9 ps setup, +2.7 ps hold) and each routed netlist proved equal to its RTL; on this tree the merge unit alone (`PNR_UNITS=hdr`): every net routed, no DRC violation, +166.2 ps setup, +25.8 ps hold, proved equal; the other units not laid out again | all pass | `make pnr` |
-| gate-level top-level test and reset from X | on release 1.0: pass, every control output known in reset and after it; not run on this tree | pass | `make gatesim` |
+| worst setup slack, slow corner, 3.0 ns | +31.5 ps (+14 ps by the layout estimate), 491,792 cells, no port-to-port path; release 1.1: +15.4 ps, 390,695 cells | no negative slack | `make synth` |
+| routed units, setup at WC and hold at BC, 3.0 ns | all twelve units of this tree, the tone and merge units among them, in two runs: every net routed, no DRC violation, positive slack at both corners (worst +149.2 ps setup in the tone unit, +1.3 ps hold in the register block) and each routed netlist proved equal to its RTL; release 1.1: all eleven units passed (worst +166.2 ps setup, +4.6 ps hold) | all pass | `make pnr` |
+| gate-level top-level test and reset from X | pass on this tree and on release 1.1, every control output known in reset and after it | pass | `make gatesim` |
 
 ## Layout
 
