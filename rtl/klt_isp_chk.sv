@@ -36,7 +36,7 @@ module klt_isp_chk
   localparam int unsigned CTRL_STOP = 1;
   localparam int unsigned CTRL_COMMIT = 2;
   localparam int unsigned CTRL_TEST = 3;
-  localparam int unsigned INJ_TARGETS = INJ_GRID_BANK1 + 1;
+  localparam int unsigned INJ_TARGETS = klt_regs_pkg::INJ_TARGETS;
   localparam logic [1:0] KIND_SINGLE = 2'd0;
   localparam logic [1:0] KIND_DOUBLE = 2'd1;
 
