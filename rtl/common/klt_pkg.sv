@@ -64,7 +64,9 @@ package klt_pkg;
     FLT_PROGRESS    = 8,
     FLT_COUNTER     = 9,
     FLT_ECC_BACKUP  = 10,
-    FLT_TEST_FRAME  = 11
+    FLT_TEST_FRAME  = 11,
+    FLT_REF_CRC     = 12,
+    FLT_READ_ORDER  = 13
   } fault_e;
   localparam int unsigned FAULT_W = 16;
 
@@ -377,7 +379,11 @@ package klt_pkg;
     INJ_TONE_ROW0    = 8'd26,
     INJ_TONE_ROW1    = 8'd27,
     INJ_GRID_BANK0   = 8'd28,
-    INJ_GRID_BANK1   = 8'd29
+    INJ_GRID_BANK1   = 8'd29,
+    INJ_TNR_ROWS     = 8'd30,
+    INJ_TNR_CHROMA   = 8'd31,
+    INJ_TNR_Y_FIFO   = 8'd32,
+    INJ_TNR_UV_FIFO  = 8'd33
   } inj_target_e;
 
   typedef struct packed {

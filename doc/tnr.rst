@@ -1,0 +1,286 @@
+Temporal noise reduction
+========================
+
+The noise filter (``klt_tnr``) sits between the colour unit and the DMA, on
+both the luma and the chroma stream. It averages each output sample with
+the same sample of the previous frame's output, which it reads back from
+memory, and it chooses the amount of averaging per sample from how far the
+two frames differ around it. Sensor noise is independent from frame to
+frame, so static areas lose most of their noise, while a moving edge, where
+the two frames differ, keeps the current frame alone.
+
+The unit has two parts. ``klt_tnr_fetch`` reads the reference planes over
+the read channels of the memory port, checks their CRC-32 and unpacks them
+into two reference streams. ``klt_tnr_filter`` computes the motion, the
+weights and the blend, and holds the line buffer and the chroma row.
+``klt_tnr`` connects the two and merges their fault reports.
+
+A frame is either filtered or passed through. The sequencer decides at the
+frame's grant whether the frame has a usable reference and gives the
+decision on ``link.start`` with ``link.use_ref``. A frame without a
+reference reads nothing, and every output beat equals its input beat. With
+``TNR_CTRL.ENABLE`` clear (its reset value) no frame has a reference, so
+the block writes the frames it wrote before the unit existed, bit for bit.
+
+Ports
+-----
+
+=============  =====  ========================================================
+port           dir    function
+=============  =====  ========================================================
+clk            in     clock
+rst            in     synchronous reset
+geom           in     committed geometry (``W``, ``H``)
+cfg            in     ``tnr_cfg_t`` of ``klt_tnr_pkg``, the filter registers
+format         in     committed output format, also the reference's format
+y_stride       in     committed luma stride in bytes, a multiple of 16
+uv_stride      in     committed chroma stride in bytes, a multiple of 16
+resp_limit     in     committed response limit in cycles (``RESP_LIMIT``)
+frame          \-     ``klt_frame_if.unit``
+link           \-     ``klt_tnr_if.unit``
+y_in           in     ``klt_pix_if.snk``, two 10-bit lumas a beat from colour
+uv_in          in     ``klt_pix_if.snk``, one (Cb, Cr) pair a beat, odd rows
+y_out          out    ``klt_pix_if.src``, to the DMA, same form as ``y_in``
+uv_out         out    ``klt_pix_if.src``, to the DMA, same form as ``uv_in``
+m_axi_ar*      out    read address channel (see `Read port`_)
+m_axi_r*       \-     read data channel
+fault          out    ``klt_fault_if.src``
+inj            in     ``inj_req_t``, fault injection request
+inj_done       out    one-cycle pulse when a requested flip is written
+=============  =====  ========================================================
+
+The pixel links keep the form of the colour unit's outputs. ``y_in``
+carries one beat for every pair of the frame, lane 0 the left pixel, with
+``sof`` on the first beat of the frame and ``eol`` on the last beat of each
+row. ``uv_in`` carries one beat for every pair of an odd row, lane 0 Cb and
+lane 1 Cr, with ``sof`` on the first beat of row 1 and ``eol`` on the last
+beat of each odd row. The colour unit holds a luma beat and its chroma beat
+until each has been taken.
+
+``klt_tnr_if`` carries, from the sequencer and the DMA:
+
+=============  =====  ========================================================
+signal         width  function
+=============  =====  ========================================================
+start          1      one cycle at the grant of every frame
+use_ref        1      with ``start``: the frame is filtered against a reference
+y_base         40     with ``start``: luma base of the reference frame
+uv_base        40     with ``start``: chroma base of the reference frame
+crc_y          32     with ``start``: luma plane CRC in the reference's record
+crc_uv         32     with ``start``: chroma plane CRC in the reference's record
+y_rows_ok      12     luma rows of the reference frame answered OKAY
+uv_rows_ok     12     chroma rows of the reference frame answered OKAY
+ref_done       1      one cycle when both reference planes were read and checked
+ref_fail       1      with ``ref_done``: a plane's CRC differed
+=============  =====  ========================================================
+
+``y_rows_ok`` and ``uv_rows_ok`` count the reference frame's rows from the
+top whose every burst was answered OKAY. They only grow while a filtered
+frame runs. The values with ``start`` stay valid until the next ``start``.
+
+Arithmetic
+----------
+
+Every sample is 10 bits, ``cur`` from the colour unit and ``ref`` from the
+reference. Rows ``y`` and columns ``x`` count luma pixels from 0.
+
+**Unpacking.** A P010 word ``w`` (16 bits, little endian) gives
+``ref = w[15:6]``. An NV12 byte ``b`` gives ``ref = 4b``.
+
+**Difference.** ``d(y, x) = |cur(y, x) - ref(y, x)|``, 10 bits.
+
+**Motion.** ``m(y, x)`` is the sum of ``d`` over the 3x3 neighbourhood of
+``(y, x)``, 14 bits (at most 9,207). A neighbour outside the frame is
+mirrored about the edge pixel: row -1 reads row 1, row ``H`` reads row
+``H - 2``, column -1 reads column 1 and column ``W`` reads column ``W - 2``.
+
+**Chroma motion.** The chroma sample of column ``c`` in chroma row ``r``
+takes ``mc = max(m(2r, 2c), m(2r, 2c + 1), m(2r + 1, 2c), m(2r + 1, 2c + 1))``.
+
+**Weight.** With ``S = TNR_CTRL.SHIFT`` (0 to 7) and ``T`` the plane's
+17-entry table (``TNR_LUMA`` for luma, ``TNR_CHROMA`` for chroma, each entry
+0 to 256):
+
+.. code-block:: text
+
+   x = min(m >> S, 255)
+   i = x >> 4
+   f = x & 15
+   k = (T[i] x (16 - f) + T[i + 1] x f + 8) >> 4
+
+``k`` is 0 to 256, 256 being the current frame alone. An entry above 256
+is taken as 256. With ``TNR_CTRL.CHROMA`` clear, every chroma ``k`` is 256.
+
+**Blend.** For Y, Cb and Cr alike, with an arithmetic shift:
+
+.. code-block:: text
+
+   out = ref + ((k x (cur - ref) + 128) >> 8)
+
+The product fits 19 signed bits. ``out`` always lies between ``ref`` and
+``cur``, so no clip is needed, and ``k`` = 256 gives ``cur`` exactly.
+
+**NV12 dead zone.** An NV12 reference holds 8 bits, so the DMA stores
+``min(255, (out + 2) >> 2)`` and the next frame reads ``4b`` back. On a
+static area with ``k`` below 256, a difference between ``cur`` and ``4b``
+that moves ``out`` by less than two ten-bit steps rounds back to the same
+byte, so the stored level stops moving once it is within
+``ceil(512 / k) - 1`` ten-bit steps of the scene (up to 15 steps at
+``k`` = 32). The round-half-up of the blend and of the packing settles it
+on the high side of that band, about one 8-bit code above the scene's
+mean on a noisy flat area. P010 has no such band. ``make tnr-psnr`` prints
+the mean level beside the PSNR for this reason.
+
+Streams and latency
+-------------------
+
+**Pass-through frames.** Each beat goes from ``y_in`` to ``y_out`` and from
+``uv_in`` to ``uv_out`` through its own skid buffer, at most three cycles
+later, with no RAM access and no row delay.
+
+**Filtered frames.** The filter takes a luma beat only together with a
+beat of the luma reference stream, and on an odd row only together with
+the chroma beat and a beat of the chroma reference stream, so the four
+streams advance in step. The 3x3 window delays the luma by one row: output
+row ``y`` leaves while input row ``y + 1`` arrives, and the last output row
+is emitted after the frame's last input row from the stored rows. The
+chroma beat of chroma row ``r`` leaves with the luma beats of output row
+``2r + 1``, whose motion it needs. Output beats carry ``sof`` and ``eol`` as
+the input does. Between input rows the filter keeps one pair a clock as
+long as the reference streams keep up, and it needs at least three idle
+input cycles after each row. After the last row of a frame it emits one
+row of ``W/2`` beats plus at most 16 cycles of pipeline.
+
+**RAMs.** The line buffer holds the two previous rows as words of
+``(cur0, cur1, ref0, ref1)``, 40 data bits and 8 check bits, in the
+line-buffer controller of the common modules (``K`` = 2). The chroma row
+holds, for each chroma column, Cb, Cr, their references and the largest
+motion of the even row's two lumas, 54 data bits and 8 check bits, in one
+single-port RAM of 1,920 words: written in the output's even rows and read
+in its odd rows.
+
+Read port
+---------
+
+=================  =====  =====  ==============================================
+port               dir    width  function
+=================  =====  =====  ==============================================
+m_axi_arid         out    4      always 0
+m_axi_araddr       out    40     burst start address, 16-byte aligned
+m_axi_arlen        out    8      beats minus one, 0 to 15
+m_axi_arsize       out    3      always 4 (16 bytes)
+m_axi_arburst      out    2      always 1 (INCR)
+m_axi_arcache      out    4      always 4'b0011
+m_axi_arprot       out    3      always 3'b000
+m_axi_arvalid      out    1      address valid
+m_axi_arready      in     1      address ready
+m_axi_rid          in     4      ignored (one ID)
+m_axi_rdata        in     128    read data, byte 0 in [7:0]
+m_axi_rresp        in     2      OKAY (0), EXOKAY (1, treated as OKAY), SLVERR
+                                 (2), DECERR (3)
+m_axi_rlast        in     1      last beat of a burst
+m_axi_rvalid       in     1      data valid
+m_axi_rready       out    1      high whenever the unit is out of reset
+=================  =====  =====  ==============================================
+
+In reset ``m_axi_arvalid`` and ``m_axi_rready`` are low. ``m_axi_rready``
+is high in every cycle out of reset, because the engine reserves FIFO room
+for a burst's beats when it issues the burst.
+
+**Order.** A filtered frame reads every luma row ``y`` at
+``y_base + y x y_stride`` and every chroma row ``r`` at
+``uv_base + r x uv_stride``, ``W`` bytes a row in NV12 and ``2W`` in P010,
+rows in order within each plane. Each row is split into bursts of at most
+16 beats that never cross a 4 KB boundary or the row's end, in address
+order. The two planes are issued by one arbiter that takes the plane whose
+FIFO has the fewer beats, luma on a tie, among the planes that may issue.
+
+**When a burst may issue.** A plane may issue its next burst when all of
+these hold: the frame is filtered and has not ended its reads, the plane's
+FIFO has room for the burst's beats beyond every beat already in the FIFO
+or still to come, fewer than 16 bursts are outstanding, no error response
+was seen in the frame, and the burst's row ``q`` is answered
+(``q < y_rows_ok`` for luma, ``q < uv_rows_ok`` for chroma). The address
+channel holds ``arvalid`` and its fields until ``arready``.
+
+**FIFOs.** Each plane has a FIFO of 1,024 beats of 128 data bits with
+SECDED, enough for two 3,840-pixel P010 rows, in the FIFO on a single-port
+RAM of the common modules. Its output is unpacked into the reference
+stream of that plane: two lumas a beat, or one (Cb, Cr) pair a beat, with
+``sof`` on the frame's first beat and ``eol`` on each row's last.
+
+**CRC.** The engine computes the CRC-32 of each reference plane over the
+row bytes in the order read, the same bytes and order as the DMA's plane
+CRC, from the R beats that it takes. When the last beat of a plane's last
+row is taken with no error in the frame, it compares the result with
+``crc_y`` or ``crc_uv``. When both planes are done it pulses ``ref_done``,
+with ``ref_fail`` set if either differed, and a difference also raises
+``FLT_REF_CRC``.
+
+**Error responses.** A beat with SLVERR or DECERR raises ``FLT_BUS_ERROR``
+once in the frame. The engine then issues no further burst for the frame,
+takes every beat of the bursts already issued and drops them. No CRC is
+compared for that frame. The frame abort that the fault starts flushes the
+filter, which may be waiting for reference beats that will not come.
+
+**Overdue data.** While a burst is outstanding and no beat arrives for
+``resp_limit`` cycles, the engine raises ``FLT_BUS_TIMEOUT``, forgets its
+outstanding bursts and enters the quiet wait.
+
+**Protocol faults.** ``rlast`` on a beat other than the burst's last, a
+burst's last beat without ``rlast``, or a beat with no burst outstanding
+raises ``FLT_READ_ORDER`` and enters the quiet wait.
+
+**Quiet wait.** The engine issues no burst, takes and drops every beat,
+and leaves the wait once ``rvalid`` has been low for ``resp_limit``
+consecutive cycles. It enters the wait after reset too, without a fault,
+because bursts issued before the reset may still be answered. A frame
+granted with a reference while the engine waits starts its reads after
+the wait.
+
+**Flush.** ``frame.flush`` clears both FIFOs, the CRC state and the
+unpacking, and ends the frame's reads. Bursts already issued stay
+outstanding and their beats are taken and dropped. The next filtered
+frame issues its first burst only once no burst of an earlier frame is
+outstanding.
+
+Faults
+------
+
+=========================================  =======================  ===========================
+event                                      fault bit                corrected count
+=========================================  =======================  ===========================
+SLVERR or DECERR on a reference beat       ``FLT_BUS_ERROR``        \-
+no beat for ``resp_limit`` cycles          ``FLT_BUS_TIMEOUT``      \-
+``rlast`` misplaced, stray beat            ``FLT_READ_ORDER``       \-
+reference CRC differs                      ``FLT_REF_CRC``          \-
+double flip in a TNR RAM or FIFO           ``FLT_ECC_DATA``         \-
+single flip in a TNR RAM or FIFO           \-                       one per word read
+=========================================  =======================  ===========================
+
+A word is checked only when the filter or the engine uses it, so a word
+written in one frame and never read is never reported.
+
+Injection targets
+-----------------
+
+======  ==================  ==================================================
+target  name                RAM
+======  ==================  ==================================================
+30      ``TNR_ROWS``        line buffer of (cur, ref) pairs, 48-bit words
+31      ``TNR_CHROMA``      chroma row, 62-bit words
+32      ``TNR_Y_FIFO``      luma reference FIFO, 136-bit entries
+33      ``TNR_UV_FIFO``     chroma reference FIFO, 136-bit entries
+======  ==================  ==================================================
+
+An armed injection flips the requested bit, or that bit and the next, of
+the next word written into the target, and pulses ``inj_done`` then. A bit
+index past the codeword is refused by the register block.
+
+Flush and idle
+--------------
+
+``frame.flush`` clears every valid bit, counter and skid buffer of the
+filter in the next cycle, and the engine as above. RAM contents are kept.
+``frame.idle`` is high when the filter holds no beat, both FIFOs are empty
+and no burst is outstanding outside the quiet wait.
