@@ -49,7 +49,7 @@ PY
     ln -s "$PWD/$vectors" "$copy/$vectors"
   done
   # shellcheck disable=SC2086
-  result=$(cd "$copy" && TEST_TIME_LIMIT=900 tools/run_one.sh build/run $spec 2>&1)
+  result=$(cd "$copy" && TEST_TIME_LIMIT=900 TEST_CACHE= tools/run_one.sh build/run $spec 2>&1)
   took=${result##* (}
   took=${took%)}
   took=${took##*, }

@@ -13,7 +13,11 @@ case "$kind" in
   sv)
     list=$3 top=$4 seed=$5 init=$6 expect=$7
     shift 7
-    args=(sim -f "$list" --top "$top" --seed "$seed")
+    # Run on one thread, because the runs go side by side, and share compiled
+    # designs through a cache that the simulator keys on the sources
+    args=(sim -f "$list" --top "$top" --seed "$seed" --threads 1 --build-threads 1)
+    cache=${TEST_CACHE-$out/cache}
+    [[ -n "$cache" ]] && args+=(--cache "$cache")
     if [[ "$init" == rand:* ]]; then
       args+=(--two-state="random:$seed" --two-state-module "${init#rand:}")
     elif [[ "$init" != x ]]; then

@@ -15,9 +15,11 @@ if [[ "$generate" != only ]] && ! command -v poppy >/dev/null; then
   exit 1
 fi
 
-lists=(dv/lists/*.tests)
+# Take the lists that TEST_LISTS names, the CI lists by default
+# shellcheck disable=SC2206
+lists=(${TEST_LISTS:-dv/lists/*.tests})
 if [[ ! -e "${lists[0]}" ]]; then
-  echo "FAIL: no test lists in dv/lists"
+  echo "FAIL: no test lists match ${TEST_LISTS:-dv/lists/*.tests}"
   echo "0 passed, 1 failed"
   exit 1
 fi
