@@ -10,18 +10,20 @@ if [[ "${1:-}" == --build ]]; then
   mkdir -p "$dir"
   rm -rf "$dir/obj"
   start=$SECONDS
-  # Optimize the evaluation code and the runtime of the top-level model only,
-  # whose full-size frames run four times faster so; the unit and fault models
-  # compile without optimization, because the DMA and register testbenches take
-  # over half an hour to compile at -O1
+  # Compile without optimization, because the models are built once per run
+  # and most of their runs are short
   niceness=${COV_BUILD_NICE:-0}
-  level=-O0
-  [[ " ${COV_OPT_TOPS:-klt_top_tb} " == *" $top "* ]] && level=-O1
-  if nice -n "$niceness" verilator "$@" --top-module "$top" -f "$list" --Mdir "$dir/obj" -o sim \
-    >"$dir/build.log" 2>&1 &&
-    nice -n "$niceness" make -C "$dir/obj" -f "V$top.mk" OPT_FAST="$level" OPT_SLOW=-O0 OPT_GLOBAL="$level" \
-      >>"$dir/build.log" 2>&1; then
-    echo "BUILT $list $top ($((SECONDS - start)) s)" | tee "$dir/result"
+  TIMEFORMAT='%U %S'
+  { time {
+    nice -n "$niceness" verilator "$@" --top-module "$top" -f "$list" --Mdir "$dir/obj" -o sim \
+      >"$dir/build.log" 2>&1 &&
+      nice -n "$niceness" make -C "$dir/obj" -f "V$top.mk" OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
+        >>"$dir/build.log" 2>&1
+  }; } 2>"$dir/cpu"
+  rc=$?
+  cpu=$(awk '{ printf "%.0f", $1 + $2 }' "$dir/cpu")
+  if [[ $rc -eq 0 ]]; then
+    echo "BUILT $list $top ($((SECONDS - start)) s, $cpu s CPU)" | tee "$dir/result"
   else
     echo "FAIL build $list $top: $(grep -m1 -E '%Error|error:' "$dir/build.log")" | tee "$dir/result"
   fi
@@ -54,11 +56,12 @@ if [[ "${1:-}" == --run ]]; then
     exit 0
   fi
   start=$SECONDS
-  timeout "$limit" "$build/obj/sim" "+verilator+seed+$seed" \
+  TIMEFORMAT='%U %S'
+  { time timeout "$limit" "$build/obj/sim" "+verilator+seed+$seed" \
     "+verilator+rand+reset+$reset" "+verilator+coverage+file+$dir/coverage.dat" "$@" \
-    >"$log" 2>&1
+    >"$log" 2>&1; } 2>"$dir/cpu"
   rc=$?
-  took="$((SECONDS - start)) s"
+  took="$((SECONDS - start)) s, $(awk '{ printf "%.0f", $1 + $2 }' "$dir/cpu") s CPU"
   if [[ $rc -eq 0 ]] && grep -qx 'PASS' "$log" && [[ -s "$dir/coverage.dat" ]]; then
     report "PASS $name ($took)"
   elif [[ $rc -eq 124 ]]; then
@@ -99,13 +102,29 @@ if [[ ! -e "${lists[0]}" ]]; then
   exit 1
 fi
 
-# Collect the generators and the passing sv tests
+# Collect the generators and the passing sv tests, less the tests that the
+# coverage runs leave out (COV_ALL=1 runs them too, to choose that list again)
+left_out=dv/coverage/left_out.txt
+: >"$out/skip.txt"
+if [[ "${COV_ALL:-0}" != 1 ]]; then
+  if [[ ! -s "$left_out" ]]; then
+    echo "FAIL: $left_out is missing or empty"
+    exit 1
+  fi
+  grep -v -e '^\s*#' -e '^\s*$' "$left_out" | awk '{print $1}' >"$out/skip.txt"
+fi
 grep -hv '^\s*\(#\|$\)' "${lists[@]}" >"$out/all.lines"
 awk '$1 == "gen"' "$out/all.lines" >"$out/gen.lines"
-awk -v f="$subset" '$1 == "sv" && $7 == "pass" && (f == "" || $2 ~ f)' "$out/all.lines" \
-  >"$out/tests.lines"
+awk -v f="$subset" 'NR == FNR { skip[$1] = 1; next }
+  $1 == "sv" && $7 == "pass" && !($2 in skip) && (f == "" || $2 ~ f)' \
+  "$out/skip.txt" "$out/all.lines" >"$out/tests.lines"
 awk -v f="$subset" '$1 == "sv" && $7 != "pass" && (f == "" || $2 ~ f) {print $2 " (" $7 ")"}' \
   "$out/all.lines" >"$out/left_out.txt"
+unknown=$(awk 'NR == FNR { named[$2] = 1; next } !($1 in named)' "$out/all.lines" "$out/skip.txt")
+if [[ -n "$unknown" ]]; then
+  echo "FAIL: $left_out names tests that no list holds: $(echo $unknown)"
+  exit 1
+fi
 if [[ ! -s "$out/tests.lines" ]]; then
   if [[ -n "$subset" ]]; then
     echo "FAIL: no sv test marked pass matches COV_TESTS='$subset'"
@@ -120,7 +139,7 @@ build_name() {
   echo "${1}_$2" | tr '/.' '__'
 }
 
-# Order the builds by the number of source files, largest first, then the design inventory
+# Order the builds by the number of source files, largest first
 count_sources() {
   local list=$1 line count=0
   while read -r line; do
@@ -135,14 +154,21 @@ count_sources() {
   done <"$list"
   echo "$count"
 }
-inventory_list="$out/inventory.f"
-printf '%s\n' '-f rtl/klt_isp_sim.f' '-f rtl/klt_isp_chk.f' >"$inventory_list"
 awk '{print $3 " " $4}' "$out/tests.lines" | sort -u | while read -r list top; do
   echo "$(count_sources "$list") $list $top"
 done | sort -k1,1nr -k2,2 | awk '{print $2 " " $3}' >"$out/pairs.lines"
-echo "$inventory_list klt_isp" >>"$out/pairs.lines"
-echo "coverage: $(wc -l <"$out/tests.lines") tests on $(($(wc -l <"$out/pairs.lines") - 1)) builds" \
-  "and the design inventory, $jobs jobs"
+
+# Give a subset with no top-level run a model of the whole design, run for no
+# time, as its list of points
+inventory_top=klt_top_tb
+inventory_model=
+if ! awk -v top="$inventory_top" '$4 == top { found = 1 } END { exit !found }' "$out/tests.lines"; then
+  inventory_model="$out/inventory.f"
+  printf '%s\n' '-f rtl/klt_isp_sim.f' '-f rtl/klt_isp_chk.f' >"$inventory_model"
+  echo "$inventory_model klt_isp" >>"$out/pairs.lines"
+fi
+echo "coverage: $(wc -l <"$out/tests.lines") tests on $(wc -l <"$out/pairs.lines") builds, $jobs jobs," \
+  "$(wc -l <"$out/skip.txt") tests left out by $left_out"
 if [[ -n "$subset" ]]; then
   echo "coverage: subset COV_TESTS='$subset', written to $out"
 fi
@@ -237,17 +263,32 @@ while read -r _ test _; do
   fi
 done <"$out/tests.lines"
 
-# Run the design for no time, as the list of points
-inventory="$out/build/$(build_name "$inventory_list" klt_isp)"
+# Take the points of the whole design and its checkers from a passing run of
+# the top-level model, with its counts zeroed in the report
 rm -f "$out/inventory.dat"
 inventory_failed=1
-if [[ -x "$inventory/obj/sim" ]]; then
-  if timeout 120 "$inventory/obj/sim" "+verilator+coverage+file+$out/inventory.dat" \
-    >"$out/inventory.log" 2>&1 && [[ -s "$out/inventory.dat" ]]; then
+if [[ -n "$inventory_model" ]]; then
+  inventory="$out/build/$(build_name "$inventory_model" klt_isp)"
+  if [[ -x "$inventory/obj/sim" ]] && timeout 120 "$inventory/obj/sim" \
+    "+verilator+coverage+file+$out/inventory.dat" >"$out/inventory.log" 2>&1; then
     inventory_failed=0
   fi
+else
+  inventory_run=$(awk -v top="$inventory_top" '$4 == top {print $2}' "$out/tests.lines" |
+    while read -r name; do
+      if grep -q "^PASS $name " "$out/run.results"; then
+        echo "$name"
+        break
+      fi
+    done)
+  if [[ -n "$inventory_run" ]]; then
+    cp "$out/run/$inventory_run/coverage.dat" "$out/inventory.dat" && inventory_failed=0
+  fi
 fi
-echo "coverage: builds and runs done after $(($(date +%s) - start)) s"
+[[ -s "$out/inventory.dat" ]] || inventory_failed=1
+echo "coverage: builds and runs done after $(($(date +%s) - start)) s;" \
+  "builds $(grep -ho '[0-9]* s CPU' "$out"/build/*/result | awk '{ s += $1 } END { print s + 0 }') s CPU," \
+  "runs $(grep -ho '[0-9]* s CPU' "$out"/run/*/result | awk '{ s += $1 } END { print s + 0 }') s CPU"
 
 # Merge and report; a subset is judged on its runs alone, against no target
 target=90
@@ -287,7 +328,7 @@ fi
 if [[ $failures -gt 0 ]]; then
   echo "failures of the coverage run:"
   cat "$out/build.results" "$out/gen.results" "$out/run.results" | grep '^FAIL' | sed 's/^/  /'
-  [[ $inventory_failed -eq 0 ]] || echo "  FAIL inventory run ($out/inventory.log)"
+  [[ $inventory_failed -eq 0 ]] || echo "  FAIL inventory: no passing run of $inventory_top or of the whole design"
 fi
 if [[ $report -ne 0 ]]; then
   echo "coverage: the report failed ($out/report.txt)"
