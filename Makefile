@@ -55,6 +55,11 @@ precision:
 mutants: test
 	@tools/run_mutants.sh
 
+.PHONY: full
+# Tests of full-size frames, outside CI
+full:
+	@TEST_LISTS='dv/lists/*.full' TEST_OUT=build/full $(TEST_RUNNER) '$(T)'
+
 .PHONY: perf
 perf:
 	@scripts/perf.sh

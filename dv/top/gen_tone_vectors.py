@@ -665,12 +665,14 @@ def main():
                         help="compare release tests regenerated at strength 0 with the release CRCs instead")
     parser.add_argument("--full-rate", action="store_true", help="write the full-rate runs instead")
     parser.add_argument("--height", type=int, default=FULL_HEIGHT, help="frame height of the full-rate runs")
+    parser.add_argument("--skip", action="append", default=[], help="leave out this test's vectors")
     args = parser.parse_args()
     if args.strength_zero:
         return check_strength_zero()
     if args.full_rate:
         return write_full_rate_tests(args.outdir, args.height, args.only)
-    tests = {name: functools.partial(write_test, test=test) for name, test in scenarios().items()}
+    tests = {name: functools.partial(write_test, test=test) for name, test in scenarios().items()
+             if name not in args.skip}
     return vector_tests.write_tests(tests, args.outdir, args.only)
 
 
