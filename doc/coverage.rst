@@ -54,22 +54,23 @@ Run it from the repository root:
 The script ``scripts/coverage.sh`` reads ``dv/lists/*.tests``, runs the
 vector generators of the lists, builds one model per pair of file list and
 top in ``build/cov/build``, and runs the tests in ``build/cov/run``, all on
-as many jobs as ``nproc`` gives (set ``JOBS`` to change it). The
-evaluation code and the Verilator runtime of the top-level model
-(``COV_OPT_TOPS``, ``klt_top_tb`` by default) are compiled at ``-O1``, and
-every other model and the top-level model's constructors without
-optimization, because the DMA and register unit testbenches did not compile
-within 30 minutes at ``-O1``. Each run gets ``+verilator+seed+N`` with the test's seed. A test
+as many jobs as ``nproc`` gives (set ``JOBS`` to change it). Every model is
+compiled without optimization, because each is built once a run and most of
+its runs are short. Each run gets ``+verilator+seed+N`` with the test's seed. A test
 that starts from ``x`` gets ``+verilator+rand+reset+0``, so every flop and
 RAM starts at zero, because Verilator has no unknown value. A test that
 starts from ``rand:MODULE`` gets ``+verilator+rand+reset+2`` and starts
 with random values in every flop and RAM of the whole model, not only under
 the named module. The tests start longest first across all models, by the
 size of their vectors, each as soon as its model is built, and each test
-has a time limit of 5,400 s (``COV_TIME_LIMIT``). The full-size frame of
-``tone_top_most_zones`` took more than 30 minutes in a model built wholly
-without optimization, against about 4 minutes in the simulator, and runs
-about four times faster at ``-O1``.
+has a time limit of 5,400 s (``COV_TIME_LIMIT``). The result line of each
+build and run gives its wall and processor time, and the script prints the
+processor time of all builds and of all runs.
+
+The points of the whole design and its checkers, with a count of zero, are
+taken from the coverage file of the first passing top-level run, because the
+top-level model holds every instance of the design. A subset run with no
+top-level test builds the whole design on its own for that list.
 
 Set ``COV_TESTS`` to a regular expression to build and run only the tests
 whose names match it. A subset run writes into ``build/cov-subset``, or into
@@ -96,6 +97,37 @@ not build, if a generator or a test fails, or if an exclusion cannot be
 read, no longer holds its text or matches no point. Every failure is printed by name at the end. A test that passes in
 the simulator and fails in Verilator is a failure of the coverage run,
 never a skip.
+
+Tests left out of the coverage runs
+-----------------------------------
+
+The coverage runs of ``make coverage`` leave out the tests named in
+``dv/coverage/left_out.txt``. Every test there still runs in ``make test``.
+The list is written by ``scripts/coverage_pick.py`` from a coverage run of
+every test, made with ``COV_ALL=1 make coverage``. It reads the points that
+each test reached, takes the tests that add most points for their time
+(counting the build of a model once) until every point that any test
+reached is reached, and then drops any taken test whose points the others
+reach. A test named in the list that no test list holds fails the run.
+
+The list of this tree was chosen from the coverage files of a clean
+``.ci/run`` of the tree before it, which ran every test but
+``tone_top_most_zones`` (now in ``make full``). The time of each run is its
+processor time in a later clean run where that run was kept, and otherwise
+its wall time in the first run, scaled by the ratio that the kept runs of
+the same model showed (4.9 for the top-level model, which the first run had
+built at ``-O1``). A point of a checker bound once inside the block is
+counted once, and one bound several times once for each instance, as the
+report counts them. The choice keeps 63 of the 322 tests, on 20 of the 28
+models, and every line, branch and cover point that the 322 reached.
+After you add a test, it runs in the coverage runs
+until the list is chosen again. After you change the RTL or a test, run
+``COV_ALL=1 make coverage`` and ``scripts/coverage_pick.py``
+to choose it again, because a kept test may no longer reach what a left-out
+test reaches.
+
+.. literalinclude:: ../dv/coverage/left_out.txt
+   :language: text
 
 Exclusions
 ----------
@@ -172,7 +204,8 @@ flight before it started.
 The points of the design's own checkers are listed below. Where a loop
 writes one point per index, the row stands for every index, and the test
 column names a test for each. Every test named was read from the coverage
-file of that test in a clean ``.ci/run`` of this tree. The DMA
+file of that test in a coverage run of every test, so a test named here may
+be one that the coverage runs leave out. The DMA
 and statistics checkers add their own points, which the report lists in the
 same way.
 

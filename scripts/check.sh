@@ -44,8 +44,10 @@ formal_pid=$!
 ) &
 short_pid=$!
 
-# Write the vectors once, for the tests, the mutants and the coverage runs
-stage generate env TEST_GENERATE=only make --no-print-directory test
+# Write the vectors once, for the tests, the mutants and the coverage runs.
+# Each stage runs in a subshell of its own, so that its processor time holds
+# none of the stages that end beside it.
+(stage generate env TEST_GENERATE=only make --no-print-directory test)
 
 # Run the tests and then the mutants beside the coverage builds and runs
 (
@@ -60,9 +62,9 @@ test_pid=$!
 # Lower the priority of the coverage builds, so that they fill the cores that the
 # single-threaded proofs and the test tails leave idle instead of slowing them.
 # The runs keep their priority, because their time limit counts wall time.
-stage coverage env COV_REUSE_VECTORS=1 COV_BUILD_NICE=10 make --no-print-directory coverage
-wait "$test_pid"
-wait "$short_pid" "$formal_pid"
+(stage coverage env COV_REUSE_VECTORS=1 COV_BUILD_NICE=10 make --no-print-directory coverage) &
+coverage_pid=$!
+wait "$test_pid" "$coverage_pid" "$short_pid" "$formal_pid"
 
 # Print every log in stage order, then the table of results
 failed=0

@@ -24,19 +24,24 @@ def cpu_of(path):
     return int(match.group(1)) if match else None
 
 
-def points_of(path, design, sources):
-    # Name every point that the run hit, as the report counts it
+def points_of(path, design, sources, scopes):
+    # Name every point that the run hit, as the report counts it, and note
+    # the instances of each cover point inside the block, hit or not
     points = set()
     for fields, count in read_data(path):
-        if not count:
-            continue
         source = os.path.normpath(fields["f"])
         kind = fields.get("page", "").split("/")[0]
-        if kind == "v_user":
-            if source in sources or source.startswith("dv/"):
-                name, scope = split_scope(source, fields.get("o", ""), fields.get("h", ""))
+        if kind == "v_user" and (source in sources or source.startswith("dv/")):
+            name, scope = split_scope(source, fields.get("o", ""), fields.get("h", ""))
+            if scope.startswith("klt_isp."):
+                scopes.setdefault(name, set()).add(scope)
+            if count:
                 points.add(("cover", name, scope))
                 points.add(("cover", name, ""))
+        if not count:
+            continue
+        if kind == "v_user":
+            continue
         elif source in design and kind == "v_line":
             points.update(("line", source, line) for line in span_lines(fields))
         elif source in design and kind == "v_branch":
@@ -44,9 +49,39 @@ def points_of(path, design, sources):
     return points
 
 
+def cost_of(runs, builds, kept):
+    return sum(runs[name]["cpu"] for name in kept) + sum(builds[model] for model in
+                                                         {runs[name]["build"] for name in kept})
+
+
+def choose(runs, builds, wanted, banned):
+    # Take the run that adds most points per second, counting its model once
+    allowed = [name for name in runs if runs[name]["build"] not in banned]
+    missing = set(wanted)
+    kept, built = [], set()
+    while missing:
+        def value(name):
+            run = runs[name]
+            cost = run["cpu"] + 1 + (0 if run["build"] in built else builds[run["build"]])
+            return len(run["points"] & missing) / cost
+        best = max((name for name in allowed if name not in kept), key=value, default=None)
+        if best is None or not runs[best]["points"] & missing:
+            return None
+        kept.append(best)
+        built.add(runs[best]["build"])
+        missing -= runs[best]["points"]
+
+    # Drop a kept run whose points the others reach, longest first
+    for name in sorted(kept, key=lambda name: -runs[name]["cpu"]):
+        others = set().union(*(runs[other]["points"] for other in kept if other != name))
+        if runs[name]["points"] <= others:
+            kept.remove(name)
+    return kept
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--out", default="build/cov-all")
+    parser.add_argument("--out", default="build/cov")
     parser.add_argument("--write", default="dv/coverage/left_out.txt")
     options = parser.parse_args()
     design = set(read_list("rtl/klt_isp.f"))
@@ -54,6 +89,7 @@ def main():
 
     # Read every passing run with its model
     runs = {}
+    scopes = {}
     for raw in open(os.path.join(options.out, "tests.lines")):
         fields = raw.split()
         name, build = fields[1], "_".join(fields[2:4]).replace("/", "_").replace(".", "_")
@@ -62,29 +98,31 @@ def main():
             sys.exit(f"FAIL: {name} did not pass in {options.out}, so no choice is made")
         runs[name] = {"build": build, "cpu": cpu_of(result),
                       "points": points_of(os.path.join(options.out, "run", name, "coverage.dat"),
-                                          design, sources)}
+                                          design, sources, scopes)}
     builds = {run["build"]: cpu_of(os.path.join(options.out, "build", run["build"], "result")) or 0
               for run in runs.values()}
     print(f"read {len(runs)} runs on {len(builds)} models")
 
-    # Take the run that adds most points per second, counting its model once
-    wanted = set().union(*(run["points"] for run in runs.values()))
-    kept, built = [], set()
-    while wanted:
-        def value(name):
-            run = runs[name]
-            cost = run["cpu"] + 1 + (0 if run["build"] in built else builds[run["build"]])
-            return len(run["points"] & wanted) / cost
-        best = max((name for name in runs if name not in kept), key=value)
-        kept.append(best)
-        built.add(runs[best]["build"])
-        wanted -= runs[best]["points"]
+    # Keep the instances of a point only where the report counts them, for a
+    # checker bound to several instances inside the block
+    for run in runs.values():
+        run["points"] = {point for point in run["points"] if point[0] != "cover" or not point[2]
+                         or len(scopes.get(point[1], ())) > 1 and point[2] in scopes[point[1]]}
 
-    # Drop a kept run whose points the others reach, longest first
-    for name in sorted(kept, key=lambda name: -runs[name]["cpu"]):
-        others = set().union(*(runs[other]["points"] for other in kept if other != name))
-        if runs[name]["points"] <= others:
-            kept.remove(name)
+    wanted = set().union(*(run["points"] for run in runs.values()))
+    kept = choose(runs, builds, wanted, set())
+
+    # Try the choice again without each model in turn, and keep a cheaper one
+    banned = set()
+    improved = True
+    while improved:
+        improved = False
+        for model in sorted({runs[name]["build"] for name in kept}):
+            other = choose(runs, builds, wanted, banned | {model})
+            if other and cost_of(runs, builds, other) < cost_of(runs, builds, kept):
+                kept, improved = other, True
+                banned.add(model)
+                break
 
     left = sorted(name for name in runs if name not in kept)
     cpu = sum(runs[name]["cpu"] for name in kept)
