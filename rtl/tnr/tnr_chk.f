@@ -1,0 +1,2 @@
+rtl/tnr/klt_tnr_chk.sv
+rtl/tnr/klt_tnr_bind.sv
