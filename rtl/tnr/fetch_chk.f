@@ -1,0 +1,2 @@
+rtl/tnr/klt_tnr_fetch_chk.sv
+rtl/tnr/klt_tnr_fetch_bind.sv

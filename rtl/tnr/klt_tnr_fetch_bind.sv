@@ -1,0 +1,40 @@
+// Reference fetch checker bind
+
+bind klt_tnr_fetch klt_tnr_fetch_chk #(
+    .FIFO_DEPTH     (FIFO_DEPTH),
+    .MAX_OUTSTANDING(MAX_OUTSTANDING),
+    .ROW_BEATS_W    (ROW_BEATS_W)
+) u_fetch_chk (
+    .clk        (clk),
+    .rst        (rst),
+    .arid       (m_axi_arid),
+    .araddr     (m_axi_araddr),
+    .arlen      (m_axi_arlen),
+    .arsize     (m_axi_arsize),
+    .arburst    (m_axi_arburst),
+    .arcache    (m_axi_arcache),
+    .arprot     (m_axi_arprot),
+    .arvalid    (m_axi_arvalid),
+    .arready    (m_axi_arready),
+    .rvalid     (m_axi_rvalid),
+    .rready     (m_axi_rready),
+    .rlast      (m_axi_rlast),
+    .load       (load),
+    .base       (base),
+    .stride     (stride),
+    .row_beats  (row_beats),
+    .rows       (rows),
+    .rows_ok    (rows_ok),
+    .grant      (grant),
+    .issue_addr (issue_addr),
+    .issue_len  (issue_len),
+    .issue_plane(issue_plane),
+    .push       (push),
+    .push_plane (push_plane),
+    .fifo_count (fifo_count),
+    .pending    (pending),
+    .outstanding(outstanding),
+    .stop       (drop_all || bus_error || forget),
+    .forget     (forget),
+    .quiet      (quiet)
+);

@@ -1,0 +1,78 @@
+// Reference plane burst cutter
+
+module klt_tnr_fetch_cut
+  import klt_pkg::*;
+#(
+    parameter int unsigned ROW_BEATS_W = 9
+) (
+    input  logic                    clk,
+    input  logic                    rst,
+    input  logic                    load,
+    input  logic [AXI_ADDR_W-4-1:0] base,
+    input  logic [            11:0] stride,
+    input  logic [ ROW_BEATS_W-1:0] row_beats,
+    input  logic [    HEIGHT_W-1:0] rows,
+    input  logic                    grant,
+    output logic [AXI_ADDR_W-4-1:0] addr,
+    output logic [             4:0] len,
+    output logic [    HEIGHT_W-1:0] row,
+    output logic [ ROW_BEATS_W-1:0] left,
+    output logic                    last,
+    output logic                    done
+);
+
+  localparam int unsigned WORD_ADDR_W = AXI_ADDR_W - 4;
+  localparam int unsigned PAGE_W = 9;
+  localparam logic [PAGE_W-1:0] PAGE_BEATS = PAGE_W'(256);
+  localparam logic [4:0] MAX_BEATS = 5'd16;
+
+  logic [WORD_ADDR_W-1:0] next_row;
+  logic [     PAGE_W-1:0] page_left;
+  logic [            4:0] limit;
+  logic                   row_end;
+  logic [   HEIGHT_W-1:0] row_last;
+
+  // Cut at 16 beats, the 4 KB page and the row end
+  assign page_left = PAGE_BEATS - PAGE_W'(addr[7:0]);
+  assign limit = (page_left < PAGE_W'(MAX_BEATS)) ? page_left[4:0] : MAX_BEATS;
+  assign len = (left < ROW_BEATS_W'(limit)) ? left[4:0] : limit;
+  assign row_end = (ROW_BEATS_W'(len) == left);
+  assign row_last = rows - 1'b1;
+  assign last = row_end && (row == row_last);
+
+  // Step through the plane, one row base ahead
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      done <= 1'b1;
+      row  <= '0;
+      left <= '0;
+    end else if (load) begin
+      done <= 1'b0;
+      row  <= '0;
+      left <= row_beats;
+    end else if (grant) begin
+      if (row_end) begin
+        done <= (row == row_last);
+        row  <= row + 1'b1;
+        left <= row_beats;
+      end else begin
+        left <= left - ROW_BEATS_W'(len);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      addr     <= base;
+      next_row <= base + WORD_ADDR_W'(stride);
+    end else if (grant) begin
+      if (row_end) begin
+        addr     <= next_row;
+        next_row <= next_row + WORD_ADDR_W'(stride);
+      end else begin
+        addr <= addr + WORD_ADDR_W'(len);
+      end
+    end
+  end
+
+endmodule
