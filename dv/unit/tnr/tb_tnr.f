@@ -1,0 +1,20 @@
+rtl/common/klt_pkg.sv
+rtl/common/klt_pix_if.sv
+rtl/common/klt_exp_if.sv
+rtl/common/klt_lines_if.sv
+rtl/common/klt_tone_if.sv
+rtl/common/klt_tbl_if.sv
+rtl/common/klt_fault_if.sv
+rtl/common/klt_frame_if.sv
+rtl/common/klt_seq_if.sv
+rtl/common/klt_desc_if.sv
+rtl/common/klt_stats_if.sv
+rtl/common/klt_ctl_if.sv
+-f rtl/common/common.f
+-f rtl/common/models/models.f
+-f rtl/tnr/tnr.f
+dv/tb/klt_tb_pkg.sv
+dv/tb/klt_tb_injection.sv
+dv/unit/tnr/tb_tnr.sv
+-f rtl/tnr/tnr_chk.f
+-f rtl/tnr/fetch_chk.f
