@@ -11,7 +11,7 @@ table=dv/mutants/mutants.tsv
 # Share of the 30 mutants per unit, by the planned size of each unit
 declare -A share=(
   [ingress]=3 [frontend]=3 [shading]=3 [green]=4 [cdiff]=4
-  [color]=3 [stats]=2 [dma]=4 [regs]=2 [safety]=2 [hdr]=3 [tone]=3
+  [color]=3 [stats]=2 [dma]=4 [regs]=2 [safety]=2 [hdr]=3 [tone]=3 [tnr]=3
 )
 count=${share[$unit]:?unknown unit $unit}
 replace=${3:-}
