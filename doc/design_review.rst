@@ -8,7 +8,8 @@ cases, a third review of the statistics unit, the test frame and fault
 injection added eight, and a fourth review of the register storage, the RAM
 map and record attribution added ten. The plan of the staggered HDR merge
 had a review of its own, with five findings (H1 to H5), and so did the plan
-of local tone mapping (T1 to T5). Each row gives the failing case, its
+of local tone mapping (T1 to T5) and the plan of temporal noise reduction
+(N1 to N4). Each row gives the failing case, its
 severity, the fix now in the design or the reason for none, and the test
 or run that covers it. A covering test marked *known* is in the suite but
 does not pass yet; it is listed in :doc:`known_issues`.
@@ -522,3 +523,76 @@ and the extra drain held.
        end of the sequence.
      - ``tone_fault_kat``, ``tone_top_test_sequence``, and the planted
        gain-path fault M43 of ``make mutants``
+
+Review of temporal noise reduction
+----------------------------------
+
+The reviewer worked switch-on, back-to-back frames, read errors, misplaced
+``rlast`` and resets through the plan and recomputed the read load (0.29
+beats a clock, 0.39 on rows with chroma, against about 0.75 with 16
+bursts outstanding under 25% drops and 300-cycle latency), the 2,467-clock
+line and the FIFO refill within the line blanking, which held. The noise
+filter is built and tested as a unit and is not yet part of the block, so
+the rows that need the sequencer's reference rule or the DMA's answered-row
+counters name the unit tests that cover the unit's part and say what is not
+yet run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - N1
+     - Alternation and the enable switched on in one commit at an even
+       frame: the frame reads the other set, which holds an old run or
+       nothing, so its CRC check fails and a good frame is faulted. The
+       same rule let a frame use a previous frame whose write error was
+       known before the grant.
+     - high
+     - A reference is usable only if the previous frame was granted with
+       alternation on and no abort of it is known at the grant. The unit
+       filters only when the link gives ``use_ref`` with ``start``.
+     - Unit: ``tnr_vectors`` (pass-through with ``use_ref`` clear, a
+       changed reference byte with ``ref_fail``). The switch-on at an even
+       and an odd frame at the top level is not yet run.
+   * - N2
+     - NV12 reference on a static area with ``k`` = 32: a difference of up
+       to 11 ten-bit steps never reaches the 8-bit reference, and rounding
+       half up settles the level high.
+     - low
+     - :doc:`tnr` states the band (``-640/k <= cur - 4b < 384/k``) and its
+       bias, and the PSNR target prints the mean level.
+     - ``model_tnr`` (the band's edges at ``k`` = 32). The PSNR target with
+       its mean level is not yet written.
+   * - N3
+     - SLVERR on the reference frame's last Y burst at 64x16 with 300-cycle
+       responses: the frame is still in the pixel units when the error
+       comes, and which record it gets depended on a race.
+     - medium
+     - The DMA counts only rows answered OKAY, and the fetch engine issues
+       the first burst of a reference row only once the row is counted, so
+       a frame that could use a damaged row is still waiting when the
+       error's abort flushes it.
+     - Unit: ``tnr_fetch_rows`` (rows released one by one, no read before
+       its row is counted), the proof ``tnr_fetch`` (never before the row
+       is answered). The DMA's counters and the top-level SLVERR cases are
+       not yet built.
+   * - N4
+     - ``rlast`` after 8 of 16 beats with 16 reads outstanding: a drain
+       that counts ``arlen`` takes beats of the next burst and every later
+       burst fails until reset. A reset with reads outstanding meets up to
+       256 stray beats the same way.
+     - high
+     - A misplaced ``rlast`` or a beat with nothing outstanding raises
+       ``FLT_READ_ORDER``, and the engine issues nothing until R has been
+       quiet for the response limit, dropping every beat until then. After
+       reset it waits the same way without a fault.
+     - Unit: ``tnr_fetch_order`` (``rlast`` early and late, stray beats in
+       and between frames), ``tnr_fetch_reset`` (stray beats after reset,
+       a start in the first cycle after it, a reset in mid-frame),
+       ``tnr_vectors`` (an early ``rlast`` in the whole unit), the proof
+       ``tnr_fetch``. The recovery at the top level is not yet run.

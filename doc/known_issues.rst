@@ -5,7 +5,9 @@ Each line names a test that is marked ``known`` in its list, a target that
 is not met, or a weakness found while building and checking the block, with
 the reason. Every feature of the requirements' three releases is built, and
 so are the two features of the later work, the staggered HDR merge and
-local tone mapping.
+local tone mapping. The third, temporal noise reduction, is built and
+tested as a unit but not yet wired into the block (see `Features not yet
+built`_).
 
 Tests marked known
 ------------------
@@ -68,6 +70,24 @@ Targets
   frame in 1,044 s in a later run that was stopped before its report. The
   unit and fault models stay at ``-O0``, because the DMA and register unit
   testbenches did not compile within 30 minutes at ``-O1``.
+
+Features not yet built
+----------------------
+
+* Temporal noise reduction is built as the unit ``klt_tnr`` (filter and
+  fetch engine, :doc:`tnr`) with its model, unit tests, bound checkers, a
+  proof and three drawn mutants, but it is not in the block's design list.
+  The block has no read channels yet, and the registers and tables of the
+  filter, the second set of plane bases with alternation, the DMA's
+  answered-row counters and kept CRCs, the reference rule at the grant,
+  the record bits, the new fault classes and injection targets 30 to 33 in
+  the register block and the safety manager, the top-level tests, the PSNR
+  target, the full-rate runs with the filter on, the layout of the unit and
+  its coverage in the block's figures are still to be built.
+* Because the unit is not in the design list, ``make lint`` and ``make
+  elab`` do not read it. Its files were linted with Verilator ``-Wall`` and
+  slang through wrappers that are not committed, and its unit testbenches
+  build in Verilator and in the simulator.
 
 Weaknesses
 ----------
@@ -222,3 +242,22 @@ Weaknesses
   tone pass had become eligible when the flush came, which the ports do not
   show. Each record states the grid that mapped its frame, and the tests
   check it against the rule instead of one fixed outcome.
+* The fetch engine proof ``tnr_fetch`` runs at 64-pixel lines with 16-beat
+  FIFOs and a ledger of 4 bursts. With 8 bursts it passed once in 644 s
+  outside ``make formal``, and with the real 16 it did not finish in 25
+  minutes, so the full ledger is checked by the unit tests and the bound
+  checker only.
+* After an overdue read or a protocol fault the fetch engine forgets an
+  address that still waits for ``arready``. The address stays on the bus
+  until taken, so if the memory answers it after the quiet wait, its beats
+  raise ``FLT_READ_ORDER`` and a second recovery follows.
+* The fetch engine's ``rvalid``, ``rlast``, ``rresp`` and ``arready`` reach
+  its grant without a register, and its reference stream data come from the
+  FIFO head through the SECDED decoder, which met the clock with about
+  100 ps to spare in a synthesis of the engine alone. The filter's
+  ``y_out.ready`` reaches ``inj_done`` and the line-buffer write without a
+  register, as in the colour unit.
+* The noise filter unit tests run frames of 64 and 128 pixels, one of
+  3840 x 4 and fetch frames of up to 40 rows, arm every injection before a
+  frame starts, and check the arbiter's choice only as the first burst of
+  a frame.

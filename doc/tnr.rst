@@ -17,7 +17,11 @@ weights and the blend, and holds the line buffer and the chroma row.
 
 A frame is either filtered or passed through. The sequencer decides at the
 frame's grant whether the frame has a usable reference and gives the
-decision on ``link.start`` with ``link.use_ref``. A frame without a
+decision on ``link.start`` with ``link.use_ref``. A frame is filtered only
+when ``use_ref`` and ``TNR_CTRL.ENABLE`` are both set at ``start``. The
+sequencer sets ``use_ref`` only with ``ENABLE`` set, because the fetch
+engine reads for every frame with ``use_ref`` and a frame that passes
+through would leave those beats untaken. A frame without a
 reference reads nothing, and every output beat equals its input beat. With
 ``TNR_CTRL.ENABLE`` clear (its reset value) no frame has a reference, so
 the block writes the frames it wrote before the unit existed, bit for bit.
@@ -76,7 +80,8 @@ ref_fail       1      with ``ref_done``: a plane's CRC differed
 
 ``y_rows_ok`` and ``uv_rows_ok`` count the reference frame's rows from the
 top whose every burst was answered OKAY. They only grow while a filtered
-frame runs. The values with ``start`` stay valid until the next ``start``.
+frame runs. The unit captures the bases and CRCs given with ``start``, so
+they may change in the cycle after it.
 
 Arithmetic
 ----------
@@ -122,21 +127,27 @@ The product fits 19 signed bits. ``out`` always lies between ``ref`` and
 
 **NV12 dead zone.** An NV12 reference holds 8 bits, so the DMA stores
 ``min(255, (out + 2) >> 2)`` and the next frame reads ``4b`` back. On a
-static area with ``k`` below 256, a difference between ``cur`` and ``4b``
-that moves ``out`` by less than two ten-bit steps rounds back to the same
-byte, so the stored level stops moving once it is within
-``ceil(512 / k) - 1`` ten-bit steps of the scene (up to 15 steps at
-``k`` = 32). The round-half-up of the blend and of the packing settles it
-on the high side of that band, about one 8-bit code above the scene's
-mean on a noisy flat area. P010 has no such band. ``make tnr-psnr`` prints
-the mean level beside the PSNR for this reason.
+static area the stored byte stops moving once the blend moves ``out`` by
+less than the packing's rounding, which with ``cur`` steady holds for
+
+.. code-block:: text
+
+   -640 / k  <=  cur - 4b  <  384 / k
+
+so at ``k`` = 32 the stored level settles anywhere from 11 ten-bit steps
+below ``cur`` to 20 above it. The band leans high because both the blend and
+the packing round half up, and on a noisy flat area the mean level settles
+about one 8-bit code above the scene's. P010 has no such band. The PSNR
+make target prints the mean level beside the PSNR for this reason.
 
 Streams and latency
 -------------------
 
 **Pass-through frames.** Each beat goes from ``y_in`` to ``y_out`` and from
 ``uv_in`` to ``uv_out`` through its own skid buffer, at most three cycles
-later, with no RAM access and no row delay.
+later, with no RAM access and no row delay. After reset, until the first
+``start``, the unit treats every beat as part of a pass-through frame and
+reads nothing.
 
 **Filtered frames.** The filter takes a luma beat only together with a
 beat of the luma reference stream, and on an odd row only together with
@@ -146,14 +157,18 @@ row ``y`` leaves while input row ``y + 1`` arrives, and the last output row
 is emitted after the frame's last input row from the stored rows. The
 chroma beat of chroma row ``r`` leaves with the luma beats of output row
 ``2r + 1``, whose motion it needs. Output beats carry ``sof`` and ``eol`` as
-the input does. Between input rows the filter keeps one pair a clock as
-long as the reference streams keep up, and it needs at least three idle
-input cycles after each row. After the last row of a frame it emits one
-row of ``W/2`` beats plus at most 16 cycles of pipeline.
+the input does. The filter keeps one pair a clock as long as the reference
+streams keep up and the input leaves at least one idle cycle after each
+row. With rows back to back it holds the input for one cycle after each
+row. An output beat leaves 14 cycles after the input beat of the same
+column one row below. After the last input beat of a frame the unit emits
+the last row and is idle within ``W/2`` + 16 cycles, when each row was
+followed by its idle cycle and the outputs are taken.
 
 **RAMs.** The line buffer holds the two previous rows as words of
 ``(cur0, cur1, ref0, ref1)``, 40 data bits and 8 check bits, in the
-line-buffer controller of the common modules (``K`` = 2). The chroma row
+line-buffer controller of the common modules (``K`` = 2, three row RAMs of
+1,920 words that rotate). The chroma row
 holds, for each chroma column, Cb, Cr, their references and the largest
 motion of the even row's two lumas, 54 data bits and 8 check bits, in one
 single-port RAM of 1,920 words: written in the output's even rows and read
@@ -190,22 +205,29 @@ for a burst's beats when it issues the burst.
 **Order.** A filtered frame reads every luma row ``y`` at
 ``y_base + y x y_stride`` and every chroma row ``r`` at
 ``uv_base + r x uv_stride``, ``W`` bytes a row in NV12 and ``2W`` in P010,
-rows in order within each plane. Each row is split into bursts of at most
-16 beats that never cross a 4 KB boundary or the row's end, in address
-order. The two planes are issued by one arbiter that takes the plane whose
-FIFO has the fewer beats, luma on a tie, among the planes that may issue.
+rows in order within each plane. Each row is split into bursts in address
+order, each as long as the limits allow: a burst ends after 16 beats, at a
+4 KB boundary or at the row's end, whichever comes first. The two planes
+are issued by one arbiter that takes, among the planes that may issue, the
+plane whose FIFO has the fewer beats held or still to come, luma on a tie.
+One address is presented at a time, and a burst is granted only while no
+address waits, so at most one address is issued every two cycles.
 
 **When a burst may issue.** A plane may issue its next burst when all of
 these hold: the frame is filtered and has not ended its reads, the plane's
 FIFO has room for the burst's beats beyond every beat already in the FIFO
-or still to come, fewer than 16 bursts are outstanding, no error response
-was seen in the frame, and the burst's row ``q`` is answered
+or still to come, fewer than 16 bursts are granted and not yet answered in
+full (an address waiting for ``arready`` counts), no error response was
+seen in the frame, and the burst's row ``q`` is answered
 (``q < y_rows_ok`` for luma, ``q < uv_rows_ok`` for chroma). The address
 channel holds ``arvalid`` and its fields until ``arready``.
 
-**FIFOs.** Each plane has a FIFO of 1,024 beats of 128 data bits with
-SECDED, enough for two 3,840-pixel P010 rows, in the FIFO on a single-port
-RAM of the common modules. Its output is unpacked into the reference
+**FIFOs.** Each plane has a FIFO of 1,024 beats, enough for two
+3,840-pixel P010 rows, in the FIFO on a single-port RAM of the common
+modules (512 words of 288 bits). An entry holds a beat as two codewords of
+64 data bits and 8 check bits, the low half of the beat in bits 71:0,
+because the common SECDED code covers at most 120 data bits with 8 check
+bits. Its output is unpacked into the reference
 stream of that plane: two lumas a beat, or one (Cb, Cr) pair a beat, with
 ``sof`` on the frame's first beat and ``eol`` on each row's last.
 
@@ -213,34 +235,59 @@ stream of that plane: two lumas a beat, or one (Cb, Cr) pair a beat, with
 row bytes in the order read, the same bytes and order as the DMA's plane
 CRC, from the R beats that it takes. When the last beat of a plane's last
 row is taken with no error in the frame, it compares the result with
-``crc_y`` or ``crc_uv``. When both planes are done it pulses ``ref_done``,
+``crc_y`` or ``crc_uv``. When both planes are done it pulses ``ref_done``, four cycles after the
+later plane's last beat,
 with ``ref_fail`` set if either differed, and a difference also raises
-``FLT_REF_CRC``.
+``FLT_REF_CRC``. A frame with an error response, an overdue read, a
+protocol fault or a flush gets no ``ref_done``.
 
-**Error responses.** A beat with SLVERR or DECERR raises ``FLT_BUS_ERROR``
-once in the frame. The engine then issues no further burst for the frame,
+**Error responses.** A beat with SLVERR or DECERR that would be pushed
+into a FIFO raises ``FLT_BUS_ERROR`` once in the frame. The response of a
+beat that is dropped anyway (in the quiet wait, or of a burst of an ended
+frame) is not checked. The engine then issues no further burst for the frame,
 takes every beat of the bursts already issued and drops them. No CRC is
 compared for that frame. The frame abort that the fault starts flushes the
 filter, which may be waiting for reference beats that will not come.
 
-**Overdue data.** While a burst is outstanding and no beat arrives for
-``resp_limit`` cycles, the engine raises ``FLT_BUS_TIMEOUT``, forgets its
-outstanding bursts and enters the quiet wait.
+**Overdue data.** A burst is outstanding from the cycle its address is
+taken (``arvalid`` and ``arready``) to its last beat. While a burst is
+outstanding and no beat arrives, the engine raises ``FLT_BUS_TIMEOUT`` in
+the ``resp_limit``-th such cycle, counting the cycle of the address
+handshake, forgets its outstanding bursts and enters the quiet wait. An
+address still waiting for ``arready`` is not outstanding and is never
+timed. It stays on the bus until taken, as AXI requires, but the engine
+forgets it too, so if its beats arrive after the quiet wait they raise
+``FLT_READ_ORDER``.
 
 **Protocol faults.** ``rlast`` on a beat other than the burst's last, a
 burst's last beat without ``rlast``, or a beat with no burst outstanding
-raises ``FLT_READ_ORDER`` and enters the quiet wait.
+raises ``FLT_READ_ORDER`` and enters the quiet wait. The beat that shows
+the fault is dropped.
 
 **Quiet wait.** The engine issues no burst, takes and drops every beat,
-and leaves the wait once ``rvalid`` has been low for ``resp_limit``
-consecutive cycles. It enters the wait after reset too, without a fault,
+and leaves the wait after the ``resp_limit``-th consecutive cycle with
+``rvalid`` low, counted from the wait's start, so bursts may issue from the
+next cycle. With ``resp_limit`` at 0 the timeout fires in the first cycle
+without a beat, and the wait ends after its first such cycle. It enters the wait after reset too, without a fault,
 because bursts issued before the reset may still be answered. A frame
 granted with a reference while the engine waits starts its reads after
 the wait.
 
+**End of a frame's reads.** An error response, an overdue read, a protocol
+fault and a flush each end the current frame's reads: from the cycle after
+the event no new address is presented for that frame, and only the next
+``start`` with ``use_ref`` reads again. The safety manager follows each of
+these faults with a recovery, which flushes the unit. ``busy`` tells the
+wrapper that a reference beat is held in either FIFO or stream, or that a
+burst is outstanding outside the quiet wait, or that an address waits for
+``arready``, and keeps ``frame.idle`` low.
+
 **Flush.** ``frame.flush`` clears both FIFOs, the CRC state and the
-unpacking, and ends the frame's reads. Bursts already issued stay
-outstanding and their beats are taken and dropped. The next filtered
+unpacking, and ends the frame's reads, so no address is presented from the
+cycle after the flush. A ``start`` does the same to the reads of an earlier
+frame. An address already presented is held until
+``arready``, as AXI requires, and counts as issued. Bursts already issued
+stay outstanding and their beats are taken and dropped. The next filtered
 frame issues its first burst only once no burst of an earlier frame is
 outstanding.
 
@@ -258,8 +305,14 @@ double flip in a TNR RAM or FIFO           ``FLT_ECC_DATA``         \-
 single flip in a TNR RAM or FIFO           \-                       one per word read
 =========================================  =======================  ===========================
 
-A word is checked only when the filter or the engine uses it, so a word
-written in one frame and never read is never reported.
+Each fault bit is raised for one cycle. A word is checked at every read,
+so a single flip is counted at each read of the word. A FIFO entry is
+checked when the first sample of its beat is taken, once for each of its
+two codewords, and an entry flushed before that is not reported. A line-buffer word is
+read for every output row whose window takes it from the RAM, twice for
+input rows 0 to ``H`` - 2 and once for row ``H`` - 1, and a window that
+takes one word twice counts it once. A word written in one frame and never
+read is never reported.
 
 Injection targets
 -----------------
@@ -269,13 +322,15 @@ target  name                RAM
 ======  ==================  ==================================================
 30      ``TNR_ROWS``        line buffer of (cur, ref) pairs, 48-bit words
 31      ``TNR_CHROMA``      chroma row, 62-bit words
-32      ``TNR_Y_FIFO``      luma reference FIFO, 136-bit entries
-33      ``TNR_UV_FIFO``     chroma reference FIFO, 136-bit entries
+32      ``TNR_Y_FIFO``      luma reference FIFO, low 72-bit codeword of an entry
+33      ``TNR_UV_FIFO``     chroma reference FIFO, low 72-bit codeword of an entry
 ======  ==================  ==================================================
 
 An armed injection flips the requested bit, or that bit and the next, of
-the next word written into the target, and pulses ``inj_done`` then. A bit
-index past the codeword is refused by the register block.
+the next word written into the target, and pulses ``inj_done`` then. As in
+the DMA FIFOs, a FIFO entry's flip goes into its low codeword, so ``BIT``
+runs from 0 to 71 for targets 32 and 33. A bit index past the codeword is
+refused by the register block, and the unit ignores it.
 
 Flush and idle
 --------------

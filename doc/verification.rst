@@ -1864,6 +1864,66 @@ fill of the three DMA FIFOs at ``u_dma.data_count`` (the paths given in
 :doc:`dma`) when it arms a plane FIFO flip, so that you can see that the
 flip lands behind other words. The checks do not use these paths.
 
+Noise filter unit tests
+-----------------------
+
+The noise filter (:doc:`tnr`) is built and tested as a unit and is not yet
+part of the block's design list, so the top-level testbench does not reach
+it and the block's coverage figures do not count it. The model
+``dv/model/klt_model/tnr.py`` holds the filter to the bit: unpacking and
+packing of NV12 and P010, the difference, the mirrored 3x3 motion, the
+chroma motion, the table weight with its clamp at 256, the blend, a whole
+frame filtered or passed through, and the reference plane bytes with their
+CRC-32 as the fetch engine reads them. ``dv/model/tests/test_tnr.py``
+checks it against hand-worked cases (``k`` of 256 and 0, each mirrored
+edge, interpolation between entries, the NV12 dead zone, P010 passed
+through) and against a pixel-at-a-time version on 24 random frames.
+
+``tb_tnr`` drives the whole unit, filter and fetch engine, as the colour
+unit and the DMA would: each odd row's luma beat with its chroma beat, held
+until taken, random gaps, random backpressure on both outputs, and the
+reference planes in a read memory of its own with latency and random
+``arready`` and ``rvalid`` drops. Every output beat, ``ref_done``,
+``ref_fail`` and the fault report are compared with the model.
+``tb_tnr_fetch`` drives the fetch engine alone with a read memory that can
+also answer SLVERR, DECERR or EXOKAY, move ``rlast`` a beat early or late,
+send a stray beat, withhold a burst, change a byte between frames and keep
+answering across a reset, and it checks every AXI rule of the read port.
+
+======================  ==================================================
+list                    what it covers
+======================  ==================================================
+``tnr.tests``           static noisy scenes, a moving edge and a moving
+                        fence in NV12 and P010, 64 and 128 pixels and
+                        3840 x 4, every shift, tables at both ends and
+                        entries above 256, chroma enable clear, pass-through
+                        frames, answered rows held back, flushes at 10% to
+                        95% of a frame, a changed reference byte, SLVERR,
+                        DECERR, a withheld burst and an early ``rlast``,
+                        single and double flips in targets 30 to 33, full
+                        rate, a slow bus (300 cycles, half the beats
+                        dropped) and a random start state
+``tnr_fetch.tests``     reference beats against the model with random
+                        backpressure, rows read only once answered (shown
+                        row by row), burst split at 4 KB and row ends,
+                        16 outstanding, CRC pass and fail, SLVERR and
+                        DECERR on each plane's first and last burst, an
+                        overdue burst, ``rlast`` early and late and a stray
+                        beat with the quiet wait, stray beats after reset
+                        and a start in the first cycle after it, a flush
+                        with bursts outstanding and with an address
+                        waiting, every bit of both FIFO codewords flipped
+                        once and twice, 3840-pixel rows at 300-cycle
+                        latency and 25% drops with the FIFOs never empty in
+                        mid-row, random runs of 60 to 80 frames and a
+                        random start state
+======================  ==================================================
+
+The proof ``tnr_fetch`` (see `Formal proofs`_) covers the fetch engine's
+read order and its R beats. The stream ordering of the filter's line buffer
+is that of the common line-buffer controller, which ``linebuf_order``
+proves.
+
 Mutants
 -------
 
@@ -1873,7 +1933,9 @@ rows are deliberate test bugs and never reach the product.
 ``scripts/draw_mutants.sh`` draws each unit's share of the lines with a
 fixed seed and picks each fault from a fixed list of operators. The tone
 unit's share is three rows (M40 to M42). M43 is not drawn: it is the
-planted fault in the gain path that the start-up check must catch.
+planted fault in the gain path that the start-up check must catch. The
+noise filter unit's share is three rows (M44 to M46), drawn once its unit
+tests passed.
 
 =====  ========================  ==========================================  =========================
 row    file                      fault                                       killed by
@@ -1886,6 +1948,11 @@ M42    ``klt_tone_weight.sv``    the two partial products of the quotient    ``t
                                  subtracted instead of added
 M43    ``klt_tone_apply.sv``     planted: the ``EXP`` interpolation shifts   ``tone_fault_kat``
                                  by 7 instead of 6
+M44    ``klt_tnr_filter.sv``     the frame path reset to filtered, so beats  ``tnr_reset_pass``
+                                 before the first ``start`` wait for
+                                 references
+M45    ``klt_tnr_fetch.sv``      the engine's reset inverted                 ``tnr_vectors``
+M46    ``klt_tnr_fetch_ledger``  the ledger's write pointer counts down      ``tnr_vectors``
 =====  ========================  ==========================================  =========================
 
 M40 survived the unit's own test, ``tone_vectors``, whose zones all share
@@ -1894,7 +1961,10 @@ and row take a remainder. M43 leaves a gain of exactly 1.0 unchanged, so
 the first frame of the test-frame sequence still passes its check. The
 second frame, mapped with the grid of the first, fails it: its record has
 status bit 6 and ``TEST_FRAME`` is raised, which the product does not do.
-The four rows were run with ``MUTANT_IDS``, each against its test.
+The four rows were run with ``MUTANT_IDS``, each against its test. M44
+survived ``tnr_vectors``, whose every frame starts with ``start``, and is
+killed by ``tnr_reset_pass``, which sends a frame before the first
+``start`` after reset, as the specification now states.
 
 Formal proofs
 -------------
@@ -1978,7 +2048,24 @@ tone_lines         each line-buffer RAM is accessed by the    k-induction at dep
                    written again before it is read            free input, stalls and
                                                               flushes, and back-to-back
                                                               lines; cover at 4-pixel lines
+tnr_fetch          each reference row's beats are granted     order: k-induction at depth 4;  73 s
+                   once, in address order, cut at 16 beats,   beats: k-induction at depth 2,  (alone)
+                   4 KB and the row end, never before the     a 4-burst ledger; reach: cover
+                   row is answered, and leave on AR as        at depth 40; 64-pixel lines,
+                   granted; every R beat taken lands in the   16-beat FIFOs, free starts,
+                   FIFO of its burst's plane, never a full    flushes, resets, rows answered
+                   one, unless the specification drops it     and R inputs
 =================  =========================================  ==============================  ========
+
+The job ``tnr_fetch`` runs the noise filter's fetch engine alone, with its
+FIFOs at 16 beats and its ledger at 4 bursts (parameters that only the proof
+changes). A beat may be dropped only in the quiet wait, when it breaks its
+burst's length, when no address was taken before it, when it answers an
+error or when its burst was granted before a flush, a frame start or an
+error response, and the harness models the faults, the quiet wait and the
+grants to check exactly that. Defining ``LEDGER_8`` runs ``beats`` with a
+ledger of 8 bursts, which passed in 644 s outside ``make formal``. The
+same properties are concurrent assertions in ``klt_tnr_fetch_chk``.
 
 A proof that does not finish, or ends in anything but a pass, fails the
 run.
