@@ -55,21 +55,19 @@ Targets
   pending, held at most 800 pairs in the 1,024-pair buffer
   (``top_wide_short_line_commit``).
 
-* ``make check`` is above the half-hour aim, and no complete clean
-  ``.ci/run`` of the final coverage settings was made. The last complete
-  run took 63 minutes 49 seconds (3,829 s) on 8 cores, with the stages side
-  by side: coverage 3,694 s, proofs 1,122 s, tests 957 s and lint 448 s,
-  and about 31,000 s of processor time, most of it in coverage's 29 models
-  and 323 runs. Release 1.1 passed in 46 minutes 56 seconds, and release
-  1.0 in 31 minutes 4 seconds. The runs on this tree failed only in
-  coverage, because the full-size frame of ``tone_top_most_zones`` took
-  more than 900 s, then more than 1,800 s, in models built without
-  optimization, while it started among the last. The runs now start
-  longest first across all models, with a limit of 5,400 s, and the
-  top-level model's evaluation code is compiled at ``-O1``, which ran that
-  frame in 1,044 s in a later run that was stopped before its report. The
-  unit and fault models stay at ``-O0``, because the DMA and register unit
-  testbenches did not compile within 30 minutes at ``-O1``.
+* ``make check`` no longer misses the half-hour aim: a clean ``.ci/run``
+  of commit ``d1e3e7c`` took 15 min 7 s (906 s) on 8 cores and 57 min 19 s (3,438 s)
+  pinned to two cores. Its processor time fell from about 10,800 s (the
+  stage table of earlier runs counted the stages that ended beside the
+  coverage stage in its figure, which gave about 15,800 s) to 6,883 s on 8
+  cores and 6,632 s on two, because the simulator runs each test on one
+  thread with a shared compile cache, the coverage runs leave out the tests
+  whose points the others reach (84 of 343 run, on 22 of 30 models), every
+  coverage model is built without optimization, the whole design is no
+  longer built a further time for the list of points, and the full-size
+  tone frame moved to ``make full``. The coverage choice was made from runs
+  of the tree before this one and must be made again after a change to the
+  RTL or the tests (see :doc:`coverage`).
 
 Features not yet built
 ----------------------

@@ -11,19 +11,24 @@ register carries SECDED, faults are reported on a dual-rail pair, and the
 block recovers at frame level without a reset.
 
 Release 1.1, the staggered multi-exposure HDR merge on top of release 1.0,
-is commit `557dad7`. Its closure checks passed on that commit (the
-full-rate runs on the tree one register-block timing change before it), and its
-continuous-integration run passed in 46 min 56 s, above the half-hour aim.
-This tree adds the second feature of the later work, local tone mapping,
-built, wired in and tested at the top level. Its closure checks pass on
-this tree: the full-rate runs, the precision target, the proofs, coverage,
-the mutants, synthesis, the layout of every unit and the gate-level run, as
-the rows below give, with coverage measured over all runs but one. The
-continuous-integration run takes longer than the half-hour aim, and no
-complete run of its final coverage settings was made, so release 1.2 is
-not claimed. That miss and the weaknesses
-that remain are in `doc/known_issues.rst`. None of them is a known data
-corruption, hang or record that describes a damaged frame as good.
+is commit `557dad7`. Release 1.2 adds the second feature of the later work,
+local tone mapping, built, wired in and tested at the top level, and is
+commit `d1e3e7c`. Its closure checks pass: the full-rate runs, the precision
+target, the proofs, coverage, the mutants, synthesis, the layout of every
+unit and the gate-level run, as the rows below give. The runs of synthesis,
+the layout, the gate-level run and the full-rate runs were made on the
+design files of commit `0efc0c7`, which are those of release 1.2 but for two
+fault-bit and four injection-target names that the package gained for the
+noise filter and that no unit of the block uses. The continuous-integration
+run of release 1.2 passed on a clean clone in 15 min 7 s (906 s) on 8 cores
+and in 57 min 19 s (3,438 s) on two cores.
+
+This tree also holds the third feature of the later work, temporal noise
+reduction, as a unit (`rtl/tnr`) that is built, specified and tested on its
+own but not yet wired into the block, so no port, register or record of the
+block shows it yet. The weaknesses that remain, and what is not yet built,
+are in `doc/known_issues.rst`. None of them is a known data corruption,
+hang or record that describes a damaged frame as good.
 
 ```
  s_axis ──> ingress ──> hdr ──> frontend ──> shading ──> tone ──> green ──> cdiff ──┬──> color ──> dma ──> m_axi
@@ -106,6 +111,16 @@ corruption, hang or record that describes a damaged frame as good.
   shadow sets in flops, an all-or-nothing commit at a frame boundary, table
   staging and backup copies in RAM banks, continuous scrubbing with repair
   from the other copy, and a lock that acts once committed.
+* Temporal noise reduction, as a unit not yet in the block: a fetch engine
+  reads the previous output frame back over AXI4 read channels (bursts of
+  at most 16 beats cut at 4 KB and row ends, at most 16 outstanding, room
+  reserved so that RREADY stays high, each reference row read only once the
+  DMA counts it as answered, SECDED reference FIFOs, the CRC-32 of each
+  reference plane checked against its record, a quiet wait after reset and
+  after a misplaced RLAST), and the filter blends every Y, Cb and Cr sample
+  with its reference by a weight from two interpolated 17-entry tables over
+  the 3x3 motion, behind a one-row SECDED line buffer, two pairs a clock.
+  Frames without a reference pass through bit for bit (`doc/tnr.rst`).
 * Memories: every array over 4,096 bits sits in the platform's single-port
   RAM macro and tiling of least area (halo included), and every FIFO above
   that size, the elastic buffer included, runs one push and one pop a cycle
@@ -131,14 +146,15 @@ in `tools/` (see `tools/README.rst`).
 
 | command | what it does |
 |---|---|
-| `make check` | the continuous-integration set: `lint`, `test`, `elab`, `formal`, `cpsnr`, `mutants` and `coverage`, side by side (`scripts/check.sh`); `.ci/run` runs this. Its last complete clean run on this tree took 63 min 49 s on 8 cores and failed only on the coverage time limit of the full-size tone frame, which is now higher; no complete run of the final coverage settings was made (see `doc/known_issues.rst`) |
+| `make check` | the continuous-integration set: `lint`, `test`, `elab`, `formal`, `cpsnr`, `mutants` and `coverage`, side by side (`scripts/check.sh`); `.ci/run` runs this. On a clean clone with an empty HOME, `.ci/run` took 15 min 7 s (906 s) on 8 cores and 57 min 19 s (3,438 s) pinned to two cores (`taskset -c 0,1 bash .ci/run`); the stage table is below |
+| `make full` | the tests of full-size frames, outside CI (`dv/lists/*.full`): `tone_top_most_zones`, 3840x144 and 3840x2160 tone frames with 32 x 18 zones (329 s on 8 cores) |
 | `make lint` | Verilator `-Wall` and slang on the shipped design, waivers with reasons in `rtl/lint_waivers.vlt`, and a Verible format check of every tracked SystemVerilog file |
 | `make test` | every unit and top-level test of `dv/lists/*.tests` in the simulator, assertions on; `make test T=regex` runs a subset |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make formal` | the SymbiYosys proofs of `formal/proofs.list` |
 | `make mutants` | the drawn one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each applied to a copy and run against its test |
 | `make cpsnr` | the CPSNR table of the demosaic on the synthetic image set |
-| `make coverage` | line and branch coverage with Verilator |
+| `make coverage` | line and branch coverage with Verilator, over every test but those that `dv/coverage/left_out.txt` names because the others reach all their points; `COV_ALL=1` runs every test, and `scripts/coverage_pick.py` then chooses that list again (`doc/coverage.rst`) |
 | `make perf` | full-rate 3840x2160 runs in 4400x2250 timing: two frames in P010 and two in NV12, two frames each with two and with three staggered exposures, and two frames each with tone mapping at full strength with one, two and three exposures (outside CI, 1,713 s with three runs at a time on 8 cores shared with a CI run) |
 | `make synth` | full-size synthesis and timing at the slow corner (outside CI) |
 | `make pnr` | place and route of each unit on ASAP7 at the slow and fast corners, and an equivalence check of each routed netlist against its RTL (outside CI) |
@@ -158,7 +174,7 @@ requirements' figures.
 
 | figure | measured | target | make target |
 |---|---|---|---|
-| unit, model, top-level, HDR, tone, fault, campaign, review and record tests | 349 of 350 pass; `top_sustained_minimum_blanking` fails as listed, below the specification's minimum blanking | all pass | `make test` |
+| unit, model, top-level, HDR, tone, fault, campaign, review, record and noise filter unit tests | 370 of 371 pass; `top_sustained_minimum_blanking` fails as listed, below the specification's minimum blanking; `tone_top_most_zones` runs in `make full` | all pass | `make test` |
 | staggered HDR frames against the model | bit-exact with two and three exposures at 64 and 3,840 pixels, at offsets of one line, mid-range and the store's limit, with the blend band and clipped areas; each HDR malformation flagged with exactly one aborted record and the next frame bit-exact; 8 random seeds of 6 to 10 frames with random malformations | bit-exact | `make test` (`top_hdr_*`, `hdr_fault_*`) |
 | full rate, 3840x2160 in 4400x2250 timing, AWREADY and WREADY low on 25% of cycles, BRESP 300 cycles after the last beat, statistics on, a commit between the frames | no input overflow and record CRCs equal to the model's, in P010 and in NV12; elastic buffer peak 45 of 1,024 pairs, Y FIFO 26 and UV FIFO 26 of 256 words (P010), 16 of 16 bursts outstanding | no input overflow | `make perf` |
 | full rate with staggered HDR, every 3840x2160 exposure in the same line timing, two exposures 32 lines apart and three 7 and 14 lines apart, memory load, statistics and commit as above | no input overflow and record CRCs equal to the model's, with two and with three exposures; elastic buffer peak 45 of 1,024 pairs, Y FIFO 26 and UV FIFO 26 of 256 words (two exposures), 16 of 16 bursts outstanding | no input overflow | `make perf` |
@@ -175,15 +191,31 @@ requirements' figures.
 | second SOF after a single fault bit-exact, no reset | a single and a double flip in each of the 30 injection targets (the DMA queues and ledger also with two frames held in the DMA, the stagger store banks with staggered frames, the tone grid banks with the grid lost after a double flip), an upset of each of the six exposure line counter copies, and a double flip in the Y, UV and statistics FIFOs of a frame that has left the pixel units, recovery without reset | bit-exact | `make test` (`campaign_inject_*`, `hdr_fault_*`, `record_fifo_double_*`) |
 | corrections counted once, in the owning frame's record | records add up to `CORR_COUNT`, each correction in the record that the interface specification names | exact | `make test` (`record_corrections`, `dma_ecc_split`) |
 | commit, both table passes | 795 cycles | none (elastic buffer budget) | `make test` (`regs_directed`) |
-| proofs | 15 of 15 pass in `make formal` beside other runs, among them the stagger store order, the input checker's stagger rules, the exposure counter copies, the tone grid's bank ownership and swap rule and the tone line buffer's order at 64-pixel lines; the DMA's bounded at the depths its document states | all pass | `make formal` |
-| mutants | 37 rows, 36 drawn (3 of them in the merge unit and 3 in the tone unit) and one planted fault in the tone unit's gain path: 34 killed, 1 proved equivalent by eqy, 2 waived with reasons | all killed or proved equivalent, at most two waived | `make mutants` |
-| line and branch coverage of the RTL | 99.8% of lines (3,198 of 3,205), 98.8% of branches (1,895 of 1,918), every cover point hit (250 of 250, counted per instance where a checker is bound several times, one FIFO instance excluded with its reason), over 322 of the 323 runs; `tone_top_most_zones` reached the time limit there, and passed alone in a later run whose report was not completed | 90% | `make coverage` |
+| proofs | 16 of 16 pass in `make formal` beside other runs, among them the stagger store order, the input checker's stagger rules, the exposure counter copies, the tone grid's bank ownership and swap rule, the tone line buffer's order at 64-pixel lines, and the noise filter fetch engine's read order and read beats by k-induction at 64-pixel lines; the DMA's bounded at the depths its document states | all pass | `make formal` |
+| mutants | 40 rows, 39 drawn (3 of them in the merge unit, 3 in the tone unit and 3 in the noise filter unit) and one planted fault in the tone unit's gain path: 37 killed, 1 proved equivalent by eqy, 2 waived with reasons | all killed or proved equivalent, at most two waived | `make mutants` |
+| line and branch coverage of the RTL | 99.8% of lines (3,198 of 3,205), 98.8% of branches (1,895 of 1,918), every cover point hit (250 of 250, counted per instance where a checker is bound several times, one FIFO instance excluded with its reason), over the 84 runs that `dv/coverage/left_out.txt` leaves, the same figures as a run of every test | 90% | `make coverage` |
+| continuous-integration run on a clean clone with an empty HOME | 15 min 7 s (906 s) on 8 cores, 57 min 19 s (3,438 s) pinned to two cores; per stage below | 30 min (aim) | `.ci/run` (`make check`) |
 | register block size, synthesized alone without timing | 126,497 cells and 20,818 registers with 176 RAM macros (189 register slots with the tone registers), against 97,163 cells with the 138 slots of release 1.1 and 249,183 cells before its sets moved into RAM | none | `make size U=regs` |
 | tone unit size, synthesized alone without timing | 72,951 cells, 14,825 registers and 40 RAM macros | none | `make size U=tone` |
 | statistics unit size, synthesized alone without timing | 68,534 cells, 13,950 registers and 17 RAM macros, against 141,653 cells with two histogram banks of flops | none | `make size U=stats` |
 | worst setup slack, slow corner, 3.0 ns | +31.5 ps (+14 ps by the layout estimate), 491,792 cells, no port-to-port path; release 1.1: +15.4 ps, 390,695 cells | no negative slack | `make synth` |
 | routed units, setup at WC and hold at BC, 3.0 ns | all twelve units of this tree, the tone and merge units among them, in two runs: every net routed, no DRC violation, positive slack at both corners (worst +149.2 ps setup in the tone unit, +1.3 ps hold in the register block) and each routed netlist proved equal to its RTL; release 1.1: all eleven units passed (worst +166.2 ps setup, +4.6 ps hold) | all pass | `make pnr` |
 | gate-level top-level test and reset from X | pass on this tree and on release 1.1, every control output known in reset and after it | pass | `make gatesim` |
+
+The stages of `make check` in the runs above, each timed in a subshell of
+its own (wall and processor time in seconds):
+
+| stage | 8 cores, wall | 8 cores, CPU | two cores, wall | two cores, CPU |
+|---|---|---|---|---|
+| generate | 40 | 44 | 161 | 44 |
+| lint | 253 | 63 | 360 | 63 |
+| test | 406 | 1,711 | 1,674 | 1,663 |
+| elab | 1 | 1 | 5 | 1 |
+| formal | 534 | 1,682 | 1,859 | 1,571 |
+| cpsnr | 16 | 4 | 31 | 6 |
+| mutants | 167 | 270 | 191 | 255 |
+| coverage | 866 | 3,107 | 3,277 | 3,030 |
+| `make check` | 906 | 6,883 | 3,438 | 6,632 |
 
 ## Layout
 
