@@ -34,10 +34,9 @@ Only the files of the shipped design list (``rtl/klt_isp.f``) are counted.
 Testbenches, the bound checkers and their bind files, and the RAM macro
 models in ``rtl/common/models`` are left out. A module that is built with
 several parameter sets, or instantiated several times, counts each point
-once, summed over every instance. The whole design with its checkers is
-also built once and run for no time, and its points are added with a count
-of zero, so that a unit that no test reaches still appears in the figures
-with nothing covered.
+once, summed over every instance. The points of the whole design with its
+checkers are added with a count of zero (see `Running it`_), so that a unit
+that no test reaches still appears in the figures with nothing covered.
 
 A test counts only when it passes in Verilator: it exits with status 0,
 prints ``PASS`` on its own line and writes its coverage file.
