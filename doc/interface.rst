@@ -33,6 +33,8 @@ pslverr, prdata    0                             as the access requires
 m_axi_awvalid      0                             0
 m_axi_wvalid       0                             0
 m_axi_bready       0                             1
+m_axi_arvalid      0                             0
+m_axi_rready       0                             1
 irq                0                             0
 fault_p, fault_n   1, 0 (fault)                  0, 1 (no fault)
 =================  ============================  ==============================
@@ -40,7 +42,9 @@ fault_p, fault_n   1, 0 (fault)                  0, 1 (no fault)
 A reset in mid-traffic loses the frame in flight, every staged and committed
 register value and every table. Bursts already issued on AXI are abandoned;
 the memory system is expected to be reset with the block or to tolerate
-outstanding writes that are never answered.
+outstanding writes that are never answered. Reads issued before the reset
+may still be answered after it: the block takes and drops their beats (see
+`Reference reads`_).
 
 Ports
 -----
@@ -77,6 +81,22 @@ m_axi_bresp         in     2      OKAY (0), EXOKAY (1, treated as OKAY), SLVERR
                                   (2), DECERR (3)
 m_axi_bvalid        in     1      response valid
 m_axi_bready        out    1      high whenever the block is out of reset
+m_axi_arid          out    4      always 0
+m_axi_araddr        out    40     burst start address, 16-byte aligned
+m_axi_arlen         out    8      beats minus one, 0 to 15
+m_axi_arsize        out    3      always 4 (16 bytes)
+m_axi_arburst       out    2      always 1 (INCR)
+m_axi_arcache       out    4      always 4'b0011
+m_axi_arprot        out    3      always 3'b000
+m_axi_arvalid       out    1      address valid
+m_axi_arready       in     1      address ready
+m_axi_rid           in     4      ignored (one ID)
+m_axi_rdata         in     128    read data, byte 0 in [7:0]
+m_axi_rresp         in     2      OKAY (0), EXOKAY (1, treated as OKAY), SLVERR
+                                  (2), DECERR (3)
+m_axi_rlast         in     1      last beat of a burst
+m_axi_rvalid        in     1      read data valid
+m_axi_rready        out    1      high whenever the block is out of reset
 psel                in     1      APB select
 penable             in     1      APB enable
 pwrite              in     1      APB write
@@ -142,7 +162,8 @@ therefore leave at least 3 idle cycles after each line, and at least
 beat of the next, counted from the cycle of the last beat to the cycle of
 the first (950 clocks at ``W`` = 64, 19,830 at 3,840, which the
 4400x2250 timing exceeds ten times over). The tone unit's one-row delay
-and the build of its last zone row are part of this figure. With statistics on, the first beats
+and the build of its last zone row are part of this figure. With the noise
+filter on the gap grows further (see `Blanking with the filter on`_). With statistics on, the first beats
 of two frames in a row must also be at least twice the memory's write
 response time plus 400 clocks apart (with the memory ready three cycles in
 four), because the DMA holds the descriptors of two frames and writes a
@@ -366,7 +387,9 @@ offset  content (32-bit little-endian words)
         a DMA queue entry while it was held in the DMA
 0x18    width [11:0], height [27:16] and exposure count
         [29:28] (1, 2 or 3) of the committed configuration of
-        the frame, also when it was malformed
+        the frame, also when it was malformed; [30] reference
+        used, [31] reference failed (see `Temporal noise
+        reduction`_)
 0x1C    CRC-32 of the statistics block when status bit 4 is
         set, otherwise 0
 ======  ==========================================================
@@ -445,6 +468,154 @@ stated above. A double-bit error in it leaves the record as written, because
 the frame's planes, statistics block and record were all sent and the entry
 carries nothing of them, and it aborts every later frame held in the DMA as
 any other damaged queue entry does.
+
+Temporal noise reduction
+------------------------
+
+The noise filter sits between the colour unit and the DMA and blends every
+output sample with the same sample of a reference frame, which is the
+previous frame's output as the DMA wrote it, read back over the read
+channels of the memory port. Its arithmetic, streams and read order are
+given in :doc:`tnr`. With ``TNR_CTRL.ENABLE`` clear (the reset value), or
+for a frame without a usable reference, every output sample equals its
+input and no read is issued, so the block writes the frames it wrote before
+the filter existed, bit for bit.
+
+Output sets
+~~~~~~~~~~~
+
+The DMA has two sets of plane bases: set 0 (``Y_BASE``, ``UV_BASE``) and set
+1 (``Y_BASE2``, ``UV_BASE2``). With ``DMA_CTRL.ALTERNATE`` clear every frame
+writes set 0. With it set, a frame with an even frame count writes set 0 and
+a frame with an odd frame count writes set 1, so frame ``n`` reads frame
+``n - 1`` from the set that frame ``n`` does not write. Strides, format and
+geometry are shared by both sets. The two sets must not overlap, which the
+block does not check. The statistics block and the records keep their single
+bases.
+
+Reference rule
+~~~~~~~~~~~~~~
+
+At the grant of frame ``n`` the block decides whether the frame is filtered.
+Frame ``n`` has a usable reference only if all of these hold:
+
+* ``TNR_CTRL.ENABLE`` and ``DMA_CTRL.ALTERNATE`` are set in the frame's
+  committed set;
+* frame ``n - 1`` was granted with ``DMA_CTRL.ALTERNATE`` set, with the same
+  width, height, format, strides and both base sets, and no start, stop,
+  recovery or block reset came between the two grants;
+* frame ``n - 1`` left the pixel units with a normal end (not malformed,
+  not aborted by a bus error and not cut by a recovery);
+* no error response or overdue response of frame ``n - 1`` is known at the
+  grant of frame ``n``, and frame ``n - 1``'s record does not say reference
+  failed;
+* both frames are live frames, or frame ``n`` is the second frame of a test
+  sequence and frame ``n - 1`` the first frame of the same sequence.
+
+Otherwise the frame reads nothing and passes through. The first frame after a
+start, a recovery, a frame abort, a change of any of those registers by a
+commit, or the switch-on of ``ALTERNATE``, therefore has no reference,
+and neither has a test frame that opens a sequence or the first live frame
+after a test sequence. Record word 0x18 bit 30 (reference used) is set for
+every frame that was granted with a usable reference.
+
+Reference reads
+~~~~~~~~~~~~~~~
+
+A filtered frame reads every row of both planes of frame ``n - 1`` once, in
+row order within each plane, in bursts of at most 16 beats that cross no
+4 KB boundary and no row end, with at most 16 bursts outstanding (issued on
+AR and not yet ended by the last beat). The read channel has ID 0 and INCR
+bursts of 16-byte beats. ``arvalid`` and its payload stay stable until
+accepted. ``rready`` is high in every cycle out of reset, because the block
+reserves room for every beat of a burst before it issues the burst.
+``m_axi_rvalid``, ``m_axi_rdata``, ``m_axi_rresp`` and ``m_axi_rlast`` are
+registered at the port, so a beat is acted on one cycle after it is taken.
+
+AXI orders a read after a write only once the write has been answered, so
+the DMA counts, per plane, the rows of frame ``n - 1`` from the top whose
+every burst has been answered OKAY, and the block issues the first burst of
+a reference row only once that row is counted. A row with an error response
+is never counted. A read therefore never overtakes a write of the same
+buffer, and with long write responses and short blanking a filtered frame
+waits at its first uncounted reference row, holding back the pipeline; the
+elastic buffer absorbs the wait within the blanking given below.
+
+The block computes the CRC-32 of each reference plane over the bytes that it
+reads, in the order and over the bytes of the plane CRC of `Plane layouts`_,
+and compares it with the CRC that the DMA computed when it wrote frame
+``n - 1``. A difference raises ``REF_CRC`` and sets record word 0x18 bit 31
+(reference failed) in frame ``n``'s record. The frame is not aborted: its
+planes were already filtered against the data read, and the next frame has
+no reference.
+
+After reset, and after a ``READ_ORDER`` fault, the block issues no read until
+``rvalid`` has stayed low for ``RESP_LIMIT`` consecutive cycles, counted from
+the cycle in which no address is presented any more, and takes and drops
+every beat until then. An address already presented is held until taken, as
+AXI requires, so every beat of a read issued before the reset or the fault
+falls inside this wait.
+
+Reference faults
+~~~~~~~~~~~~~~~~
+
+==========================================  ===========  ===================================
+event                                       fault        outcome
+==========================================  ===========  ===================================
+SLVERR or DECERR on a reference beat        BUS_ERROR    frame aborted, record aborted and
+                                                         bus error; the block issues no
+                                                         further read for the frame and
+                                                         takes every beat already asked for
+no beat for ``RESP_LIMIT`` cycles while a   BUS_TIMEOUT  frame aborted, record aborted and
+read is outstanding                                      bus error, then the quiet wait
+reference CRC differs                       REF_CRC      record reference failed, frame not
+                                                         aborted, next frame has no
+                                                         reference
+``rlast`` on the wrong beat, or a beat      READ_ORDER   recovery, then the quiet wait
+with nothing outstanding
+single-bit error in a filter RAM or FIFO    none         corrected and counted in the record
+                                                         of the frame in the pixel units
+double-bit error in a filter RAM or FIFO    ECC_DATA     recovery
+==========================================  ===========  ===================================
+
+A frame abort of frame ``n`` on a read fault flushes the pixel units, lets
+the DMA complete the bursts it already issued for the frame and write its
+record, and drops input beats up to the next SOF in the buffer, as an abort
+on a write error does.
+
+Where reads, writes and aborts meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==================================================  ===============================================
+case                                                outcome
+==================================================  ===============================================
+frame ``n`` reads a row of frame ``n - 1`` whose    the read waits until every burst of the row is
+writes are not yet answered                         answered OKAY
+an error response to a write of frame ``n - 1``     the row is never counted; frame ``n`` has no
+known before frame ``n``'s grant                    reference
+an error response to a write of frame ``n - 1``     frame ``n - 1`` is aborted as usual, and frame
+while frame ``n``, filtered against it, is in the   ``n`` is aborted too (record aborted and bus
+pixel units                                         error); frame ``n + 1`` has no reference
+frame ``n + 1`` writes the set that frame ``n``     cannot happen: frame ``n + 1`` is granted only
+read                                                after frame ``n`` has left the pixel units, and
+                                                    frame ``n`` has read all of its reference by
+                                                    then
+a frame abort or a recovery with reads              every issued burst still takes exactly its
+outstanding                                         beats, which are dropped; the next filtered
+                                                    frame issues no read until none is outstanding
+a reset with reads outstanding                      their beats are dropped in the quiet wait after
+                                                    the reset, without a fault
+a byte of frame ``n - 1`` changed in memory         ``REF_CRC`` at the end of frame ``n``'s
+before frame ``n`` reads it                         reference, record reference failed
+==================================================  ===============================================
+
+Blanking with the filter on
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A filtered frame leaves the pipeline one row later than it enters it, so
+with ``TNR_CTRL.ENABLE`` set the gap between frames given in `Sensor input`_
+grows by ``W/2 + 16`` clocks plus the memory's read latency (cycles from the
+address of the first reference burst to its first beat).
 
 APB4 slave
 ----------
@@ -609,12 +780,18 @@ offset  name             fields                                        reset
 0x61C   STATS_BASE_HI    [7:0] address bits [39:32]                    0
 0x620   META_BASE_LO     [31:5] address bits [31:5]                    0
 0x624   META_BASE_HI     [7:0] address bits [39:32]                    0
-0x628   DMA_CTRL         [0] format: 0 NV12, 1 P010, [1] STATS         0
+0x628   DMA_CTRL         [0] format: 0 NV12, 1 P010, [1] STATS,        0
+                         [2] ALTERNATE (base sets by frame count
+                         parity)
 0x62C   RESP_LIMIT (L)   [15:0] write response limit in cycles         0xFFFF
 0x630   EXPECT_Y (L)     expected Y plane CRC-32 of a test frame       0
 0x634   EXPECT_UV (L)    expected UV plane CRC-32 of a test frame      0
 0x638   EXPECT_STATS     expected statistics block CRC-32 of a test    0
         (L)              frame
+0x640   Y_BASE2_LO       second set: as Y_BASE_LO                      0
+0x644   Y_BASE2_HI       second set: as Y_BASE_HI                      0
+0x648   UV_BASE2_LO      second set: as UV_BASE_LO                     0
+0x64C   UV_BASE2_HI      second set: as UV_BASE_HI                     0
 0x700   WDG_CTRL (L)     [0] watchdog enable                           0
 0x704   WDG_OPEN (L)     [23:0] window opens, cycles after service     0
 0x708   WDG_CLOSE (L)    [23:0] window closes, cycles after service    0xFF_FFFF
@@ -661,6 +838,13 @@ offset  name             fields                                        reset
                          frame
 0x9C8   EXPECT_STATS2    expected statistics block CRC-32 of the       0
         (L)              second test frame
+0xA00   TNR_CTRL         [0] ENABLE, [1] CHROMA (chroma filtered),     0
+                         [6:4] SHIFT
+0xA04   TNR_LUMA[n]      at 0xA04 + 4n, n = 0..8: [8:0] luma weight    0x0100_0100,
+                         2n, [24:16] weight 2n + 1 (entry 16 in        0x100 at
+                         [8:0] of n = 8)                               n = 8
+0xA28   TNR_CHROMA[n]    at 0xA28 + 4n, n = 0..8: chroma weights, as   as TNR_LUMA
+                         TNR_LUMA
 ======  ===============  ============================================  ===========
 
 The reset curves are the identity: decompanding knee 0 is (x 0, y 0, slope
@@ -1006,6 +1190,10 @@ target  store                                       codeword   double flip raise
 27      tone line buffer, RAM 1 (odd rows)          64         ECC_DATA
 28      tone grid bank 0                            64         ECC_DATA
 29      tone grid bank 1                            64         ECC_DATA
+30      noise filter line buffer                    48         ECC_DATA
+31      noise filter chroma row                     62         ECC_DATA
+32      noise filter luma reference FIFO            72         ECC_DATA
+33      noise filter chroma reference FIFO          72         ECC_DATA
 ======  ==========================================  =========  ==================
 
 The next word written into a burst queue is the entry of the next burst
@@ -1057,8 +1245,10 @@ bit    name             cause
 3      ECC_CONFIG       double-bit error in a shadow register or active table
 4      ECC_STAGING      double-bit error in a working register or table
                         staging word
-5      BUS_ERROR        SLVERR or DECERR response
-6      BUS_TIMEOUT      write response later than RESP_LIMIT cycles
+5      BUS_ERROR        SLVERR or DECERR response to a write or a
+                        reference read
+6      BUS_TIMEOUT      write response or reference read data later than
+                        RESP_LIMIT cycles
 7      WATCHDOG         watchdog serviced before WDG_OPEN, or not
                         serviced by WDG_CLOSE (a service at WDG_CLOSE is
                         in time)
@@ -1067,6 +1257,10 @@ bit    name             cause
 10     ECC_BACKUP       double-bit error in a backup word
 11     TEST_FRAME       a test frame's CRCs differ from the expected values,
                         or the test frame was aborted
+12     REF_CRC          a reference plane's CRC-32 as read differs from the
+                        CRC in the reference frame's record
+13     READ_ORDER       ``rlast`` on the wrong beat, or an R beat with no
+                        read outstanding
 =====  ===============  =====================================================
 
 Single-bit errors are corrected and counted in ``CORR_COUNT`` and in one
@@ -1095,5 +1289,5 @@ The arithmetic of each unit, its latency and its limits are given in:
 * :doc:`common` (shared modules)
 * :doc:`ingress`, :doc:`hdr`, :doc:`frontend`, :doc:`shading`, :doc:`tone`
 * :doc:`demosaic` (green and colour-difference reconstruction)
-* :doc:`color`, :doc:`stats`, :doc:`dma`
+* :doc:`color`, :doc:`tnr`, :doc:`stats`, :doc:`dma`
 * :doc:`regs`, :doc:`safety`

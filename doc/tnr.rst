@@ -35,7 +35,7 @@ port           dir    function
 clk            in     clock
 rst            in     synchronous reset
 geom           in     committed geometry (``W``, ``H``)
-cfg            in     ``tnr_cfg_t`` of ``klt_tnr_pkg``, the filter registers
+cfg            in     ``tnr_cfg_t`` of ``klt_pkg``, the filter registers
 format         in     committed output format, also the reference's format
 y_stride       in     committed luma stride in bytes, a multiple of 16
 uv_stride      in     committed chroma stride in bytes, a multiple of 16

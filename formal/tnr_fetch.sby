@@ -34,9 +34,9 @@ beats: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]
-order: read_slang -D CHECK_ORDER --top klt_tnr_fetch_formal klt_pkg.sv klt_secded_pkg.sv klt_pix_if.sv klt_fault_if.sv klt_tnr_pkg.sv klt_tnr_if.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_sp.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x28.sv fakeram7_128x64.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x256.sv fakeram7_256x256.sv fakeram7_2048x39.sv klt_fifo_pair.sv klt_crc32.sv klt_inj_mask.sv klt_tnr_fetch_cut.sv klt_tnr_fetch_ledger.sv klt_tnr_fetch_unpack.sv klt_tnr_fetch.sv klt_tnr_fetch_formal.sv
-beats: read_slang -D CHECK_BEATS --top klt_tnr_fetch_formal klt_pkg.sv klt_secded_pkg.sv klt_pix_if.sv klt_fault_if.sv klt_tnr_pkg.sv klt_tnr_if.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_sp.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x28.sv fakeram7_128x64.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x256.sv fakeram7_256x256.sv fakeram7_2048x39.sv klt_fifo_pair.sv klt_crc32.sv klt_inj_mask.sv klt_tnr_fetch_cut.sv klt_tnr_fetch_ledger.sv klt_tnr_fetch_unpack.sv klt_tnr_fetch.sv klt_tnr_fetch_formal.sv
-reach: read_slang -D REACH --top klt_tnr_fetch_formal klt_pkg.sv klt_secded_pkg.sv klt_pix_if.sv klt_fault_if.sv klt_tnr_pkg.sv klt_tnr_if.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_sp.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x28.sv fakeram7_128x64.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x256.sv fakeram7_256x256.sv fakeram7_2048x39.sv klt_fifo_pair.sv klt_crc32.sv klt_inj_mask.sv klt_tnr_fetch_cut.sv klt_tnr_fetch_ledger.sv klt_tnr_fetch_unpack.sv klt_tnr_fetch.sv klt_tnr_fetch_formal.sv
+order: read_slang -D CHECK_ORDER --top klt_tnr_fetch_formal klt_pkg.sv klt_secded_pkg.sv klt_pix_if.sv klt_fault_if.sv klt_tnr_if.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_sp.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x28.sv fakeram7_128x64.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x256.sv fakeram7_256x256.sv fakeram7_2048x39.sv klt_fifo_pair.sv klt_crc32.sv klt_inj_mask.sv klt_tnr_fetch_cut.sv klt_tnr_fetch_ledger.sv klt_tnr_fetch_unpack.sv klt_tnr_fetch.sv klt_tnr_fetch_formal.sv
+beats: read_slang -D CHECK_BEATS --top klt_tnr_fetch_formal klt_pkg.sv klt_secded_pkg.sv klt_pix_if.sv klt_fault_if.sv klt_tnr_if.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_sp.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x28.sv fakeram7_128x64.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x256.sv fakeram7_256x256.sv fakeram7_2048x39.sv klt_fifo_pair.sv klt_crc32.sv klt_inj_mask.sv klt_tnr_fetch_cut.sv klt_tnr_fetch_ledger.sv klt_tnr_fetch_unpack.sv klt_tnr_fetch.sv klt_tnr_fetch_formal.sv
+reach: read_slang -D REACH --top klt_tnr_fetch_formal klt_pkg.sv klt_secded_pkg.sv klt_pix_if.sv klt_fault_if.sv klt_tnr_if.sv klt_secded_enc.sv klt_secded_dec.sv klt_ram_sp.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x28.sv fakeram7_128x64.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x256.sv fakeram7_256x256.sv fakeram7_2048x39.sv klt_fifo_pair.sv klt_crc32.sv klt_inj_mask.sv klt_tnr_fetch_cut.sv klt_tnr_fetch_ledger.sv klt_tnr_fetch_unpack.sv klt_tnr_fetch.sv klt_tnr_fetch_formal.sv
 prep -top klt_tnr_fetch_formal
 flatten
 
@@ -45,8 +45,7 @@ rtl/common/klt_pkg.sv
 rtl/common/klt_secded_pkg.sv
 rtl/common/klt_pix_if.sv
 rtl/common/klt_fault_if.sv
-rtl/tnr/klt_tnr_pkg.sv
-rtl/tnr/klt_tnr_if.sv
+rtl/common/klt_tnr_if.sv
 rtl/common/klt_secded_enc.sv
 rtl/common/klt_secded_dec.sv
 rtl/common/klt_ram_sp.sv

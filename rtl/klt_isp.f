@@ -10,6 +10,7 @@ rtl/common/klt_seq_if.sv
 rtl/common/klt_desc_if.sv
 rtl/common/klt_stats_if.sv
 rtl/common/klt_ctl_if.sv
+rtl/common/klt_tnr_if.sv
 -f rtl/common/common.f
 -f rtl/ingress/ingress.f
 -f rtl/hdr/hdr.f
@@ -19,6 +20,7 @@ rtl/common/klt_ctl_if.sv
 -f rtl/green/green.f
 -f rtl/cdiff/cdiff.f
 -f rtl/color/color.f
+-f rtl/tnr/tnr.f
 -f rtl/stats/stats.f
 -f rtl/dma/dma.f
 -f rtl/regs/regs.f

@@ -32,6 +32,22 @@ module klt_isp
     input  logic [           1:0] m_axi_bresp,
     input  logic                  m_axi_bvalid,
     output logic                  m_axi_bready,
+    // Memory read master
+    output logic [  AXI_ID_W-1:0] m_axi_arid,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [           7:0] m_axi_arlen,
+    output logic [           2:0] m_axi_arsize,
+    output logic [           1:0] m_axi_arburst,
+    output logic [           3:0] m_axi_arcache,
+    output logic [           2:0] m_axi_arprot,
+    output logic                  m_axi_arvalid,
+    input  logic                  m_axi_arready,
+    input  logic [  AXI_ID_W-1:0] m_axi_rid,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [           1:0] m_axi_rresp,
+    input  logic                  m_axi_rlast,
+    input  logic                  m_axi_rvalid,
+    output logic                  m_axi_rready,
     // Host
     input  logic                  psel,
     input  logic                  penable,
@@ -49,9 +65,9 @@ module klt_isp
     output logic                  fault_n
 );
 
-  localparam int unsigned PIPE_UNITS = 9;
-  localparam int unsigned FAULT_UNITS = 11;
-  localparam int unsigned INJ_UNITS = 10;
+  localparam int unsigned PIPE_UNITS = 10;
+  localparam int unsigned FAULT_UNITS = 12;
+  localparam int unsigned INJ_UNITS = 11;
 
   logic rst;
   cfg_t cfg;
@@ -74,6 +90,8 @@ module klt_isp
   klt_pix_if #(.LANE_W(3 * PIX_W)) rgb_pix ();
   klt_pix_if #(.LANE_W(YUV_W)) y_pix ();
   klt_pix_if #(.LANE_W(YUV_W)) uv_pix ();
+  klt_pix_if #(.LANE_W(YUV_W)) y_tnr ();
+  klt_pix_if #(.LANE_W(YUV_W)) uv_tnr ();
 
   // Control links
   klt_frame_if ingress_frame ();
@@ -84,6 +102,7 @@ module klt_isp
   klt_frame_if green_frame ();
   klt_frame_if cdiff_frame ();
   klt_frame_if color_frame ();
+  klt_frame_if tnr_frame ();
   klt_frame_if stats_frame ();
   klt_frame_if dma_frame ();
   klt_fault_if ingress_fault ();
@@ -94,11 +113,13 @@ module klt_isp
   klt_fault_if green_fault ();
   klt_fault_if cdiff_fault ();
   klt_fault_if color_fault ();
+  klt_fault_if tnr_fault ();
   klt_fault_if stats_fault ();
   klt_fault_if dma_fault ();
   klt_fault_if regs_fault ();
   klt_seq_if seq ();
   klt_tone_if tone_link ();
+  klt_tnr_if tnr_link ();
   klt_desc_if desc ();
   klt_stats_if stats ();
   klt_ctl_if ctl ();
@@ -130,6 +151,7 @@ module klt_isp
   assign green_frame.flush = flush;
   assign cdiff_frame.flush = flush;
   assign color_frame.flush = flush;
+  assign tnr_frame.flush = flush;
   assign stats_frame.flush = flush;
   assign dma_frame.flush = 1'b0;
 
@@ -139,6 +161,7 @@ module klt_isp
   // says that the bank the next frame will fill has been read out. Units added
   // later go last, so the bits of the older units keep their places.
   assign unit_idle = {
+    tnr_frame.idle,
     tone_frame.idle,
     hdr_frame.idle,
     stats_frame.idle,
@@ -152,6 +175,7 @@ module klt_isp
 
   // Fault collection
   assign unit_fault = {
+    tnr_fault.fault,
     tone_fault.fault,
     hdr_fault.fault,
     stats_fault.fault,
@@ -165,6 +189,7 @@ module klt_isp
     ingress_fault.fault
   };
   assign unit_corrected = {
+    tnr_fault.corrected,
     tone_fault.corrected,
     hdr_fault.corrected,
     stats_fault.corrected,
@@ -297,6 +322,41 @@ module klt_isp
       .inj_done(unit_inj_done[5])
   );
 
+  klt_tnr u_tnr (
+      .clk          (clk),
+      .rst          (rst),
+      .geom         (cfg.geom),
+      .cfg          (cfg.tnr),
+      .format       (cfg.dma.format),
+      .y_stride     (cfg.dma.y_stride),
+      .uv_stride    (cfg.dma.uv_stride),
+      .resp_limit   (cfg.dma.resp_limit),
+      .frame        (tnr_frame),
+      .link         (tnr_link),
+      .y_in         (y_pix),
+      .uv_in        (uv_pix),
+      .y_out        (y_tnr),
+      .uv_out       (uv_tnr),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
+      .fault        (tnr_fault),
+      .inj          (inj),
+      .inj_done     (unit_inj_done[10])
+  );
+
   klt_stats u_stats (
       .clk       (clk),
       .rst       (rst),
@@ -318,8 +378,9 @@ module klt_isp
       .cfg          (cfg.dma),
       .frame        (dma_frame),
       .desc         (desc),
-      .y_in         (y_pix),
-      .uv_in        (uv_pix),
+      .tnr          (tnr_link),
+      .y_in         (y_tnr),
+      .uv_in        (uv_tnr),
       .stats        (stats),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
@@ -373,11 +434,15 @@ module klt_isp
       .clk           (clk),
       .rst           (rst),
       .test_pair     (cfg.ingress.test_pair),
+      .geom          (cfg.geom),
+      .dma_cfg       (cfg.dma),
+      .tnr_enable    (cfg.tnr.enable),
       .seq           (seq),
       .desc          (desc),
       .ctl           (ctl),
       .lines         (exposure_lines),
       .tone          (tone_link),
+      .tnr           (tnr_link),
       .flush         (flush),
       .unit_idle     (unit_idle),
       .unit_fault    (unit_fault),

@@ -22,6 +22,8 @@ rtl/cdiff/klt_cdiff_chk.sv
 rtl/cdiff/klt_cdiff_bind.sv
 rtl/color/klt_color_chk.sv
 rtl/color/klt_color_bind.sv
+-f rtl/tnr/tnr_chk.f
+-f rtl/tnr/fetch_chk.f
 rtl/stats/klt_stats_chk.sv
 rtl/stats/klt_stats_bind.sv
 rtl/dma/klt_dma_chk.sv

@@ -24,6 +24,9 @@ interface klt_desc_if;
   logic                         status_aborted;
   logic                         status_grid_valid;
   logic [TONE_GRID_FRAME_W-1:0] status_grid_frame;
+  logic                         status_ref_used;
+  logic                         status_ref_failed;
+  logic                         status_read_error;
 
   // Record written and its response collected
   logic                         done;
@@ -48,6 +51,9 @@ interface klt_desc_if;
       output status_aborted,
       output status_grid_valid,
       output status_grid_frame,
+      output status_ref_used,
+      output status_ref_failed,
+      output status_read_error,
       input desc_ready,
       input status_ready,
       input done,
@@ -72,6 +78,9 @@ interface klt_desc_if;
       input status_aborted,
       input status_grid_valid,
       input status_grid_frame,
+      input status_ref_used,
+      input status_ref_failed,
+      input status_read_error,
       output desc_ready,
       output status_ready,
       output done,

@@ -289,12 +289,15 @@ package klt_pkg;
   typedef struct packed {
     logic [AXI_ADDR_W-1:0] y_base;
     logic [AXI_ADDR_W-1:0] uv_base;
+    logic [AXI_ADDR_W-1:0] y_base2;
+    logic [AXI_ADDR_W-1:0] uv_base2;
     logic [15:0]           y_stride;
     logic [15:0]           uv_stride;
     logic [AXI_ADDR_W-1:0] stats_base;
     logic [AXI_ADDR_W-1:0] meta_base;
     format_e               format;
     logic                  stats_enable;
+    logic                  alternate;
     logic [15:0]           resp_limit;
     logic [31:0]           expect_crc_y;
     logic [31:0]           expect_crc_uv;
@@ -318,6 +321,28 @@ package klt_pkg;
   } record_status_e;
   localparam int unsigned REC_GRID_FRAME_LSB = 8;
 
+  // Reference bits of record word 0x18, above the size fields
+  localparam int unsigned REC_REF_USED = 30;
+  localparam int unsigned REC_REF_FAILED = 31;
+
+  // -- tnr section --
+  localparam int unsigned TNR_ENTRIES = 17;
+  localparam int unsigned TNR_K_W = 9;
+  localparam int unsigned TNR_K_ONE = 256;
+  localparam int unsigned TNR_MOTION_W = 14;
+  localparam int unsigned TNR_SHIFT_W = 3;
+  localparam int unsigned TNR_FIFO_DEPTH = 1024;
+  localparam int unsigned TNR_MAX_OUTSTANDING = 16;
+  localparam int unsigned TNR_MAX_BEATS = 16;
+
+  typedef struct packed {
+    logic                                enable;
+    logic                                chroma_enable;
+    logic [TNR_SHIFT_W-1:0]              shift;
+    logic [TNR_ENTRIES-1:0][TNR_K_W-1:0] luma_table;
+    logic [TNR_ENTRIES-1:0][TNR_K_W-1:0] chroma_table;
+  } tnr_cfg_t;
+
   // -- safety section --
   typedef struct packed {
     logic               wdg_enable;
@@ -340,6 +365,7 @@ package klt_pkg;
     green_cfg_t    green;
     cdiff_cfg_t    cdiff;
     color_cfg_t    color;
+    tnr_cfg_t      tnr;
     stats_cfg_t    stats;
     dma_cfg_t      dma;
     safety_cfg_t   safety;

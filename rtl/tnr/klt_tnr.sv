@@ -2,7 +2,6 @@
 
 module klt_tnr
   import klt_pkg::*;
-  import klt_tnr_pkg::*;
 (
     input  logic                              clk,
     input  logic                              rst,

@@ -3,8 +3,8 @@
 module klt_tnr_fetch_chk
   import klt_pkg::*;
 #(
-    parameter int unsigned FIFO_DEPTH      = klt_tnr_pkg::TNR_FIFO_DEPTH,
-    parameter int unsigned MAX_OUTSTANDING = klt_tnr_pkg::TNR_MAX_OUTSTANDING,
+    parameter int unsigned FIFO_DEPTH      = klt_pkg::TNR_FIFO_DEPTH,
+    parameter int unsigned MAX_OUTSTANDING = klt_pkg::TNR_MAX_OUTSTANDING,
     parameter int unsigned ROW_BEATS_W     = 9
 ) (
     input logic                                                           clk,

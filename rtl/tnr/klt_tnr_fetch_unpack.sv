@@ -3,7 +3,7 @@
 module klt_tnr_fetch_unpack
   import klt_pkg::*;
 #(
-    parameter int unsigned DEPTH  = klt_tnr_pkg::TNR_FIFO_DEPTH,
+    parameter int unsigned DEPTH  = klt_pkg::TNR_FIFO_DEPTH,
     parameter inj_target_e TARGET = INJ_TNR_Y_FIFO
 ) (
     input  logic                                clk,

@@ -2,7 +2,6 @@
 
 module klt_tnr_motion
   import klt_pkg::*;
-  import klt_tnr_pkg::*;
 #(
     parameter int unsigned PAYLOAD_W = 1
 ) (

@@ -1,7 +1,7 @@
 // Noise filter weight lookup
 
 module klt_tnr_weight
-  import klt_tnr_pkg::*;
+  import klt_pkg::*;
 #(
     parameter int unsigned LEVEL_W = 8
 ) (

@@ -1,5 +1,3 @@
-rtl/tnr/klt_tnr_pkg.sv
-rtl/tnr/klt_tnr_if.sv
 -f rtl/tnr/fetch.f
 rtl/tnr/klt_tnr_weight.sv
 rtl/tnr/klt_tnr_blend.sv

@@ -9,6 +9,7 @@ rtl/common/klt_seq_if.sv
 rtl/common/klt_desc_if.sv
 rtl/common/klt_stats_if.sv
 rtl/common/klt_ctl_if.sv
+rtl/common/klt_tnr_if.sv
 rtl/common/klt_secded_enc.sv
 rtl/common/klt_secded_dec.sv
 rtl/common/klt_inj_mask.sv

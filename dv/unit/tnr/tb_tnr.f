@@ -10,6 +10,7 @@ rtl/common/klt_seq_if.sv
 rtl/common/klt_desc_if.sv
 rtl/common/klt_stats_if.sv
 rtl/common/klt_ctl_if.sv
+rtl/common/klt_tnr_if.sv
 -f rtl/common/common.f
 -f rtl/common/models/models.f
 -f rtl/tnr/tnr.f

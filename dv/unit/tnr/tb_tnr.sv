@@ -4,7 +4,6 @@
 
 module tb_tnr;
   import klt_pkg::*;
-  import klt_tnr_pkg::*;
   import klt_tb_pkg::next_random;
   import klt_tb_pkg::chance;
   import klt_tb_pkg::seed_state;

@@ -10,10 +10,9 @@ rtl/common/klt_seq_if.sv
 rtl/common/klt_desc_if.sv
 rtl/common/klt_stats_if.sv
 rtl/common/klt_ctl_if.sv
+rtl/common/klt_tnr_if.sv
 -f rtl/common/common.f
 -f rtl/common/models/models.f
-rtl/tnr/klt_tnr_pkg.sv
-rtl/tnr/klt_tnr_if.sv
 -f rtl/tnr/fetch.f
 dv/tb/klt_tb_pkg.sv
 dv/tb/klt_tb_injection.sv

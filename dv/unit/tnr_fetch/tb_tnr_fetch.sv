@@ -118,7 +118,7 @@ module tb_tnr_fetch;
   import klt_tb_axi_read_pkg::*;
 
   localparam int unsigned CFG_WORDS = 14;
-  localparam int unsigned FIFO_BEATS = klt_tnr_pkg::TNR_FIFO_DEPTH;
+  localparam int unsigned FIFO_BEATS = klt_pkg::TNR_FIFO_DEPTH;
   localparam int unsigned Y = 0;
   localparam int unsigned UV = 1;
   localparam int unsigned FRAME_LIMIT = 600000;
