@@ -4,6 +4,7 @@
 
 module klt_tb_harness
   import klt_tb_pkg::*;
+  import klt_tb_axi_read_pkg::*;
 #(
     parameter int unsigned MAX_PIXELS = 3840 * 32
 ) (
@@ -46,6 +47,21 @@ module klt_tb_harness
   logic [1:0] m_axi_bresp;
   logic m_axi_bvalid;
   logic m_axi_bready;
+  logic [3:0] m_axi_arid;
+  logic [39:0] m_axi_araddr;
+  logic [7:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic [3:0] m_axi_arcache;
+  logic [2:0] m_axi_arprot;
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  logic [3:0] m_axi_rid;
+  logic [127:0] m_axi_rdata;
+  logic [1:0] m_axi_rresp;
+  logic m_axi_rlast;
+  logic m_axi_rvalid;
+  logic m_axi_rready;
 
   // Host port
   logic psel;
@@ -103,6 +119,21 @@ module klt_tb_harness
       .m_axi_bresp  (m_axi_bresp),
       .m_axi_bvalid (m_axi_bvalid),
       .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
       .psel         (psel),
       .penable      (penable),
       .pwrite       (pwrite),
@@ -153,7 +184,22 @@ module klt_tb_harness
       .bid    (m_axi_bid),
       .bresp  (m_axi_bresp),
       .bvalid (m_axi_bvalid),
-      .bready (m_axi_bready)
+      .bready (m_axi_bready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arsize (m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .arcache(m_axi_arcache),
+      .arprot (m_axi_arprot),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready)
   );
 
   klt_tb_apb_host apb (
@@ -419,6 +465,7 @@ module klt_tb_harness
              vector_directory, watchdog_cycles);
     sensor.set_seed(seed);
     mem.set_seed(seed);
+    set_read_knobs();
     scoreboard.load(vector_directory);
     @(posedge clk);
   endtask
@@ -435,6 +482,10 @@ module klt_tb_harness
              scoreboard.plane_bursts, scoreboard.failures);
     $display("summary: %0d bursts, at most %0d outstanding, %0d cycles", mem.aw_count,
              mem.max_outstanding, cycle);
+    if (mem.ar_count != 0 || mem.stray_sent != 0) mem.report();
+    if (mem.keep_bytes && mem.unloaded_reads != 0)
+      tb_error($sformatf(
+               "axi read: %0d beats read where the block wrote nothing", mem.unloaded_reads));
     if (eb_measured) $display("summary: elastic buffer peak %0d of %0d pairs", eb_peak, EB_PAIRS);
     else $display("summary: elastic buffer peak not measured, occupancy unknown");
     $display("summary: pair raised %0d times, longest measured latency %0d cycles", safety.rises,
@@ -592,6 +643,8 @@ module klt_tb_harness
              faults, frames, irqs, fault_p, fault_n);
     $display("state: %0d records, %0d bursts issued, %0d answered, %0d sensor beats",
              scoreboard.records, mem.aw_count, mem.b_count, sensor.beats_sent);
+    $display("state: %0d reads issued, %0d beats returned, %0d reads outstanding", mem.ar_count,
+             mem.r_count, mem.read_outstanding);
     scoreboard.check_waiting_planes();
   endtask
 
@@ -644,6 +697,63 @@ module klt_tb_harness
     if ($value$plusargs("LATENCY=%d", value)) mem.resp_latency = value;
     $display("memory: %0d%% ready drops, %0d-cycle responses", mem.aw_drop_percent,
              mem.resp_latency);
+  endtask
+
+  // Read channel knobs, each off unless its plusarg is given. A burst is
+  // chosen by its ordinal since reset (0 the first) or by an address in it.
+  task automatic set_read_knobs();
+    int unsigned value;
+    logic [39:0] addr;
+    bit given;
+    given = 0;
+    if ($value$plusargs("READ_LATENCY=%d", value)) begin
+      mem.latency = value;
+      given = 1;
+    end
+    if ($value$plusargs("READ_JITTER=%d", value)) begin
+      mem.jitter = value;
+      given = 1;
+    end
+    if ($value$plusargs("AR_DROP=%d", value)) begin
+      mem.ar_drop_percent = value;
+      given = 1;
+    end
+    if ($value$plusargs("AR_HOLD=%d", value)) begin
+      mem.ar_hold_cycles = value;
+      given = 1;
+    end
+    if ($value$plusargs("R_DROP=%d", value)) begin
+      mem.r_drop_percent = value;
+      given = 1;
+    end
+    if ($value$plusargs("READ_EXOKAY=%d", value)) begin
+      mem.exokay_percent = value;
+      given = 1;
+    end
+    if ($value$plusargs("READ_SLVERR=%d", value)) mem.misbehave_burst(value, ODD_SLVERR);
+    if ($value$plusargs("READ_DECERR=%d", value)) mem.misbehave_burst(value, ODD_DECERR);
+    if ($value$plusargs("RLAST_EARLY=%d", value)) mem.misbehave_burst(value, ODD_LAST_EARLY);
+    if ($value$plusargs("RLAST_LATE=%d", value)) mem.misbehave_burst(value, ODD_LAST_LATE);
+    if ($value$plusargs("READ_HANG=%d", value)) mem.misbehave_burst(value, ODD_HANG);
+    if ($value$plusargs("READ_SLVERR_AT=%h", addr)) mem.misbehave(addr, ODD_SLVERR);
+    if ($value$plusargs("READ_DECERR_AT=%h", addr)) mem.misbehave(addr, ODD_DECERR);
+    if ($value$plusargs("RLAST_EARLY_AT=%h", addr)) mem.misbehave(addr, ODD_LAST_EARLY);
+    if ($value$plusargs("RLAST_LATE_AT=%h", addr)) mem.misbehave(addr, ODD_LAST_LATE);
+    if ($value$plusargs("READ_HANG_AT=%h", addr)) mem.misbehave(addr, ODD_HANG);
+    if ($value$plusargs("READ_STRAY=%d", value)) mem.stray_at(value);
+    given = given || mem.order_q.size() != 0 || mem.ordinal_q.size() != 0 ||
+        mem.stray_cycle_q.size() != 0;
+    if (given)
+      $display(
+          "memory: reads after %0d+%0d cycles, %0d%% ARREADY drops of %0d cycles, %0d%% RVALID drops, %0d burst faults, %0d stray beats",
+          mem.latency,
+          mem.jitter,
+          mem.ar_drop_percent,
+          mem.ar_hold_cycles,
+          mem.r_drop_percent,
+          mem.order_q.size() + mem.ordinal_q.size(),
+          mem.stray_cycle_q.size()
+      );
   endtask
 
   // Poll FRAME_COUNT from a sensor SOF until that frame is granted. The SOF
