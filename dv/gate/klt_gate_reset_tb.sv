@@ -25,6 +25,15 @@ module klt_gate_reset_tb;
   logic m_axi_wlast;
   logic m_axi_wvalid;
   logic m_axi_bready;
+  logic [3:0] m_axi_arid;
+  logic [39:0] m_axi_araddr;
+  logic [7:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic [3:0] m_axi_arcache;
+  logic [2:0] m_axi_arprot;
+  logic m_axi_arvalid;
+  logic m_axi_rready;
   logic [31:0] prdata;
   logic pready;
   logic pslverr;
@@ -32,7 +41,7 @@ module klt_gate_reset_tb;
   logic fault_p;
   logic fault_n;
 
-  logic [8:0] control;
+  logic [10:0] control;
   int unsigned errors = 0;
 
   always #(CLOCK_PERIOD / 2) clk = ~clk;
@@ -66,6 +75,21 @@ module klt_gate_reset_tb;
       .m_axi_bresp  (2'd0),
       .m_axi_bvalid (1'b0),
       .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(1'b0),
+      .m_axi_rid    (4'd0),
+      .m_axi_rdata  (128'd0),
+      .m_axi_rresp  (2'd0),
+      .m_axi_rlast  (1'b0),
+      .m_axi_rvalid (1'b0),
+      .m_axi_rready (m_axi_rready),
       .psel         (1'b0),
       .penable      (1'b0),
       .pwrite       (1'b0),
@@ -82,7 +106,17 @@ module klt_gate_reset_tb;
   );
 
   assign control = {
-    m_axi_awvalid, m_axi_wvalid, m_axi_bready, s_axis_tready, pready, pslverr, irq, fault_p, fault_n
+    m_axi_awvalid,
+    m_axi_wvalid,
+    m_axi_bready,
+    m_axi_arvalid,
+    m_axi_rready,
+    s_axis_tready,
+    pready,
+    pslverr,
+    irq,
+    fault_p,
+    fault_n
   };
 
   initial begin
@@ -99,6 +133,7 @@ module klt_gate_reset_tb;
       if ($isunknown(control)) begin
         $display("ERROR: unknown control output after reset: awvalid %b wvalid %b bready %b",
                  m_axi_awvalid, m_axi_wvalid, m_axi_bready);
+        $display("ERROR:   arvalid %b rready %b", m_axi_arvalid, m_axi_rready);
         $display("ERROR:   tready %b pready %b pslverr %b irq %b fault_p %b fault_n %b",
                  s_axis_tready, pready, pslverr, irq, fault_p, fault_n);
         errors++;
