@@ -482,6 +482,12 @@ module klt_tb_harness
              scoreboard.plane_bursts, scoreboard.failures);
     $display("summary: %0d bursts, at most %0d outstanding, %0d cycles", mem.aw_count,
              mem.max_outstanding, cycle);
+    if (scoreboard.reference_records != 0)
+      $display(
+          "summary: %0d records with the reference used, %0d of them failed",
+          scoreboard.reference_records,
+          scoreboard.reference_failed_records
+      );
     if (mem.ar_count != 0 || mem.stray_sent != 0) mem.report();
     if (mem.keep_bytes && mem.unloaded_reads != 0)
       tb_error($sformatf(
@@ -798,8 +804,10 @@ module klt_tb_harness
   task automatic check_fault(input int unsigned bit_index);
     logic [31:0] faults;
     apb.read(REG_FAULT_STATUS, faults);
-    if (!faults[bit_index]) tb_error($sformatf("FAULT_STATUS %h lacks bit %0d", faults, bit_index));
-    else $display("faults: FAULT_STATUS %h", faults);
+    if (!faults[bit_index])
+      tb_error($sformatf(
+               "FAULT_STATUS %h (%s) lacks bit %0d", faults, fault_names(faults), bit_index));
+    else $display("faults: FAULT_STATUS %h (%s)", faults, fault_names(faults));
   endtask
 
   task automatic check_no_faults(input string when);
@@ -818,9 +826,11 @@ module klt_tb_harness
   task automatic check_faults_exactly(input logic [31:0] expected, input string when);
     logic [31:0] faults;
     apb.read(REG_FAULT_STATUS, faults);
-    $display("faults: FAULT_STATUS %h %s", faults, when);
+    $display("faults: FAULT_STATUS %h (%s) %s", faults, fault_names(faults), when);
     if (faults != expected)
-      tb_error($sformatf("FAULT_STATUS %h %s, expected %h", faults, when, expected));
+      tb_error($sformatf(
+               "FAULT_STATUS %h %s, expected %h (%s)", faults, when, expected, fault_names(expected)
+               ));
   endtask
 
   task automatic check_test_record(input logic failed);

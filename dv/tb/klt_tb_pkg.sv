@@ -55,8 +55,16 @@ package klt_tb_pkg;
   localparam int unsigned REC_TEST_FRAME = 5;
   localparam int unsigned REC_TEST_FAILED = 6;
 
-  // Fault bit of a failed test frame
+  // Reference bits of record word 0x18
+  localparam int unsigned REC_GEOMETRY_WORD = 6;
+  localparam int unsigned GEOM_REF_USED = 30;
+  localparam int unsigned GEOM_REF_FAILED = 31;
+
+  // Fault bits the testbench names
   localparam int unsigned FLT_TEST_FRAME_BIT = 11;
+  localparam int unsigned FLT_REF_CRC_BIT = 12;
+  localparam int unsigned FLT_READ_ORDER_BIT = 13;
+  localparam int unsigned FAULT_BITS = 14;
 
   // INJ_CTRL kinds
   localparam int unsigned KIND_SINGLE = 0;
@@ -140,6 +148,36 @@ package klt_tb_pkg;
     while ($fscanf(file, "%h\n", value) == 1) values.push_back(value);
     $fclose(file);
     return values.size();
+  endfunction
+
+  // Names of the fault status bits, also the record's fault flags
+  function automatic string fault_names(input logic [31:0] flags);
+    string names[FAULT_BITS] = '{
+        "EB_OVERFLOW",
+        "MALFORMED",
+        "ECC_DATA",
+        "ECC_CONFIG",
+        "ECC_STAGING",
+        "BUS_ERROR",
+        "BUS_TIMEOUT",
+        "WATCHDOG",
+        "PROGRESS",
+        "COUNTER",
+        "ECC_BACKUP",
+        "TEST_FRAME",
+        "REF_CRC",
+        "READ_ORDER"
+    };
+    string text;
+    text = "";
+    for (int index = 0; index < 32; index++) begin
+      if (!flags[index]) continue;
+      if (text != "") text = {text, " "};
+      if (index < int'(FAULT_BITS)) text = {text, names[index]};
+      else text = {text, $sformatf("bit%0d", index)};
+    end
+    if (text == "") return "none";
+    return text;
   endfunction
 
   function automatic string plane_name(input bit uv);

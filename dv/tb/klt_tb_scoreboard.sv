@@ -79,6 +79,8 @@ module klt_tb_scoreboard
   int unsigned plane_bursts = 0;
   int unsigned stats_bursts = 0;
   int unsigned stats_blocks = 0;
+  int unsigned reference_records = 0;
+  int unsigned reference_failed_records = 0;
   logic [31:0] last_status = 0;
   logic [31:0] last_flags = 0;
 
@@ -105,6 +107,28 @@ module klt_tb_scoreboard
 
   function automatic int unsigned plane_stride(input int unsigned slot, input bit uv);
     return uv ? slot_uv_stride[slot] : slot_y_stride[slot];
+  endfunction
+
+  // Spell out the fields of a record, for a mismatch
+  function automatic string describe_record(input logic [31:0] words[8]);
+    return $sformatf(
+        "frame %0d status %h faults %h (%s) CRC %h %h corrected %0d geometry %0dx%0d E %0d reference used %b failed %b statistics %h",
+        words[0],
+        words[1],
+        words[5],
+        fault_names(
+            words[5]
+        ),
+        words[2],
+        words[3],
+        words[4],
+        words[REC_GEOMETRY_WORD][11:0],
+        words[REC_GEOMETRY_WORD][27:16],
+        words[REC_GEOMETRY_WORD][29:28],
+        words[REC_GEOMETRY_WORD][GEOM_REF_USED],
+        words[REC_GEOMETRY_WORD][GEOM_REF_FAILED],
+        words[7]
+    );
   endfunction
 
   // Read the expected frame list written by the generator
@@ -549,6 +573,7 @@ module klt_tb_scoreboard
   function automatic void take_record(input burst_t burst);
     logic [7:0] bytes[RECORD_BYTES];
     logic [31:0] words[8];
+    logic [31:0] expected_words[8];
     int slot;
     int y_group, uv_group, stats_group;
     logic [31:0] y_crc, uv_crc, stats_crc;
@@ -611,9 +636,20 @@ module klt_tb_scoreboard
              bytes[index],
              expected_record[index][7:0]
              ));
+        for (int word = 0; word < 8; word++)
+        expected_words[word] = {
+          expected_record[4*word+3][7:0],
+          expected_record[4*word+2][7:0],
+          expected_record[4*word+1][7:0],
+          expected_record[4*word][7:0]
+        };
+        $display("scoreboard:   written  %s", describe_record(words));
+        $display("scoreboard:   expected %s", describe_record(expected_words));
         break;
       end
     end
+    if (words[REC_GEOMETRY_WORD][GEOM_REF_USED]) reference_records++;
+    if (words[REC_GEOMETRY_WORD][GEOM_REF_FAILED]) reference_failed_records++;
 
     // Check the CRCs against the captured bytes; an aborted record has none
     y_crc  = group_crc(y_group);
@@ -664,8 +700,10 @@ module klt_tb_scoreboard
       compare_plane(uv_group, slot, 1);
     end
     $display(
-        "scoreboard: frame %0d record status %h flags %h CRC %h %h statistics %h, %0d failures so far",
-        words[0], words[1], words[5], words[2], words[3], words[7], failures);
+        "scoreboard: frame %0d record status %h flags %h CRC %h %h statistics %h reference %b%b, %0d failures so far",
+        words[0], words[1], words[5], words[2], words[3], words[7],
+        words[REC_GEOMETRY_WORD][GEOM_REF_FAILED], words[REC_GEOMETRY_WORD][GEOM_REF_USED],
+        failures);
   endfunction
 
   // Route one answered burst
