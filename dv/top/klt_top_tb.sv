@@ -748,14 +748,78 @@ module klt_top_tb;
     h.check_faults_exactly(32'(h.param("faults")), "after the last record");
   endtask
 
-  // Tone mapping streams from sends.txt, one send a line (index, register
-  // set, records, kind): a sensor stream, a test-frame request or a stop and
-  // start, with a commit wherever the set changes
+  // Send kinds of sends.txt
   localparam int unsigned SEND_STREAM = 0;
   localparam int unsigned SEND_TEST = 1;
   localparam int unsigned SEND_RESTART = 2;
 
+  // Tone mapping streams
   task automatic test_tone_streams();
+    run_streams(1'b0);
+  endtask
+
+  // Noise filter streams: the tone format, and byte changes from pokes.txt,
+  // one a line (records written, address, byte), each made once that many
+  // records have been written. The memory keeps its bytes also in light
+  // runs, because the filter reads them back.
+  typedef struct {
+    int unsigned records;
+    logic [39:0] addr;
+    logic [7:0]  value;
+  } poke_t;
+
+  poke_t pokes[$];
+  int unsigned pokes_done = 0;
+
+  task automatic load_pokes();
+    string path;
+    int file;
+    int fields;
+    poke_t poke;
+    path = {h.vector_directory, "/pokes.txt"};
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "cannot open %s", path);
+    forever begin
+      fields = $fscanf(file, "%d %h %h\n", poke.records, poke.addr, poke.value);
+      if (fields <= 0) break;
+      if (fields != 3) $fatal(1, "%s: line %0d does not parse", path, pokes.size() + 1);
+      if (pokes.size() != 0 && poke.records < pokes[$].records)
+        $fatal(1, "%s: line %0d is out of record order", path, pokes.size() + 1);
+      pokes.push_back(poke);
+    end
+    $fclose(file);
+    $display("memory: %0d byte changes from %s", pokes.size(), path);
+  endtask
+
+  task automatic apply_pokes();
+    logic [7:0] previous;
+    foreach (pokes[index]) begin
+      wait (h.scoreboard.records >= pokes[index].records);
+      previous = h.mem.peek(pokes[index].addr);
+      h.mem.poke(pokes[index].addr, pokes[index].value);
+      pokes_done++;
+      $display("memory: byte %h changed from %h to %h after %0d records, at cycle %0d",
+               pokes[index].addr, previous, pokes[index].value, h.scoreboard.records, h.cycle);
+    end
+  endtask
+
+  task automatic test_tnr_streams();
+    load_pokes();
+    fork
+      apply_pokes();
+    join_none
+    run_streams(1'b1);
+    if (pokes_done != pokes.size())
+      tb_error($sformatf(
+               "%0d of %0d byte changes were never made", pokes.size() - pokes_done, pokes.size()));
+    if (h.mem.order_errors != 0)
+      tb_error($sformatf("%0d reads overtook a write of their bytes", h.mem.order_errors));
+  endtask
+
+  // Streams from sends.txt, one send a line (index, register set, records,
+  // kind): a sensor stream, a test-frame request or a stop and start, with
+  // a commit wherever the set changes
+  task automatic run_streams(input bit reads);
     string path;
     int file;
     int unsigned index, set, frames, kind, current, expected;
@@ -763,7 +827,7 @@ module klt_top_tb;
     h.load_params("params.txt");
     if (h.param("light") != 0) begin
       h.scoreboard.light = 1;
-      h.mem.keep_bytes   = 0;
+      if (!reads) h.mem.keep_bytes = 0;
     end
     path = {h.vector_directory, "/sends.txt"};
     file = $fopen(path, "r");
@@ -837,6 +901,7 @@ module klt_top_tb;
       "hdr_streams": test_hdr_streams();
       "hdr_full_rate": test_hdr_full_rate();
       "tone_streams": test_tone_streams();
+      "tnr_streams": test_tnr_streams();
       default: $fatal(1, "unknown test %s", h.test_name);
     endcase
     h.end_test();
