@@ -23,6 +23,10 @@ ST_GRID = 1 << 7
 GRID_FRAME_LSB = 8
 GRID_FRAME_MASK = 0xFF_FFFF
 
+# Reference bits of record word 0x18
+REF_USED = 1 << 30
+REF_FAILED = 1 << 31
+
 
 def pack_samples(samples, fmt):
     """Bytes of a row of 10-bit samples in NV12 or P010 form."""
@@ -63,7 +67,7 @@ def record_address(meta_base, frame_count):
 
 
 def record_bytes(frame_count, status, crc_y, crc_uv, corrected, faults, width, height, crc_stats=0,
-                 exposures=1):
+                 exposures=1, ref_used=False, ref_failed=False):
     words = [
         frame_count & 0xFFFF_FFFF,
         status,
@@ -71,15 +75,24 @@ def record_bytes(frame_count, status, crc_y, crc_uv, corrected, faults, width, h
         crc_uv,
         corrected & 0xFFFF_FFFF,
         faults,
-        geometry_word(width, height, exposures),
+        geometry_word(width, height, exposures, ref_used, ref_failed),
         crc_stats,
     ]
     return np.array(words, dtype="<u4").tobytes()
 
 
-def geometry_word(width, height, exposures=1):
-    """Record word 0x18: width, height and exposure count."""
-    return (width & 0xFFF) | (height & 0xFFF) << 16 | (exposures & 0x3) << 28
+def record_from_fields(fields):
+    """The 32 record bytes of parsed record fields, the reference bits included."""
+    return record_bytes(fields["frame_count"], fields["status"] & 0xFFFF_FFFF, (fields["crc_y"] or 0) & 0xFFFF_FFFF,
+                        (fields["crc_uv"] or 0) & 0xFFFF_FFFF, fields["corrected"], fields["faults"],
+                        fields["width"], fields["height"], (fields.get("crc_stats") or 0) & 0xFFFF_FFFF,
+                        fields.get("exposures", 1), fields.get("ref_used", 0), fields.get("ref_failed", 0))
+
+
+def geometry_word(width, height, exposures=1, ref_used=False, ref_failed=False):
+    """Record word 0x18: width, height, exposure count and the reference bits."""
+    word = (width & 0xFFF) | (height & 0xFFF) << 16 | (exposures & 0x3) << 28
+    return word | (REF_USED if ref_used else 0) | (REF_FAILED if ref_failed else 0)
 
 
 def parse_record(data):
@@ -97,11 +110,27 @@ def parse_record(data):
         "crc_stats": int(words[7]),
         "grid_valid": int(words[1] >> 7) & 1,
         "grid_frame": int(words[1] >> GRID_FRAME_LSB),
+        "ref_used": int(words[6] >> 30) & 1,
+        "ref_failed": int(words[6] >> 31) & 1,
     }
 
 
+def write_set(cfg, frame_count):
+    """Plane bases (Y, UV) that a frame writes: set 1 for an odd frame count under alternation."""
+    if cfg.get("alternate") and frame_count % 2:
+        return cfg["y_base2"], cfg["uv_base2"]
+    return cfg["y_base"], cfg["uv_base"]
+
+
+def reference_set(cfg, frame_count):
+    """Plane bases that frame n - 1 wrote under alternation: set 0 when n is odd, set 1 when even."""
+    if frame_count % 2:
+        return cfg["y_base"], cfg["uv_base"]
+    return cfg["y_base2"], cfg["uv_base2"]
+
+
 def run(luma, chroma, cfg, frame_count, status=0, corrected=0, faults=0, geom=None, stats=None, test=False,
-        test_second=False):
+        test_second=False, ref_used=False, ref_failed=False):
     """Writes of one completed frame: list of (address, bytes) and the CRCs.
 
     cfg is the dma section of the committed configuration. geom gives the
@@ -110,18 +139,21 @@ def run(luma, chroma, cfg, frame_count, status=0, corrected=0, faults=0, geom=No
     cfg["stats_enable"] is set. A test frame is checked against the expected
     CRCs before its record is written (EXPECT_*2 for the second frame of a
     test sequence), and a difference sets status bit 6 and test_failed.
-    status may carry the tone grid bits [31:7].
+    status may carry the tone grid bits [31:7]. The planes go to the base set
+    that write_set() gives, and ref_used and ref_failed are the reference
+    bits of record word 0x18.
     """
     fmt = cfg["format"]
     height, width = luma.shape
     if geom is not None:
         width, height = geom["width"], geom["height"]
     y_rows, uv_rows = plane_rows(luma, chroma, fmt)
+    y_base, uv_base = write_set(cfg, frame_count)
     writes = []
     for row, data in enumerate(y_rows):
-        writes.append((cfg["y_base"] + row * cfg["y_stride"], data))
+        writes.append((y_base + row * cfg["y_stride"], data))
     for row, data in enumerate(uv_rows):
-        writes.append((cfg["uv_base"] + row * cfg["uv_stride"], data))
+        writes.append((uv_base + row * cfg["uv_stride"], data))
     crc_y = crc32(y_rows)
     crc_uv = crc32(uv_rows)
 
@@ -146,7 +178,7 @@ def run(luma, chroma, cfg, frame_count, status=0, corrected=0, faults=0, geom=No
             status |= ST_TEST_FAIL
 
     record = record_bytes(frame_count, status, crc_y, crc_uv, corrected, faults, width, height, crc_stats,
-                          cfg.get("exposures", 1))
+                          cfg.get("exposures", 1), ref_used, ref_failed)
     writes.append((record_address(cfg["meta_base"], frame_count), record))
     return {
         "writes": writes,
@@ -161,6 +193,8 @@ def run(luma, chroma, cfg, frame_count, status=0, corrected=0, faults=0, geom=No
         "test_failed": test_failed,
         "record": record,
         "record_address": record_address(cfg["meta_base"], frame_count),
+        "y_base": y_base,
+        "uv_base": uv_base,
     }
 
 

@@ -75,6 +75,19 @@ TONE_RESET[TONE_RANGE[4]] = 0xFF
 TONE_RESET.update({offset: 10240 * j for j, offset in enumerate(TONE_CURVE)})
 RESET.update({offset: value for offset, value in TONE_RESET.items() if value})
 
+# Noise filter registers and the second set of plane bases
+TNR_CTRL = 0xA00
+TNR_LUMA = tuple(0xA04 + 4 * n for n in range(9))
+TNR_CHROMA = tuple(0xA28 + 4 * n for n in range(9))
+TNR_ENTRIES = 17
+TNR_K_ONE = 256
+TNR_RESET = {offset: 0x0100_0100 for offset in TNR_LUMA[:8] + TNR_CHROMA[:8]}
+TNR_RESET.update({TNR_LUMA[8]: 0x100, TNR_CHROMA[8]: 0x100})
+DMA_CTRL = 0x628
+DMA_ALTERNATE = 1 << 2
+Y_BASE2 = (0x640, 0x644)
+UV_BASE2 = (0x648, 0x64C)
+
 # Demosaic thresholds: R, T1, T2 and De of green, then of cdiff
 DEMOSAIC_RESET = {
     0x300: 0x180,
@@ -110,8 +123,9 @@ def image(writes=None):
 def decode(regs):
     """Committed configuration as dicts keyed by the klt_pkg field names."""
 
+    # Keep the filter's reset tables out of the image, so that register files written from it stay as they were
     def get(offset):
-        return regs.get(offset, 0)
+        return regs.get(offset, TNR_RESET.get(offset, 0))
 
     cfg = {}
     size = get(0x100)
@@ -168,16 +182,19 @@ def decode(regs):
         "zone_h": field(zone, 8, 8),
         "clip_level": field(get(0x504), 0, 14),
     }
-    dma_ctrl = get(0x628)
+    dma_ctrl = get(DMA_CTRL)
     cfg["dma"] = {
         "y_base": (field(get(0x604), 0, 8) << 32) | (get(0x600) & 0xFFFF_FFF0),
         "uv_base": (field(get(0x60C), 0, 8) << 32) | (get(0x608) & 0xFFFF_FFF0),
+        "y_base2": (field(get(Y_BASE2[1]), 0, 8) << 32) | (get(Y_BASE2[0]) & 0xFFFF_FFF0),
+        "uv_base2": (field(get(UV_BASE2[1]), 0, 8) << 32) | (get(UV_BASE2[0]) & 0xFFFF_FFF0),
         "y_stride": get(0x610) & 0xFFF0,
         "uv_stride": get(0x614) & 0xFFF0,
         "stats_base": (field(get(0x61C), 0, 8) << 32) | (get(0x618) & 0xFFFF_FFF0),
         "meta_base": (field(get(0x624), 0, 8) << 32) | (get(0x620) & 0xFFFF_FFE0),
         "format": field(dma_ctrl, 0, 1),
         "stats_enable": field(dma_ctrl, 1, 1),
+        "alternate": field(dma_ctrl, 2, 1),
         "resp_limit": field(get(0x62C), 0, 16),
         "expect_crc_y": get(0x630) & 0xFFFF_FFFF,
         "expect_crc_uv": get(0x634) & 0xFFFF_FFFF,
@@ -188,6 +205,7 @@ def decode(regs):
         "exposures": exposures,
     }
     cfg["hdr"] = decode_hdr(get, exposures)
+    cfg["tnr"] = decode_tnr(get)
     cfg["safety"] = {
         "wdg_enable": field(get(0x700), 0, 1),
         "wdg_open": field(get(0x704), 0, 24),
@@ -229,6 +247,45 @@ def decode_tone(get):
         "cmp_y": [field(get(0x224 + 8 * k), 0, 14) for k in range(PWL_KNEES)],
         "cmp_slope": [field(get(0x224 + 8 * k), 16, 16) for k in range(PWL_KNEES)],
     }
+
+
+def tnr_table(get, offsets):
+    """The 17 weights of a noise filter table, two to a word."""
+    return [field(get(offsets[n >> 1]), 16 * (n & 1), 9) for n in range(TNR_ENTRIES)]
+
+
+def decode_tnr(get):
+    """Noise filter settings keyed by the tnr_cfg_t fields."""
+    ctrl = get(TNR_CTRL)
+    return {
+        "enable": field(ctrl, 0, 1),
+        "chroma_enable": field(ctrl, 1, 1),
+        "shift": field(ctrl, 4, 3),
+        "luma_table": tnr_table(get, TNR_LUMA),
+        "chroma_table": tnr_table(get, TNR_CHROMA),
+    }
+
+
+def tnr_writes(luma=None, chroma=None, shift=0, enable=True, chroma_enable=True):
+    """Register writes of a noise filter setting; a table of None is 256 throughout."""
+    writes = {TNR_CTRL: int(bool(enable)) | int(bool(chroma_enable)) << 1 | (shift & 0x7) << 4}
+    for offsets, table in ((TNR_LUMA, luma), (TNR_CHROMA, chroma)):
+        table = [TNR_K_ONE] * TNR_ENTRIES if table is None else list(table)
+        if len(table) != TNR_ENTRIES:
+            raise ValueError(f"a noise filter table holds {TNR_ENTRIES} weights, not {len(table)}")
+        for n, offset in enumerate(offsets):
+            pair = table[2 * n : 2 * n + 2]
+            writes[offset] = sum((value & 0x1FF) << (16 * index) for index, value in enumerate(pair))
+    return writes
+
+
+def alternate_writes(writes, y_base2, uv_base2, alternate=True):
+    """Add the second base set and DMA_CTRL.ALTERNATE to register writes, keeping the other DMA_CTRL bits."""
+    writes.update({Y_BASE2[0]: y_base2 & 0xFFFF_FFF0, Y_BASE2[1]: (y_base2 >> 32) & 0xFF,
+                   UV_BASE2[0]: uv_base2 & 0xFFFF_FFF0, UV_BASE2[1]: (uv_base2 >> 32) & 0xFF})
+    control = writes.get(DMA_CTRL, 0) & ~DMA_ALTERNATE
+    writes[DMA_CTRL] = control | (DMA_ALTERNATE if alternate else 0)
+    return writes
 
 
 def tone_recip(area):

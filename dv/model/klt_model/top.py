@@ -30,15 +30,25 @@ lineage_grids() returns, per frame count, the grid that mapped the frame as
 the records describe it (None for no valid grid), rebuilt from the named
 frame and the grid that frame was itself mapped with. remap() gives a
 completed frame's planes, CRCs and record with that grid.
+
+The noise filter reads each frame's reference from the model's own memory
+image, which holds every write of the frames before and the bytes that a
+test changes between frames (see run()), so a changed byte shows in the
+filtered frame and in its reference CRC check as it would in the block.
 """
 
 import numpy as np
 
-from . import cdiff, color, dma, frontend, green, hdr, ingress, regs, shading, stats, testframe, tone
+from . import cdiff, color, dma, frontend, green, hdr, ingress, regs, shading, stats, testframe, tnr, tone
 
 FLT_MALFORMED = 1 << 1
 FLT_ECC_DATA = 1 << 2
+FLT_BUS_ERROR = 1 << 5
+FLT_BUS_TIMEOUT = 1 << 6
+FLT_REF_CRC = 1 << 12
+FLT_READ_ORDER = 1 << 13
 FIRST_FRAME_COUNT = 1
+PAGE_BYTES = 4096
 
 
 class ToneGrid:
@@ -129,7 +139,103 @@ def after_tone(pixels, cfg, lut):
     }
 
 
-def run(segments, frame_count=FIRST_FRAME_COUNT, flushed=(), grid_lost=()):
+class Memory:
+    """Sparse byte memory in 4 KB pages; a byte never written reads as 0."""
+
+    def __init__(self):
+        self.pages = {}
+
+    def write(self, address, data):
+        data = bytes(data)
+        done = 0
+        while done < len(data):
+            page, start = divmod(address + done, PAGE_BYTES)
+            count = min(PAGE_BYTES - start, len(data) - done)
+            self.pages.setdefault(page, bytearray(PAGE_BYTES))[start:start + count] = data[done:done + count]
+            done += count
+
+    def read(self, address, length):
+        out = bytearray()
+        while len(out) < length:
+            page, start = divmod(address + len(out), PAGE_BYTES)
+            count = min(PAGE_BYTES - start, length - len(out))
+            block = self.pages.get(page)
+            out += block[start:start + count] if block is not None else bytes(count)
+        return bytes(out)
+
+    def apply(self, writes):
+        for address, data in writes:
+            self.write(address, data)
+
+
+def reference_key(cfg):
+    """The registers that frame n - 1 must share with frame n for a usable reference."""
+    geom, dma_cfg = cfg["geom"], cfg["dma"]
+    return (geom["width"], geom["height"], dma_cfg["format"], dma_cfg["y_stride"], dma_cfg["uv_stride"],
+            dma_cfg["y_base"], dma_cfg["uv_base"], dma_cfg["y_base2"], dma_cfg["uv_base2"])
+
+
+class ReferenceRule:
+    """The frame granted before, as far as the reference rule needs it."""
+
+    def __init__(self):
+        self.previous = None
+
+    def restart(self):
+        self.previous = None
+
+    def decide(self, cfg, sequence):
+        """(usable, reason) at the grant of a frame; sequence is None for a live frame, else (id, position)."""
+        previous = self.previous
+        if not cfg["tnr"]["enable"]:
+            return False, "TNR_CTRL.ENABLE clear"
+        if not cfg["dma"]["alternate"]:
+            return False, "DMA_CTRL.ALTERNATE clear"
+        if previous is None:
+            return False, "no frame since the last start or recovery"
+        if not previous["alternate"]:
+            return False, "frame n - 1 granted without alternation"
+        if previous["key"] != reference_key(cfg):
+            return False, "geometry, format, strides or bases changed"
+        if not previous["clean"]:
+            return False, "frame n - 1 did not end normally"
+        if previous["ref_failed"]:
+            return False, "frame n - 1's reference failed"
+        both_live = sequence is None and previous["sequence"] is None
+        same_sequence = sequence is not None and sequence[1] == 1 and previous["sequence"] == (sequence[0], 0)
+        if not (both_live or same_sequence):
+            return False, "a test frame on one side only"
+        return True, "usable"
+
+    def ended(self, cfg, frame_count, sequence, clean, ref_failed, crcs):
+        self.previous = {
+            "frame_count": frame_count,
+            "alternate": cfg["dma"]["alternate"],
+            "key": reference_key(cfg),
+            "clean": clean,
+            "ref_failed": ref_failed,
+            "sequence": sequence,
+            "crcs": crcs,
+            "bases": dma.write_set(cfg["dma"], frame_count),
+        }
+
+
+class State:
+    """What carries from frame to frame in one run of the model."""
+
+    def __init__(self, memory, pokes, aborted, restarted):
+        self.tone = ToneGrid()
+        self.memory = Memory() if memory is None else memory
+        self.rule = ReferenceRule()
+        self.pokes = {}
+        for records, address, value in pokes:
+            self.pokes.setdefault(records, []).append((address, value))
+        self.aborted = dict(aborted or {})
+        self.restarted = set(restarted)
+
+
+def run(segments, frame_count=FIRST_FRAME_COUNT, flushed=(), grid_lost=(), pokes=(), aborted=None, restarted=(),
+        memory=None):
     """Expected memory writes of every granted frame.
 
     segments is a list of dicts, each with "beats" (a list of ingress.Beat)
@@ -164,12 +270,24 @@ def run(segments, frame_count=FIRST_FRAME_COUNT, flushed=(), grid_lost=()):
     grid_lost holds those in which a double-bit error in a node makes the
     grid not valid; their passes are discarded too. Neither changes the
     frame's own result.
+
+    The run starts at a start, so its first frame has no reference. Each
+    frame's reference is decided at its grant by the rule of the interface
+    specification and read from the memory image (memory, a Memory carried
+    over from an earlier run, or a new one). pokes holds (records, address,
+    byte): the byte is changed once the record of the frame with that count
+    is written. aborted maps the frame counts of frames that a fault aborts
+    to their fault flags, or to (fault flags, record status bits); those
+    frames write no planes and leave the next frame without a reference.
+    restarted holds the frame counts whose grant follows a stop, start,
+    recovery or reset that came after the previous grant.
     """
     results = []
     register_image = regs.image()
     grid = regs.shading_reset()
     lut = regs.gamma_reset()
-    tone_state = ToneGrid()
+    state = State(memory, pokes, aborted, restarted)
+    sequence = 0
 
     for index, segment in enumerate(segments):
         if "regs" in segment:
@@ -193,13 +311,14 @@ def run(segments, frame_count=FIRST_FRAME_COUNT, flushed=(), grid_lost=()):
                 frame = ingress.Frame(image=raw[0], lines=geom["height"])
             else:
                 frame = ingress.Frame(exposures=raw, lines=geom["height"])
-            tone_state.invalidate()
+            state.tone.invalidate()
+            sequence += 1
             for second in range(1 + cfg["ingress"]["test_pair"]):
-                results.append(_frame_result(frame, cfg, grid, lut, frame_count, tone_state, test=True,
-                                             test_second=bool(second)))
-                _tone_faults(tone_state, frame_count, flushed, grid_lost)
+                results.append(_frame_result(frame, cfg, grid, lut, frame_count, state, test=True,
+                                             test_second=bool(second), sequence=(sequence, second)))
+                _tone_faults(state.tone, frame_count, flushed, grid_lost)
                 frame_count += 1
-            tone_state.invalidate()
+            state.tone.invalidate()
             continue
 
         # Only the last segment may leave a frame open; that frame gets no record
@@ -210,8 +329,8 @@ def run(segments, frame_count=FIRST_FRAME_COUNT, flushed=(), grid_lost=()):
             frames.pop()
 
         for frame in frames:
-            results.append(_frame_result(frame, cfg, grid, lut, frame_count, tone_state))
-            _tone_faults(tone_state, frame_count, flushed, grid_lost)
+            results.append(_frame_result(frame, cfg, grid, lut, frame_count, state))
+            _tone_faults(state.tone, frame_count, flushed, grid_lost)
             frame_count += 1
     return results
 
@@ -234,22 +353,68 @@ def _tables(writes, grid, lut):
     return grid, lut
 
 
-def _frame_result(frame, cfg, grid, lut, frame_count, tone_state, test=False, test_second=False):
+def read_reference(memory, cfg, frame_count):
+    """Plane rows of the reference of a frame, as the fetch engine reads them from memory."""
+    geom, dma_cfg = cfg["geom"], cfg["dma"]
+    size = tnr.row_bytes(geom["width"], dma_cfg["format"])
+    y_base, uv_base = dma.reference_set(dma_cfg, frame_count)
+    y_rows = [memory.read(y_base + row * dma_cfg["y_stride"], size) for row in range(geom["height"])]
+    uv_rows = [memory.read(uv_base + row * dma_cfg["uv_stride"], size) for row in range(geom["height"] // 2)]
+    return y_rows, uv_rows
+
+
+def filtered(planes, cfg, reference):
+    """Noise filter output of a frame and whether its reference CRC check fails.
+
+    reference is None for a frame passed through, else (y_rows, uv_rows,
+    crcs) with the plane CRCs that the reference frame's record gave.
+    """
+    if reference is None:
+        return planes["luma"], planes["chroma"], False
+    y_rows, uv_rows, crcs = reference
+    luma, chroma = tnr.run(planes["luma"], planes["chroma"], cfg["tnr"], cfg["dma"]["format"], ref=(y_rows, uv_rows))
+    return luma, chroma, (tnr.plane_crc(y_rows), tnr.plane_crc(uv_rows)) != tuple(crcs)
+
+
+def _aborted_status(entry):
+    """Fault flags and record status of a frame that a fault aborts."""
+    faults, status = entry if isinstance(entry, tuple) else (entry, None)
+    if status is None:
+        status = dma.ST_ABORTED
+        if faults & (FLT_BUS_ERROR | FLT_BUS_TIMEOUT):
+            status |= dma.ST_BUS_ERROR
+        if faults & ~(FLT_BUS_ERROR | FLT_BUS_TIMEOUT | FLT_REF_CRC | FLT_MALFORMED):
+            status |= dma.ST_RECOVERY
+    return faults, status
+
+
+def _frame_result(frame, cfg, grid, lut, frame_count, state, test=False, test_second=False, sequence=None):
     geom = cfg["geom"]
     dma_cfg = cfg["dma"]
     address = dma.record_address(dma_cfg["meta_base"], frame_count)
-    tone_grid, grid_frame = tone_state.grant(cfg)
+
+    # Decide the reference at the grant
+    if frame_count in state.restarted:
+        state.rule.restart()
+    use_ref, reason = state.rule.decide(cfg, sequence)
+    tone_grid, grid_frame = state.tone.grant(cfg)
     grid_bits = dma.grid_status(tone_grid is not None, grid_frame)
     tone_fields = {
         "grid_valid": int(tone_grid is not None),
         "grid_frame": grid_frame & dma.GRID_FRAME_MASK if tone_grid is not None else 0,
         "test_second": test_second,
+        "ref_used": int(use_ref),
+        "ref_reason": reason,
         "context": {"cfg": cfg, "lut": lut, "test": test, "test_second": test_second},
     }
 
-    # A malformed frame is flushed while its pass runs, so its pass is discarded
-    if frame.malformed:
-        status = dma.ST_ABORTED | dma.ST_MALFORMED | grid_bits
+    # A malformed frame, or one that a fault aborts, is flushed while its pass runs, so its pass is discarded
+    if frame.malformed or frame_count in state.aborted:
+        if frame.malformed:
+            faults, status = FLT_MALFORMED, dma.ST_ABORTED | dma.ST_MALFORMED
+        else:
+            faults, status = _aborted_status(state.aborted[frame_count])
+        status |= grid_bits
         if test:
             status |= dma.ST_TEST_FRAME | dma.ST_TEST_FAIL
         fields = {
@@ -258,14 +423,18 @@ def _frame_result(frame, cfg, grid, lut, frame_count, tone_state, test=False, te
             "crc_y": None,
             "crc_uv": None,
             "corrected": 0,
-            "faults": FLT_MALFORMED,
+            "faults": faults,
             "width": geom["width"],
             "height": geom["height"],
             "exposures": dma_cfg["exposures"],
             "crc_stats": 0,
             "grid_valid": tone_fields["grid_valid"],
             "grid_frame": tone_fields["grid_frame"],
+            "ref_used": int(use_ref),
+            "ref_failed": 0,
         }
+        state.rule.ended(cfg, frame_count, sequence, clean=False, ref_failed=False, crcs=None)
+        _poke(state, frame_count)
         return {
             **tone_fields,
             "frame_count": frame_count,
@@ -279,13 +448,27 @@ def _frame_result(frame, cfg, grid, lut, frame_count, tone_state, test=False, te
             "record": None,
             "record_fields": fields,
             "record_address": address,
+            "ref_failed": 0,
+            "reference": None,
         }
 
     planes = pipeline(frame.image if frame.exposures is None else frame.exposures, cfg, grid, lut, tone_grid)
-    tone_state.passed(planes["tone_built"], frame_count)
+    state.tone.passed(planes["tone_built"], frame_count)
+
+    # Filter against the previous frame's planes as memory holds them now
+    reference = None
+    if use_ref:
+        expected_bases = dma.reference_set(dma_cfg, frame_count)
+        if state.rule.previous["bases"] != expected_bases:
+            raise RuntimeError(f"frame {frame_count}: the reference set is not the one frame n - 1 wrote")
+        reference = (*read_reference(state.memory, cfg, frame_count), state.rule.previous["crcs"])
+    luma, chroma, ref_failed = filtered(planes, cfg, reference)
+    planes.update({"tnr_luma": luma, "tnr_chroma": chroma})
+    tone_fields["context"]["reference"] = reference
+
     out = dma.run(
-        planes["luma"], planes["chroma"], dma_cfg, frame_count, status=grid_bits, geom=geom,
-        stats=planes["stats"], test=test, test_second=test_second,
+        luma, chroma, dma_cfg, frame_count, status=grid_bits, geom=geom, faults=FLT_REF_CRC if ref_failed else 0,
+        stats=planes["stats"], test=test, test_second=test_second, ref_used=use_ref, ref_failed=ref_failed,
     )
     out.update(tone_fields)
     out.update(
@@ -295,9 +478,20 @@ def _frame_result(frame, cfg, grid, lut, frame_count, tone_state, test=False, te
             "aborted": False,
             "record_fields": dma.parse_record(out["record"]),
             "planes": planes,
+            "ref_failed": int(ref_failed),
+            "reference": reference,
         }
     )
+    state.memory.apply(out["writes"])
+    state.rule.ended(cfg, frame_count, sequence, clean=True, ref_failed=ref_failed,
+                     crcs=(out["crc_y"], out["crc_uv"]))
+    _poke(state, frame_count)
     return out
+
+
+def _poke(state, frame_count):
+    for address, value in state.pokes.get(frame_count, ()):
+        state.memory.write(address, bytes([value & 0xFF]))
 
 
 def memory_image(results):
@@ -329,7 +523,11 @@ def run_block(register_writes, frames, shading_grid=None, gamma_lut=None):
 
 
 def remap(result, tone_grid, grid_frame=0):
-    """The result of a completed frame as it is when tone_grid maps it (None for no valid grid)."""
+    """The result of a completed frame as it is when tone_grid maps it (None for no valid grid).
+
+    A filtered frame keeps the reference bytes it read in the run; a
+    reference frame that is itself remapped is not followed.
+    """
     context = result["context"]
     cfg = context["cfg"]
     geom = cfg["geom"]
@@ -338,10 +536,14 @@ def remap(result, tone_grid, grid_frame=0):
     planes = dict(result["planes"])
     planes.update(after_tone(pixels, cfg, context["lut"]))
     planes.update({"tone_lq": lq, "tone_ls": ls, "tone_grid": tone_grid, "tone_built": built})
+    reference = context.get("reference")
+    luma, chroma, ref_failed = filtered(planes, cfg, reference)
+    planes.update({"tnr_luma": luma, "tnr_chroma": chroma})
     out = dma.run(
-        planes["luma"], planes["chroma"], cfg["dma"], result["frame_count"],
+        luma, chroma, cfg["dma"], result["frame_count"],
         status=dma.grid_status(tone_grid is not None, grid_frame), geom=geom, stats=planes["stats"],
-        test=context["test"], test_second=context["test_second"],
+        faults=FLT_REF_CRC if ref_failed else 0, test=context["test"], test_second=context["test_second"],
+        ref_used=reference is not None, ref_failed=ref_failed,
     )
     out.update({key: result[key] for key in ("frame_count", "malformed", "aborted", "test_second", "context")})
     out.update(
@@ -350,6 +552,9 @@ def remap(result, tone_grid, grid_frame=0):
             "grid_frame": grid_frame & dma.GRID_FRAME_MASK if tone_grid is not None else 0,
             "record_fields": dma.parse_record(out["record"]),
             "planes": planes,
+            "ref_used": int(reference is not None),
+            "ref_failed": int(ref_failed),
+            "reference": reference,
         }
     )
     return out
