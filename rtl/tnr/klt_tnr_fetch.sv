@@ -133,6 +133,23 @@ module klt_tnr_fetch
     );
   end
 
+  // Take the answered row counts through a register. They only grow while a
+  // frame reads, and the first grant comes two cycles after start, so the
+  // copy is never ahead of the link.
+  logic [PLANES-1:0][HEIGHT_W-1:0] rows_ok;
+  logic [PLANES-1:0][HEIGHT_W-1:0] rows_counted;
+
+  assign rows_ok[LUMA]   = link.y_rows_ok;
+  assign rows_ok[CHROMA] = link.uv_rows_ok;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rows_counted <= '0;
+    end else begin
+      rows_counted <= rows_ok;
+    end
+  end
+
   // Reserve FIFO room for every beat still to come
   logic [PLANES-1:0][COUNT_W-1:0] fifo_count;
   logic [PLANES-1:0][COUNT_W-1:0] pending;
@@ -140,7 +157,6 @@ module klt_tnr_fetch
   logic [PLANES-1:0] room;
   logic [PLANES-1:0] answered;
   logic [PLANES-1:0] ready;
-  logic [PLANES-1:0][HEIGHT_W-1:0] rows_ok;
   logic push;
   logic push_plane;
   logic push_end;
@@ -148,14 +164,12 @@ module klt_tnr_fetch
   logic slots_free;
   logic ar_free;
 
-  assign rows_ok[LUMA] = link.y_rows_ok;
-  assign rows_ok[CHROMA] = link.uv_rows_ok;
   assign slots_free = (outstanding < OUTSTANDING_W'(MAX_OUTSTANDING)) && ar_free;
 
   for (genvar plane = 0; plane < PLANES; plane++) begin : g_room
     assign reserved[plane] = ROOM_W'(fifo_count[plane]) + ROOM_W'(pending[plane]);
     assign room[plane] = (reserved[plane] + ROOM_W'(cut_len[plane])) <= ROOM_W'(FIFO_DEPTH);
-    assign answered[plane] = (cut_row[plane] < rows_ok[plane]);
+    assign answered[plane] = (cut_row[plane] < rows_counted[plane]);
     assign ready[plane] = go && !cut_done[plane] && room[plane] && answered[plane] && slots_free;
 
     always_ff @(posedge clk) begin
@@ -184,22 +198,29 @@ module klt_tnr_fetch
   assign issue_last  = cut_last[issue_plane];
 
   // Present one address at a time from a register. A grant needs the
-  // register empty, so ARREADY never reaches the grant.
+  // register empty, and the ledger sees the handshake and the address one
+  // cycle late, as it sees R, so ARREADY reaches only these flops.
   logic ar_valid;
   logic ar_taken;
+  logic ar_shown;
   logic [WORD_ADDR_W-1:0] ar_addr;
   logic [3:0] ar_len;
 
-  assign ar_free  = !ar_valid;
-  assign ar_taken = ar_valid && m_axi_arready;
+  assign ar_free = !ar_valid;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       ar_valid <= 1'b0;
-    end else if (issue) begin
-      ar_valid <= 1'b1;
-    end else if (m_axi_arready) begin
-      ar_valid <= 1'b0;
+      ar_taken <= 1'b0;
+      ar_shown <= 1'b0;
+    end else begin
+      if (issue) begin
+        ar_valid <= 1'b1;
+      end else if (m_axi_arready) begin
+        ar_valid <= 1'b0;
+      end
+      ar_taken <= ar_valid && m_axi_arready;
+      ar_shown <= ar_valid;
     end
   end
 
@@ -219,12 +240,32 @@ module klt_tnr_fetch
   assign m_axi_arprot = 3'b000;
   assign m_axi_arvalid = ar_valid && !rst;
 
-  // Match read beats with the bursts granted
+  // Register the whole R channel at the port. Room for every beat is
+  // reserved at the grant, so RREADY stays high and needs no skid buffer.
   logic beat;
+  logic beat_last;
+  logic beat_error;
+  logic [AXI_DATA_W-1:0] beat_data;
 
   assign m_axi_rready = !rst;
-  assign beat = m_axi_rvalid && !rst;
 
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      beat <= 1'b0;
+    end else begin
+      beat <= m_axi_rvalid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (m_axi_rvalid) begin
+      beat_last  <= m_axi_rlast;
+      beat_error <= m_axi_rresp[1];
+      beat_data  <= m_axi_rdata;
+    end
+  end
+
+  // Match read beats with the bursts granted
   klt_tnr_fetch_ledger #(
       .DEPTH(MAX_OUTSTANDING)
   ) u_ledger (
@@ -235,11 +276,12 @@ module klt_tnr_fetch
       .issue_len  (issue_len),
       .issue_last (issue_last),
       .ar_taken   (ar_taken),
+      .ar_shown   (ar_shown),
       .drop_all   (drop_all),
       .resp_limit (resp_limit),
       .beat       (beat),
-      .beat_last  (m_axi_rlast),
-      .beat_error (m_axi_rresp[1]),
+      .beat_last  (beat_last),
+      .beat_error (beat_error),
       .push       (push),
       .push_plane (push_plane),
       .push_end   (push_end),
@@ -271,7 +313,7 @@ module klt_tnr_fetch
       .format       (format),
       .pairs_last   (pairs_last),
       .push         (plane_push[LUMA]),
-      .wdata        (m_axi_rdata),
+      .wdata        (beat_data),
       .count        (fifo_count[LUMA]),
       .out          (y_ref),
       .corrected    (plane_fixed[LUMA]),
@@ -291,7 +333,7 @@ module klt_tnr_fetch
       .format       (format),
       .pairs_last   (pairs_last),
       .push         (plane_push[CHROMA]),
-      .wdata        (m_axi_rdata),
+      .wdata        (beat_data),
       .count        (fifo_count[CHROMA]),
       .out          (uv_ref),
       .corrected    (plane_fixed[CHROMA]),
@@ -302,7 +344,9 @@ module klt_tnr_fetch
 
   assign inj_done = |plane_inj_done;
 
-  // Check each plane's CRC two cycles after its last beat
+  // Check each plane's CRC two cycles after its last beat, against the CRC
+  // that the link gives then. It is final once the plane's last row is
+  // counted, which its last burst had to wait for.
   logic [PLANES-1:0] crc_first;
   logic [PLANES-1:0][31:0] crc;
   logic [PLANES-1:0][31:0] crc_expected;
@@ -312,13 +356,8 @@ module klt_tnr_fetch
   logic restart;
 
   assign restart = flush || link.start;
-
-  always_ff @(posedge clk) begin
-    if (load) begin
-      crc_expected[LUMA]   <= link.crc_y;
-      crc_expected[CHROMA] <= link.crc_uv;
-    end
-  end
+  assign crc_expected[LUMA] = link.crc_y;
+  assign crc_expected[CHROMA] = link.crc_uv;
 
   for (genvar plane = 0; plane < PLANES; plane++) begin : g_crc
     klt_crc32 u_crc (
@@ -326,7 +365,7 @@ module klt_tnr_fetch
         .rst  (rst),
         .valid(plane_push[plane]),
         .start(crc_first[plane]),
-        .data (m_axi_rdata),
+        .data (beat_data),
         .bytes(5'd16),
         .crc  (crc[plane])
     );
@@ -358,17 +397,19 @@ module klt_tnr_fetch
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      reported      <= 1'b0;
-      link.ref_done <= 1'b0;
-      link.ref_fail <= 1'b0;
+      reported        <= 1'b0;
+      link.ref_done   <= 1'b0;
+      link.ref_fail   <= 1'b0;
+      link.read_error <= 1'b0;
     end else begin
       if (restart) begin
         reported <= 1'b0;
       end else if (outcome) begin
         reported <= 1'b1;
       end
-      link.ref_done <= outcome && !restart;
-      link.ref_fail <= outcome && !restart && mismatch;
+      link.ref_done   <= outcome && !restart;
+      link.ref_fail   <= outcome && !restart && mismatch;
+      link.read_error <= bus_error || timeout;
     end
   end
 
@@ -394,8 +435,10 @@ module klt_tnr_fetch
     end
   end
 
-  // Held beats, or bursts granted and not yet answered outside the quiet wait
-  assign busy = (fifo_count[LUMA] != '0) || (fifo_count[CHROMA] != '0) || (outstanding != '0);
+  // Held beats, an address on AR, or bursts granted and not yet answered
+  // outside the quiet wait
+  assign busy = (fifo_count[LUMA] != '0) || (fifo_count[CHROMA] != '0) || (outstanding != '0) ||
+      ar_valid;
 
   logic unused_bits;
   assign unused_bits = ^{

@@ -19,6 +19,9 @@ bind klt_tnr_fetch klt_tnr_fetch_chk #(
     .rvalid     (m_axi_rvalid),
     .rready     (m_axi_rready),
     .rlast      (m_axi_rlast),
+    .beat       (beat),
+    .beat_last  (beat_last),
+    .ar_valid   (ar_valid),
     .load       (load),
     .base       (base),
     .stride     (stride),
@@ -36,5 +39,8 @@ bind klt_tnr_fetch klt_tnr_fetch_chk #(
     .outstanding(outstanding),
     .stop       (drop_all || bus_error || forget),
     .forget     (forget),
-    .quiet      (quiet)
+    .quiet      (quiet),
+    .read_error (link.read_error),
+    .bus_error  (bus_error),
+    .timeout    (timeout)
 );

@@ -21,6 +21,9 @@ module klt_tnr_fetch_chk
     input logic                                                           rvalid,
     input logic                                                           rready,
     input logic                                                           rlast,
+    input logic                                                           beat,
+    input logic                                                           beat_last,
+    input logic                                                           ar_valid,
     input logic                                                           load,
     input logic [                          1:0][          AXI_ADDR_W-5:0] base,
     input logic [                          1:0][                    11:0] stride,
@@ -38,7 +41,10 @@ module klt_tnr_fetch_chk
     input logic [$clog2(MAX_OUTSTANDING+1)-1:0]                           outstanding,
     input logic                                                           stop,
     input logic                                                           forget,
-    input logic                                                           quiet
+    input logic                                                           quiet,
+    input logic                                                           read_error,
+    input logic                                                           bus_error,
+    input logic                                                           timeout
 );
 
   localparam int unsigned PAGE_BEATS = 256;
@@ -137,6 +143,35 @@ module klt_tnr_fetch_chk
   assert property (@(posedge clk) disable iff (rst) quiet |-> !issue)
   else $error("burst granted in the quiet wait");
 
+  // The quiet wait outlasts an address still on AR
+  a_quiet_address :
+  assert property (@(posedge clk) disable iff (rst) quiet && ar_valid |=> quiet)
+  else $error("quiet wait ended with an address on AR");
+
+  // The R channel reaches the engine through one register
+  a_beat_register :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> beat == $past(
+      rvalid && rready
+  ) && (!beat || beat_last == $past(
+      rlast
+  )))
+  else $error("R beat not taken through the port register");
+
+  // The frame's reads end on an error response or an overdue read
+  a_read_error :
+  assert property (@(posedge clk) disable iff (rst) (bus_error || timeout) |=> read_error)
+  else $error("no read_error after a bus error or time-out");
+
+  a_read_error_cause :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && read_error |-> $past(
+      bus_error || timeout
+  ))
+  else $error("read_error without a bus error or time-out");
+
   // A frame's first burst waits for the earlier ones
   logic first_due;
 
@@ -205,7 +240,7 @@ module klt_tnr_fetch_chk
   logic [3:0] route_beat;
   logic route_done;
 
-  assign route_done = rvalid && rready && !quiet && (route_beat == route_len[route_read]);
+  assign route_done = beat && !quiet && (route_beat == route_len[route_read]);
 
   always_ff @(posedge clk) begin
     if (rst || forget) begin
@@ -218,7 +253,7 @@ module klt_tnr_fetch_chk
         route_len[route_write]   <= issue_len;
         route_write              <= route_write + 1'b1;
       end
-      if (rvalid && rready && !quiet) begin
+      if (beat && !quiet) begin
         route_beat <= route_done ? '0 : route_beat + 1'b1;
         if (route_done) route_read <= route_read + 1'b1;
       end

@@ -12,6 +12,7 @@ module klt_tnr_fetch_ledger
     input  logic [                3:0] issue_len,
     input  logic                       issue_last,
     input  logic                       ar_taken,
+    input  logic                       ar_shown,
     input  logic                       drop_all,
     input  logic [               15:0] resp_limit,
     input  logic                       beat,
@@ -62,8 +63,10 @@ module klt_tnr_fetch_ledger
   end
 
   // Match the beat with the oldest burst whose address was taken, in this
-  // cycle or earlier. At most the newest burst still waits for ARREADY,
-  // because a grant needs an empty address register.
+  // cycle or earlier, both seen one cycle after the port. At most the newest
+  // burst still waits for ARREADY, because a grant needs an empty address
+  // register. A grant can meet the handshake of the burst before it, which
+  // then no longer waits.
   assign head = entries[read_ptr];
   assign accepted = outstanding - COUNT_W'(waiting && !ar_taken);
   assign checked = beat && !quiet;
@@ -82,7 +85,8 @@ module klt_tnr_fetch_ledger
   assign outstanding_next = outstanding + COUNT_W'(issue) - COUNT_W'(complete);
 
   // A drop covers every burst granted so far, this cycle's included. A fault
-  // forgets the address still waiting for ARREADY as well.
+  // forgets the address still waiting for ARREADY as well, and the quiet wait
+  // then outlasts that address.
   always_ff @(posedge clk) begin
     if (rst || forget) begin
       write_ptr   <= '0;
@@ -137,13 +141,15 @@ module klt_tnr_fetch_ledger
     wait_due   <= (wait_next + 1'b1 >= RUN_W'(resp_limit));
   end
 
-  // Wait for the bus to fall silent after reset and after a fault
+  // Wait for the bus to fall silent after reset and after a fault. The count
+  // starts only once no address is presented, because a forgotten address
+  // stays on AR until taken and its beats must fall inside the wait.
   logic [RUN_W-1:0] low_count;
   logic [RUN_W-1:0] low_next;
   logic             low_due;
 
   always_comb begin
-    if (rst || !quiet || beat) begin
+    if (rst || !quiet || beat || ar_shown) begin
       low_next = '0;
     end else if (low_count != RUN_W'(resp_limit)) begin
       low_next = low_count + 1'b1;

@@ -39,7 +39,7 @@ module klt_tnr_filter
 
   // Stages counted from the feed, whose slot enters the line buffer at 0
   localparam int unsigned MOTION_STAGE = 4;
-  localparam int unsigned LEVEL_STAGE = 5;
+  localparam int unsigned LEVEL_STAGE = MOTION_STAGE + 1;
   localparam int unsigned EVEN_STAGE = 6;
   localparam int unsigned LUMA_BLEND_STAGE = 7;
   localparam int unsigned CHROMA_LEVEL_STAGE = 7;
