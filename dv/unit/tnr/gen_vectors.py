@@ -139,7 +139,7 @@ def write_memory(path, planes):
 
 
 def main():
-    out_dir = sys.argv[1] if len(sys.argv) > 1 else "build/vectors/tnr"
+    out_dir = sys.argv[1] if len(sys.argv) > 1 else "build/vectors/tnr_unit"
     seed = int(sys.argv[2]) if len(sys.argv) > 2 else 41
     os.makedirs(out_dir, exist_ok=True)
     rng = np.random.default_rng(seed)

@@ -13,6 +13,11 @@ rtl/common/klt_ctl_if.sv
 rtl/common/klt_tnr_if.sv
 -f rtl/common/common.f
 -f rtl/common/models/models.f
+rtl/common/klt_skid_chk.sv
+rtl/common/klt_fifo_chk.sv
+rtl/common/klt_fifo_pair_chk.sv
+rtl/common/klt_linebuf_chk.sv
+rtl/common/klt_common_bind.sv
 -f rtl/tnr/tnr.f
 dv/tb/klt_tb_pkg.sv
 dv/tb/klt_tb_injection.sv

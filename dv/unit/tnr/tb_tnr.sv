@@ -260,6 +260,13 @@ module tb_tnr;
       for (int index = 0; index < FAULT_W; index++)
       fault_count[index] += int'(fault.fault[index] === 1'b1);
       corrected += int'(fault.corrected);
+      if (link.read_error !== (fault.fault[FLT_BUS_ERROR] || fault.fault[FLT_BUS_TIMEOUT]))
+        fail($sformatf(
+             "read_error %b beside BUS_ERROR %b and BUS_TIMEOUT %b",
+             link.read_error,
+             fault.fault[FLT_BUS_ERROR],
+             fault.fault[FLT_BUS_TIMEOUT]
+             ));
       if (link.ref_done === 1'b1) begin
         ref_done_count++;
         ref_fail_seen = link.ref_fail;
@@ -943,7 +950,7 @@ module tb_tnr;
     int cases;
     int last_case;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("vectors=%s", vectors)) vectors = "build/vectors/tnr";
+    if (!$value$plusargs("vectors=%s", vectors)) vectors = "build/vectors/tnr_unit";
     if (!$value$plusargs("case=%d", first_case)) first_case = 0;
     if (!$value$plusargs("cases=%d", case_limit)) case_limit = MAX_CASES;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 4000000;

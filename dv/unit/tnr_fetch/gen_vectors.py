@@ -140,7 +140,7 @@ def writer(index, seed):
 
 
 def main():
-    arguments = vector_tests.parser(__doc__, "vector folder, such as build/vectors/tnr_fetch")
+    arguments = vector_tests.parser(__doc__, "vector folder, such as build/vectors/tnr_unit_fetch")
     arguments.add_argument("seed", nargs="?", type=int, default=41)
     options = arguments.parse_args()
     print(f"fetch vectors, seed {options.seed}, {len(CASES)} cases into {options.outdir}")

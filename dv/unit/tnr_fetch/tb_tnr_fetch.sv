@@ -244,7 +244,7 @@ module tb_tnr_fetch;
   int unsigned seed;
   int unsigned watchdog_limit;
   int unsigned case_limit;
-  bit scramble_crc;
+  bit live_crc = 1'b0;
   bit trace;
   bit quiet_frames = 1'b0;
   logic [31:0] random_state;
@@ -308,6 +308,7 @@ module tb_tnr_fetch;
   int unsigned ref_done_count = 0;
   bit ref_fail_seen = 1'b0;
   longint unsigned ref_done_cycle = 0;
+  int unsigned read_error_count = 0;
 
   function automatic void error(input string message);
     tb_error(message);
@@ -470,11 +471,13 @@ module tb_tnr_fetch;
         end
       end
       ar_prev_waiting = arvalid === 1'b1 && !arready;
-      quiet_run = rvalid ? 0 : quiet_run + 1;
 
-      // The wait after a time-out counts its quiet cycles from its start, which may lie up to two cycles before
-      // the fault pulse
-      if (fault.fault[FLT_BUS_TIMEOUT] === 1'b1 && !rvalid) quiet_run = 2;
+      // The wait counts its quiet cycles from the cycle in which no address is presented any more
+      quiet_run = (rvalid || arvalid === 1'b1) ? 0 : quiet_run + 1;
+
+      // The wait after a time-out counts its quiet cycles from its start, one cycle before the fault pulse at
+      // the port, so the silence that led to the time-out does not count
+      if (fault.fault[FLT_BUS_TIMEOUT] === 1'b1 && quiet_run > 2) quiet_run = 2;
     end
   end
 
@@ -530,6 +533,16 @@ module tb_tnr_fetch;
         end
       end
       corrected_total += fault.corrected;
+
+      // read_error pulses with every bus error and time-out, and with nothing else
+      if (link.read_error !== (fault.fault[FLT_BUS_ERROR] || fault.fault[FLT_BUS_TIMEOUT]))
+        error($sformatf(
+              "read_error %b beside BUS_ERROR %b and BUS_TIMEOUT %b",
+              link.read_error,
+              fault.fault[FLT_BUS_ERROR],
+              fault.fault[FLT_BUS_TIMEOUT]
+              ));
+      if (link.read_error === 1'b1) read_error_count++;
       if (link.ref_done === 1'b1) begin
         ref_done_count++;
         ref_fail_seen  = link.ref_fail;
@@ -584,12 +597,14 @@ module tb_tnr_fetch;
 
   function automatic void clear_outcomes();
     for (int index = 0; index < FAULT_W; index++) fault_count[index] = 0;
-    corrected_total = 0;
-    ref_done_count  = 0;
-    ref_fail_seen   = 1'b0;
+    corrected_total  = 0;
+    ref_done_count   = 0;
+    ref_fail_seen    = 1'b0;
+    read_error_count = 0;
   endfunction
 
-  // Give the start pulse of a frame, then scramble the values that are valid with it alone
+  // Give the start pulse of a frame, then scramble the values that are valid with it alone. The CRCs stay, because
+  // the engine samples them at its compare.
   task automatic start_frame(input bit use_ref, input logic [31:0] crc_y, input logic [31:0] crc_uv,
                              input int unsigned y_rows_ok, input int unsigned uv_rows_ok,
                              input bit in_reset_cycle = 1'b0);
@@ -624,12 +639,6 @@ module tb_tnr_fetch;
     link.use_ref = 1'(draw(2));
     link.y_base  = AXI_ADDR_W'({next_random(random_state), next_random(random_state)});
     link.uv_base = AXI_ADDR_W'({next_random(random_state), next_random(random_state)});
-
-    // Change the CRCs after the start only where asked, so that one test alone covers their capture
-    if (scramble_crc) begin
-      link.crc_y  = next_random(random_state);
-      link.crc_uv = next_random(random_state);
-    end
   endtask
 
   task automatic pulse_flush();
@@ -898,7 +907,8 @@ module tb_tnr_fetch;
         row_release[plane][row]  = 0;
         row_first_ar[plane][row] = 0;
       end
-    start_frame(1'b1, case_crc[Y], case_crc[UV], start_rows[Y], start_rows[UV]);
+    start_frame(1'b1, live_crc ? next_random(random_state) : case_crc[Y], live_crc ? next_random(
+                random_state) : case_crc[UV], start_rows[Y], start_rows[UV]);
     fork
       begin
         int unsigned y_rows;
@@ -917,6 +927,12 @@ module tb_tnr_fetch;
             row_release[UV][uv_rows] = cycle;
             uv_rows++;
             link.uv_rows_ok = HEIGHT_W'(uv_rows);
+          end
+
+          // Keep a plane's CRC wrong until its last row is counted, as the DMA may
+          if (live_crc) begin
+            link.crc_y  = (y_rows == plane_rows[Y]) ? case_crc[Y] : next_random(random_state);
+            link.crc_uv = (uv_rows == plane_rows[UV]) ? case_crc[UV] : next_random(random_state);
           end
         end
       end
@@ -963,6 +979,20 @@ module tb_tnr_fetch;
     rows_frame("case 1 rows released one by one", 0, 0, 150, 1'b1);
     load_case(2);
     rows_frame("case 2 rows released one by one", 3, 1, 150, 1'b1);
+  endtask
+
+  // Bases and use_ref scrambled after the start, CRCs wrong until each plane's last row is counted
+  task automatic test_link();
+    live_crc = 1'b1;
+    for (int unsigned index = 0; index < case_limit; index++) begin
+      load_case(index);
+      rows_frame($sformatf("case %0d, CRCs final at the last row", index), 0, 0, 10 + draw(60),
+                 1'b0);
+      load_case(index);
+      rows_frame($sformatf("case %0d, last rows held to the end", index), plane_rows[Y] - 1,
+                 plane_rows[UV] - 1, 400, 1'b0);
+    end
+    live_crc = 1'b0;
   endtask
 
   // Bus error on the burst that covers an address
@@ -1125,6 +1155,71 @@ module tb_tnr_fetch;
       u_memory.hold_ar = 1'b0;
       finish_frame(label, 1'b0);
     end
+  endtask
+
+  // A fault while the next address waits for ARREADY longer than the response limit. The engine forgets the
+  // address, which stays on AR, and the quiet wait must last until its beats have come.
+  task automatic held_address_frame(input string label, input oddity_e kind,
+                                    input int unsigned ending);
+    int unsigned fault_bit;
+    longint unsigned fault_at;
+    $display("%s", label);
+    fault_bit = (kind == ODD_HANG) ? FLT_BUS_TIMEOUT : FLT_READ_ORDER;
+    clear_outcomes();
+    allowed_faults = FAULT_W'(1) << fault_bit;
+    commit_case();
+    expect_case(1'b0);
+    u_memory.misbehave(case_base[Y] + AXI_ADDR_W'(4) * case_stride[Y], kind);
+    start_frame(1'b1, case_crc[Y], case_crc[UV], plane_rows[Y], plane_rows[UV]);
+
+    // Hold ARREADY once the memory has taken the misbehaving burst
+    while (u_memory.order_q.size() != 0) @(posedge clk);
+    @(negedge clk);
+    u_memory.hold_ar = 1'b1;
+    wait_fault(fault_bit, label);
+    fault_at = cycle;
+    if (arvalid !== 1'b1)
+      error($sformatf("%s: no address waits for ARREADY at the fault, the case is not set up", label
+            ));
+
+    // Keep the address waiting for twice the limit, past where the wait once ended
+    wait_cycles(2 * resp_limit);
+    if (arvalid !== 1'b1) error($sformatf("%s: the waiting address was withdrawn", label));
+    @(negedge clk);
+    case (ending)
+      0: u_memory.forget();
+      1: u_memory.release_hung = 1'b1;
+      default: ;
+    endcase
+    u_memory.hold_ar = 1'b0;
+    while (arvalid === 1'b1 && !arready) @(posedge clk);
+    $display("  address taken %0d cycles after the fault, limit %0d", cycle - fault_at, resp_limit);
+    wait_drained(label);
+    u_memory.release_hung = 1'b0;
+    wait_cycles(resp_limit + 100);
+    if (fault_count[fault_bit] != 1)
+      error($sformatf("%s: fault bit %0d raised %0d times", label, fault_bit, fault_count[fault_bit]
+            ));
+    if (fault_count[FLT_READ_ORDER] != (kind == ODD_HANG ? 0 : 1))
+      error($sformatf("%s: READ_ORDER raised %0d times", label, fault_count[FLT_READ_ORDER]));
+    if (read_error_count != (kind == ODD_HANG ? 1 : 0))
+      error($sformatf("%s: read_error %0d times", label, read_error_count));
+    $display("  beats of the waiting address answered up to cycle %0d, dropped in the quiet wait",
+             last_beat_cycle - frame_start_cycle);
+  endtask
+
+  task automatic test_held_address();
+    load_case(3);
+    held_address_frame("time-out with an address held, hung burst dropped by the memory", ODD_HANG,
+                       0);
+    recover("time-out with an address held");
+    held_address_frame("time-out with an address held, hung burst answered late", ODD_HANG, 1);
+    recover("time-out with an address held and late beats");
+    held_address_frame("RLAST early with an address held", ODD_LAST_EARLY, 2);
+    recover("RLAST early with an address held");
+    load_case(5);
+    held_address_frame("time-out with an address held, 3840-pixel rows", ODD_HANG, 0);
+    recover("time-out with an address held, 3840-pixel rows");
   endtask
 
   // RLAST early and late and stray beats
@@ -1484,9 +1579,8 @@ module tb_tnr_fetch;
     logic [31:0] count_word[1];
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("mode=%s", mode)) mode = "clean";
-    if (!$value$plusargs("vectors=%s", vectors)) vectors = "build/vectors/tnr_fetch";
+    if (!$value$plusargs("vectors=%s", vectors)) vectors = "build/vectors/tnr_unit_fetch";
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 4000000;
-    scramble_crc = $test$plusargs("scramble_crc");
     trace = $test$plusargs("trace");
     $readmemh({vectors, "/cases.hex"}, count_word);
     cases_available = int'(count_word[0]);
@@ -1526,7 +1620,7 @@ module tb_tnr_fetch;
     if (mode == "full_rate") resp_limit = 16'd2000;
 
     // Keep the wait long enough for the streams to run dry inside it
-    if (mode == "order" || mode == "timeout") resp_limit = 16'd3000;
+    if (mode == "order" || mode == "timeout" || mode == "held_address") resp_limit = 16'd3000;
     if (mode == "random") resp_limit = 16'd700;
     if (mode == "reset") begin
       u_memory.r_drop_percent = 60;
@@ -1544,6 +1638,8 @@ module tb_tnr_fetch;
       "rows": test_rows();
       "errors": test_errors();
       "timeout": test_timeout();
+      "held_address": test_held_address();
+      "link": test_link();
       "order": test_order();
       "reset": test_reset();
       "flush": test_flush();
