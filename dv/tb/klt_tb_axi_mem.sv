@@ -143,6 +143,9 @@ module klt_tb_axi_mem
   int unsigned shown_tag = NO_TAG;
   logic [39:0] shown_addr = '0;
 
+  // The beat on R carries an error response or breaks the burst order
+  logic shown_fault = 1'b0;
+
   // Memory in 16-byte beats, indexed by address bits [39:4]
   stored_t beats[logic [35:0]];
 
@@ -552,6 +555,9 @@ module klt_tb_axi_mem
       shown_tag <= (burst.sent < burst.beats) ? burst.tag : NO_TAG;
       if (random_rid) rid <= 4'(next_random(read_state));
       rlast <= (burst.sent == total - 1);
+      shown_fault <= burst.kind inside {ODD_SLVERR, ODD_DECERR} ||
+          (burst.kind == ODD_LAST_EARLY && burst.sent == total - 1) ||
+          (burst.kind == ODD_LAST_LATE && burst.sent == burst.beats - 1);
       case (burst.kind)
         ODD_SLVERR: begin
           rresp <= RESP_SLVERR;
@@ -573,6 +579,7 @@ module klt_tb_axi_mem
       showing_timed_stray = stray_waiting == 0;
       rvalid <= 1'b1;
       shown_tag <= NO_TAG;
+      shown_fault <= 1'b1;
       rlast <= 1'b1;
       rresp <= RESP_OKAY;
       for (int word = 0; word < 4; word++) noise[32*word+:32] = next_random(read_state);

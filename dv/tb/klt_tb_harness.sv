@@ -218,8 +218,12 @@ module klt_tb_harness
   );
 
   // Time the fault pair from the bus, the sensor and any report the
-  // testbench adds
-  assign detect = (m_axi_bvalid && m_axi_bready && m_axi_bresp[1]) || sensor_mark || extra_detect;
+  // testbench adds. A faulty read beat is timed unless +READ_MARK=0, which a
+  // test sets when such a beat may fall where the block drops it unchecked.
+  bit mark_reads = 1;
+  assign detect = (m_axi_bvalid && m_axi_bready && m_axi_bresp[1]) ||
+      (mark_reads && m_axi_rvalid && m_axi_rready && mem.shown_fault) || sensor_mark ||
+      extra_detect;
 
   klt_tb_safety_mon safety (
       .clk    (clk),
@@ -747,6 +751,7 @@ module klt_tb_harness
     if ($value$plusargs("RLAST_LATE_AT=%h", addr)) mem.misbehave(addr, ODD_LAST_LATE);
     if ($value$plusargs("READ_HANG_AT=%h", addr)) mem.misbehave(addr, ODD_HANG);
     if ($value$plusargs("READ_STRAY=%d", value)) mem.stray_at(value);
+    if ($value$plusargs("READ_MARK=%d", value)) mark_reads = value != 0;
     given = given || mem.order_q.size() != 0 || mem.ordinal_q.size() != 0 ||
         mem.stray_cycle_q.size() != 0;
     if (given)
