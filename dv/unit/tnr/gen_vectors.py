@@ -127,15 +127,14 @@ def write_pairs(path, pairs):
 
 
 def write_memory(path, planes):
-    """Reference rows as 16-byte words of the window, byte 0 in [7:0]."""
+    """Reference rows as lines of address and 16-byte beat, byte 0 in [7:0]."""
     with open(path, "w") as handle:
         for base, stride, rows in planes:
             for index, row in enumerate(rows):
                 address = base + index * stride
-                handle.write(f"@{(address & 0xFFFFF) >> 4:x}\n")
                 for offset in range(0, len(row), tnr.BEAT_BYTES):
                     word = int.from_bytes(row[offset:offset + tnr.BEAT_BYTES], "little")
-                    handle.write(f"{word:032x}\n")
+                    handle.write(f"{address + offset:010x} {word:032x}\n")
 
 
 def main():

@@ -21,6 +21,7 @@ rtl/common/klt_common_bind.sv
 -f rtl/tnr/tnr.f
 dv/tb/klt_tb_pkg.sv
 dv/tb/klt_tb_injection.sv
+dv/tb/klt_tb_axi_mem.sv
 dv/unit/tnr/tb_tnr.sv
 -f rtl/tnr/tnr_chk.f
 -f rtl/tnr/fetch_chk.f

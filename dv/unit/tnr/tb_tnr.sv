@@ -7,11 +7,11 @@ module tb_tnr;
   import klt_tb_pkg::next_random;
   import klt_tb_pkg::chance;
   import klt_tb_pkg::seed_state;
+  import klt_tb_axi_read_pkg::*;
 
   localparam int unsigned MAX_Y_BEATS = 8192;
   localparam int unsigned MAX_UV_BEATS = 4096;
   localparam int unsigned MAX_CASES = 32;
-  localparam int unsigned MEM_WORDS = 65536;
   localparam int unsigned BEAT_BYTES = 16;
   localparam logic [19:0] WINDOW = 20'hA5A5A;
 
@@ -67,14 +67,6 @@ module tb_tnr;
     logic [4:0]  beats;
   } plan_t;
 
-  typedef struct packed {
-    logic [39:0] addr;
-    logic [4:0]  beats;
-    logic [31:0] frame;
-    logic [63:0] due;
-    logic [2:0]  fault;
-  } burst_t;
-
   logic clk;
   logic rst;
   geom_cfg_t geom;
@@ -109,6 +101,13 @@ module tb_tnr;
   logic rlast;
   logic rvalid;
   logic rready;
+
+  // Write channel of the memory, idle
+  logic awready;
+  logic wready;
+  logic [3:0] bid;
+  logic [1:0] bresp;
+  logic bvalid;
 
   klt_tnr u_dut (
       .clk          (clk),
@@ -152,6 +151,46 @@ module tb_tnr;
       .request(inj)
   );
 
+  klt_tb_axi_mem #(
+      .RESET_LAG(0)
+  ) u_memory (
+      .clk    (clk),
+      .rst_n  (!rst),
+      .awid   (4'd0),
+      .awaddr (40'd0),
+      .awlen  (8'd0),
+      .awsize (3'd0),
+      .awburst(2'd0),
+      .awcache(4'd0),
+      .awprot (3'd0),
+      .awvalid(1'b0),
+      .awready(awready),
+      .wdata  (128'd0),
+      .wstrb  (16'd0),
+      .wlast  (1'b0),
+      .wvalid (1'b0),
+      .wready (wready),
+      .bid    (bid),
+      .bresp  (bresp),
+      .bvalid (bvalid),
+      .bready (1'b0),
+      .arid   (arid),
+      .araddr (araddr),
+      .arlen  (arlen),
+      .arsize (arsize),
+      .arburst(arburst),
+      .arcache(arcache),
+      .arprot (arprot),
+      .arvalid(arvalid),
+      .arready(arready),
+      .rid    (rid),
+      .rdata  (rdata),
+      .rresp  (rresp),
+      .rlast  (rlast),
+      .rvalid (rvalid),
+      .rready (rready)
+  );
+
   // Knobs
   string vectors;
   int seed;
@@ -168,8 +207,6 @@ module tb_tnr;
   int flip_bit;
   int bus_fault;
   int bus_burst;
-  int frame_bursts;
-  bit release_withheld;
   longint bus_event;
   longint ar_shown;
   longint flush_at = -1;
@@ -185,7 +222,6 @@ module tb_tnr;
   logic [2*YUV_W-1:0] uv_stim[MAX_UV_BEATS];
   logic [2*YUV_W-1:0] y_resp[MAX_Y_BEATS];
   logic [2*YUV_W-1:0] uv_resp[MAX_UV_BEATS];
-  logic [127:0] mem[MEM_WORDS];
   int width;
   int height;
   int row_beats;
@@ -198,7 +234,6 @@ module tb_tnr;
   beat_t uv_expect[$];
   plan_t y_plan[$];
   plan_t uv_plan[$];
-  burst_t outstanding[$];
   bit compare_enable;
   int frame_id;
 
@@ -212,8 +247,6 @@ module tb_tnr;
   int ref_done_count;
   logic ref_fail_seen;
   int bursts_seen;
-  int beats_answered;
-  int most_outstanding;
   int y_taken;
   longint y_taken_at[MAX_Y_BEATS];
   longint last_out;
@@ -226,7 +259,6 @@ module tb_tnr;
 
   logic [31:0] drive_state;
   logic [31:0] sink_state;
-  logic [31:0] mem_state;
   logic [31:0] rows_state;
 
   function automatic void fail(input string message);
@@ -249,7 +281,7 @@ module tb_tnr;
     if (cycles > watchdog) begin
       $display(
           "watchdog: %0d luma and %0d chroma beats expected, %0d bursts planned, %0d outstanding",
-          y_expect.size(), uv_expect.size(), y_plan.size() + uv_plan.size(), outstanding.size());
+          y_expect.size(), uv_expect.size(), y_plan.size() + uv_plan.size(), u_memory.pending());
       $fatal(1, "watchdog: no end after %0d cycles", watchdog);
     end
   end
@@ -360,29 +392,12 @@ module tb_tnr;
     return -1;
   endfunction
 
-  // Check one accepted address against the plan and the port rules
+  // Check one accepted address against the plan. The memory checks the port rules.
   function automatic void accept_address();
     int plane;
     plan_t head;
     bursts_seen++;
-    if (arid !== 4'd0) fail($sformatf("ARID %0h is not 0", arid));
-    if (arsize !== 3'd4) fail($sformatf("ARSIZE %0d is not 4", arsize));
-    if (arburst !== 2'd1) fail($sformatf("ARBURST %0d is not INCR", arburst));
-    if (arcache !== 4'b0011) fail($sformatf("ARCACHE %b is not 0011", arcache));
-    if (arprot !== 3'b000) fail($sformatf("ARPROT %b is not 000", arprot));
-    if (araddr[3:0] !== 4'd0) fail($sformatf("ARADDR %h is not 16-byte aligned", araddr));
     if (araddr[39:20] !== WINDOW) fail($sformatf("ARADDR %h outside the reference window", araddr));
-    if ({1'b0, araddr[11:0]} + 13'((arlen + 1) * BEAT_BYTES) > 13'h1000)
-      fail($sformatf("burst at %h of %0d beats crosses 4 KB", araddr, arlen + 1));
-    if (outstanding.size() >= TNR_MAX_OUTSTANDING)
-      fail($sformatf("address accepted with %0d bursts outstanding", outstanding.size()));
-    foreach (outstanding[index]) begin
-      if (outstanding[index].frame != 32'(frame_id)) begin
-        fail($sformatf("burst at %h issued while a burst of an earlier frame is outstanding", araddr
-             ));
-        break;
-      end
-    end
     plane = plane_of(araddr);
     if (plane < 0 && ar_shown <= flush_at && (araddr == flushed_heads[0] || araddr == flushed_heads[1])) begin
       // Shown before the flush, so the address had to be held until taken
@@ -426,28 +441,35 @@ module tb_tnr;
            ar_shown,
            bus_event
            ));
-    outstanding.push_back('{addr: araddr, beats: 5'(arlen + 1), frame: 32'(frame_id),
-                          due: 64'(cycles + latency + (jitter ? draw(mem_state, jitter + 1) : 0)),
-                          fault: 3'((frame_bursts == bus_burst) ? bus_fault : 0)});
-    frame_bursts++;
-    if (outstanding.size() > most_outstanding) most_outstanding = outstanding.size();
   endfunction
 
-  // Reference memory: addresses in order, beats after the latency
+  // Check that no burst of an earlier frame is outstanding when a new one is taken, once the memory has queued it
+  int unsigned memory_bursts = 0;
+  always @(negedge clk) begin
+    if (u_memory.ar_count != memory_bursts) begin
+      memory_bursts = u_memory.ar_count;
+      foreach (u_memory.burst_q[index]) begin
+        if (u_memory.burst_q[index].tag != u_memory.tag) begin
+          fail($sformatf(
+               "burst at %h taken while the burst at %h of an earlier frame is outstanding",
+               u_memory.burst_q[$].addr,
+               u_memory.burst_q[index].addr
+               ));
+          break;
+        end
+      end
+    end
+  end
+
+  // Watch the read port: each address held until taken and planned, each beat in its burst
   logic held_arvalid;
   logic [52:0] held_ar;
   int beat_index;
   always @(posedge clk) begin
     if (rst) begin
-      arready <= 1'b0;
-      rvalid <= 1'b0;
-      rlast <= 1'b0;
-      rresp <= 2'd0;
-      rdata <= '0;
       held_arvalid <= 1'b0;
       beat_index = 0;
     end else begin
-      // Check the address held until taken, and the row answered
       if (held_arvalid && (arvalid !== 1'b1 || {araddr, arlen, arsize, arburst} !== held_ar))
         fail("address channel changed before ARREADY");
       held_arvalid <= arvalid && !arready;
@@ -465,46 +487,15 @@ module tb_tnr;
         if (arready) accept_address();
       end
 
-      // Retire the beat taken
+      // Note the first beat that shows an error response or a misplaced rlast
       if (rvalid) last_rvalid = cycles;
-      if (rvalid && rready) begin
-        beats_answered++;
-        beat_index++;
-        if (beat_index == int'(outstanding[0].beats)) begin
-          void'(outstanding.pop_front());
-          beat_index = 0;
-        end
-      end
-
-      // Present the next beat
-      arready <= !chance(mem_state, ar_drop_percent);
-      if (rvalid && !rready) begin
-        rvalid <= 1'b1;
-      end else if (outstanding.size() != 0 && cycles >= longint'(outstanding[0].due) && !chance(
-              mem_state, r_drop_percent
-          ) && (outstanding[0].fault != BUS_WITHHOLD || release_withheld)) begin
-        logic [39:0] addr;
-        addr = outstanding[0].addr + 40'(BEAT_BYTES * beat_index);
-        rvalid <= 1'b1;
-        rdata  <= mem[addr[19:4]];
-        rlast  <= (beat_index == int'(outstanding[0].beats) - 1);
-        rresp  <= chance(mem_state, exokay_percent) ? 2'd1 : 2'd0;
-        case (int'(outstanding[0].fault))
-          BUS_SLVERR: rresp <= 2'd2;
-          BUS_DECERR: rresp <= 2'd3;
-          BUS_EARLY_LAST: if (beat_index == 0) rlast <= 1'b1;
-          default: ;
-        endcase
-        if (outstanding[0].fault inside {BUS_SLVERR, BUS_DECERR, BUS_EARLY_LAST} && bus_event < 0)
-          bus_event = cycles + 1;
-      end else begin
-        rvalid <= 1'b0;
-        rdata  <= 'x;
-        rlast  <= 1'bx;
+      if (rvalid && rready && u_memory.burst_q.size() != 0) begin
+        if (bus_event < 0 && (rresp[1] || rlast !== (beat_index == u_memory.burst_q[0].beats - 1)))
+          bus_event = cycles;
+        beat_index = rlast ? 0 : beat_index + 1;
       end
     end
   end
-  assign rid = 4'd0;
 
   // Plan the bursts of one plane, cut at 16 beats, 4 KB and the row end
   function automatic void plan_plane(input logic [39:0] base, input int stride, input int rows,
@@ -580,12 +571,15 @@ module tb_tnr;
   endtask
 
   // Release the reference rows one by one, chroma rows with every second luma row
-  task automatic release_rows(int generation);
+  // Keep each plane's CRC wrong until its last row is counted, as the DMA may.
+  task automatic release_rows(int generation, logic [31:0] crc_y, logic [31:0] crc_uv);
     for (int row = 1; row <= height; row++) begin
       repeat (20 + draw(rows_state, 150)) @(negedge clk);
       if (generation != frame_id) break;
-      link.y_rows_ok  = HEIGHT_W'(row);
+      link.y_rows_ok = HEIGHT_W'(row);
       link.uv_rows_ok = HEIGHT_W'(row / 2);
+      link.crc_y = (row == height) ? crc_y : next_random(rows_state);
+      link.crc_uv = (row / 2 == height / 2) ? crc_uv : next_random(rows_state);
     end
   endtask
 
@@ -612,7 +606,7 @@ module tb_tnr;
     still = 0;
     while (still < 20) begin
       @(posedge clk);
-      if (frame.idle === 1'b1 && y_expect.size() == 0 && uv_expect.size() == 0 && outstanding.size() == 0
+      if (frame.idle === 1'b1 && y_expect.size() == 0 && uv_expect.size() == 0 && u_memory.pending() == 0
           && !y_out.valid && !uv_out.valid && (!want_ref_done || ref_done_count != 0))
         still++;
       else still = 0;
@@ -669,7 +663,10 @@ module tb_tnr;
     $readmemh({base, ".uvin"}, uv_stim, 0, uv_beats - 1);
     $readmemh({base, ".yout"}, y_resp, 0, y_beats - 1);
     $readmemh({base, ".uvout"}, uv_resp, 0, uv_beats - 1);
-    if (frame_words[F_USE_REF][0]) $readmemh({base, ".mem"}, mem);
+    if (frame_words[F_USE_REF][0]) begin
+      u_memory.clear();
+      if (u_memory.load({base, ".mem"}) <= 0) $fatal(1, "no reference beats in %s.mem", base);
+    end
   endtask
 
   // Expect the model's output beats, or the input beats of a frame passed through
@@ -684,9 +681,11 @@ module tb_tnr;
 
   task automatic start_frame(bit use_ref, bit held);
     frame_id++;
-    frame_bursts = 0;
     bus_event = -1;
-    release_withheld = 1'b0;
+    u_memory.release_hung = 1'b0;
+    u_memory.tag = frame_id;
+    if (bus_fault != 0)
+      u_memory.misbehave_burst(u_memory.reads_since_reset + bus_burst, oddity(bus_fault));
     for (int index = 0; index < FAULT_W; index++) fault_count[index] = 0;
     corrected = 0;
     ref_done_count = 0;
@@ -697,8 +696,8 @@ module tb_tnr;
     link.use_ref = use_ref;
     link.y_base = frame_words[F_Y_BASE][AXI_ADDR_W-1:0];
     link.uv_base = frame_words[F_UV_BASE][AXI_ADDR_W-1:0];
-    link.crc_y = frame_words[F_CRC_Y][31:0];
-    link.crc_uv = frame_words[F_CRC_UV][31:0];
+    link.crc_y = held ? next_random(rows_state) : frame_words[F_CRC_Y][31:0];
+    link.crc_uv = held ? next_random(rows_state) : frame_words[F_CRC_UV][31:0];
     link.y_rows_ok = held ? '0 : HEIGHT_W'(height);
     link.uv_rows_ok = held ? '0 : HEIGHT_W'(height / 2);
     if (use_ref) begin
@@ -708,6 +707,17 @@ module tb_tnr;
     @(negedge clk);
     link.start = 1'b0;
   endtask
+
+  // Misbehaviour of the memory for a bus fault of the vector files
+  function automatic oddity_e oddity(input int kind);
+    case (kind)
+      BUS_SLVERR: return ODD_SLVERR;
+      BUS_DECERR: return ODD_DECERR;
+      BUS_WITHHOLD: return ODD_HANG;
+      BUS_EARLY_LAST: return ODD_LAST_EARLY;
+      default: return ODD_NONE;
+    endcase
+  endfunction
 
   function automatic string fault_list();
     string text;
@@ -761,7 +771,7 @@ module tb_tnr;
 
     if (held) begin
       fork
-        release_rows(frame_id);
+        release_rows(frame_id, frame_words[F_CRC_Y][31:0], frame_words[F_CRC_UV][31:0]);
       join_none
     end
 
@@ -820,7 +830,7 @@ module tb_tnr;
                  count, bus_fault, bus_burst, fault_bit, cycles);
         // Answer the withheld burst late, so the quiet wait must drop its beats
         repeat (50) @(posedge clk);
-        release_withheld = 1'b1;
+        u_memory.release_hung = 1'b1;
         pulse_flush();
         wait (drive_done);
         wait_done(1'b0);
@@ -967,14 +977,11 @@ module tb_tnr;
     bus_fault = 0;
     bus_burst = -1;
     bus_event = -1;
-    frame_bursts = 0;
-    release_withheld = 1'b0;
     stop_drive = 1'b0;
     drive_done = 1'b1;
     started = 1'b0;
     drive_state = seed_state(seed, 1);
     sink_state = seed_state(seed, 2);
-    mem_state = seed_state(seed, 3);
     rows_state = seed_state(seed, 4);
     $display(
         "tnr test, seed %0d, vectors %s, ready %0d%%, gaps %0d%%, latency %0d+%0d, AR drops %0d%%, R drops %0d%%",
@@ -985,8 +992,12 @@ module tb_tnr;
     frame_id = 0;
     compare_enable = 1'b1;
     bursts_seen = 0;
-    beats_answered = 0;
-    most_outstanding = 0;
+    u_memory.set_seed(seed);
+    u_memory.latency = latency;
+    u_memory.jitter = jitter;
+    u_memory.ar_drop_percent = ar_drop_percent;
+    u_memory.r_drop_percent = r_drop_percent;
+    u_memory.exokay_percent = exokay_percent;
     u_injection.clear();
     frame.flush = 1'b0;
     link.start = 1'b0;
@@ -1026,7 +1037,9 @@ module tb_tnr;
     if (fault.fault !== '0) fail("fault still raised at the end");
     errors += u_injection.errors;
     $display("%0d bursts, %0d beats answered, at most %0d outstanding, %0d cycles", bursts_seen,
-             beats_answered, most_outstanding, cycles);
+             u_memory.r_count, u_memory.max_read_outstanding, cycles);
+    if (u_memory.unloaded_reads != 0)
+      fail($sformatf("%0d beats read outside the reference planes", u_memory.unloaded_reads));
     if (errors == 0) begin
       $display("PASS");
     end else begin

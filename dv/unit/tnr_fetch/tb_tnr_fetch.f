@@ -21,6 +21,6 @@ rtl/common/klt_common_bind.sv
 -f rtl/tnr/fetch.f
 dv/tb/klt_tb_pkg.sv
 dv/tb/klt_tb_injection.sv
-dv/unit/tnr_fetch/klt_tb_axi_read.sv
+dv/tb/klt_tb_axi_mem.sv
 dv/unit/tnr_fetch/tb_tnr_fetch.sv
 -f rtl/tnr/fetch_chk.f

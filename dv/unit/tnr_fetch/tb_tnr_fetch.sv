@@ -160,6 +160,13 @@ module tb_tnr_fetch;
   logic rvalid;
   logic rready;
 
+  // Write channel of the memory, idle
+  logic awready;
+  logic wready;
+  logic [3:0] bid;
+  logic [1:0] bresp;
+  logic bvalid;
+
   klt_tnr_fetch u_dut (
       .clk          (clk),
       .rst          (rst),
@@ -193,9 +200,29 @@ module tb_tnr_fetch;
       .inj_done     (inj_done)
   );
 
-  klt_tb_axi_read u_memory (
+  klt_tb_axi_mem #(
+      .RESET_LAG(0)
+  ) u_memory (
       .clk    (clk),
-      .rst    (rst),
+      .rst_n  (!rst),
+      .awid   (4'd0),
+      .awaddr (40'd0),
+      .awlen  (8'd0),
+      .awsize (3'd0),
+      .awburst(2'd0),
+      .awcache(4'd0),
+      .awprot (3'd0),
+      .awvalid(1'b0),
+      .awready(awready),
+      .wdata  (128'd0),
+      .wstrb  (16'd0),
+      .wlast  (1'b0),
+      .wvalid (1'b0),
+      .wready (wready),
+      .bid    (bid),
+      .bresp  (bresp),
+      .bvalid (bvalid),
+      .bready (1'b0),
       .arid   (arid),
       .araddr (araddr),
       .arlen  (arlen),
@@ -398,7 +425,7 @@ module tb_tnr_fetch;
   endfunction
 
   // Sample the memory's count away from the clock edge
-  always @(negedge clk) memory_outstanding = u_memory.outstanding;
+  always @(negedge clk) memory_outstanding = u_memory.read_outstanding;
 
   // Watch the read port
   always @(posedge clk) begin
@@ -769,7 +796,7 @@ module tb_tnr_fetch;
           model_bursts[Y],
           model_bursts[UV],
           ref_fail_seen,
-          u_memory.max_outstanding
+          u_memory.max_read_outstanding
       );
   endtask
 
@@ -1352,8 +1379,8 @@ module tb_tnr_fetch;
     expect_case(1'b0);
     u_memory.latency = 120;
     start_frame(1'b1, case_crc[Y], case_crc[UV], plane_rows[Y], plane_rows[UV]);
-    while (u_memory.outstanding < 8) @(posedge clk);
-    $display("  reset with %0d bursts outstanding in cycle %0d", u_memory.outstanding,
+    while (u_memory.read_outstanding < 8) @(posedge clk);
+    $display("  reset with %0d bursts outstanding in cycle %0d", u_memory.read_outstanding,
              cycle - frame_start_cycle);
     @(negedge clk);
     rst = 1'b1;
@@ -1395,7 +1422,7 @@ module tb_tnr_fetch;
       expect_case(1'b0);
       start_frame(1'b1, case_crc[Y], case_crc[UV], plane_rows[Y], plane_rows[UV]);
       if (variant < 2) begin
-        while (u_memory.outstanding < 10 || u_y_sink.taken < 100) @(posedge clk);
+        while (u_memory.read_outstanding < 10 || u_y_sink.taken < 100) @(posedge clk);
       end else if (variant < 10) begin
         wait_cycles(1 + draw(700));
       end else begin
@@ -1406,7 +1433,7 @@ module tb_tnr_fetch;
         $display("flush with an address waiting for ARREADY");
       end
       $display("flush %0d cycles after the start with %0d bursts outstanding, %0d luma beats taken",
-               cycle - frame_start_cycle, u_memory.outstanding, u_y_sink.taken);
+               cycle - frame_start_cycle, u_memory.read_outstanding, u_y_sink.taken);
       pulse_flush();
       beats_at_flush = u_memory.r_count;
       if (u_memory.hold_ar) begin
@@ -1652,7 +1679,7 @@ module tb_tnr_fetch;
     wait_cycles(20);
     $display(
         "%0d bursts, %0d beats, %0d at most outstanding, %0d stray beats, %0d reads outside the planes, %0d cycles",
-        u_memory.ar_count, u_memory.r_count, u_memory.max_outstanding, u_memory.stray_sent,
+        u_memory.ar_count, u_memory.r_count, u_memory.max_read_outstanding, u_memory.stray_sent,
         u_memory.unloaded_reads, cycle);
     if (u_memory.unloaded_reads != 0) error("reads outside the loaded planes");
     if (error_count + u_injection.errors + u_y_sink.suppressed + u_uv_sink.suppressed == 0) begin
