@@ -132,6 +132,7 @@ module klt_tb_axi_mem
   int unsigned ar_hold_cycles = 1;
   int unsigned r_drop_percent = 0;
   bit release_hung = 0;
+  int unsigned hang_cycles = 0;
   bit hold_ar = 0;
   int unsigned exokay_percent = 0;
   bit random_rid = 0;
@@ -528,6 +529,9 @@ module klt_tb_axi_mem
 
     // A one-beat burst cannot end early, so it ends late instead, which is the same fault
     if (burst.kind == ODD_LAST_EARLY && burst.beats < 2) burst.kind = ODD_LAST_LATE;
+
+    // Withhold a hung burst until released, or for hang_cycles when that is set
+    if (burst.kind == ODD_HANG && hang_cycles != 0) burst.due += hang_cycles;
     burst_q.push_back(burst);
     if (read_outstanding == 0) busy_since = cycle;
     read_outstanding++;
@@ -545,7 +549,7 @@ module klt_tb_axi_mem
     showing_timed_stray = 1'b0;
     if (burst_q.size() != 0) begin
       burst = burst_q[0];
-      if (burst.due > cycle || (burst.kind == ODD_HANG && !release_hung)) begin
+      if (burst.due > cycle || (burst.kind == ODD_HANG && !release_hung && hang_cycles == 0)) begin
         rvalid <= 1'b0;
         return;
       end

@@ -745,6 +745,7 @@ module klt_tb_harness
     if ($value$plusargs("RLAST_EARLY=%d", value)) mem.misbehave_burst(value, ODD_LAST_EARLY);
     if ($value$plusargs("RLAST_LATE=%d", value)) mem.misbehave_burst(value, ODD_LAST_LATE);
     if ($value$plusargs("READ_HANG=%d", value)) mem.misbehave_burst(value, ODD_HANG);
+    if ($value$plusargs("READ_HANG_CYCLES=%d", value)) mem.hang_cycles = value;
     if ($value$plusargs("READ_SLVERR_AT=%h", addr)) mem.misbehave(addr, ODD_SLVERR);
     if ($value$plusargs("READ_DECERR_AT=%h", addr)) mem.misbehave(addr, ODD_DECERR);
     if ($value$plusargs("RLAST_EARLY_AT=%h", addr)) mem.misbehave(addr, ODD_LAST_EARLY);
