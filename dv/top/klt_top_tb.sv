@@ -809,6 +809,11 @@ module klt_top_tb;
       apply_pokes();
     join_none
     run_streams(1'b1);
+    for (int wait_cycle = 0; wait_cycle < 20000 && h.mem.pending() != 0; wait_cycle++)
+      @(posedge h.clk);
+    if (h.mem.pending() != 0)
+      tb_error($sformatf(
+               "axi read: %0d bursts still unanswered after the last record", h.mem.pending()));
     if (pokes_done != pokes.size())
       tb_error($sformatf(
                "%0d of %0d byte changes were never made", pokes.size() - pokes_done, pokes.size()));
