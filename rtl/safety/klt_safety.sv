@@ -3,8 +3,8 @@
 module klt_safety
   import klt_pkg::*;
 #(
-    parameter int unsigned                   PIPE_UNITS     = 9,
-    parameter int unsigned                   FAULT_UNITS    = 11,
+    parameter int unsigned                   PIPE_UNITS     = 10,
+    parameter int unsigned                   FAULT_UNITS    = 12,
     // Units that count their own corrections in the frame records (the DMA
     // and the statistics readout in klt_isp)
     parameter logic        [FAULT_UNITS-1:0] RECORDED_UNITS = FAULT_UNITS'(9'b1_0100_0000)
@@ -12,11 +12,15 @@ module klt_safety
     input  logic                                            clk,
     input  logic                                            rst,
     input  logic                                            test_pair,
+    input  geom_cfg_t                                       geom,
+    input  dma_cfg_t                                        dma_cfg,
+    input  logic                                            tnr_enable,
            klt_seq_if.ctrl                                  seq,
            klt_desc_if.ctrl                                 desc,
            klt_ctl_if.safety                                ctl,
            klt_lines_if.mon                                 lines,
            klt_tone_if.seq                                  tone,
+           klt_tnr_if.seq                                   tnr,
     output logic                                            flush,
     input  logic             [ PIPE_UNITS-1:0]              unit_idle,
     input  logic             [FAULT_UNITS-1:0][FAULT_W-1:0] unit_fault,
@@ -34,7 +38,8 @@ module klt_safety
   } run_e;
 
   localparam logic [FAULT_W-1:0] RECOVERY_FAULTS = FAULT_W'((1 << FLT_EB_OVERFLOW) |
-      (1 << FLT_ECC_DATA) | (1 << FLT_ECC_CONFIG) | (1 << FLT_PROGRESS) | (1 << FLT_COUNTER));
+      (1 << FLT_ECC_DATA) | (1 << FLT_ECC_CONFIG) | (1 << FLT_PROGRESS) | (1 << FLT_COUNTER) |
+      (1 << FLT_READ_ORDER));
   localparam int unsigned TAGS = 1 << TAG_W;
   localparam int unsigned INJ_COUNTER = 2;
   localparam int unsigned INJ_TIMEOUT = 3;
@@ -65,6 +70,9 @@ module klt_safety
   logic restart;
   logic end_frame;
   logic status_push;
+  logic reference_abort;
+  logic ref_used;
+  logic ref_failed;
 
   // Fault collection
   logic [FAULT_W-1:0] own_faults;
@@ -150,8 +158,8 @@ module klt_safety
   assign grant = grant_ready && seq.sof_waiting && !test_start;
   assign recovery_start = |(detect_q & RECOVERY_FAULTS) && !recovering_q;
   assign malformed_abort = frame_active_q && seq.frame_abort && !recovery_start;
-  assign bus_abort = frame_active_q && desc.bus_error && desc.error_tag == tag_q &&
-      !recovery_start && !malformed_abort;
+  assign bus_abort = frame_active_q && ((desc.bus_error && desc.error_tag == tag_q) ||
+      reference_abort) && !recovery_start && !malformed_abort;
   assign normal_end = frame_active_q && frame_ended_q && all_idle && !recovery_start &&
       !malformed_abort && !bus_abort;
   assign end_frame = normal_end || malformed_abort || bus_abort ||
@@ -280,6 +288,9 @@ module klt_safety
   logic [STATUS_DEPTH-1:0] status_aborted;
   logic [STATUS_DEPTH-1:0] status_grid_valid;
   logic [STATUS_DEPTH-1:0][TONE_GRID_FRAME_W-1:0] status_grid_frame;
+  logic [STATUS_DEPTH-1:0] status_ref_used;
+  logic [STATUS_DEPTH-1:0] status_ref_failed;
+  logic [STATUS_DEPTH-1:0] status_read_error;
   logic [1:0] status_count_q;
   logic status_head_q;
   logic status_tail_q;
@@ -314,6 +325,9 @@ module klt_safety
       status_aborted[status_tail_q] <= !normal_end;
       status_grid_valid[status_tail_q] <= tone.grid_valid;
       status_grid_frame[status_tail_q] <= tone.grid_valid ? tone.grid_frame : '0;
+      status_ref_used[status_tail_q] <= ref_used;
+      status_ref_failed[status_tail_q] <= ref_failed;
+      status_read_error[status_tail_q] <= reference_abort;
     end
   end
 
@@ -327,6 +341,34 @@ module klt_safety
   assign desc.status_aborted = status_aborted[status_head_q];
   assign desc.status_grid_valid = status_grid_valid[status_head_q];
   assign desc.status_grid_frame = status_grid_frame[status_head_q];
+  assign desc.status_ref_used = status_ref_used[status_head_q];
+  assign desc.status_ref_failed = status_ref_failed[status_head_q];
+  assign desc.status_read_error = status_read_error[status_head_q];
+
+  // Decide the noise filter reference
+  klt_safety_ref u_ref (
+      .clk            (clk),
+      .rst            (rst),
+      .geom           (geom),
+      .dma_cfg        (dma_cfg),
+      .tnr_enable     (tnr_enable),
+      .tnr            (tnr),
+      .grant          (grant),
+      .tag            (tag_q),
+      .count_odd      (frame_a_q[0]),
+      .test_frame     (desc_test_q),
+      .test_second    (desc_second_q),
+      .test_armed     (test_armed_q),
+      .frame_active   (frame_active_q),
+      .frame_aborted  (end_frame && !normal_end),
+      .restart_request(ctl.start || ctl.stop || recovery_start),
+      .overdue        (detect_d[FLT_BUS_TIMEOUT]),
+      .bus_error      (desc.bus_error),
+      .error_tag      (desc.error_tag),
+      .reference_abort(reference_abort),
+      .ref_used       (ref_used),
+      .ref_failed     (ref_failed)
+  );
 
   // Count corrections and faults of the frame. The summed reports are
   // registered first, because they come straight from the decoders of

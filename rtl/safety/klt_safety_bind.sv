@@ -43,5 +43,21 @@ bind klt_safety klt_safety_chk u_safety_chk (
     .inj_target       (ctl.inj_target),
     .forced_timeout   (forced_timeout),
     .exposure_progress(frame_active_q && !frame_ended_q && |exposure_moved && !line_moved),
-    .counter_mismatch (counter_mismatch)
+    .counter_mismatch (counter_mismatch),
+    .restart          (restart),
+    .host_start       (ctl.start),
+    .host_stop        (ctl.stop),
+    .tag              (tag_q),
+    .bus_error        (desc.bus_error),
+    .error_tag        (desc.error_tag),
+    .frame_aborted    (end_frame && !normal_end),
+    .reference_abort  (reference_abort),
+    .geom             (geom),
+    .dma_cfg          (dma_cfg),
+    .tnr_enable       (tnr_enable),
+    .tnr_start        (tnr.start),
+    .tnr_use_ref      (tnr.use_ref),
+    .ref_done         (tnr.ref_done),
+    .ref_fail         (tnr.ref_fail),
+    .read_error       (tnr.read_error)
 );
