@@ -57,11 +57,19 @@ module klt_safety_hookup
   klt_ctl_if ctl ();
   klt_lines_if lines ();
   klt_tone_if tone ();
+  klt_tnr_if tnr ();
 
-  // Leave the pair flag and the grid in use free in every cycle
+  // Leave the pair flag, the grid in use, the reference inputs and the
+  // committed fields of the reference key free in every cycle
   (* anyseq *) logic test_pair;
   (* anyseq *) logic grid_valid;
   (* anyseq *) logic [TONE_GRID_FRAME_W-1:0] grid_frame;
+  (* anyseq *) logic ref_done;
+  (* anyseq *) logic ref_fail;
+  (* anyseq *) logic read_error;
+  (* anyseq *) geom_cfg_t geom;
+  (* anyseq *) dma_cfg_t dma_cfg;
+  (* anyseq *) logic tnr_enable;
 
   // Reset in the first cycle only
   assign rst = !started;
@@ -81,6 +89,9 @@ module klt_safety_hookup
   assign lines.lines = exposure_lines;
   assign tone.grid_valid = grid_valid;
   assign tone.grid_frame = grid_frame;
+  assign tnr.ref_done = ref_done;
+  assign tnr.ref_fail = ref_fail;
+  assign tnr.read_error = read_error;
 
   // Drive the DMA side
   assign desc.desc_ready = desc_ready;
@@ -118,11 +129,15 @@ module klt_safety_hookup
       .clk           (clk),
       .rst           (rst),
       .test_pair     (test_pair),
+      .geom          (geom),
+      .dma_cfg       (dma_cfg),
+      .tnr_enable    (tnr_enable),
       .seq           (seq),
       .desc          (desc),
       .ctl           (ctl),
       .lines         (lines),
       .tone          (tone),
+      .tnr           (tnr),
       .flush         (flush),
       .unit_idle     (unit_idle),
       .unit_fault    ({((FAULT_UNITS - 1) * FAULT_W)'(0), unit_fault}),
