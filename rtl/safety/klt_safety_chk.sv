@@ -416,7 +416,7 @@ module klt_safety_chk
 
   a_ref_rule :
   assert property (@(posedge clk) disable iff (rst) tnr_start |-> tnr_use_ref == (reasons == '0))
-  else $error("reference decision %b against the rule, reasons %b", tnr_use_ref, reasons);
+  else $error("reference decision against the rule, reasons %b", $sampled(reasons));
 
   // Never a reference for a first test frame or right after a start or recovery
   always_ff @(posedge clk) begin
