@@ -4,8 +4,10 @@ module tb_safety;
   import klt_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
-  localparam int unsigned PIPE_UNITS = 8;
-  localparam int unsigned FAULT_UNITS = 10;
+  localparam int unsigned PIPE_UNITS = 10;
+  localparam int unsigned FAULT_UNITS = 12;
+  localparam int unsigned DMA_UNIT = 6;
+  localparam int unsigned TNR_UNIT = 11;
   localparam int unsigned PAIR_LIMIT = 16;
   localparam int unsigned RECOVERY_LIMIT = 1330;
   localparam int unsigned REPAIR_CYCLES = 40;
@@ -26,6 +28,7 @@ module tb_safety;
   klt_ctl_if ctl ();
   klt_lines_if exposure_lines ();
   klt_tone_if tone ();
+  klt_tnr_if tnr ();
 
   // Test sequence length and the tone unit's grid in use
   logic test_pair = 1'b0;
@@ -35,6 +38,25 @@ module tb_safety;
   assign tone.grid_valid = grid_valid;
   assign tone.grid_frame = grid_frame;
 
+  // Committed set as the register block shows it: a commit stages the next
+  // values, and the shadow takes them at the next grant or test start
+  geom_cfg_t geom_cfg = '0;
+  geom_cfg_t geom_next = '0;
+  dma_cfg_t dma_config = '0;
+  dma_cfg_t dma_next = '0;
+  logic tnr_enable = 1'b0;
+  logic tnr_enable_next = 1'b0;
+  logic commit_staged = 1'b0;
+
+  // Reference outcome of the noise filter
+  logic ref_done = 1'b0;
+  logic ref_fail = 1'b0;
+  logic read_error = 1'b0;
+
+  assign tnr.ref_done   = ref_done;
+  assign tnr.ref_fail   = ref_fail;
+  assign tnr.read_error = read_error;
+
   klt_safety #(
       .PIPE_UNITS (PIPE_UNITS),
       .FAULT_UNITS(FAULT_UNITS)
@@ -42,11 +64,15 @@ module tb_safety;
       .clk           (clk),
       .rst           (rst),
       .test_pair     (test_pair),
+      .geom          (geom_cfg),
+      .dma_cfg       (dma_config),
+      .tnr_enable    (tnr_enable),
       .seq           (seq),
       .desc          (desc),
       .ctl           (ctl),
       .lines         (exposure_lines),
       .tone          (tone),
+      .tnr           (tnr),
       .flush         (flush),
       .unit_idle     (unit_idle),
       .unit_fault    (unit_fault),
@@ -208,6 +234,9 @@ module tb_safety;
   logic last_status_aborted;
   logic last_status_grid_valid;
   logic [TONE_GRID_FRAME_W-1:0] last_status_grid_frame;
+  logic last_status_ref_used;
+  logic last_status_ref_failed;
+  logic last_status_read_error;
   int unsigned status_count = 0;
   int unsigned abort_count = 0;
   logic [TAG_W-1:0] last_abort_tag;
@@ -238,6 +267,9 @@ module tb_safety;
       last_status_aborted <= desc.status_aborted;
       last_status_grid_valid <= desc.status_grid_valid;
       last_status_grid_frame <= desc.status_grid_frame;
+      last_status_ref_used <= desc.status_ref_used;
+      last_status_ref_failed <= desc.status_ref_failed;
+      last_status_read_error <= desc.status_read_error;
       status_count <= status_count + 1;
     end
     if (!rst && desc.abort) begin
@@ -343,6 +375,61 @@ module tb_safety;
     if (!rst && fault_p == fault_n) begin
       errors++;
       $error("fault pair rails equal at cycle %0d", cycle);
+    end
+  end
+
+  // Load a staged commit into the shadow at a grant or test start
+  always @(posedge clk) begin
+    if (!rst && ctl.grant && commit_staged) begin
+      geom_cfg <= geom_next;
+      dma_config <= dma_next;
+      tnr_enable <= tnr_enable_next;
+      commit_staged <= 1'b0;
+    end
+  end
+
+  // Reference decision monitor: start one cycle after each grant, with the
+  // bases of the set that the frame before wrote
+  logic grant_q = 1'b0;
+  logic last_use_ref = 1'b0;
+  logic filter_tests = 1'b0;
+  logic [31:0] last_start_frame = '0;
+  int unsigned tnr_start_count = 0;
+  logic [AXI_ADDR_W-1:0] expect_y_base;
+  logic [AXI_ADDR_W-1:0] expect_uv_base;
+
+  assign expect_y_base  = primary_frames[0] ? dma_config.y_base : dma_config.y_base2;
+  assign expect_uv_base = primary_frames[0] ? dma_config.uv_base : dma_config.uv_base2;
+
+  always @(posedge clk) begin
+    grant_q <= !rst && seq.grant;
+    if (!rst) begin
+      if (tnr.start !== grant_q) begin
+        errors++;
+        $error("noise filter start %b, grant a cycle earlier %b at cycle %0d", tnr.start, grant_q,
+               cycle);
+      end
+      if (tnr.start) begin
+        tnr_start_count <= tnr_start_count + 1;
+        last_use_ref <= tnr.use_ref;
+        last_start_frame <= primary_frames;
+        if (tnr.y_base !== expect_y_base || tnr.uv_base !== expect_uv_base) begin
+          errors++;
+          $error("reference bases %h %h for frame %0d, expected %h %h at cycle %0d", tnr.y_base,
+                 tnr.uv_base, primary_frames, expect_y_base, expect_uv_base, cycle);
+        end
+      end
+      if (tnr.use_ref && !(tnr_enable && dma_config.alternate)) begin
+        errors++;
+        $error("reference used without the enable and alternation at cycle %0d", cycle);
+      end
+
+      // Records keep their earlier form while the filter is off
+      if (!filter_tests && desc.status_valid &&
+          (desc.status_ref_used || desc.status_ref_failed || desc.status_read_error)) begin
+        errors++;
+        $error("reference bits in a record with the filter off at cycle %0d", cycle);
+      end
     end
   end
 
@@ -483,6 +570,70 @@ module tb_safety;
           last_status_faults
           ));
     dma_done(last_status_tag, 1'b0);
+  endtask
+
+  // Stage a commit for the next grant
+  task automatic commit();
+    @(negedge clk);
+    commit_staged = 1'b1;
+  endtask
+
+  // Report a fault from a given unit in one cycle
+  task automatic report_fault_from(input int unsigned unit, input int unsigned bit_index);
+    @(negedge clk);
+    unit_fault[unit][bit_index] = 1'b1;
+    @(negedge clk);
+    unit_fault[unit] = '0;
+  endtask
+
+  // Answer a write of a frame with an error response
+  task automatic write_error(input logic [TAG_W-1:0] tag);
+    @(negedge clk);
+    bus_error = 1'b1;
+    error_tag = tag;
+    @(negedge clk);
+    bus_error = 1'b0;
+  endtask
+
+  // Run a clean frame and check its reference decision and record bits
+  task automatic ref_frame(input bit expect_ref, input string label);
+    int unsigned starts;
+    starts = tnr_start_count;
+    clean_frame();
+    $display("  %s: frame %0d, reference %s", label, last_start_frame,
+             last_use_ref ? "used" : "not used");
+    check(tnr_start_count == starts + 1, {label, ": no reference decision"});
+    check(last_use_ref == expect_ref, $sformatf(
+          "%s: use_ref %b, expected %b", label, last_use_ref, expect_ref));
+    check(last_status_ref_used == expect_ref && !last_status_ref_failed && !last_status_read_error,
+          $sformatf(
+          "%s: record reference used %b, failed %b, read error %b",
+          label,
+          last_status_ref_used,
+          last_status_ref_failed,
+          last_status_read_error
+          ));
+  endtask
+
+  // Bring the next frame to the given frame count parity
+  task automatic align_parity(input bit odd);
+    if (primary_frames[0] == odd) ref_frame(1'b0, "parity filler");
+  endtask
+
+  // Check the record of a frame aborted through its reference
+  task automatic check_reference_abort(input logic [TAG_W-1:0] tag, input int unsigned flushes,
+                                       input int unsigned drops, input string label);
+    check(flush_count == flushes + 1 && drop_count == drops + 1, $sformatf(
+          "%s: %0d flushes and %0d drops", label, flush_count - flushes, drop_count - drops));
+    check(last_abort_tag == tag && last_status_tag == tag && last_status_aborted, {
+          label, ": abort tag or record"});
+    check(last_status_read_error && last_status_ref_used, $sformatf(
+          "%s: record read error %b, reference used %b",
+          label,
+          last_status_read_error,
+          last_status_ref_used
+          ));
+    check(!ctl.frame_active && !ctl.recovering, {label, ": frame still active or recovering"});
   endtask
 
   initial begin
@@ -982,6 +1133,7 @@ module tb_safety;
       begin
         wait_cycles(800);
         check(grant_count == mark, "grant during a commit hold");
+        @(negedge clk);
         hold = 1'b0;
       end
     join
@@ -1437,6 +1589,396 @@ module tb_safety;
     pulse(stop);
     wait_cycles(5);
 
+    // Noise filter reference rule, one condition at a time
+    $display("test: reference rule");
+    filter_tests = 1'b1;
+    pulse(start);
+    geom_next.width = 12'd64;
+    geom_next.height = 12'd16;
+    geom_next.bayer = BAYER_RGGB;
+    dma_next.y_base = 40'h10_0000_0000;
+    dma_next.uv_base = 40'h11_0000_0000;
+    dma_next.y_base2 = 40'h12_0000_0000;
+    dma_next.uv_base2 = 40'h13_0000_0000;
+    dma_next.y_stride = 16'd64;
+    dma_next.uv_stride = 16'd64;
+    dma_next.format = FMT_NV12;
+    dma_next.alternate = 1'b1;
+    tnr_enable_next = 1'b1;
+    commit();
+    ref_frame(1'b0, "first frame after a start");
+    ref_frame(1'b1, "second frame");
+    ref_frame(1'b1, "third frame, the other set");
+
+    $display("test: reference rule, enable and alternation");
+    tnr_enable_next = 1'b0;
+    commit();
+    ref_frame(1'b0, "enable clear");
+    tnr_enable_next = 1'b1;
+    commit();
+    ref_frame(1'b1, "enable set again, frame before passed through");
+    dma_next.alternate = 1'b0;
+    commit();
+    ref_frame(1'b0, "alternation clear");
+    dma_next.alternate = 1'b1;
+    commit();
+    ref_frame(1'b0, "alternation set again, frame before wrote set 0 only");
+    ref_frame(1'b1, "alternation kept");
+
+    $display("test: reference rule, a change of each key field");
+    for (int unsigned field = 0; field < 9; field++) begin
+      case (field)
+        0: geom_next.width = geom_next.width + 12'd64;
+        1: geom_next.height = geom_next.height + 12'd2;
+        2: dma_next.format = FMT_P010;
+        3: dma_next.y_stride = dma_next.y_stride + 16'd256;
+        4: dma_next.uv_stride = dma_next.uv_stride + 16'd256;
+        5: dma_next.y_base = dma_next.y_base + 40'h10;
+        6: dma_next.uv_base = dma_next.uv_base ^ 40'h80_0000_0000;
+        7: dma_next.y_base2 = dma_next.y_base2 + 40'h1_0000;
+        default: dma_next.uv_base2 = dma_next.uv_base2 + 40'h10;
+      endcase
+      commit();
+      ref_frame(1'b0, $sformatf("key field %0d changed", field));
+      ref_frame(1'b1, $sformatf("key field %0d kept", field));
+    end
+    geom_next.bayer = BAYER_GBRG;
+    dma_next.stats_base = 40'h20_0000_0000;
+    dma_next.meta_base = 40'h21_0000_0000;
+    dma_next.resp_limit = 16'd300;
+    dma_next.stats_enable = 1'b1;
+    commit();
+    ref_frame(1'b1, "commit outside the key");
+
+    $display("test: reference rule, starts, stops and recoveries");
+    pulse(stop);
+    wait_cycles(3);
+    check(!seq.run, "not stopped");
+    pulse(start);
+    ref_frame(1'b0, "first frame after a stop and a start");
+    ref_frame(1'b1, "second frame after the start");
+    pulse(start);
+    ref_frame(1'b0, "START written while running");
+    ref_frame(1'b1, "frame after that");
+    mark = repair_count;
+    report_fault(FLT_ECC_DATA);
+    wait_cycles(3);
+    check(repair_count == mark + 1, "recovery between frames not started");
+    while (ctl.recovering) @(posedge clk);
+    ref_frame(1'b0, "first frame after a recovery between frames");
+    ref_frame(1'b1, "second frame after the recovery");
+
+    $display("test: reference rule, the frame before aborted or failed");
+    offer_frame(granted);
+    check(granted && last_use_ref, "frame before the malformed abort");
+    tag = dut.tag_q;
+    fork
+      run_lines();
+      begin
+        wait_cycles(100);
+        pulse(frame_abort);
+      end
+    join
+    unit_idle = '1;
+    lines = '0;
+    wait_cycles(3);
+    check(last_status_aborted && last_status_ref_used && !last_status_read_error,
+          "malformed frame record with its reference bits");
+    dma_done(tag, 1'b1);
+    ref_frame(1'b0, "frame after a malformed frame");
+    ref_frame(1'b1, "frame after that");
+    ref_frame(1'b1, "frame whose plane write fails after its end");
+    write_error(dut.tag_q);
+    ref_frame(1'b0, "write error of the frame before known between frames");
+    ref_frame(1'b1, "frame after that");
+    report_fault_from(DMA_UNIT, FLT_BUS_TIMEOUT);
+    ref_frame(1'b0, "overdue write response between frames");
+    ref_frame(1'b1, "frame after that");
+
+    // A write error of frame n-1 in the cycle of frame n's grant
+    mark = status_count;
+    tag  = dut.tag_q;
+    @(negedge clk);
+    sof_waiting = 1'b1;
+    bus_error   = 1'b1;
+    error_tag   = tag;
+    #0.1 check(seq.grant, "grant not in the cycle of the write error");
+    @(negedge clk);
+    sof_waiting = 1'b0;
+    bus_error   = 1'b0;
+    check(tnr.start && !tnr.use_ref, "reference used after a write error at the grant");
+    tag = dut.tag_q;
+    run_lines();
+    end_frame();
+    wait_cycles(3);
+    check(
+        status_count == mark + 1 && last_status_tag == tag && !last_status_aborted &&
+          !last_status_ref_used,
+        "frame granted with a write error of the frame before");
+    dma_done(tag, 1'b0);
+    ref_frame(1'b1, "frame after that");
+
+    $display("test: reference failed");
+    irq_clear = 5'h1F;
+    @(negedge clk);
+    irq_clear = '0;
+    offer_frame(granted);
+    check(granted && last_use_ref, "frame with a failing reference not filtered");
+    tag  = dut.tag_q;
+    mark = repair_count;
+    fork
+      run_lines();
+      begin
+        wait_cycles(400);
+        @(negedge clk);
+        ref_done = 1'b1;
+        ref_fail = 1'b1;
+        unit_fault[TNR_UNIT][FLT_REF_CRC] = 1'b1;
+        @(negedge clk);
+        ref_done = 1'b0;
+        ref_fail = 1'b0;
+        unit_fault[TNR_UNIT] = '0;
+      end
+    join
+    end_frame();
+    wait_cycles(3);
+    check(
+        last_status_tag == tag && !last_status_aborted && last_status_ref_used &&
+          last_status_ref_failed && !last_status_read_error,
+        $sformatf(
+        "record of a failed reference: aborted %b, used %b, failed %b, read error %b",
+        last_status_aborted,
+        last_status_ref_used,
+        last_status_ref_failed,
+        last_status_read_error
+        ));
+    check(last_status_faults[FLT_REF_CRC], "REF_CRC missing from the record's faults");
+    check(ctl.fault_status[FLT_REF_CRC] && ctl.irq_status[2] && fault_p,
+          "REF_CRC not in FAULT_STATUS, the interrupt or the pair");
+    check(repair_count == mark && !ctl.recovering, "REF_CRC started a recovery");
+    dma_done(tag, 1'b0);
+    ref_frame(1'b0, "frame after a failed reference");
+    offer_frame(granted);
+    check(granted && last_use_ref, "frame with a passing reference not filtered");
+    tag = dut.tag_q;
+    fork
+      run_lines();
+      begin
+        wait_cycles(400);
+        pulse(ref_done);
+      end
+    join
+    end_frame();
+    wait_cycles(3);
+    check(last_status_ref_used && !last_status_ref_failed, "record of a passing reference");
+    dma_done(tag, 1'b0);
+    ref_frame(1'b1, "frame after a passing reference");
+    wait_cycles(3);
+    check(!fault_p, "pair not dropped after the failed reference");
+
+    // A failed reference reported in the cycle of the frame end
+    offer_frame(granted);
+    check(granted && last_use_ref, "frame failing at its end not filtered");
+    tag = dut.tag_q;
+    run_lines();
+    @(negedge clk);
+    frame_end = 1'b1;
+    @(negedge clk);
+    frame_end = 1'b0;
+    repeat (20) @(negedge clk);
+    unit_idle = '1;
+    ref_done  = 1'b1;
+    ref_fail  = 1'b1;
+    #0.1 check(status_push_now(), "frame end not in the cycle of the reference outcome");
+    @(negedge clk);
+    ref_done = 1'b0;
+    ref_fail = 1'b0;
+    lines = '0;
+    wait_cycles(3);
+    check(last_status_tag == tag && !last_status_aborted && last_status_ref_failed,
+          "reference failed in the cycle of the frame end missing from the record");
+    dma_done(tag, 1'b0);
+    ref_frame(1'b0, "frame after a reference failed at the end");
+    ref_frame(1'b1, "frame after that");
+
+    $display("test: reference rule, test sequences");
+    test_pair = 1'b1;
+    starts = test_start_count;
+    pulse(test_request);
+    wait_cycles(3);
+    check(test_start_count == starts + 1, "test pair not started");
+    offer_frame(granted);
+    check(granted && !last_use_ref, "first test frame of a pair used a reference");
+    tag = dut.tag_q;
+    run_lines();
+    end_frame();
+    dma_done(tag, 1'b0);
+    offer_frame(granted);
+    check(granted && last_use_ref, "second test frame did not use the first");
+    tag = dut.tag_q;
+    run_lines();
+    end_frame();
+    wait_cycles(2);
+    check(last_status_ref_used, "second test frame's record without reference used");
+    dma_done(tag, 1'b0);
+    test_running = 1'b0;
+    test_pair = 1'b0;
+    ref_frame(1'b0, "first live frame after a test pair");
+    ref_frame(1'b1, "second live frame after a test pair");
+    starts = test_start_count;
+    pulse(test_request);
+    wait_cycles(3);
+    check(test_start_count == starts + 1, "single test frame not started");
+    offer_frame(granted);
+    check(granted && !last_use_ref, "single test frame used a reference");
+    tag = dut.tag_q;
+    run_lines();
+    end_frame();
+    dma_done(tag, 1'b0);
+    test_running = 1'b0;
+    ref_frame(1'b0, "first live frame after a single test frame");
+    ref_frame(1'b1, "second live frame after a single test frame");
+
+    // Enable and alternation switched on in one commit at an even and an odd frame
+    for (int unsigned odd = 0; odd < 2; odd++) begin
+      $display("test: enable and alternation switched on together at an %s frame",
+               odd ? "odd" : "even");
+      tnr_enable_next = 1'b0;
+      dma_next.alternate = 1'b0;
+      commit();
+      ref_frame(1'b0, "filter off");
+      align_parity(odd[0]);
+      tnr_enable_next = 1'b1;
+      dma_next.alternate = 1'b1;
+      commit();
+      ref_frame(1'b0, "switched on");
+      check(last_start_frame[0] == odd[0], "switch-on at the wrong parity");
+      ref_frame(1'b1, "frame after the switch-on");
+    end
+
+    $display("test: abort on a reference read error");
+    offer_frame(granted);
+    check(granted && last_use_ref, "frame before the read error not filtered");
+    tag = dut.tag_q;
+    mark = flush_count;
+    starts = drop_count;
+    fork
+      run_lines();
+      begin
+        wait_cycles(200);
+        @(negedge clk);
+        read_error = 1'b1;
+        unit_fault[TNR_UNIT][FLT_BUS_ERROR] = 1'b1;
+        @(negedge clk);
+        read_error = 1'b0;
+        unit_fault[TNR_UNIT] = '0;
+      end
+    join
+    wait_cycles(3);
+    check_reference_abort(tag, mark, starts, "read error");
+    @(negedge clk);
+    unit_idle = '1;
+    lines = '0;
+    dma_done(tag, 1'b1);
+    ref_frame(1'b0, "frame after a read error");
+    ref_frame(1'b1, "frame after that");
+
+    $display("test: abort on a write error of the reference frame");
+    offer_frame(granted);
+    check(granted && last_use_ref, "frame before the reference write error not filtered");
+    tag = dut.tag_q;
+    mark = flush_count;
+    starts = drop_count;
+    fork
+      run_lines();
+      begin
+        wait_cycles(200);
+        write_error(tag - 1'b1);
+      end
+    join
+    wait_cycles(3);
+    check_reference_abort(tag, mark, starts, "write error of the reference frame");
+    @(negedge clk);
+    unit_idle = '1;
+    lines = '0;
+    dma_done(tag, 1'b1);
+    ref_frame(1'b0, "frame after that abort");
+
+    // The same error in the cycle after the grant, with the decision, for a
+    // frame whose predecessor read nothing
+    mark   = flush_count;
+    starts = drop_count;
+    @(negedge clk);
+    sof_waiting = 1'b1;
+    #0.1 check(seq.grant, "grant not in the cycle of the SOF");
+    @(negedge clk);
+    sof_waiting = 1'b0;
+    tag = dut.tag_q;
+    check(tnr.start && tnr.use_ref, "frame not filtered");
+    bus_error = 1'b1;
+    error_tag = tag - 1'b1;
+    @(negedge clk);
+    bus_error = 1'b0;
+    wait_cycles(2);
+    check_reference_abort(tag, mark, starts, "reference write error at the decision");
+    dma_done(tag, 1'b1);
+
+    // No abort for a frame that reads no reference, whose predecessor did
+    mark = flush_count;
+    @(negedge clk);
+    sof_waiting = 1'b1;
+    #0.1 check(seq.grant, "grant not in the cycle of the SOF");
+    @(negedge clk);
+    sof_waiting = 1'b0;
+    tag = dut.tag_q;
+    check(tnr.start && !tnr.use_ref, "frame after an abort filtered");
+    bus_error = 1'b1;
+    error_tag = tag - 1'b1;
+    @(negedge clk);
+    bus_error = 1'b0;
+    fork
+      run_lines();
+      begin
+        wait_cycles(200);
+        write_error(tag - 1'b1);
+      end
+    join
+    end_frame();
+    wait_cycles(3);
+    check(flush_count == mark && !last_status_aborted && last_status_tag == tag,
+          "write error of the frame before aborted a frame without a reference");
+    dma_done(tag, 1'b0);
+    ref_frame(1'b1, "frame after that");
+
+    $display("test: recovery on a read order fault");
+    offer_frame(granted);
+    tag  = dut.tag_q;
+    mark = repair_count;
+    fork
+      run_lines();
+      begin
+        wait_cycles(150);
+        report_fault_from(TNR_UNIT, FLT_READ_ORDER);
+        wait_cycles(3);
+        check(repair_count == mark + 1 && ctl.recovering && ctl.fault_status[FLT_READ_ORDER],
+              "READ_ORDER did not start a recovery");
+        check(last_abort_tag == tag && last_status_aborted && !last_status_read_error,
+              "READ_ORDER abort record");
+      end
+    join
+    while (ctl.recovering) @(posedge clk);
+    @(negedge clk);
+    unit_idle = '1;
+    lines = '0;
+    dma_done(tag, 1'b1);
+    ref_frame(1'b0, "frame after the read order recovery");
+    ref_frame(1'b1, "frame after that");
+    wait_cycles(3);
+    check(!fault_p, "pair not dropped after the reference tests");
+    fault_clear = 16'hFFFF;
+    @(negedge clk);
+    fault_clear = '0;
+
     // Reset in the middle of a frame, then start again
     $display("test: reset during a frame");
     pulse(start);
@@ -1457,8 +1999,9 @@ module tb_safety;
     unit_idle = '1;
     lines = '0;
     pulse(start);
-    clean_frame();
+    ref_frame(1'b0, "first frame after a reset");
     check(last_desc_frame == 32'd1, "frame count after reset");
+    ref_frame(1'b1, "second frame after a reset");
 
     if (errors != 0) $fatal(1, "tb_safety: %0d checks failed", errors);
     $display("PASS");
