@@ -7,7 +7,8 @@ safety controller what happened. It holds the run-state sequencer, the frame
 abort and recovery control, the fault collector with the fault pair and the
 interrupt, the descriptor and status queues to the DMA, and the redundant
 frame, line and exposure line counters. It also tells the tone unit of every
-grant, start and test sequence and records which tone grid mapped each frame.
+grant, start and test sequence and records which tone grid mapped each frame,
+and it decides for every frame whether the noise filter reads a reference.
 The host sees it through the direct registers of :doc:`interface`. Its
 configuration (masks and limits) comes from the committed safety registers
 over ``klt_ctl_if``.
@@ -202,18 +203,21 @@ malformed        ``seq.frame_abort``             ``flush``, ``desc.abort`` with
                                                  the tag, status record pushed
                                                  as aborted
 bus error        ``desc.bus_error`` with the     ``flush``, ``seq.drop``,
-                 tag of the frame in flight      ``desc.abort``, status record
-                                                 pushed as aborted
+                 tag of the frame in flight,     ``desc.abort``, status record
+                 or a reference abort (see       pushed as aborted
+                 `Reference aborts`_)
 ===============  ==============================  ================================
 
 A bus error with the tag of an earlier frame, whose pixels have already
-passed, needs no action here; the DMA marks that frame's record. The ingress
+passed, needs no action here, because the DMA marks that frame's record. The
+one exception is a frame that reads its reference from that earlier frame. The ingress
 handles the rest of a malformed frame itself, so a malformed frame gets no
 ``seq.drop``.
 
 The status record carries the frame's tag, the frame's correction count (see
-`Correction count`_), the fault bits raised between its grant and its end and
-the tone grid that mapped the frame (see `Tone unit link`_). Records wait in a
+`Correction count`_), the fault bits raised between its grant and its end,
+the tone grid that mapped the frame (see `Tone unit link`_) and the three
+reference bits of `Reference status`_. Records wait in a
 two-entry queue until the DMA takes them with ``status_ready``.
 
 ``frame_done`` pulses in the cycle in which a normal end pushes its record.
@@ -254,11 +258,172 @@ in the cycle before a frame end                    the ending frame
 in the cycle of a frame end                        the next frame granted
 =================================================  ============================
 
+Noise filter reference
+----------------------
+
+The noise filter blends each frame with the previous frame's output, which
+it reads back from memory. The manager decides for every frame whether that
+reference may be used, and it tells the filter in the cycle after the grant.
+Only then does ``cfg`` hold the granted frame's committed values, because
+the register block loads the shadow set at the grant edge and shows it on
+``cfg_out`` one cycle later (see :doc:`regs`). The decision is made in
+``klt_safety_ref``.
+
+Link
+~~~~
+
+The manager drives the ``klt_tnr_if.seq`` port ``tnr``. The DMA drives the
+answered-row counts and the plane CRCs of the same link, which the manager
+does not read.
+
+==============  ===  ===========================================================
+signal          dir  behaviour
+==============  ===  ===========================================================
+``start``       out  one cycle, the cycle after every grant (sensor or test
+                     frame)
+``use_ref``     out  with ``start``: the frame reads its reference
+``y_base``      out  with ``start``: luma base of the set that frame n-1 wrote,
+                     ``Y_BASE`` when frame n's count is odd and ``Y_BASE2``
+                     when it is even
+``uv_base``     out  with ``start``: chroma base, ``UV_BASE`` or ``UV_BASE2``
+                     by the same parity
+``ref_done``    in   one cycle when both reference planes were read and
+                     compared
+``ref_fail``    in   with ``ref_done``: a plane CRC differed
+``read_error``  in   one cycle when the frame's reads end on SLVERR, DECERR or
+                     overdue data
+==============  ===  ===========================================================
+
+The frame count is the count in word 0x00 of the frame's record, which is the
+frame counter copy A in the cycle of ``start``. The bases are driven in every
+cycle and are valid with ``start``. ``ref_done`` is taken only while a frame
+is in flight.
+
+Reference rule
+~~~~~~~~~~~~~~
+
+Frame n reads its reference only if all of these hold at its ``start``:
+
+* ``TNR_CTRL.ENABLE`` and ``DMA_CTRL.ALTERNATE`` are set in frame n's
+  committed set;
+* frame n is not the first frame of a test sequence;
+* frame n has the same width, height, format, strides and four plane bases
+  as frame n-1;
+* frame n-1 was started with ``ALTERNATE`` set;
+* frame n-1 was a live frame and frame n is live, or frame n-1 opened the
+  test pair whose second frame is frame n;
+* frame n-1 ended normally (not malformed, not aborted by a bus error or a
+  reference abort, not cut by a recovery);
+* nothing of the following happened from the ``start`` of frame n-1 up to
+  and including the grant of frame n: a ``START`` or ``STOP`` accepted by
+  the register block, a recovery, a reset, a write error (``desc.bus_error``)
+  with the tag of frame n-1, a ``BUS_TIMEOUT`` report of any unit, or
+  ``ref_done`` with ``ref_fail`` during frame n-1.
+
+This is the rule of the interface specification. The enable of frame n-1
+does not matter, because a frame that passes through still writes the set of
+its parity. A commit that switches the enable and ``ALTERNATE`` on together
+therefore gives frame n no reference at either parity, because frame n-1 was
+started without alternation, and frame n+1 reads frame n. The first frame
+after a start, a recovery or a reset never has a reference, and neither has
+the first live frame after a test sequence.
+
+Note that the DMA names no frame when it reports an overdue write response.
+The manager counts every ``BUS_TIMEOUT`` report against the frame started
+last, so a late response of an older frame can also take the reference away.
+A ``START`` written while the block is already running counts as a start.
+
+Reference state
+~~~~~~~~~~~~~~~
+
+The state takes 197 flops, 194 for the frame started last and three for the
+frame in flight:
+
+==========  ====  ==============================================================
+state       bits  content
+==========  ====  ==============================================================
+key         193   width, height, format, both strides and the four plane bases,
+                  taken at ``start``; the low four bits of strides and bases
+                  always read as 0 and are not stored
+usable      1     the frame may serve as the next frame's reference, as far as
+                  its kind, alternation, end and errors go
+start       1     the grant of the cycle before
+used        1     ``use_ref`` of the frame in flight
+failed      1     ``ref_done`` with ``ref_fail`` seen for the frame in flight
+==========  ====  ==============================================================
+
+At every ``start``, ``usable`` takes ``DMA_CTRL.ALTERNATE`` of the started
+frame, or 0 for a test frame that does not open a pair. The second test frame
+of a pair and a single test frame therefore leave 0, which is how a test
+sequence clears the state. These events clear ``usable``:
+
+* reset;
+* a ``START`` or ``STOP`` accepted by the register block;
+* the start of a recovery;
+* the end of the frame by any abort (malformed, bus error, reference abort or
+  recovery);
+* ``desc.bus_error`` with the tag of the frame started last, also after its
+  end;
+* a ``BUS_TIMEOUT`` report from any unit;
+* ``ref_done`` with ``ref_fail`` while a frame is in flight.
+
+A clear in the cycle of ``start`` wins over the load there. It takes the
+reference from frame n+1, and frame n keeps its decision. A test start does
+not clear the state, because the first test frame never reads a reference
+and a test start that ends before its grant always comes with a restart.
+Reports of the units reach the state in their own cycle, not through the
+register stage of the fault collector.
+
+Reference aborts
+~~~~~~~~~~~~~~~~
+
+Two events abort the frame in flight (frame n) as a write error of its own
+does, with ``flush``, ``seq.drop``, ``desc.abort`` with its tag and a status
+record pushed as aborted:
+
+* ``read_error`` while frame n is in flight;
+* ``desc.bus_error`` with the tag of frame n-1 (the tag of frame n less one)
+  while frame n is in flight, if frame n was started with ``use_ref``. This
+  holds from the cycle of ``start`` on, so an error in that cycle aborts the
+  frame too.
+
+In the second case frame n waits for reference rows that the DMA will never
+count, so it is ended at once rather than by the progress timeout. An error
+on the statistics block or the record of frame n-1 aborts frame n as well. A
+write error of frame n-1 in the cycle of frame n's grant or earlier gives
+frame n no reference and aborts nothing. A malformed abort or a recovery in
+the same cycle takes precedence over a reference abort, as over a write
+error.
+
+Reference status
+~~~~~~~~~~~~~~~~
+
+Each status record carries three reference bits, which the DMA writes into
+the frame's record:
+
+=====================  ========================================================
+field                  value
+=====================  ========================================================
+``status_ref_used``    ``use_ref`` of the frame (record word 0x18 bit 30)
+``status_ref_failed``  ``ref_done`` with ``ref_fail`` seen from the frame's
+                       ``start`` up to and including the cycle of its end
+                       (record word 0x18 bit 31)
+``status_read_error``  a reference abort in the cycle of the frame's end, also
+                       when a malformed abort or a recovery ended the frame in
+                       that cycle (the DMA sets the record's bus error bit)
+=====================  ========================================================
+
+With ``TNR_CTRL.ENABLE`` or ``DMA_CTRL.ALTERNATE`` clear no frame has a
+reference and the filter reads nothing, so all three bits stay 0 and no
+reference abort can occur. Every record and every other output is then the
+same as before the filter was added.
+
 Recovery
 --------
 
 Recovery starts when a fault of the recovery class is reported:
-``EB_OVERFLOW``, ``ECC_DATA``, ``ECC_CONFIG``, ``PROGRESS`` or ``COUNTER``.
+``EB_OVERFLOW``, ``ECC_DATA``, ``ECC_CONFIG``, ``PROGRESS``, ``COUNTER`` or
+``READ_ORDER``.
 In the cycle after the report the manager:
 
 * pulses ``flush``, ``seq.restart`` and ``ctl.repair``;
@@ -287,7 +452,14 @@ cycle, which it registers once before acting on them. ``TEST_FRAME`` is
 raised by the DMA and collected like any other unit fault. It is not of the
 recovery class, so it reaches ``FAULT_STATUS``, the interrupt and the fault
 pair but starts no recovery. The DMA raises it only for a test frame whose
-CRCs differ from the expected values, not for an aborted one.
+CRCs differ from the expected values, not for an aborted one. ``REF_CRC``
+from the noise filter is handled the same way: it is recorded and reaches the
+interrupt and the pair through their masks, the frame is not aborted and no
+recovery starts. The next frame loses its reference through the
+``ref_fail`` input of the link instead (see `Reference state`_).
+``READ_ORDER`` is of the recovery class. ``BUS_ERROR`` and ``BUS_TIMEOUT``
+from the fetch engine start no recovery, and a read error response ends the
+frame through ``read_error`` (see `Reference aborts`_).
 
 =================  ============================================================
 output             rule
@@ -407,6 +579,13 @@ port            type                               function
 ==============  =================================  ==============================
 test_pair       logic                              committed pair flag of the
                                                    test sequence
+geom            geom_cfg_t                         committed geometry (width and
+                                                   height of the reference key)
+dma_cfg         dma_cfg_t                          committed DMA registers (both
+                                                   base sets, strides, format,
+                                                   ``ALTERNATE``)
+tnr_enable      logic                              ``TNR_CTRL.ENABLE`` of the
+                                                   committed set
 seq             klt_seq_if.ctrl                    gating of the ingress
 desc            klt_desc_if.ctrl                   descriptors, aborts, records
 ctl             klt_ctl_if.safety                  register block
@@ -414,6 +593,9 @@ lines           klt_lines_if.mon                   exposure line counters of the
                                                    merge unit
 tone            klt_tone_if.seq                    grants and test sequence to
                                                    the tone unit, grid in use
+                                                   back
+tnr             klt_tnr_if.seq                     reference decision to the
+                                                   noise filter, its outcome
                                                    back
 flush           logic                              pulse to the pixel units
                                                    behind the ingress
@@ -428,15 +610,18 @@ fault_n
 irq             logic                              level interrupt
 ==============  =================================  ==============================
 
-The parameters ``PIPE_UNITS`` and ``FAULT_UNITS`` set the widths (9 and 11 in
+The parameters ``PIPE_UNITS`` and ``FAULT_UNITS`` set the widths (10 and 12 in
 ``klt_isp``, also the defaults). ``RECORDED_UNITS`` has one bit a unit of
 ``unit_corrected`` and defaults to bits 6 and 8, the DMA and the statistics
 unit in ``klt_isp``. ``unit_idle`` carries the ``frame.idle`` of the pixel
 units from the ingress to the colour unit in bits 0 to 5, that of the
-statistics unit in bit 6, that of the merge unit in bit 7 and that of the tone
-unit in bit 8. The merge unit reports its faults and corrections in unit 9 of
-``unit_fault`` and ``unit_corrected`` and the tone unit in unit 10, so the
-older units keep their places. The statistics unit holds its idle low until
+statistics unit in bit 6, that of the merge unit in bit 7, that of the tone
+unit in bit 8 and that of the noise filter in bit 9. The merge unit reports
+its faults and corrections in unit 9 of ``unit_fault`` and ``unit_corrected``,
+the tone unit in unit 10 and the noise filter in unit 11, so the older units
+keep their places. The noise filter is not in ``RECORDED_UNITS``, because its
+corrections belong to the frame in the pixel units like those of every other
+pixel unit. The statistics unit holds its idle low until
 the bank that the next frame will fill has been read out, so the grant waits
 for the readout. The DMA is left out on purpose. Its idle stays low until the
 record of a frame has been answered, and that record is queued only at the
@@ -514,7 +699,30 @@ ingress, the DMA, the pixel units and the register block. It checks:
   point after it, a test start winning against a waiting sensor SOF, no start
   without ``desc_ready``, and a start cancelled by a recovery before its
   grant;
-* stop with a frame in flight, and reset in the middle of a frame.
+* stop with a frame in flight, and reset in the middle of a frame;
+* ``start`` in the cycle after every grant, and the bases of the set of the
+  frame before at every ``start``, checked against the frame count parity;
+* the reference rule with each condition false on its own: the enable,
+  ``ALTERNATE``, each of the nine key fields changed by a commit (and a
+  commit outside the key that keeps the reference), ``STOP`` and ``START``,
+  ``START`` while running, a recovery between frames, a malformed frame
+  before, a write error of the frame before between frames and in the cycle
+  of the grant, an overdue report between frames, a failed reference (in the
+  middle of the frame and in the cycle of its end), the first frame of a test
+  pair and of a single test frame, the first live frame after each, and the
+  first frame after a reset;
+* the enable and ``ALTERNATE`` switched on in one commit at an even and at
+  an odd frame: no reference, and the reference in the next frame;
+* a reference read error and a write error of the reference frame, in the
+  middle of the frame and in the cycle of ``start``, each with flush, drop,
+  abort tag and a record with aborted, reference used and read error, and
+  no abort for a frame that reads no reference (also when the frame before
+  read one);
+* ``REF_CRC``: in ``FAULT_STATUS``, the interrupt and the pair, no recovery,
+  the frame not aborted and its record with reference failed;
+* ``READ_ORDER``: a recovery with an aborted record and no reference in the
+  next frame;
+* the three reference bits at 0 in every record while the filter is off.
 
 Every test runs with the safety checker bound, and one run starts from a
 random state of every flop.
@@ -534,12 +742,27 @@ and the descriptor, that every frame end finds room for its record in the
 status queue, so no ``frame_done`` or ``test_end`` is lost, and that an upset
 of a line or exposure counter copy is seen in the next cycle.
 
+For the noise filter the checker asserts that ``start`` follows exactly one
+cycle after each grant, that ``use_ref`` comes only with ``start``, the
+enable and ``ALTERNATE``, that no first test frame and no first frame after
+a start or recovery uses a reference, that bases and strides are multiples
+of 16 bytes at ``start``, and that ``ref_done`` comes only while a frame is
+in flight. It also keeps its own account of the reasons of the rule, from
+the events and a full copy of the key fields, and asserts at every
+``start`` that ``use_ref`` is set exactly when no reason holds. It covers a
+reference used, no reference for each of the eleven reasons alone, the
+switch-on at an even and at an odd frame, a frame aborted by a read error, a
+frame aborted by its reference frame's write error and a failed reference.
+
 ``formal/safety_watchdog.sby`` proves the watchdog window by k-induction at
 depth 20, for WDG_OPEN and WDG_CLOSE from 0 to 15 and over their full range.
 Both harnesses drive the safety manager through one shared environment,
 ``formal/klt_safety_hookup.sv``. It ties the commit reports, the interrupt
 controls and the corrected counts to 0, lets one unit report faults and
-leaves every other input free, the exposure line counters, the pair flag
-and the tone unit's grid in use included. Each
+leaves every other input free, the exposure line counters, the pair flag,
+the tone unit's grid in use, the noise filter's outcome and read error, the
+enable and the reference key fields included. Both proofs pass with the
+reference decision in place (recovery 4 s, watchdog 3 s for both tasks,
+each run alone). Each
 harness sets the fault clear (never for the recovery proof, in every cycle
 for the watchdog proof).
