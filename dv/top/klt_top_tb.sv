@@ -819,6 +819,13 @@ module klt_top_tb;
                "%0d of %0d byte changes were never made", pokes.size() - pokes_done, pokes.size()));
     if (h.mem.order_errors != 0)
       tb_error($sformatf("%0d reads overtook a write of their bytes", h.mem.order_errors));
+
+    // Show that the reads waited for write answers where the run says so
+    if (h.params.exists("read_waits") && h.param("read_waits") != 0) begin
+      $display("memory: %0d reads shown within %0d cycles of the write answer, the closest %0d",
+               h.mem.waited_reads, h.mem.wait_window, h.mem.shortest_wait_gap);
+      if (h.mem.waited_reads == 0) tb_error("no read waited for the write answer of its bytes");
+    end
   endtask
 
   // Streams from sends.txt, one send a line (index, register set, records,
