@@ -333,7 +333,6 @@ package klt_pkg;
   localparam int unsigned TNR_SHIFT_W = 3;
   localparam int unsigned TNR_FIFO_DEPTH = 1024;
   localparam int unsigned TNR_MAX_OUTSTANDING = 16;
-  localparam int unsigned TNR_MAX_BEATS = 16;
 
   typedef struct packed {
     logic                                enable;
