@@ -106,6 +106,7 @@ module dma_beats_formal
   klt_pix_if #(.LANE_W(YUV_W)) uv_in ();
   klt_stats_if stats ();
   klt_fault_if fault ();
+  klt_tnr_if tnr_link ();
 
   assign frame.flush = 1'b0;
   assign y_in.valid = y_valid;
@@ -130,6 +131,9 @@ module dma_beats_formal
   assign desc.status_aborted = status_aborted;
   assign desc.status_grid_valid = 1'b0;
   assign desc.status_grid_frame = '0;
+  assign desc.status_ref_used = 1'b0;
+  assign desc.status_ref_failed = 1'b0;
+  assign desc.status_read_error = 1'b0;
   assign stats.bank_valid = bank_valid;
   assign stats.bank = 1'b0;
   assign stats.rd_data = rd_data;
@@ -157,6 +161,7 @@ module dma_beats_formal
       .cfg          (cfg.dma),
       .frame        (frame),
       .desc         (desc),
+      .tnr          (tnr_link),
       .y_in         (y_in),
       .uv_in        (uv_in),
       .stats        (stats),

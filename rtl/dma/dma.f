@@ -7,4 +7,5 @@ rtl/dma/klt_dma_issue.sv
 rtl/dma/klt_dma_write.sv
 rtl/dma/klt_dma_record.sv
 rtl/dma/klt_dma_slots.sv
+rtl/dma/klt_dma_rows.sv
 rtl/dma/klt_dma.sv

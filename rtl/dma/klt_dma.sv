@@ -17,6 +17,7 @@ module klt_dma
     input  dma_cfg_t                          cfg,
            klt_frame_if.unit                  frame,
            klt_desc_if.dma                    desc,
+           klt_tnr_if.dma                     tnr,
            klt_pix_if.snk                     y_in,
            klt_pix_if.snk                     uv_in,
            klt_stats_if.dma                   stats,
@@ -287,6 +288,7 @@ module klt_dma
   logic                     b_order_broken;
   logic                     b_order_inj_done;
   logic [     SOURCE_W-1:0] ledger_b_source;
+  logic [              3:0] ledger_b_len;
   logic                     ledger_b_slot;
 
   klt_dma_issue #(
@@ -388,6 +390,7 @@ module klt_dma
       .w_slot       (ledger_w_slot),
       .response     (response),
       .b_source     (ledger_b_source),
+      .b_len        (ledger_b_len),
       .b_slot       (ledger_b_slot),
       .corrected    (ledger_fixed),
       .uncorrectable(ledger_broken),
@@ -538,8 +541,10 @@ module klt_dma
   );
 
   // Records
-  logic test_fault;
-  logic record_done;
+  logic                       test_fault;
+  logic                       record_done;
+  logic [DMA_SLOTS-1:0][31:0] kept_crc_y;
+  logic [DMA_SLOTS-1:0][31:0] kept_crc_uv;
 
   assign record_done = response && (response_source == SOURCE_W'(SOURCE_RECORD));
 
@@ -574,8 +579,44 @@ module klt_dma
       .beat_slot     (burst_record_slot),
       .beat_phase    (beat_phase),
       .record_beat   (record_beat),
+      .kept_crc_y    (kept_crc_y),
+      .kept_crc_uv   (kept_crc_uv),
       .test_fault    (test_fault)
   );
+
+  // Answered rows and CRCs of the reference frame
+  format_e [DMA_SLOTS-1:0]               slot_format;
+  logic    [DMA_SLOTS-1:0][ WIDTH_W-1:0] slot_width;
+  logic    [   PLANES-1:0][HEIGHT_W-1:0] rows_ok;
+
+  always_comb begin
+    for (int slot = 0; slot < DMA_SLOTS; slot++) begin
+      slot_format[slot] = slot_cfg[slot].format;
+      slot_width[slot]  = slot_cfg[slot].width;
+    end
+  end
+
+  klt_dma_rows u_rows (
+      .clk            (clk),
+      .rst            (rst),
+      .format         (slot_format),
+      .width          (slot_width),
+      .slot_open      (slot_open),
+      .entry_broken   (entry_broken),
+      .response       (response),
+      .response_error (response_error),
+      .response_source(response_source),
+      .response_slot  (response_slot),
+      .response_len   (ledger_b_len),
+      .slot_crc_y     (kept_crc_y),
+      .slot_crc_uv    (kept_crc_uv),
+      .rows_ok        (rows_ok),
+      .crc_y          (tnr.crc_y),
+      .crc_uv         (tnr.crc_uv)
+  );
+
+  assign tnr.y_rows_ok  = rows_ok[SOURCE_Y];
+  assign tnr.uv_rows_ok = rows_ok[SOURCE_UV];
 
   // Faults and corrected counts
   logic [CORR_W-1:0] fixed_total;

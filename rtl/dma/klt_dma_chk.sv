@@ -7,56 +7,69 @@ module klt_dma_chk
     parameter int unsigned BURST_DEPTH = DMA_BURST_DEPTH,
     parameter int unsigned STATS_DEPTH = 32
 ) (
-    input logic                                              clk,
-    input logic                                              rst,
-    input logic     [  AXI_ADDR_W-1:0]                       awaddr,
-    input logic     [             7:0]                       awlen,
-    input logic                                              awvalid,
-    input logic                                              awready,
-    input logic     [  AXI_DATA_W-1:0]                       wdata,
-    input logic                                              wlast,
-    input logic                                              wvalid,
-    input logic                                              wready,
-    input logic                                              bvalid,
-    input logic                                              bready,
-    input logic                                              idle,
-    input logic                                              y_valid,
-    input logic                                              y_ready,
-    input logic                                              y_sof,
-    input logic     [             1:0][           YUV_W-1:0] y_data,
-    input logic                                              uv_valid,
-    input logic                                              uv_ready,
-    input logic                                              uv_sof,
-    input logic     [             1:0][           YUV_W-1:0] uv_data,
-    input logic                                              abort,
-    input logic                                              bank_valid,
-    input logic                                              release_bank,
-    input logic                                              rd_en,
-    input logic     [STATS_ADDR_W-1:0]                       rd_addr,
-    input logic                                              issue,
-    input logic     [             1:0]                       issue_source,
-    input logic     [             3:0]                       issue_len,
-    input logic     [             2:0]                       word_push,
-    input logic     [             2:0]                       data_pop,
-    input logic     [             2:0][DMA_FIFO_COUNT_W-1:0] data_count,
-    input logic                                              stats_clear,
-    input logic                                              beat_send,
-    input logic                                              beat_drop,
-    input logic     [             1:0]                       burst_source,
-    input logic                                              burst_aborted,
-    input logic     [             2:0]                       purge,
-    input logic     [             4:0]                       outstanding,
-    input logic                                              order_full,
-    input logic     [             1:0]                       burst_queue_full,
-    input logic     [             1:0]                       burst_close,
-    input logic     [             1:0]                       close_row,
-    input logic     [             1:0][                 4:0] close_count,
-    input logic                                              record_written,
-    input format_e                                           record_format,
-    input logic                                              entry_broken,
-    input logic     [             1:0]                       held_open,
-    input inj_req_t                                          inj,
-    input logic                                              inj_done
+    input logic                                                            clk,
+    input logic                                                            rst,
+    input logic     [  AXI_ADDR_W-1:0]                                     awaddr,
+    input logic     [             7:0]                                     awlen,
+    input logic                                                            awvalid,
+    input logic                                                            awready,
+    input logic     [  AXI_DATA_W-1:0]                                     wdata,
+    input logic                                                            wlast,
+    input logic                                                            wvalid,
+    input logic                                                            wready,
+    input logic                                                            bvalid,
+    input logic                                                            bready,
+    input logic                                                            idle,
+    input logic                                                            y_valid,
+    input logic                                                            y_ready,
+    input logic                                                            y_sof,
+    input logic     [             1:0][           YUV_W-1:0]               y_data,
+    input logic                                                            uv_valid,
+    input logic                                                            uv_ready,
+    input logic                                                            uv_sof,
+    input logic     [             1:0][           YUV_W-1:0]               uv_data,
+    input logic                                                            abort,
+    input logic                                                            bank_valid,
+    input logic                                                            release_bank,
+    input logic                                                            rd_en,
+    input logic     [STATS_ADDR_W-1:0]                                     rd_addr,
+    input logic                                                            issue,
+    input logic     [             1:0]                                     issue_source,
+    input logic     [             3:0]                                     issue_len,
+    input logic     [             2:0]                                     word_push,
+    input logic     [             2:0]                                     data_pop,
+    input logic     [             2:0][DMA_FIFO_COUNT_W-1:0]               data_count,
+    input logic                                                            stats_clear,
+    input logic                                                            beat_send,
+    input logic                                                            beat_drop,
+    input logic     [             1:0]                                     burst_source,
+    input logic                                                            burst_aborted,
+    input logic     [             2:0]                                     purge,
+    input logic     [             4:0]                                     outstanding,
+    input logic                                                            order_full,
+    input logic     [             1:0]                                     burst_queue_full,
+    input logic     [             1:0]                                     burst_close,
+    input logic     [             1:0]                                     close_row,
+    input logic     [             1:0][                 4:0]               close_count,
+    input logic                                                            record_written,
+    input format_e                                                         record_format,
+    input logic                                                            entry_broken,
+    input logic     [             1:0]                                     held_open,
+    input logic                                                            take,
+    input logic                                                            take_odd,
+    input logic                                                            alternate,
+    input logic     [             1:0]                                     slot_open,
+    input logic     [             1:0]                                     used,
+    input logic     [             1:0][        HEIGHT_W-1:0]               slot_height,
+    input logic     [             1:0][        HEIGHT_W-1:0]               rows_ok,
+    input logic     [             1:0][                 1:0][HEIGHT_W-1:0] slot_rows,
+    input logic     [             1:0][                 1:0]               slot_stopped,
+    input logic                                                            answer,
+    input logic                                                            answer_error,
+    input logic                                                            answer_slot,
+    input logic                                                            answer_plane,
+    input inj_req_t                                                        inj,
+    input logic                                                            inj_done
 );
 
   localparam int unsigned PAGE_BEATS = 256;
@@ -358,5 +371,82 @@ module klt_dma_chk
   // A failed queue entry aborts both held frames
   c_abort_both :
   cover property (@(posedge clk) disable iff (rst) entry_broken && held_open == 2'b11);
+
+  // Answered rows of the reference frame only grow between descriptor takes
+  for (genvar plane = 0; plane < 2; plane++) begin : g_rows_shown
+    a_rows_grow :
+    assert property (@(posedge clk) disable iff (rst) slot_open == '0 |-> rows_ok[plane] >= $past(
+        rows_ok[plane]
+    ))
+    else
+      $error(
+          "plane %0d: answered rows fell from %0d to %0d",
+          plane,
+          $past(
+              rows_ok[plane]
+          ),
+          rows_ok[plane]
+      );
+  end
+
+  // Never past the plane's rows, and nothing counted from an error response on
+  logic [1:0][1:0] error_seen;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      error_seen <= '0;
+    end else begin
+      for (int slot = 0; slot < 2; slot++) begin
+        for (int plane = 0; plane < 2; plane++) begin
+          if (slot_open[slot]) begin
+            error_seen[slot][plane] <= 1'b0;
+          end else if (answer && answer_error && answer_slot == 1'(slot)
+                       && answer_plane == 1'(plane)) begin
+            error_seen[slot][plane] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_rows_slot
+    for (genvar plane = 0; plane < 2; plane++) begin : g_plane
+      logic [HEIGHT_W-1:0] plane_rows;
+      logic                error_answer;
+
+      assign plane_rows = (plane == 0) ? slot_height[slot] : slot_height[slot] >> 1;
+      assign error_answer = answer && answer_error && answer_slot == 1'(slot)
+          && answer_plane == 1'(plane);
+
+      a_rows_bound :
+      assert property (@(posedge clk) disable iff (rst) used[slot] |-> slot_rows[slot][plane] <= plane_rows)
+      else
+        $error(
+            "slot %0d plane %0d: %0d rows answered of %0d",
+            slot,
+            plane,
+            slot_rows[slot][plane],
+            plane_rows
+        );
+
+      a_rows_error :
+      assert property (@(posedge clk) disable iff (rst)
+          (error_answer || error_seen[slot][plane]) && !slot_open[slot]
+          |=> slot_rows[slot][plane] == $past(
+          slot_rows[slot][plane]
+      ))
+      else $error("slot %0d plane %0d: a row counted after an error response", slot, plane);
+
+      c_rows_held :
+      cover property (@(posedge clk) disable iff (rst)
+          error_answer && !slot_stopped[slot][plane] && slot_rows[slot][plane] < plane_rows);
+    end
+  end
+
+  // Alternation into each base set
+  c_alternate_set0 :
+  cover property (@(posedge clk) disable iff (rst) take && alternate && !take_odd);
+  c_alternate_set1 :
+  cover property (@(posedge clk) disable iff (rst) take && alternate && take_odd);
 
 endmodule

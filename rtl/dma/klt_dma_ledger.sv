@@ -21,6 +21,7 @@ module klt_dma_ledger
     output logic                    w_slot,
     input  logic                    response,
     output logic     [SOURCE_W-1:0] b_source,
+    output logic     [         3:0] b_len,
     output logic                    b_slot,
     output logic                    corrected,
     output logic                    uncorrectable,
@@ -184,6 +185,7 @@ module klt_dma_ledger
   assign w_len     = w_entry.len;
   assign w_slot    = w_entry.slot;
   assign b_source  = b_entry.source;
+  assign b_len     = b_entry.len;
   assign b_slot    = b_entry.slot;
 
   // Report each entry once, a cycle after it reaches the W head. The
@@ -204,6 +206,6 @@ module klt_dma_ledger
   end
 
   logic unused_bits;
-  assign unused_bits = ^{b_entry.seq, b_entry.len, b_fixed, b_failed};
+  assign unused_bits = ^{b_entry.seq, b_fixed, b_failed};
 
 endmodule

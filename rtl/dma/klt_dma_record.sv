@@ -4,37 +4,39 @@ module klt_dma_record
   import klt_pkg::*;
   import klt_dma_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst,
-           klt_desc_if.dma                       desc,
-    input  logic           [ DMA_SLOTS-1:0]      status_take,
-    input  slot_cfg_t      [ DMA_SLOTS-1:0]      slot_cfg,
-    input  logic           [ DMA_SLOTS-1:0]      aborted,
-    input  logic           [ DMA_SLOTS-1:0]      bus_failed,
-    input  logic           [ DMA_SLOTS-1:0]      timed_out,
-    input  logic           [ DMA_SLOTS-1:0]      stats_written,
-    input  logic           [ DMA_SLOTS-1:0]      stats_failed,
-    input  logic                                 input_ptr,
-    input  logic                                 y_end,
-    input  logic                                 uv_end,
-    input  logic           [          31:0]      y_crc,
-    input  logic           [          31:0]      uv_crc,
-    input  logic           [          31:0]      stats_crc,
-    input  logic           [ DMA_SLOTS-1:0]      used,
-    input  logic           [ DMA_SLOTS-1:0]      slot_open,
-    input  logic           [ DMA_SLOTS-1:0][3:0] slot_fixed,
-    input  logic           [ DMA_SLOTS-1:0]      slot_broken,
-    input  logic                                 late_fixed,
-    input  logic                                 record_ptr,
-    input  logic                                 record_grant,
-    input  logic                                 record_done,
-    input  logic                                 response,
-    input  logic                                 response_error,
-    input  logic                                 response_slot,
-    input  logic                                 beat_slot,
-    input  logic                                 beat_phase,
-    output logic           [AXI_DATA_W-1:0]      record_beat,
-    output logic                                 test_fault
+    input  logic                                  clk,
+    input  logic                                  rst,
+           klt_desc_if.dma                        desc,
+    input  logic           [ DMA_SLOTS-1:0]       status_take,
+    input  slot_cfg_t      [ DMA_SLOTS-1:0]       slot_cfg,
+    input  logic           [ DMA_SLOTS-1:0]       aborted,
+    input  logic           [ DMA_SLOTS-1:0]       bus_failed,
+    input  logic           [ DMA_SLOTS-1:0]       timed_out,
+    input  logic           [ DMA_SLOTS-1:0]       stats_written,
+    input  logic           [ DMA_SLOTS-1:0]       stats_failed,
+    input  logic                                  input_ptr,
+    input  logic                                  y_end,
+    input  logic                                  uv_end,
+    input  logic           [          31:0]       y_crc,
+    input  logic           [          31:0]       uv_crc,
+    input  logic           [          31:0]       stats_crc,
+    input  logic           [ DMA_SLOTS-1:0]       used,
+    input  logic           [ DMA_SLOTS-1:0]       slot_open,
+    input  logic           [ DMA_SLOTS-1:0][ 3:0] slot_fixed,
+    input  logic           [ DMA_SLOTS-1:0]       slot_broken,
+    input  logic                                  late_fixed,
+    input  logic                                  record_ptr,
+    input  logic                                  record_grant,
+    input  logic                                  record_done,
+    input  logic                                  response,
+    input  logic                                  response_error,
+    input  logic                                  response_slot,
+    input  logic                                  beat_slot,
+    input  logic                                  beat_phase,
+    output logic           [AXI_DATA_W-1:0]       record_beat,
+    output logic           [ DMA_SLOTS-1:0][31:0] kept_crc_y,
+    output logic           [ DMA_SLOTS-1:0][31:0] kept_crc_uv,
+    output logic                                  test_fault
 );
 
   logic [DMA_SLOTS-1:0][       31:0] crc_y;
@@ -42,6 +44,8 @@ module klt_dma_record
   logic [DMA_SLOTS-1:0][       31:0] status_word;
   logic [DMA_SLOTS-1:0][       31:0] corrected_count;
   logic [DMA_SLOTS-1:0][FAULT_W-1:0] fault_flags;
+  logic [DMA_SLOTS-1:0]              ref_used;
+  logic [DMA_SLOTS-1:0]              ref_failed;
 
   // Status word, with the test frame compare
   logic [         31:0]              record_status;
@@ -78,7 +82,7 @@ module klt_dma_record
     record_status[REC_GRID_FRAME_LSB+:TONE_GRID_FRAME_W] =
         status_word[record_ptr][REC_GRID_FRAME_LSB+:TONE_GRID_FRAME_W];
     record_status[REC_ABORTED] = record_aborted;
-    record_status[REC_BUS_ERROR] = bus_failed[record_ptr];
+    record_status[REC_BUS_ERROR] = bus_failed[record_ptr] || status_word[record_ptr][REC_BUS_ERROR];
     record_status[REC_MALFORMED] = record_faults[FLT_MALFORMED];
     record_status[REC_RECOVERY] = record_faults[FLT_EB_OVERFLOW] || record_faults[FLT_ECC_DATA]
         || record_faults[FLT_ECC_CONFIG] || record_faults[FLT_PROGRESS]
@@ -94,6 +98,7 @@ module klt_dma_record
   always_comb begin
     taken_status = '0;
     taken_status[REC_ABORTED] = desc.status_aborted;
+    taken_status[REC_BUS_ERROR] = desc.status_read_error;
     taken_status[REC_GRID] = desc.status_grid_valid;
     taken_status[REC_GRID_FRAME_LSB+:TONE_GRID_FRAME_W] = desc.status_grid_frame;
   end
@@ -110,6 +115,8 @@ module klt_dma_record
         corrected_count[slot] <= desc.status_corrected;
         fault_flags[slot]     <= desc.status_faults;
         status_word[slot]     <= taken_status;
+        ref_used[slot]        <= desc.status_ref_used;
+        ref_failed[slot]      <= desc.status_ref_failed;
       end
     end
 
@@ -174,6 +181,21 @@ module klt_dma_record
     beat_faults[FLT_ECC_DATA] = beat_faults[FLT_ECC_DATA] || placed_broken[beat_slot];
   end
 
+  // Size word with the reference bits
+  logic [31:0] size_word;
+
+  always_comb begin
+    size_word = {
+      2'b0,
+      slot_cfg[beat_slot].exposures,
+      slot_cfg[beat_slot].height,
+      4'b0,
+      slot_cfg[beat_slot].width
+    };
+    size_word[REC_REF_USED] = ref_used[beat_slot];
+    size_word[REC_REF_FAILED] = ref_failed[beat_slot];
+  end
+
   always_comb begin
     if (!beat_phase) begin
       record_beat = {
@@ -182,16 +204,15 @@ module klt_dma_record
     end else begin
       record_beat = {
         status_word[beat_slot][REC_STATS] ? stats_crc : 32'b0,
-        2'b0,
-        slot_cfg[beat_slot].exposures,
-        slot_cfg[beat_slot].height,
-        4'b0,
-        slot_cfg[beat_slot].width,
+        size_word,
         32'(beat_faults),
         beat_corrected[32] ? 32'hFFFF_FFFF : beat_corrected[31:0]
       };
     end
   end
+
+  assign kept_crc_y  = crc_y;
+  assign kept_crc_uv = crc_uv;
 
   // Done, bus error and test frame reports
   always_ff @(posedge clk) begin

@@ -131,15 +131,19 @@ module klt_dma_slots
   slot_cfg_t taken_cfg;
   logic      input_next;
   logic      second_test;
+  logic      second_set;
 
   assign second_test = desc.desc_test_second;
+
+  // Write the second base set in odd frames while alternating
+  assign second_set  = cfg.alternate && desc.desc_frame[0];
 
   always_comb begin
     taken_cfg.tag              = desc.desc_tag;
     taken_cfg.frame_count      = desc.desc_frame;
     taken_cfg.test             = desc.desc_test;
-    taken_cfg.y_base           = cfg.y_base;
-    taken_cfg.uv_base          = cfg.uv_base;
+    taken_cfg.y_base           = second_set ? cfg.y_base2 : cfg.y_base;
+    taken_cfg.uv_base          = second_set ? cfg.uv_base2 : cfg.uv_base;
     taken_cfg.y_stride         = cfg.y_stride;
     taken_cfg.uv_stride        = cfg.uv_stride;
     taken_cfg.stats_base       = cfg.stats_base;
