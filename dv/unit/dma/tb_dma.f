@@ -4,6 +4,7 @@ rtl/common/klt_pix_if.sv
 rtl/common/klt_frame_if.sv
 rtl/common/klt_fault_if.sv
 rtl/common/klt_desc_if.sv
+rtl/common/klt_tnr_if.sv
 rtl/common/klt_stats_if.sv
 rtl/common/klt_secded_enc.sv
 rtl/common/klt_secded_dec.sv
@@ -28,6 +29,7 @@ rtl/dma/klt_dma_issue.sv
 rtl/dma/klt_dma_write.sv
 rtl/dma/klt_dma_record.sv
 rtl/dma/klt_dma_slots.sv
+rtl/dma/klt_dma_rows.sv
 rtl/dma/klt_dma.sv
 dv/unit/dma/tb_dma.sv
 rtl/common/klt_common_bind.sv

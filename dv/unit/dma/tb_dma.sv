@@ -11,6 +11,16 @@ module tb_dma;
   localparam int unsigned BLOCK_BYTES = 4096;
   localparam int unsigned HALF_CODE_W = AXI_DATA_W / 2 + RAM_CHECK_W;
 
+  // Base sets that a frame does not write are placed here, and no burst may land here
+  localparam longint unsigned UNUSED_SET_LOW = 64'h5_0000_0000;
+  localparam longint unsigned UNUSED_SET_HIGH = 64'h7_0000_0000;
+
+  // Both base sets of the alternation runs
+  localparam longint unsigned Y_SET0 = 64'h1_4000_0000;
+  localparam longint unsigned Y_SET1 = 64'h1_8000_0000;
+  localparam longint unsigned UV_SET0 = 64'h2_4000_0000;
+  localparam longint unsigned UV_SET1 = 64'h2_8000_0000;
+
   logic clk = 1'b0;
   logic rst = 1'b1;
   always #(CLOCK_NS / 2.0) clk = !clk;
@@ -29,6 +39,7 @@ module tb_dma;
   logic [15:0] resp_limit;
   logic bus_stalled;
   longint unsigned cycle;
+  int unsigned errors_seen;
 
   // Design under test
   cfg_t cfg;
@@ -38,6 +49,7 @@ module tb_dma;
   klt_pix_if #(.LANE_W(YUV_W)) uv_in ();
   klt_stats_if stats ();
   klt_fault_if fault ();
+  klt_tnr_if tnr ();
 
   logic     [  AXI_ID_W-1:0] awid;
   logic     [AXI_ADDR_W-1:0] awaddr;
@@ -66,6 +78,7 @@ module tb_dma;
       .cfg          (cfg.dma),
       .frame        (frame),
       .desc         (desc),
+      .tnr          (tnr),
       .y_in         (y_in),
       .uv_in        (uv_in),
       .stats        (stats),
@@ -93,6 +106,13 @@ module tb_dma;
   );
 
   assign frame.flush = 1'b0;
+  assign tnr.start = 1'b0;
+  assign tnr.use_ref = 1'b0;
+  assign tnr.y_base = '0;
+  assign tnr.uv_base = '0;
+  assign tnr.ref_done = 1'b0;
+  assign tnr.ref_fail = 1'b0;
+  assign tnr.read_error = 1'b0;
 
   // Cycle counter and watchdog
   always @(posedge clk) begin
@@ -103,16 +123,36 @@ module tb_dma;
   end
 
   // Memory model
+  // Each burst carries the frame, plane and row that it writes, found from
+  // the frames held (frame -1 for statistics and records)
   typedef struct {
     longint unsigned addr;
     int unsigned     len;
     int unsigned     index;
+    int              frame;
+    int              plane;
+    int              row;
   } aw_t;
 
   typedef struct {
     longint unsigned time_due;
     logic [1:0]      resp;
+    int              frame;
+    int              plane;
+    int              row;
+    int unsigned     bytes;
   } b_t;
+
+  typedef struct {
+    longint unsigned stamp;
+    logic [1:0]      resp;
+    int              frame;
+    int              plane;
+    int              row;
+    int unsigned     bytes;
+  } answer_t;
+
+  answer_t answers[$];
 
   logic [7:0] memory[longint unsigned];
   aw_t aw_queue[$];
@@ -159,6 +199,7 @@ module tb_dma;
         entry.addr  = awaddr;
         entry.len   = awlen;
         entry.index = aw_count;
+        locate_burst(awaddr, 16 * (int'(awlen) + 1), entry.frame, entry.plane, entry.row);
         aw_queue.push_back(entry);
         aw_count++;
       end
@@ -175,6 +216,10 @@ module tb_dma;
         head = aw_queue[0];
         beat = w_data_queue.pop_front();
         last = w_last_queue.pop_front();
+        if (head.addr >= UNUSED_SET_LOW && head.addr < UNUSED_SET_HIGH) begin
+          $error("burst written at %h, in a base set that no frame writes", head.addr);
+          errors_seen++;
+        end
         for (int byte_index = 0; byte_index < 16; byte_index++) begin
           memory[head.addr+16*beat_in_burst+byte_index] = beat[8*byte_index+:8];
         end
@@ -190,6 +235,10 @@ module tb_dma;
           response.time_due = due;
           response.resp = (int'(head.index) == error_index
                            || head.addr + 16 * (head.len + 1) == error_end) ? error_resp : 2'b00;
+          response.frame = head.frame;
+          response.plane = head.plane;
+          response.row = head.row;
+          response.bytes = 16 * (head.len + 1);
           b_queue.push_back(response);
           void'(aw_queue.pop_front());
           beat_in_burst = 0;
@@ -200,6 +249,14 @@ module tb_dma;
 
       // Response channel
       if (bvalid && bready) begin
+        answer_t answer;
+        answer.stamp = cycle;
+        answer.resp  = b_queue[0].resp;
+        answer.frame = b_queue[0].frame;
+        answer.plane = b_queue[0].plane;
+        answer.row   = b_queue[0].row;
+        answer.bytes = b_queue[0].bytes;
+        if (answer.frame >= 0) answers.push_back(answer);
         void'(b_queue.pop_front());
         bvalid <= 1'b0;
       end
@@ -229,6 +286,12 @@ module tb_dma;
     logic [31:0]     expect_uv;
     logic [31:0]     expect_stats;
     int              error_word;
+    logic            alternate;
+    longint unsigned other_y_base;
+    longint unsigned other_uv_base;
+    logic            ref_used;
+    logic            ref_failed;
+    logic            read_error;
   } frame_t;
 
   frame_t frames[int unsigned];
@@ -443,7 +506,6 @@ module tb_dma;
   logic [7:0] frame_expected[int unsigned][longint unsigned];
   int unsigned current_frame;
   int unsigned frame_number;
-  int unsigned errors_seen;
   int unsigned beat_stall_run;
   int unsigned beat_stall_max;
   int unsigned fifo_max;
@@ -617,6 +679,17 @@ module tb_dma;
     end
   endtask
 
+  // Program both base sets so that the frame's own planes are the set it writes
+  function automatic void set_bases(input frame_t info);
+    logic second;
+    second = info.alternate && info.number[0];
+    cfg.dma.alternate = info.alternate;
+    cfg.dma.y_base    = AXI_ADDR_W'(second ? info.other_y_base : info.y_base);
+    cfg.dma.uv_base   = AXI_ADDR_W'(second ? info.other_uv_base : info.uv_base);
+    cfg.dma.y_base2   = AXI_ADDR_W'(second ? info.y_base : info.other_y_base);
+    cfg.dma.uv_base2  = AXI_ADDR_W'(second ? info.uv_base : info.other_uv_base);
+  endfunction
+
   // Hand a descriptor to the DMA once the bank the frame will fill is free
   task automatic grant_frame(input frame_t info);
     frames[info.number] = info;
@@ -624,11 +697,10 @@ module tb_dma;
     if (!y_bytes.exists(info.number)) prepare_frame(info);
     while (bank_queue.size() >= 2) @(negedge clk);
     @(negedge clk);
-    cfg.geom.width        = WIDTH_W'(info.width);
-    cfg.geom.height       = HEIGHT_W'(info.height);
-    cfg.dma.format        = info.format;
-    cfg.dma.y_base        = AXI_ADDR_W'(info.y_base);
-    cfg.dma.uv_base       = AXI_ADDR_W'(info.uv_base);
+    cfg.geom.width  = WIDTH_W'(info.width);
+    cfg.geom.height = HEIGHT_W'(info.height);
+    cfg.dma.format  = info.format;
+    set_bases(info);
     cfg.dma.y_stride      = 16'(info.y_stride);
     cfg.dma.uv_stride     = 16'(info.uv_stride);
     cfg.dma.stats_enable  = info.stats;
@@ -683,6 +755,9 @@ module tb_dma;
     desc.status_aborted    = aborted;
     desc.status_grid_valid = grid[0];
     desc.status_grid_frame = grid[TONE_GRID_FRAME_W:1];
+    desc.status_ref_used   = frames.exists(number) && frames[number].ref_used;
+    desc.status_ref_failed = frames.exists(number) && frames[number].ref_failed;
+    desc.status_read_error = frames.exists(number) && frames[number].read_error;
     do @(posedge clk); while (!desc.status_ready);
     @(negedge clk);
     desc.status_valid = 1'b0;
@@ -693,6 +768,198 @@ module tb_dma;
     if (!rst) begin
       if (u_dma.data_count[0] > fifo_max) fifo_max = u_dma.data_count[0];
       if (u_dma.data_count[1] > fifo_max) fifo_max = u_dma.data_count[1];
+    end
+  end
+
+  // Answered-row model. For every frame and plane it counts the rows from
+  // the top whose bytes have all been answered OKAY, up to the first row of
+  // the plane with an error response. The DMA shows the frame of the
+  // descriptor before the newest one, from the cycle of each take, and
+  // counts a row two cycles after the response that completes it.
+  logic rows_checked;
+  logic held[int unsigned];
+  int shown_frame;
+  int last_taken;
+  int unsigned row_bytes_answered[longint unsigned];
+  int unsigned model_rows[int unsigned];
+  int unsigned error_row[int unsigned];
+  logic [31:0] plane_crc[int unsigned];
+  int unsigned takes_seen;
+  int unsigned takes_while_answering;
+  int unsigned rows_compared;
+  int unsigned crcs_compared;
+  int unsigned error_holds;
+
+  function automatic int unsigned rows_of(input frame_t info, input int plane);
+    return (plane == 0) ? info.height : info.height / 2;
+  endfunction
+
+  function automatic int unsigned row_bytes_of(input frame_t info);
+    return (info.format == FMT_P010) ? 2 * info.width : info.width;
+  endfunction
+
+  // Find the held frame, plane and row that a burst writes
+  function automatic void locate_burst(input longint unsigned addr, input int unsigned bytes,
+                                       output int frame, output int plane, output int row);
+    frame = -1;
+    plane = -1;
+    row   = 0;
+    foreach (held[number]) begin
+      for (int index = 0; index < 2; index++) begin
+        longint unsigned base;
+        longint unsigned stride;
+        longint unsigned offset;
+        base   = (index == 0) ? frames[number].y_base : frames[number].uv_base;
+        stride = (index == 0) ? frames[number].y_stride : frames[number].uv_stride;
+        if (addr < base) continue;
+        offset = addr - base;
+        if (offset / stride >= rows_of(frames[number], index)) continue;
+        if (offset % stride >= row_bytes_of(frames[number])) continue;
+        if (rows_checked && frame >= 0) begin
+          $error("burst at %h lies in frames %0d and %0d", addr, frame, number);
+          errors_seen++;
+        end
+        if (rows_checked && offset % stride + bytes > row_bytes_of(frames[number])) begin
+          $error("burst at %h of %0d bytes runs past the end of its row", addr, bytes);
+          errors_seen++;
+        end
+        frame = int'(number);
+        plane = index;
+        row   = int'(offset / stride);
+      end
+    end
+    if (rows_checked && frame < 0 && addr < 64'h3_0000_0000 && addr >= 64'h1_0000_0000) begin
+      $error("burst at %h lies in the planes of no frame held", addr);
+      errors_seen++;
+    end
+  endfunction
+
+  // Key of one row of one plane of one frame
+  function automatic longint unsigned row_key(input int unsigned key, input int unsigned row);
+    return (longint'(key) << 16) | longint'(row);
+  endfunction
+
+  function automatic void apply_answer(input answer_t answer);
+    int unsigned key;
+    longint unsigned row_at;
+    frame_t info;
+    key    = 2 * answer.frame + answer.plane;
+    row_at = row_key(key, answer.row);
+    info   = frames[answer.frame];
+    if (answer.resp[1]) begin
+      if (!error_row.exists(key)) error_holds++;
+      if (!error_row.exists(key) || answer.row < error_row[key]) error_row[key] = answer.row;
+    end else begin
+      if (!row_bytes_answered.exists(row_at)) row_bytes_answered[row_at] = 0;
+      row_bytes_answered[row_at] += answer.bytes;
+      if (row_bytes_answered[row_at] > row_bytes_of(info)) begin
+        $error("frame %0d plane %0d row %0d: %0d bytes answered", answer.frame, answer.plane,
+               answer.row, row_bytes_answered[row_at]);
+        errors_seen++;
+      end
+    end
+    if (!model_rows.exists(key)) model_rows[key] = 0;
+    while (model_rows[key] < rows_of(
+        info, answer.plane
+    ) && !(error_row.exists(
+        key
+    ) && model_rows[key] >= error_row[key]) && row_bytes_answered.exists(
+        row_key(key, model_rows[key])
+    ) && row_bytes_answered[row_key(
+        key, model_rows[key]
+    )] == row_bytes_of(
+        info
+    )) begin
+      model_rows[key]++;
+    end
+  endfunction
+
+  function automatic int unsigned counted(input int frame, input int plane);
+    if (frame < 0 || !model_rows.exists(2 * frame + plane)) return 0;
+    return model_rows[2*frame+plane];
+  endfunction
+
+  function automatic logic [31:0] crc_of(input int frame, input int plane);
+    int unsigned key;
+    key = 2 * frame + plane;
+    if (!plane_crc.exists(key)) begin
+      if (plane == 0) plane_crc[key] = crc32(y_bytes[frame]);
+      else plane_crc[key] = crc32(uv_bytes[frame]);
+    end
+    return plane_crc[key];
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      held.delete();
+      answers.delete();
+      row_bytes_answered.delete();
+      model_rows.delete();
+      error_row.delete();
+      plane_crc.delete();
+      shown_frame = -1;
+      last_taken  = -1;
+    end else begin
+      logic [HEIGHT_W-1:0] expected_rows[2];
+      logic [31:0] shown_crc[2];
+
+      while (answers.size() != 0 && answers[0].stamp + 2 <= cycle) begin
+        apply_answer(answers.pop_front());
+      end
+
+      // Retire the frame of each record answered, switch at each take
+      if (desc.done) begin
+        int retired;
+        retired = -1;
+        foreach (held[number]) begin
+          if (TAG_W'(number) == desc.done_tag) retired = int'(number);
+        end
+        if (retired >= 0) held.delete(retired);
+      end
+      if (desc.desc_valid && desc.desc_ready) begin
+        shown_frame = last_taken;
+        last_taken = int'(desc.desc_frame);
+        held[desc.desc_frame] = 1'b1;
+        takes_seen++;
+        if (shown_frame >= 0 && frames.exists(
+                shown_frame
+            ) && counted(
+                shown_frame, 0
+            ) < rows_of(
+                frames[shown_frame], 0
+            ) && !error_row.exists(
+                2 * shown_frame
+            )) begin
+          takes_while_answering++;
+        end
+      end
+
+      // Compare the counts, and the CRCs once a plane is counted in full
+      if (rows_checked) begin
+        for (int plane = 0; plane < 2; plane++) begin
+          expected_rows[plane] = HEIGHT_W'(counted(shown_frame, plane));
+        end
+        rows_compared++;
+        if (tnr.y_rows_ok !== expected_rows[0] || tnr.uv_rows_ok !== expected_rows[1]) begin
+          $error("[%0d] frame %0d shown: rows %0d %0d answered, expected %0d %0d", cycle,
+                 shown_frame, tnr.y_rows_ok, tnr.uv_rows_ok, expected_rows[0], expected_rows[1]);
+          errors_seen++;
+        end
+        if (shown_frame >= 0 && frames.exists(shown_frame)) begin
+          shown_crc[0] = tnr.crc_y;
+          shown_crc[1] = tnr.crc_uv;
+          for (int plane = 0; plane < 2; plane++) begin
+            if (expected_rows[plane] == rows_of(frames[shown_frame], plane)) begin
+              crcs_compared++;
+              if (shown_crc[plane] !== crc_of(shown_frame, plane)) begin
+                $error("[%0d] frame %0d plane %0d: kept CRC %h, expected %h", cycle, shown_frame,
+                       plane, shown_crc[plane], crc_of(shown_frame, plane));
+                errors_seen++;
+              end
+            end
+          end
+        end
+      end
     end
   end
 
@@ -745,7 +1012,7 @@ module tb_dma;
       expect_stats,
       broken,
       faults[FLT_MALFORMED],
-      expect_bus,
+      expect_bus || info.read_error,
       expect_aborted
     };
     if (word[1] !== status) begin
@@ -761,7 +1028,9 @@ module tb_dma;
       $error("frame %0d: record fault flags %h, expected %h", number, word[5], faults);
       errors_seen++;
     end
-    if (word[6] !== {2'b0, 2'(1 + info.number % 3), 12'(info.height), 4'b0, 12'(info.width)}) begin
+    if (word[6] !== {
+          info.ref_failed, info.ref_used, 2'(1 + info.number % 3), 12'(info.height), 4'b0, 12'(info.width)
+        }) begin
       $error("frame %0d: record geometry %h", number, word[6]);
       errors_seen++;
     end
@@ -836,6 +1105,12 @@ module tb_dma;
     info.expect_uv = '0;
     info.expect_stats = '0;
     info.error_word = -1;
+    info.alternate = 1'b0;
+    info.other_y_base = UNUSED_SET_LOW + 64'h0010_0000 * number;
+    info.other_uv_base = UNUSED_SET_LOW + 64'h1_0000_0000 + 64'h0010_0000 * number;
+    info.ref_used = 1'b0;
+    info.ref_failed = 1'b0;
+    info.read_error = 1'b0;
     return info;
   endfunction
 
@@ -916,6 +1191,14 @@ module tb_dma;
     flipping = 1'b0;
     bus_stalled = 1'b0;
     flip_bits = 1;
+    rows_checked = 1'b1;
+    shown_frame = -1;
+    last_taken = -1;
+    takes_seen = 0;
+    takes_while_answering = 0;
+    rows_compared = 0;
+    crcs_compared = 0;
+    error_holds = 0;
     cfg = '0;
     cfg.dma.meta_base = AXI_ADDR_W'(META_BASE);
     cfg.dma.resp_limit = 16'hFFFF;
@@ -931,6 +1214,9 @@ module tb_dma;
     desc.status_corrected = '0;
     desc.status_faults = '0;
     desc.status_aborted = 1'b0;
+    desc.status_ref_used = 1'b0;
+    desc.status_ref_failed = 1'b0;
+    desc.status_read_error = 1'b0;
     y_in.valid = 1'b0;
     y_in.sof = 1'b0;
     y_in.eol = 1'b0;
@@ -965,6 +1251,9 @@ module tb_dma;
       "ecc_split": run_ecc_split();
       "queue": run_queue();
       "fill": run_fill();
+      "alternate": run_alternate();
+      "rows": run_rows();
+      "record_bits": run_record_bits();
       default: $fatal(1, "unknown mode %s", mode);
     endcase
 
@@ -974,6 +1263,12 @@ module tb_dma;
       errors_seen++;
     end
     check_banks();
+    if (rows_checked) begin
+      $display("rows: %0d cycles compared, %0d takes, %0d with the reference still answered",
+               rows_compared, takes_seen, takes_while_answering);
+      $display("rows: %0d kept CRCs compared, %0d counts held by an error response", crcs_compared,
+               error_holds);
+    end
     if (test_faults != test_faults_expected) begin
       $error("%0d TEST_FRAME pulses, expected %0d", test_faults, test_faults_expected);
       errors_seen++;
@@ -1181,14 +1476,13 @@ module tb_dma;
     cfg.geom.width           = WIDTH_W'(info.width);
     cfg.geom.height          = HEIGHT_W'(info.height);
     cfg.dma.format           = info.format;
-    cfg.dma.y_base           = AXI_ADDR_W'(info.y_base);
-    cfg.dma.uv_base          = AXI_ADDR_W'(info.uv_base);
-    cfg.dma.y_stride         = 16'(info.y_stride);
-    cfg.dma.uv_stride        = 16'(info.uv_stride);
-    desc.desc_valid          = 1'b1;
-    desc.desc_tag            = TAG_W'(info.number);
-    desc.desc_frame          = info.number;
-    rst                      = 1'b0;
+    set_bases(info);
+    cfg.dma.y_stride  = 16'(info.y_stride);
+    cfg.dma.uv_stride = 16'(info.uv_stride);
+    desc.desc_valid   = 1'b1;
+    desc.desc_tag     = TAG_W'(info.number);
+    desc.desc_frame   = info.number;
+    rst               = 1'b0;
     fork
       begin
         do @(posedge clk); while (!desc.desc_ready);
@@ -1889,6 +2183,8 @@ module tb_dma;
   endtask
 
   task automatic run_ecc_owner();
+    // A failed queue entry stops the answered-row counts, which the model leaves out
+    rows_checked  = 1'b0;
     stats_percent = 100;
     run_clean(1, 1'b0);
     for (int store = STORE_Y; store <= STORE_B_ORDER; store++) begin
@@ -2221,6 +2517,7 @@ module tb_dma;
     string names[$];
     int unsigned bits[$];
     if (!$value$plusargs("queue=%s", queue)) queue = "y_burst";
+    rows_checked = 1'b0;
     // Codeword bits 0 and up hold the slot, then the length, then the address or
     // source, and in the ledger the W order position after the source
     case (queue)
@@ -2404,6 +2701,260 @@ module tb_dma;
     run_clean(2, 1'b0);
     check_memory();
     check_one_done();
+  endtask
+
+  // Frame that writes one of the two fixed base sets by the parity of its number
+  function automatic frame_t alternate_frame(input int unsigned number, input logic alternate);
+    frame_t info;
+    logic   second;
+    info = make_frame(
+        number,
+        64 + 32 * $urandom_range(
+            3
+        ),
+        8 + 2 * $urandom_range(
+            4
+        ),
+        format_e'($urandom_range(
+            1
+        )),
+        $urandom_range(
+            20)
+    );
+    info.alternate = alternate;
+    if (alternate) begin
+      second = info.number[0];
+      info.y_base = second ? Y_SET1 : Y_SET0;
+      info.uv_base = second ? UV_SET1 : UV_SET0;
+      info.other_y_base = second ? Y_SET0 : Y_SET1;
+      info.other_uv_base = second ? UV_SET0 : UV_SET1;
+    end
+    return info;
+  endfunction
+
+  // Compare the bytes of one frame with memory before a later frame can overwrite them
+  task automatic check_frame_bytes(input int unsigned number);
+    int unsigned mismatches;
+    mismatches = 0;
+    foreach (frame_expected[number][addr]) begin
+      if (!memory.exists(addr) || memory[addr] !== frame_expected[number][addr]) mismatches++;
+    end
+    if (mismatches != 0) begin
+      $error("frame %0d: %0d bytes differ in its own base set", number, mismatches);
+      errors_seen++;
+    end
+  endtask
+
+  // Check the counts and CRCs shown for a frame whose record has been answered
+  task automatic check_shown(input int unsigned number, input int unsigned y_rows,
+                             input int unsigned uv_rows, input logic crc_known);
+    if (shown_frame != int'(number)) begin
+      $error("frame %0d expected as the reference, frame %0d shown", number, shown_frame);
+      errors_seen++;
+    end
+    if (tnr.y_rows_ok !== HEIGHT_W'(y_rows) || tnr.uv_rows_ok !== HEIGHT_W'(uv_rows)) begin
+      $error("frame %0d: rows %0d %0d answered, expected %0d %0d", number, tnr.y_rows_ok,
+             tnr.uv_rows_ok, y_rows, uv_rows);
+      errors_seen++;
+    end
+    if (crc_known && (tnr.crc_y !== crc32(
+            y_bytes[number]
+        ) || tnr.crc_uv !== crc32(
+            uv_bytes[number]
+        ))) begin
+      $error("frame %0d: kept CRCs %h %h, expected %h %h", number, tnr.crc_y, tnr.crc_uv, crc32(
+             y_bytes[number]), crc32(uv_bytes[number]));
+      errors_seen++;
+    end
+    $display("[%0d] frame %0d shown: %0d luma and %0d chroma rows answered", cycle, number,
+             tnr.y_rows_ok, tnr.uv_rows_ok);
+  endtask
+
+  // Frames back to back in both base sets, with alternation on, off and on again
+  task automatic run_alternate();
+    logic alternate;
+    int unsigned first;
+    first = frame_number;
+    for (int unsigned index = 0; index < 14; index++) begin
+      frame_t info;
+      alternate = !(index >= 6 && index < 10);
+      info = alternate_frame(frame_number, alternate);
+      info.stats = chance(30);
+      grant_frame(info);
+      stream_frame(info, info.height, 1'b0);
+      push_status(info.number, 1'b0);
+      $display("[%0d] frame %0d: %0dx%0d %s, alternation %s, set %0d", cycle, info.number,
+               info.width, info.height, info.format == FMT_P010 ? "P010" : "NV12",
+               alternate ? "on" : "off", alternate && info.number[0]);
+      frame_number++;
+
+      // The previous frame is the reference until the next take
+      if (info.number > first) begin
+        wait_records(info.number);
+        check_frame_bytes(info.number - 1);
+        check_frame(info.number - 1, 1'b0, 1'b0);
+        check_shown(info.number - 1, frames[info.number-1].height, frames[info.number-1].height / 2,
+                    1'b1);
+      end
+    end
+    wait_records(frame_number);
+    check_frame_bytes(frame_number - 1);
+    check_frame(frame_number - 1, 1'b0, 1'b0);
+    check_memory();
+    if (takes_while_answering == 0) begin
+      $error("no descriptor taken while the reference frame was still being answered");
+      errors_seen++;
+    end
+  endtask
+
+  // Error responses inside a plane, each followed by a clean frame, with
+  // clean frames back to back between them
+  task automatic error_frame(input logic chroma_plane, input int unsigned row,
+                             input logic first_burst, input logic [1:0] resp);
+    frame_t info;
+    frame_t next;
+    longint unsigned base;
+    longint unsigned stride;
+    int unsigned row_bytes;
+    info = make_frame(
+        frame_number,
+        64 + 32 * $urandom_range(
+            3
+        ),
+        16,
+        format_e'($urandom_range(
+            1
+        )),
+        $urandom_range(
+            20)
+    );
+    base = chroma_plane ? info.uv_base : info.y_base;
+    stride = chroma_plane ? info.uv_stride : info.y_stride;
+    row_bytes = row_bytes_of(info);
+    base += row * stride;
+
+    // End of the row's first burst, or of its last
+    if (first_burst) begin
+      error_end = base + 256;
+      if (((base | 4095) + 1) < error_end) error_end = (base | 4095) + 1;
+      if (base + row_bytes < error_end) error_end = base + row_bytes;
+    end else begin
+      error_end = base + row_bytes;
+    end
+    error_resp = resp;
+    grant_frame(info);
+    stream_until_abort(info);
+    wait_records(frame_number + 1);
+    error_end = 0;
+    check_frame(info.number, 1'b1, 1'b1);
+    bus_error_seen.delete();
+    frame_number++;
+
+    // Show the failed frame: the plane stops at the row with the error
+    next = make_frame(
+        frame_number,
+        64 + 32 * $urandom_range(
+            3
+        ),
+        16,
+        format_e'($urandom_range(
+            1
+        )),
+        $urandom_range(
+            20)
+    );
+    grant_frame(next);
+    @(negedge clk);
+    if (chroma_plane) begin
+      if (tnr.uv_rows_ok !== HEIGHT_W'(row)) begin
+        $error("frame %0d: %0d chroma rows answered, expected %0d", info.number, tnr.uv_rows_ok,
+               row);
+        errors_seen++;
+      end
+    end else if (tnr.y_rows_ok !== HEIGHT_W'(row)) begin
+      $error("frame %0d: %0d luma rows answered, expected %0d", info.number, tnr.y_rows_ok, row);
+      errors_seen++;
+    end
+    $display("[%0d] frame %0d: %s on the %s burst of %s row %0d, %0d luma and %0d chroma rows",
+             cycle, info.number, resp == 2'b10 ? "SLVERR" : "DECERR",
+             first_burst ? "first" : "last", chroma_plane ? "chroma" : "luma", row, tnr.y_rows_ok,
+             tnr.uv_rows_ok);
+    stream_frame(next, next.height, 1'b0);
+    push_status(next.number, 1'b0);
+    frame_number++;
+    wait_records(frame_number);
+    check_frame(next.number, 1'b0, 1'b0);
+  endtask
+
+  task automatic run_rows();
+    stats_percent = 30;
+    run_clean(3, 1'b0);
+    error_frame(1'b0, 5, 1'b0, 2'b10);
+    run_clean(2, 1'b0);
+    error_frame(1'b1, 3, 1'b0, 2'b11);
+
+    // Move the failed frames to the other slot
+    run_clean(1, 1'b0);
+    error_frame(1'b0, 0, 1'b1, 2'b11);
+    error_frame(1'b1, 0, 1'b1, 2'b10);
+    error_frame(1'b0, 15, 1'b0, 2'b10);
+    run_clean(1, 1'b0);
+    error_frame(1'b1, 7, 1'b0, 2'b11);
+    error_frame(1'b0, 9, 1'b1, 2'b10);
+    run_clean(3, 1'b0);
+    check_memory();
+    if (takes_while_answering == 0) begin
+      $error("no descriptor taken while the reference frame was still being answered");
+      errors_seen++;
+    end
+    if (error_holds < 7) begin
+      $error("%0d counts held by an error response, 7 expected", error_holds);
+      errors_seen++;
+    end
+  endtask
+
+  // Reference and read error bits of the status, with aborts for read errors
+  task automatic run_record_bits();
+    stats_percent = 30;
+    for (int unsigned index = 0; index < 12; index++) begin
+      frame_t info;
+      int unsigned stop_row;
+      info = make_frame(
+          frame_number,
+          64 + 32 * $urandom_range(
+              3
+          ),
+          8 + 2 * $urandom_range(
+              4
+          ),
+          format_e'($urandom_range(
+              1
+          )),
+          $urandom_range(
+              20)
+      );
+      info.stats = chance(stats_percent);
+      info.ref_used = index[0];
+      info.ref_failed = index[1] && index[0];
+      info.read_error = (index % 3 == 2);
+      stop_row = info.read_error ? $urandom_range(info.height - 1) : info.height;
+      grant_frame(info);
+      stream_frame(info, stop_row, 1'b0);
+      if (info.read_error) begin
+        @(negedge clk);
+        y_in.valid  = 1'b0;
+        uv_in.valid = 1'b0;
+        send_abort(TAG_W'(info.number));
+      end
+      push_status(info.number, info.read_error);
+      frame_number++;
+      wait_records(frame_number);
+      check_frame(info.number, info.read_error, 1'b0);
+      $display("[%0d] frame %0d: reference used %0d, failed %0d, read error %0d", cycle,
+               info.number, info.ref_used, info.ref_failed, info.read_error);
+    end
+    run_clean(2, 1'b0);
+    check_memory();
   endtask
 
 endmodule
