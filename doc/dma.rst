@@ -10,7 +10,10 @@ frame's statistics bank, and after every burst of the frame has been
 answered it writes the record, whose status is taken from those answers.
 The DMA works from frame descriptors queued by the sequencer at each grant,
 so every granted frame gets its own record with its own addresses, also when
-it is aborted before any of its data arrives.
+it is aborted before any of its data arrives. Each frame writes one of two
+sets of plane bases, and the DMA tells the noise filter how many rows of the
+previous frame are already answered in memory, so that the filter reads back
+only rows that were written in full.
 
 Ports
 -----
@@ -19,12 +22,15 @@ Ports
 port       type                  function
 =========  ====================  ==================================================
 geom       geom_cfg_t            frame geometry, latched with each descriptor
-cfg        dma_cfg_t             addresses, strides, format, statistics enable,
-                                 expected CRCs, exposure count and response
-                                 limit, latched with each descriptor
-                                 (``resp_limit`` is used as it is)
+cfg        dma_cfg_t             addresses of both base sets, alternation,
+                                 strides, format, statistics enable, expected
+                                 CRCs, exposure count and response limit,
+                                 latched with each descriptor (``resp_limit``
+                                 is used as it is)
 frame      klt_frame_if.unit     idle (``flush`` is not used, see `Abort`_)
 desc       klt_desc_if.dma       descriptors, aborts, status records, done
+tnr        klt_tnr_if.dma        answered rows and plane CRCs of the reference
+                                 frame, see `Reference link`_
 y_in       klt_pix_if.snk        10-bit lanes, two lumas a beat
 uv_in      klt_pix_if.snk        10-bit lanes, lane 0 Cb, lane 1 Cr
 stats      klt_stats_if.dma      statistics bank readout and release
@@ -57,6 +63,8 @@ klt_dma_issue     arbiter, AW register slice, outstanding count, response
 klt_dma_write     W order queue and W engine
 klt_dma_record    record words, status and test frame compare, ``done``,
                   ``bus_error`` and ``FLT_TEST_FRAME``
+klt_dma_rows      answered rows of each slot and plane, and the counts and
+                  CRCs of the reference frame on ``tnr``
 ================  ==========================================================
 
 Frames and descriptors
@@ -88,6 +96,28 @@ plane input buffers fill and then hold their inputs not ready.
 
 Each plane takes its input through ``klt_dma_intake``, a two-entry buffer
 whose ``ready`` comes from a flop. See `Abort`_ for its purge.
+
+Base sets
+~~~~~~~~~
+
+A frame writes its planes at one of two base sets, set 0 (``y_base``,
+``uv_base``) or set 1 (``y_base2``, ``uv_base2``). The set is chosen when
+the descriptor is taken, from ``cfg.alternate`` and bit 0 of
+``desc_frame``, which is the frame count of record word 0x00:
+
+=================  ===========  ===========
+``cfg.alternate``  frame count  set written
+=================  ===========  ===========
+0                  any          0
+1                  even         0
+1                  odd          1
+=================  ===========  ===========
+
+Strides, format and geometry are shared by both sets, and the statistics
+block and the records keep their single bases. The slot keeps only the
+chosen pair of bases, so a commit that changes ``ALTERNATE`` or a base acts
+from the next descriptor taken. The DMA does not check that the two sets are
+apart.
 
 Packing
 -------
@@ -188,7 +218,10 @@ It is written as one burst of two beats at ``META_BASE + 32 x (frame count
 mod 16)`` with the layout of the interface specification. Word ``0x18``
 holds the width and height of the latched geometry and, in bits [29:28],
 the exposure count latched with the descriptor (the register block has
-already turned an ``EXPOSURES`` of 0 into 1). The status word is:
+already turned an ``EXPOSURES`` of 0 into 1). Bit 30 (``REC_REF_USED``) is
+``status_ref_used`` and bit 31 (``REC_REF_FAILED``) is
+``status_ref_failed``, both as the status entry gave them. The status word
+is:
 
 ====  =================================================================
 bit   set when
@@ -197,7 +230,8 @@ bit   set when
       SLVERR or DECERR on one of its bursts, a double-bit error in one
       of its words, or a failed queue entry while it was held)
 1     a SLVERR or DECERR was returned for one of the frame's plane or
-      statistics bursts
+      statistics bursts, or the status entry has ``status_read_error``
+      (a reference read of the frame failed)
 2     ``status_faults`` has ``FLT_MALFORMED``
 3     the fault word has one of ``FLT_EB_OVERFLOW``, ``FLT_ECC_DATA``,
       ``FLT_ECC_CONFIG``, ``FLT_PROGRESS`` or ``FLT_COUNTER`` (the frame
@@ -213,8 +247,11 @@ bit   set when
       whose pass built that grid (0 when bit 7 is clear)
 ====  =================================================================
 
-Bits 7 to 31 are copied from the status entry as the sequencer captured
-them at the frame end, also for an aborted frame.
+Bits 7 to 31, and bits 30 and 31 of word ``0x18``, are copied from the
+status entry as the sequencer captured them at the frame end, also for an
+aborted frame. With ``status_ref_used``, ``status_ref_failed`` and
+``status_read_error`` clear, every record is the one that the DMA wrote
+before the noise filter existed.
 
 For a test frame, the CRCs are compared in the cycle in which the record is
 granted with the slot's expected CRCs: the Y and UV CRCs always, and record
@@ -286,6 +323,65 @@ every beat behind it, and keeps the beats ahead of it, which end an earlier
 frame. Without the purge, a SOF of the aborted frame that waits behind the
 end of the previous frame would start the next frame. The purge applies
 to the beat taken in the abort cycle as well.
+
+Reference link
+--------------
+
+The noise filter reads the previous frame back as its reference, and its
+fetch engine must not read a row before the writes of that row have been
+answered. The DMA therefore drives the ``dma`` side of ``klt_tnr_if``:
+
+==============  =====  ======================================================
+signal          width  function
+==============  =====  ======================================================
+``y_rows_ok``   12     luma rows of the reference frame, from the top, whose
+                       every burst was answered OKAY
+``uv_rows_ok``  12     the same for the chroma rows
+``crc_y``       32     luma plane CRC of the reference frame, as in its record
+``crc_uv``      32     chroma plane CRC of the reference frame, as in its
+                       record
+==============  =====  ======================================================
+
+The reference frame is the frame of the descriptor taken before the newest
+one. When the descriptor of frame ``n`` is taken, which is the cycle after
+its grant and the cycle of ``link.start``, the four signals switch to frame
+``n - 1`` in that same cycle and stay with it until the next descriptor is
+taken. A descriptor is taken for every granted frame, also for one that is
+aborted before its data arrives, so frame ``n - 1`` is always the frame
+granted just before frame ``n``. It may still be held with bursts
+outstanding, or its record may already have been answered, in which case
+its counts are final. Note that the take falls in the cycle after the grant
+only while ``desc_ready`` stays high, which the sequencer's grant rule gives
+except after a failed queue entry, when the recovery that follows ends the
+frame anyway. After reset the counts are 0 until the second descriptor is
+taken.
+
+Between two takes each count only grows. A row is counted once every burst
+of it has been answered OKAY (EXOKAY counts as OKAY) and every row above it
+is counted. A SLVERR or DECERR on a burst of a plane stops that plane's
+count, so the row with the error and every row below it are never counted.
+A row whose remaining bursts were dropped for an aborted frame is never
+complete, so it is not counted either. A row is counted from the second
+cycle after the cycle in which the response that completes it is taken on
+B.
+
+The DMA keeps a count per slot and plane. Bursts never cross a row end and
+one AWID keeps the responses of a plane in address order, so it adds the
+length of each answered plane burst to a word count of the current row and
+counts the row when its words are complete (``W/16`` words in NV12, ``W/8``
+in P010). The length comes from the ledger's response head. Each response is
+registered before it is counted, so the counts add nothing to the paths
+behind B. A failed queue entry (see `Failed queue entries`_) stops every
+count until its slot takes a new descriptor, because the length of a later
+response may come from the damaged entry. The recovery that follows flushes
+any frame that waits for those rows.
+
+``crc_y`` and ``crc_uv`` are the plane CRCs that the reference frame's
+record carries in words ``0x08`` and ``0x0C``. Each is final once the last
+row of its plane is counted. It is kept two cycles after the plane's last
+word enters the FIFO, before that word can be answered. Until then the
+signal may hold the CRC of an earlier frame, so sample it only when the
+plane is counted in full.
 
 Idle
 ----
@@ -491,8 +587,18 @@ the testbench also forces extra flips into those queues' ``inject`` ports at
 that burst's grant. The samples come from a
 hash of frame, plane, row and column, so the testbench knows a frame's CRCs
 before it streams it. Its memory model drops ``awready`` and ``wready`` on 25%
-of cycles, answers after 1 to 300 cycles (700 in one test), accepts W ahead of
-AW and can withhold ``bvalid``. Its statistics source holds random banks in
+of cycles, answers after 1 to 300 cycles (700 in two tests), accepts W ahead of
+AW and can withhold ``bvalid``. It finds the held frame, plane and row of
+each burst from its address, refuses a burst that lies in no held frame's
+planes or in a base set that no frame writes, and keeps a row model: per
+frame and plane, the rows from the top whose bytes were all answered OKAY,
+cut at the first row with an error response. In every cycle the testbench
+compares ``y_rows_ok`` and ``uv_rows_ok`` with the model's counts of the
+frame of the descriptor before the newest one, as they stood two cycles
+earlier, and ``crc_y`` and ``crc_uv`` with its own CRC-32 of the plane bytes
+once the plane is counted in full. The tests with failed queue entries
+(``dma_ecc_owner`` and ``dma_queue_*``) leave this comparison out, because
+the counts stop there. Its statistics source holds random banks in
 frame order, presents each after a random delay, answers reads exactly two
 cycles after ``rd_en``, reports one or two corrections on ``rd_corrected``
 with about 3% of the words, can set ``rd_error`` on a chosen word, drops
@@ -505,11 +611,15 @@ the readout rules (reads and releases only while a bank is presented, words
 below 256), that a burst is granted only with its words queued, beat
 conservation between each FIFO input and W (the words popped in a drain
 counted as dropped), that the DMA is idle only with every response
-collected, and that a drain pops words only while no burst is on W. Its
-cover points (both formats written, bursts cut at a page and at a row end,
-16 bursts outstanding, each FIFO and queue full, a single and a double flip
-of each of the eight DMA targets, and both held frames aborted by a failed
-queue entry) are all hit by the unit tests.
+collected, that a drain pops words only while no burst is on W, that the
+counts of the reference frame never fall between two takes, that no count
+passes its plane's rows, and that a count never changes after an error
+response of its slot and plane until the slot takes a new descriptor. Its
+cover points are both formats written, bursts cut at a page and at a row
+end, 16 bursts outstanding, each FIFO and queue full, a single and a double
+flip of each of the eight DMA targets, both held frames aborted by a failed
+queue entry, a take with alternation into each base set, and each slot's
+luma and chroma count held short of its plane's rows by an error response.
 
 ==================  =========================================================
 test                what it covers
@@ -605,6 +715,22 @@ dma_fill            with the bus stalled and the planes streamed apart, both
 dma_aw_stall        the clean run with ``awready`` dropped on 90% of cycles
 dma_measure         3840-pixel P010 lines at 4400x2250 line timing, 25%
                     drops, responses after exactly 300 cycles
+dma_alternate       14 frames back to back at two fixed base sets, with
+                    alternation on, then off for four frames (odd ones
+                    included) and on again: each frame's bytes checked in its
+                    own set before the set is written again, nothing written
+                    in an unused set, and the counts and kept CRCs of the
+                    previous frame, in full, after each take
+dma_rows            SLVERR and DECERR on the first or the last burst of luma
+                    rows 0, 5, 9 and 15 and chroma rows 0, 3 and 7, each
+                    followed by a clean frame whose take shows the failed
+                    frame's count stopped at the row with the error, between
+                    clean frames taken while the previous frame is still
+                    being answered
+dma_rows_late       the same with responses after 1 to 700 cycles
+dma_record_bits     frames with the reference unused, used, and used and
+                    failed, and frames aborted with a read error (status bit
+                    1 without ``FLT_BUS_ERROR`` from the DMA)
 ==================  =========================================================
 
 The measurement runs 64 rows of 3840 pixels, one line every 2,467 cycles.
@@ -711,6 +837,14 @@ took 446 s at a load average of 20 to 34, and every one of its tasks ended
 within 383 s. The dma_beats and dma_beats_block jobs took 1,680 s and
 1,899 s when they ran beside each other and beside other work, at a load
 average of 20 to 166.
+
+With the reference link (the ``tnr`` port, the row counts and the length at
+the ledger's response head) the three jobs still pass at the same depths.
+They ran side by side, beside other work, at a load average of 30 to 110.
+The dma_beats job took 502 s (its tasks 273 to 499 s), dma_beats_block took
+1,095 s (454, 658 and 1,093 s) and dma_beats_burst took 677 s (651 to
+676 s). The harness ties the new status fields and ``cfg.dma.alternate`` to
+0 and reads nothing of the link, so the proofs cover no row count.
 
 At depths 30 and 33 the burst job did not finish within the 2,400 s that
 each proof job is given, so its two groups are bounded at 24 and 27 steps,
