@@ -44,5 +44,10 @@ bind klt_tnr_filter klt_tnr_chk u_tnr_chk (
     .chroma_write_addr(tag[LEVEL_STAGE].column),
     .chroma_read_addr (tag4.column),
     .chroma_fixed     (chroma_corrected),
-    .chroma_broken    (chroma_error)
+    .chroma_broken    (chroma_error),
+    .lines_accept     (en && word),
+    .lines_first      (column == '0),
+    .lines_last       (feed_slot.last),
+    .lines_gen        (state == FEED_GEN),
+    .lines_addr       (u_lines.word_addr)
 );

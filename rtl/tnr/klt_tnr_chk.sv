@@ -46,7 +46,12 @@ module klt_tnr_chk
     input logic [  PAIR_W-1:0]            chroma_write_addr,
     input logic [  PAIR_W-1:0]            chroma_read_addr,
     input logic                           chroma_fixed,
-    input logic                           chroma_broken
+    input logic                           chroma_broken,
+    input logic                           lines_accept,
+    input logic                           lines_first,
+    input logic                           lines_last,
+    input logic                           lines_gen,
+    input logic [  PAIR_W-1:0]            lines_addr
 );
 
   localparam int unsigned COUNT_W = 32;
@@ -227,6 +232,40 @@ module klt_tnr_chk
       filtered && uv_out_take |->
       uv_out_eol == (uv_out_pairs % COUNT_W'(row_pairs) == COUNT_W'(row_pairs) - 1))
   else $error("chroma output eol %b at beat %0d", uv_out_eol, uv_out_pairs);
+
+  // The line buffer gets the frame's rows word by word, then one generated
+  // row, whose windows it mirrors
+  logic [HEIGHT_W:0] lines_live;
+  logic lines_done;
+  logic [PAIR_W-1:0] lines_column;
+
+  always_ff @(posedge clk) begin
+    if (rst || flush || start) begin
+      lines_live   <= '0;
+      lines_done   <= 1'b0;
+      lines_column <= '0;
+    end else if (lines_accept) begin
+      lines_column <= lines_last ? '0 : lines_column + 1'b1;
+      if (lines_first && !lines_gen) lines_live <= lines_live + 1'b1;
+      if (lines_last && lines_gen) lines_done <= 1'b1;
+    end
+  end
+
+  a_lines_column :
+  assert property (@(posedge clk) disable iff (rst || flush || start)
+      lines_accept |-> lines_addr == lines_column && lines_first == (lines_column == '0) &&
+      lines_last == (lines_column == row_pairs - 1'b1))
+  else $error("line buffer word at column %0d, expected %0d", lines_addr, lines_column);
+
+  a_lines_live :
+  assert property (@(posedge clk) disable iff (rst || flush || start)
+      lines_accept && !lines_gen |-> (HEIGHT_W + 1)'(height) > lines_live - (HEIGHT_W + 1)'(!lines_first))
+  else $error("line buffer row %0d past the frame's %0d rows", lines_live, height);
+
+  a_lines_gen :
+  assert property (@(posedge clk) disable iff (rst || flush || start)
+      lines_accept && lines_gen |-> (HEIGHT_W + 1)'(height) == lines_live && !lines_done)
+  else $error("generated row after %0d of %0d rows", lines_live, height);
 
   // Chroma row words are read only after their write in the same frame
   logic [MAX_PAIRS-1:0] written;

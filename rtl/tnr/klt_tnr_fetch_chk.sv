@@ -23,6 +23,7 @@ module klt_tnr_fetch_chk
     input logic                                                           rlast,
     input logic                                                           beat,
     input logic                                                           beat_last,
+    input logic                                                           beat_error,
     input logic                                                           ar_valid,
     input logic                                                           load,
     input logic [                          1:0][          AXI_ADDR_W-5:0] base,
@@ -40,6 +41,7 @@ module klt_tnr_fetch_chk
     input logic [                          1:0][$clog2(FIFO_DEPTH+1)-1:0] pending,
     input logic [$clog2(MAX_OUTSTANDING+1)-1:0]                           outstanding,
     input logic                                                           stop,
+    input logic                                                           drop,
     input logic                                                           forget,
     input logic                                                           quiet,
     input logic                                                           read_error,
@@ -232,7 +234,10 @@ module klt_tnr_fetch_chk
     else $error("plane %0d beat pushed into a full FIFO", plane);
   end
 
-  // Route each beat to the plane of its burst, from a queue of our own
+  // Route each beat to the plane of its burst, from a queue of our own. A
+  // flush, a start or an error response leaves the bursts granted so far
+  // without a FIFO.
+  logic [MAX_OUTSTANDING-1:0] route_live;
   logic [MAX_OUTSTANDING-1:0] route_plane;
   logic [MAX_OUTSTANDING-1:0][3:0] route_len;
   logic [PTR_W-1:0] route_write;
@@ -244,11 +249,14 @@ module klt_tnr_fetch_chk
 
   always_ff @(posedge clk) begin
     if (rst || forget) begin
+      route_live  <= '0;
       route_write <= '0;
       route_read  <= '0;
       route_beat  <= '0;
     end else begin
+      if (drop) route_live <= '0;
       if (issue) begin
+        route_live[route_write]  <= 1'b1;
         route_plane[route_write] <= issue_plane;
         route_len[route_write]   <= issue_len;
         route_write              <= route_write + 1'b1;
@@ -263,5 +271,15 @@ module klt_tnr_fetch_chk
   a_route :
   assert property (@(posedge clk) disable iff (rst) push |-> push_plane == route_plane[route_read])
   else $error("beat pushed into the FIFO of plane %0d", push_plane);
+
+  // Every beat of a live burst lands, and no other beat does
+  a_beat_lands :
+  assert property (@(posedge clk) disable iff (rst)
+      beat && !quiet && !forget && route_live[route_read] && !beat_error |-> push)
+  else $error("beat of a live burst not pushed");
+
+  a_beat_live :
+  assert property (@(posedge clk) disable iff (rst) push |-> route_live[route_read])
+  else $error("beat of a dropped burst pushed");
 
 endmodule

@@ -166,7 +166,7 @@ module klt_tnr_fetch_ledger
   always_ff @(posedge clk) begin
     if (rst || forget) begin
       quiet <= 1'b1;
-    end else if (quiet && !beat && low_due) begin
+    end else if (quiet && !beat && !ar_shown && low_due) begin
       quiet <= 1'b0;
     end
   end
