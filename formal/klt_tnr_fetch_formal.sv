@@ -86,12 +86,17 @@ module klt_tnr_fetch_formal
   assign uv_stride = row_bytes + {8'b0, uv_pad, 4'b0};
   assign resp_limit = 16'(limit);
 
-  // Answered rows only grow while a frame runs
+  // Answered rows only grow while a frame runs. They take a new frame's
+  // start value in the cycle after its start.
   klt_tnr_if link ();
   logic [HEIGHT_W-1:0] y_rows_ok;
   logic [HEIGHT_W-1:0] uv_rows_ok;
+  logic [HEIGHT_W-1:0] y_rows_before;
+  logic [HEIGHT_W-1:0] uv_rows_before;
 
   always_ff @(posedge clk) begin
+    y_rows_before  <= rst ? '0 : y_rows_ok;
+    uv_rows_before <= rst ? '0 : uv_rows_ok;
     if (start) begin
       y_rows_ok  <= y_ok_start;
       uv_rows_ok <= uv_ok_start;
@@ -280,6 +285,30 @@ module klt_tnr_fetch_formal
     end
   end
 
+  // The port as the engine sees it, one cycle late: R beats, the address
+  // handshake and whether an address is presented
+  logic beat;
+  logic beat_last;
+  logic beat_error;
+  logic taken_late;
+  logic shown_late;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      beat       <= 1'b0;
+      taken_late <= 1'b0;
+      shown_late <= 1'b0;
+    end else begin
+      beat       <= rvalid;
+      taken_late <= arvalid && arready;
+      shown_late <= arvalid;
+    end
+    if (rvalid) begin
+      beat_last  <= rlast;
+      beat_error <= rresp[1];
+    end
+  end
+
   // Bursts granted and not yet answered, with the beats each still owes. The
   // newest may still wait for ARREADY, and a beat before any address was
   // taken is out of order.
@@ -293,7 +322,6 @@ module klt_tnr_fetch_formal
   logic [HELD_W-1:0] taken;
   logic [3:0] beat_index;
   logic quiet;
-  logic beat;
   logic head_live;
   logic head_plane;
   logic head_last;
@@ -305,19 +333,18 @@ module klt_tnr_fetch_formal
   logic expect_timeout;
   logic leave_quiet;
 
-  assign beat = rvalid && !rst;
-  assign taken = held - HELD_W'(waiting && !(arvalid && arready));
+  assign taken = held - HELD_W'(waiting && !taken_late);
   assign head_live = entry_live[read_ptr];
   assign head_plane = entry_plane[read_ptr];
   assign head_last = (beat_index == entry_len[read_ptr]);
-  assign expect_order = beat && !quiet && ((taken == '0) || (rlast != head_last));
-  assign answered = beat && !quiet && (taken != '0) && (rlast == head_last);
-  assign expect_push = answered && head_live && !rresp[1];
-  assign error_event = answered && head_live && rresp[1];
+  assign expect_order = beat && !quiet && ((taken == '0) || (beat_last != head_last));
+  assign answered = beat && !quiet && (taken != '0) && (beat_last == head_last);
+  assign expect_push = answered && head_live && !beat_error;
+  assign error_event = answered && head_live && beat_error;
   assign expect_timeout = !quiet && (taken != '0) && !beat && (wait_run >= RUN_W'(resp_limit));
   assign fault_event = expect_order || expect_timeout;
   assign drop_event = flush || start || error_event;
-  assign leave_quiet = quiet && !beat && (low_run >= RUN_W'(resp_limit));
+  assign leave_quiet = quiet && !beat && !shown_late && (low_run >= RUN_W'(resp_limit));
 
   always_ff @(posedge clk) begin
     if (rst || fault_event) begin
@@ -335,7 +362,7 @@ module klt_tnr_fetch_formal
       end
       if (issue) begin
         waiting <= 1'b1;
-      end else if (arvalid && arready) begin
+      end else if (taken_late) begin
         waiting <= 1'b0;
       end
       if (answered) begin
@@ -353,7 +380,8 @@ module klt_tnr_fetch_formal
     end
   end
 
-  // Response timer and quiet wait, counted as the specification states
+  // Response timer and quiet wait, counted as the specification states. The
+  // wait counts only once no address is presented.
   logic [RUN_W-1:0] wait_count;
   logic [RUN_W-1:0] low_count;
 
@@ -373,7 +401,8 @@ module klt_tnr_fetch_formal
       end
       wait_count <= (quiet || beat || fault_event || (taken == '0)) ? '0
           : (wait_count < RUN_W'(resp_limit)) ? wait_run : wait_count;
-      low_count <= (!quiet || beat) ? '0 : (low_count < RUN_W'(resp_limit)) ? low_run : low_count;
+      low_count <= (!quiet || beat || shown_late) ? '0
+          : (low_count < RUN_W'(resp_limit)) ? low_run : low_count;
     end
   end
 
@@ -400,6 +429,17 @@ module klt_tnr_fetch_formal
     end
   end
 
+  // read_error follows each error response and time-out
+  logic read_error_due;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      read_error_due <= 1'b0;
+    end else begin
+      read_error_due <= error_event || expect_timeout;
+    end
+  end
+
   // Engine state that the invariants read
   logic [1:0][WORD_ADDR_W-1:0] cut_addr;
   logic [1:0][WORD_ADDR_W-1:0] cut_next;
@@ -409,6 +449,7 @@ module klt_tnr_fetch_formal
   logic ar_valid;
   logic [WORD_ADDR_W-1:0] ar_addr;
   logic [3:0] ar_len;
+  logic [1:0][HEIGHT_W-1:0] rows_counted;
 
   assign cut_addr[0] = u_fetch.g_cut[0].u_cut.addr;
   assign cut_addr[1] = u_fetch.g_cut[1].u_cut.addr;
@@ -423,13 +464,16 @@ module klt_tnr_fetch_formal
   assign ar_valid = u_fetch.ar_valid;
   assign ar_addr = u_fetch.ar_addr;
   assign ar_len = u_fetch.ar_len;
+  assign rows_counted = u_fetch.rows_counted;
 
-  // The address channel in and out of reset
+  // The address channel in and out of reset, and the engine's copy of the
+  // answered rows
   always_comb begin
     if (rst) begin
       assert (!arvalid && !rready);
     end else begin
       assert (rready);
+      assert (rows_counted[0] == y_rows_before && rows_counted[1] == uv_rows_before);
     end
   end
 
@@ -508,6 +552,7 @@ module klt_tnr_fetch_formal
       assert (design_timeout == expect_timeout);
       assert (design_bus_error == error_event);
       assert (design_quiet == quiet);
+      assert (link.read_error == read_error_due);
     end
   end
 
@@ -589,7 +634,11 @@ module klt_tnr_fetch_formal
       assert (write_ptr == read_ptr + PTR_W'(held));
       assert (held <= HELD_W'(LEDGER));
       assert (ledger_drop <= held);
-      assert (!waiting || (ar_valid && (held != '0)));
+      assert (!waiting || ((ar_valid || taken_late) && (held != '0)));
+      assert (u_fetch.beat == beat && u_fetch.ar_taken == taken_late && u_fetch.ar_shown == shown_late);
+      assert (!beat || (u_fetch.beat_last == beat_last && u_fetch.beat_error == beat_error));
+      assert (!taken_late || (shown_late && !ar_valid));
+      assert (!(quiet && ar_valid) || shown_late);
       assert (wait_count <= RUN_W'(resp_limit) && low_count <= RUN_W'(resp_limit));
       assert ((taken != '0) || (beat_index == '0));
       assert ((held == '0) || (beat_index <= entry_len[read_ptr]));
@@ -618,8 +667,20 @@ module klt_tnr_fetch_formal
 `endif
 
 `ifdef REACH
+  // Note an address taken in the current quiet wait
+  logic taken_in_wait;
+
+  always_ff @(posedge clk) begin
+    if (rst || !quiet) begin
+      taken_in_wait <= 1'b0;
+    end else if (arvalid && arready) begin
+      taken_in_wait <= 1'b1;
+    end
+  end
+
   // Show that the proofs see real traffic: both planes pushed, rows and
-  // pages cut, drops, every fault and a checked frame
+  // pages cut, drops, every fault, an address taken in the quiet wait and
+  // the wait ending after it, and a checked frame
   always_comb begin
     if (!rst) begin
       cover (push && !push_plane);
@@ -631,7 +692,10 @@ module klt_tnr_fetch_formal
       cover (expect_order);
       cover (expect_timeout);
       cover (!quiet && (held == HELD_W'(LEDGER)));
+      cover (quiet && arvalid && arready);
+      cover (leave_quiet && taken_in_wait);
       cover (link.ref_done);
+      cover (link.read_error);
     end
   end
 `endif

@@ -2,19 +2,24 @@
 # to 16, free format, bases below 16 KB, strides of a row to a row plus 240
 # bytes, response limits of 0 to 7, 16-beat FIFOs and a ledger of 4 bursts.
 # Frame starts, flushes, resets, answered rows, ARREADY and every R channel
-# input are free, and so are the states that the induction starts from.
+# input are free, and so are the states that the induction starts from. The
+# harness sees R, the address handshake and the presented address one cycle
+# late, through the port register, as the engine does.
 #   order  unbounded, k-induction at depth 4: each reference row's beats are
 #          granted exactly once, in address order, cut at 16 beats, 4 KB
-#          pages and the row end, never before the row is answered, and
-#          leave on AR as granted, one address at a time
+#          pages and the row end, never before the row is answered on the
+#          link, and leave on AR as granted, one address at a time
 #   beats  unbounded, k-induction at depth 2: every R beat taken is pushed
 #          into the FIFO of its burst's plane, never into a full one, unless
 #          it falls in the quiet wait, breaks the burst's length, has no
 #          address taken before it, answers an error, or belongs to a burst
 #          granted before a flush, a frame start or an error response; the
-#          faults, the quiet wait and the grants follow the same model
+#          faults, read_error, the grants and the quiet wait follow the same
+#          model, the wait counting only once no address is presented
 #   reach  cover, depth 40: both planes pushed, a row and a page cut, a
-#          dropped beat, each fault, all ledger places in use and ref_done
+#          dropped beat, each fault and read_error, all ledger places in use,
+#          an address taken in the quiet wait and the wait ending after it,
+#          and ref_done
 [tasks]
 order
 beats
