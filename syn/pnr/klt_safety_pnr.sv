@@ -3,17 +3,21 @@
 module klt_safety_pnr
   import klt_pkg::*;
 #(
-    localparam int unsigned PIPE_UNITS  = 9,
-    localparam int unsigned FAULT_UNITS = 11
+    localparam int unsigned PIPE_UNITS  = 10,
+    localparam int unsigned FAULT_UNITS = 12
 ) (
     input  logic                                            clk,
     input  logic                                            rst,
     input  logic                                            test_pair,
+    input  geom_cfg_t                                       geom,
+    input  dma_cfg_t                                        dma_cfg,
+    input  logic                                            tnr_enable,
            klt_seq_if.ctrl                                  seq,
            klt_desc_if.ctrl                                 desc,
            klt_ctl_if.safety                                ctl,
            klt_lines_if.mon                                 lines,
            klt_tone_if.seq                                  tone,
+           klt_tnr_if.seq                                   tnr,
     output logic                                            flush,
     output logic                                            frame_done,
     input  logic             [ PIPE_UNITS-1:0]              unit_idle,
@@ -31,11 +35,15 @@ module klt_safety_pnr
       .clk           (clk),
       .rst           (rst),
       .test_pair     (test_pair),
+      .geom          (geom),
+      .dma_cfg       (dma_cfg),
+      .tnr_enable    (tnr_enable),
       .seq           (seq),
       .desc          (desc),
       .ctl           (ctl),
       .lines         (lines),
       .tone          (tone),
+      .tnr           (tnr),
       .flush         (flush),
       .frame_done    (frame_done),
       .unit_idle     (unit_idle),
