@@ -8,7 +8,7 @@ design_list=rtl/klt_isp.f
 constraints=syn/klt_isp.sdc
 config=syn/pnr/config.mk
 cores=${NUM_CORES:-4}
-read -r -a units <<<"${PNR_UNITS:-ingress hdr frontend shading tone green cdiff color stats dma regs safety}"
+read -r -a units <<<"${PNR_UNITS:-ingress hdr frontend shading tone green cdiff color tnr stats dma regs safety}"
 [[ $# -gt 0 ]] && units=("$@")
 
 fail() {
