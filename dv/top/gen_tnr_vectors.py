@@ -22,7 +22,7 @@ import vector_tests  # noqa: E402
 Y_BASE2 = 0x0050_0000
 UV_BASE2 = 0x0060_0000
 
-# Read latency that the testbench's memory gives, which the minimum blanking includes
+# Read latency that the test list gives the memory (+READ_LATENCY), which the minimum blanking includes
 READ_LATENCY = 300
 LINE_IDLE = 8
 MIN_LINE_IDLE = 3
