@@ -110,6 +110,18 @@ NAMES = {
     19: "statistics histogram bank",
     20: "DMA issued burst ledger",
     21: "statistics histogram RAM bank",
+    22: "stagger store bank 0",
+    23: "stagger store bank 1",
+    24: "stagger store bank 2",
+    25: "stagger store bank 3",
+    26: "tone line buffer, RAM 0",
+    27: "tone line buffer, RAM 1",
+    28: "tone grid bank 0",
+    29: "tone grid bank 1",
+    30: "noise filter line buffer",
+    31: "noise filter chroma row",
+    32: "noise filter luma reference FIFO",
+    33: "noise filter chroma reference FIFO",
 }
 
 QUEUE_TARGETS = (15, 16, 17, 18, 20)
@@ -669,6 +681,17 @@ def tone_scenarios():
     return tone_fault_vectors.inject_scenarios()
 
 
+def tnr_scenarios():
+    """Targets 30 to 33, a test each for a single and a double flip.
+
+    They run in the noise filter fault testbench, which follows the read
+    port and the reference bits of the records.
+    """
+    import tnr_fault_vectors
+
+    return tnr_fault_vectors.inject_scenarios()
+
+
 # ----------------------------------------------------------------------
 # Latency table from the test logs
 
@@ -720,7 +743,7 @@ def main():
     args = parser.parse_args()
     if args.summary:
         return summary(args.outdir)
-    tests = dict(kat_scenarios(), **campaign_scenarios(), **tone_scenarios())
+    tests = dict(kat_scenarios(), **campaign_scenarios(), **tone_scenarios(), **tnr_scenarios())
     return vector_tests.write_tests(tests, args.outdir, args.only)
 
 
