@@ -41,7 +41,7 @@ y_stride       in     committed luma stride in bytes, a multiple of 16
 uv_stride      in     committed chroma stride in bytes, a multiple of 16
 resp_limit     in     committed response limit in cycles (``RESP_LIMIT``)
 frame          \-     ``klt_frame_if.unit``
-link           \-     ``klt_tnr_if.unit``
+link           \-     ``klt_tnr_if.unit``, see `Reference link`_
 y_in           in     ``klt_pix_if.snk``, two 10-bit lumas a beat from colour
 uv_in          in     ``klt_pix_if.snk``, one (Cb, Cr) pair a beat, odd rows
 y_out          out    ``klt_pix_if.src``, to the DMA, same form as ``y_in``
@@ -61,27 +61,60 @@ lane 1 Cr, with ``sof`` on the first beat of row 1 and ``eol`` on the last
 beat of each odd row. The colour unit holds a luma beat and its chroma beat
 until each has been taken.
 
-``klt_tnr_if`` carries, from the sequencer and the DMA:
+Reference link
+--------------
+
+``klt_tnr_if`` joins the unit to the sequencer in the safety manager, which
+drives ``start``, ``use_ref`` and the bases, and to the DMA, which drives the
+CRCs and the answered row counts. The unit drives the outcome back to the
+sequencer.
 
 =============  =====  ========================================================
 signal         width  function
 =============  =====  ========================================================
-start          1      one cycle at the grant of every frame
+start          1      one cycle for every frame, in the cycle after its grant
 use_ref        1      with ``start``: the frame is filtered against a reference
 y_base         40     with ``start``: luma base of the reference frame
 uv_base        40     with ``start``: chroma base of the reference frame
-crc_y          32     with ``start``: luma plane CRC in the reference's record
-crc_uv         32     with ``start``: chroma plane CRC in the reference's record
+crc_y          32     luma plane CRC of the reference frame
+crc_uv         32     chroma plane CRC of the reference frame
 y_rows_ok      12     luma rows of the reference frame answered OKAY
 uv_rows_ok     12     chroma rows of the reference frame answered OKAY
 ref_done       1      one cycle when both reference planes were read and checked
 ref_fail       1      with ``ref_done``: a plane's CRC differed
+read_error     1      one cycle when the frame's reads end on an error response
+                      or an overdue read
 =============  =====  ========================================================
 
-``y_rows_ok`` and ``uv_rows_ok`` count the reference frame's rows from the
-top whose every burst was answered OKAY. They only grow while a filtered
-frame runs. The unit captures the bases and CRCs given with ``start``, so
-they may change in the cycle after it.
+The rules of the link are these, where frame ``n`` is the frame that
+``start`` opens and frame ``n - 1`` the one granted before it.
+
+* ``start`` comes in the cycle after the grant, the first cycle in which the
+  committed registers, and so ``geom``, ``cfg``, ``format`` and the strides,
+  hold frame ``n``'s values. ``use_ref``, ``y_base`` and ``uv_base`` are
+  valid in that cycle only, and the unit captures the bases then.
+* ``use_ref`` is set only when frame ``n`` has a usable reference under the
+  reference rule of the interface specification, which needs
+  ``TNR_CTRL.ENABLE`` and ``DMA_CTRL.ALTERNATE``.
+* With ``DMA_CTRL.ALTERNATE`` set, a frame with an even frame count (word
+  0x00 of its record) writes set 0 (``Y_BASE``, ``UV_BASE``) and one with an
+  odd count writes set 1 (``Y_BASE2``, ``UV_BASE2``). ``y_base`` and
+  ``uv_base`` therefore name set 0 when frame ``n``'s count is odd and set 1
+  when it is even. With ``ALTERNATE`` clear every frame writes set 0.
+* ``y_rows_ok`` and ``uv_rows_ok`` count, from the cycle of ``start`` (in
+  which the DMA takes frame ``n``'s descriptor) until the DMA takes the next
+  descriptor, the rows of frame ``n - 1`` from the top of each plane whose
+  every burst was answered OKAY. They only grow in that time. A row with an
+  error response, and every row after it in its plane, is never counted.
+  The unit issues no burst of reference row ``q`` before ``q`` is below the
+  count of its plane.
+* ``crc_y`` and ``crc_uv`` are the plane CRCs of the same frame ``n - 1``.
+  Each is final once its plane's last row is counted, and the unit samples
+  it when it compares, at the end of the frame's reference. A value given
+  with ``start`` is not kept.
+* ``read_error`` rises in exactly the cycles in which the unit raises
+  ``FLT_BUS_ERROR`` or ``FLT_BUS_TIMEOUT`` (see `Read port`_). The sequencer
+  aborts the frame in flight on it, as on a write error of that frame.
 
 Arithmetic
 ----------
@@ -200,7 +233,39 @@ m_axi_rready       out    1      high whenever the unit is out of reset
 
 In reset ``m_axi_arvalid`` and ``m_axi_rready`` are low. ``m_axi_rready``
 is high in every cycle out of reset, because the engine reserves FIFO room
-for a burst's beats when it issues the burst.
+for a burst's beats when it grants the burst.
+
+**Port timing.** The AR outputs come from the address register. Every input
+of the read port, the link and the frame control reaches the engine's logic as
+the table gives.
+
+==========================  ===================================================
+input                       path into the engine
+==========================  ===================================================
+``rvalid``, ``rdata``,      one register stage at the port (``rid`` and
+``rresp``, ``rlast``        ``rresp[0]`` are not used). A beat taken in cycle
+                            ``t`` is checked, pushed and added to the CRC in
+                            cycle ``t + 1``.
+``arready``                 the address register's valid flop, and a register
+                            that tells the ledger in cycle ``t + 1`` of a
+                            handshake in cycle ``t``. The ledger also learns
+                            in cycle ``t + 1`` whether an address was
+                            presented in cycle ``t``, so it sees AR and R with
+                            the same delay.
+``y_rows_ok``,              one register stage before the row compare of the
+``uv_rows_ok``              grant
+``start``, ``use_ref``,     not registered. They set the frame state, and
+``flush``                   ``start`` and ``flush`` also gate the grant
+                            directly so that no address follows them. The
+                            unit counts on all three leaving flops.
+``y_base``, ``uv_base``     captured at ``start``, through the adder that forms
+                            the second row's address
+``crc_y``, ``crc_uv``       not registered, into the 32-bit compare that ends
+                            in a flop
+==========================  ===================================================
+
+Because room is reserved at the grant, the R register needs no skid buffer.
+A beat in the register still counts as a beat to come in the room compare.
 
 **Order.** A filtered frame reads every luma row ``y`` at
 ``y_base + y x y_stride`` and every chroma row ``r`` at
@@ -218,9 +283,11 @@ these hold: the frame is filtered and has not ended its reads, the plane's
 FIFO has room for the burst's beats beyond every beat already in the FIFO
 or still to come, fewer than 16 bursts are granted and not yet answered in
 full (an address waiting for ``arready`` counts), no error response was
-seen in the frame, and the burst's row ``q`` is answered
-(``q < y_rows_ok`` for luma, ``q < uv_rows_ok`` for chroma). The address
-channel holds ``arvalid`` and its fields until ``arready``.
+seen in the frame, and the burst's row ``q`` is answered as the link gave it
+one cycle earlier (``q < y_rows_ok`` for luma, ``q < uv_rows_ok`` for
+chroma). The address channel holds ``arvalid`` and its fields until
+``arready``. The first burst of a frame is granted two cycles after
+``start`` at the earliest.
 
 **FIFOs.** Each plane has a FIFO of 1,024 beats, enough for two
 3,840-pixel P010 rows, in the FIFO on a single-port RAM of the common
@@ -233,54 +300,63 @@ stream of that plane: two lumas a beat, or one (Cb, Cr) pair a beat, with
 
 **CRC.** The engine computes the CRC-32 of each reference plane over the
 row bytes in the order read, the same bytes and order as the DMA's plane
-CRC, from the R beats that it takes. When the last beat of a plane's last
-row is taken with no error in the frame, it compares the result with
-``crc_y`` or ``crc_uv``. When both planes are done it pulses ``ref_done``, four cycles after the
-later plane's last beat,
-with ``ref_fail`` set if either differed, and a difference also raises
-``FLT_REF_CRC``. A frame with an error response, an overdue read, a
-protocol fault or a flush gets no ``ref_done``.
+CRC, from the R beats that it takes. Two cycles after it pushes the last
+beat of a plane's last row with no error in the frame, it compares the
+result with ``crc_y`` or ``crc_uv`` as the link gives them in that cycle.
+When both planes are done it pulses ``ref_done``, five cycles after the
+later plane's last beat was taken at the port, with ``ref_fail`` set if
+either differed, and a difference also raises ``FLT_REF_CRC``. A frame with
+an error response, an overdue read, a protocol fault or a flush gets no
+``ref_done``.
 
 **Error responses.** A beat with SLVERR or DECERR that would be pushed
-into a FIFO raises ``FLT_BUS_ERROR`` once in the frame. The response of a
-beat that is dropped anyway (in the quiet wait, or of a burst of an ended
-frame) is not checked. The engine then issues no further burst for the frame,
-takes every beat of the bursts already issued and drops them. No CRC is
-compared for that frame. The frame abort that the fault starts flushes the
-filter, which may be waiting for reference beats that will not come.
+into a FIFO raises ``FLT_BUS_ERROR`` and ``read_error`` once in the frame.
+The response of a beat that is dropped anyway (in the quiet wait, or of a
+burst of an ended frame) is not checked. The engine then issues no further
+burst for the frame, takes every beat of the bursts already issued and
+drops them. No CRC is compared for that frame. The frame abort that the
+fault starts flushes the filter, which may be waiting for reference beats
+that will not come.
 
 **Overdue data.** A burst is outstanding from the cycle its address is
-taken (``arvalid`` and ``arready``) to its last beat. While a burst is
-outstanding and no beat arrives, the engine raises ``FLT_BUS_TIMEOUT`` in
-the ``resp_limit``-th such cycle, counting the cycle of the address
-handshake, forgets its outstanding bursts and enters the quiet wait. An
-address still waiting for ``arready`` is not outstanding and is never
-timed. It stays on the bus until taken, as AXI requires, but the engine
-forgets it too, so if its beats arrive after the quiet wait they raise
-``FLT_READ_ORDER``.
+taken (``arvalid`` and ``arready``) to its last beat. When ``rvalid`` stays
+low at the port for ``resp_limit`` consecutive cycles while a burst is
+outstanding, counting the cycle of the address handshake, the engine raises
+``FLT_BUS_TIMEOUT`` and ``read_error`` two cycles after the last of those
+cycles, forgets its outstanding bursts and enters the quiet wait. A limit
+of 0 acts as 1. An address still waiting for ``arready`` is not
+outstanding and is never timed. It stays on the bus until taken, as AXI
+requires, and the quiet wait lasts until its beats have come.
 
 **Protocol faults.** ``rlast`` on a beat other than the burst's last, a
 burst's last beat without ``rlast``, or a beat with no burst outstanding
 raises ``FLT_READ_ORDER`` and enters the quiet wait. The beat that shows
-the fault is dropped.
+the fault is dropped. The fault bit rises two cycles after that beat was
+taken at the port.
 
-**Quiet wait.** The engine issues no burst, takes and drops every beat,
-and leaves the wait after the ``resp_limit``-th consecutive cycle with
-``rvalid`` low, counted from the wait's start, so bursts may issue from the
-next cycle. With ``resp_limit`` at 0 the timeout fires in the first cycle
-without a beat, and the wait ends after its first such cycle. It enters the wait after reset too, without a fault,
-because bursts issued before the reset may still be answered. A frame
-granted with a reference while the engine waits starts its reads after
-the wait.
+**Quiet wait.** The engine issues no burst and takes and drops every beat.
+It counts only the cycles in which no address is presented, because after
+a fault the ledger has forgotten an address that may still wait for
+``arready``, and the beats of that address must fall inside the wait. The
+wait ends once ``rvalid`` has been low at the port for ``resp_limit``
+consecutive cycles (at least one) in which no address was presented,
+counted from the cycle after the beat or the silent cycle that ended in the
+fault. The next address can be presented three cycles after the last of
+those cycles. A memory that answers within the response limit therefore
+finishes every burst taken before or during the wait inside it. The engine
+enters the wait after reset too, without a fault, because bursts issued
+before the reset may still be answered, and counts from the last cycle of
+the reset, in which ``rready`` is low. A frame granted with a reference
+while the engine waits starts its reads after the wait.
 
 **End of a frame's reads.** An error response, an overdue read, a protocol
 fault and a flush each end the current frame's reads: from the cycle after
 the event no new address is presented for that frame, and only the next
 ``start`` with ``use_ref`` reads again. The safety manager follows each of
-these faults with a recovery, which flushes the unit. ``busy`` tells the
-wrapper that a reference beat is held in either FIFO or stream, or that a
-burst is outstanding outside the quiet wait, or that an address waits for
-``arready``, and keeps ``frame.idle`` low.
+these faults with a frame abort or a recovery, which flushes the unit.
+``busy`` tells the wrapper that a reference beat is held in either FIFO or
+stream, that a burst is outstanding outside the quiet wait, or that an
+address is on AR, and keeps ``frame.idle`` low.
 
 **Flush.** ``frame.flush`` clears both FIFOs, the CRC state and the
 unpacking, and ends the frame's reads, so no address is presented from the
@@ -337,5 +413,69 @@ Flush and idle
 
 ``frame.flush`` clears every valid bit, counter and skid buffer of the
 filter in the next cycle, and the engine as above. RAM contents are kept.
-``frame.idle`` is high when the filter holds no beat, both FIFOs are empty
-and no burst is outstanding outside the quiet wait.
+``frame.idle`` is high when the filter holds no beat, both FIFOs are empty,
+no burst is outstanding outside the quiet wait and no address is on AR.
+
+Proofs
+------
+
+Two SymbiYosys jobs of ``formal/proofs.list`` cover the unit, both at
+64-pixel lines. You run them with ``make formal``, or one alone with
+``sby -f formal/JOB.sby`` from the repository root. The times below are
+those of one run of each job as ``scripts/run_formal.sh`` starts it, on a
+machine of 8 cores that other jobs kept at a load of about 65, and they give
+each task's processor time and the job's wall time.
+
+==========  ==============================================  ===========================  ===============
+job         property                                        method and size              time
+==========  ==============================================  ===========================  ===============
+tnr_fetch   ``order``: each reference row's beats are       ``order``: k-induction at    15 s, 97 s and
+            granted exactly once, in address order, cut at  depth 4. ``beats``:          45 s, 64 s wall
+            16 beats, 4 KB and the row end, never before    k-induction at depth 2.
+            the row is counted as answered, and leave on    ``reach``: cover at depth
+            AR as granted. ``beats``: every R beat taken    40. 16-beat FIFOs, a ledger
+            lands in the FIFO of its burst's plane, never   of 4 bursts, free starts,
+            a full one, none lost or duplicated, unless it  flushes, resets, answered
+            is dropped as `Read port`_ states, and the      rows, ARREADY and R inputs
+            faults, ``read_error`` and the quiet wait
+            follow that section
+tnr_lines   the feed gives the line buffer the frame's      ``prove``: k-induction at    9 s and 13 s,
+            rows and one generated row, every window row    depth 4, heights 2 to 30,    9 s wall
+            comes mirrored from the RAM written with it in  RAMs, codes, weights and
+            this frame, no RAM in the window is written,    blends cut, free valids,
+            and a chroma row word is read only after the    stalls, flushes and
+            even row above wrote it in this frame, never    reference choice, starts
+            written again before that read, and never read  only while idle (assumed).
+            and written in one cycle                        ``cover``: depth 40 at
+                                                            4-pixel lines
+==========  ==============================================  ===========================  ===============
+
+Both harnesses see the read port and the filter's stages the way the RTL
+does, so a change of the port register or of a pipeline stage needs a
+change of the harness. Each property is also a concurrent assertion of a
+bound checker, which every unit test runs:
+
+============================================  ===========================================
+property                                      assertions
+============================================  ===========================================
+reference read order                          ``klt_tnr_fetch_chk``: ``a_issue_order``,
+                                              ``a_row_end``, ``a_answered``,
+                                              ``a_first_alone``, ``a_stop``,
+                                              ``a_ar_stable``
+R beats land once in their FIFO               ``klt_tnr_fetch_chk``: ``a_route``,
+                                              ``a_beat_lands``, ``a_beat_live``,
+                                              ``a_not_full``, ``a_beat_register``
+quiet wait and ``read_error``                 ``klt_tnr_fetch_chk``: ``a_quiet``,
+                                              ``a_quiet_address``, ``a_read_error``,
+                                              ``a_read_error_cause``
+line buffer rows and windows                  ``klt_tnr_chk``: ``a_lines_column``,
+                                              ``a_lines_live``, ``a_lines_gen``, and
+                                              ``klt_linebuf_chk`` on every line buffer
+chroma row order                              ``klt_tnr_chk``: ``a_chroma_read_written``,
+                                              ``a_chroma_write_read``,
+                                              ``a_chroma_one_access``
+============================================  ===========================================
+
+``tnr_fetch`` runs with a ledger of 4 bursts to stay within a few minutes.
+The full ledger of 16 is checked by the unit tests and the bound checker
+only.
