@@ -285,6 +285,15 @@ module klt_tb_harness
     end
   end
 
+  // Trace each read address and burst end with +TRACE_READS
+  bit trace_reads = 0;
+  always @(posedge clk) begin
+    if (trace_reads && m_axi_arvalid === 1'b1 && m_axi_arready === 1'b1)
+      $display("trace: AR %h len %0d at cycle %0d", m_axi_araddr, m_axi_arlen, cycle);
+    if (trace_reads && m_axi_rvalid === 1'b1 && m_axi_rready === 1'b1 && m_axi_rlast === 1'b1)
+      $display("trace: R last, response %0d, at cycle %0d", m_axi_rresp, cycle);
+  end
+
   // Fault pair rises
   longint unsigned rise_cycles[$];
   logic pair_before = 1'b1;
@@ -465,6 +474,7 @@ module klt_tb_harness
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
     trace = $test$plusargs("VERBOSE");
+    trace_reads = $test$plusargs("TRACE_READS");
     $display("test %s, seed %0d, vectors %s, watchdog %0d cycles", test_name, seed,
              vector_directory, watchdog_cycles);
     sensor.set_seed(seed);
@@ -512,12 +522,15 @@ module klt_tb_harness
 
   // Hold reset, release it between edges and return in the first cycle
   // after reset
+  longint unsigned reset_end_cycle = 0;
+
   task automatic reset_block(input int unsigned cycles);
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
     @(negedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
+    reset_end_cycle = cycle;
   endtask
 
   // Test parameters of the vector generator, one name and value a line

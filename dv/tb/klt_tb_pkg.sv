@@ -24,6 +24,7 @@ package klt_tb_pkg;
   localparam logic [15:0] REG_Y_BASE_LO = 16'h600;
   localparam logic [15:0] REG_STATS_BASE_LO = 16'h618;
   localparam logic [15:0] REG_DMA_CTRL = 16'h628;
+  localparam logic [15:0] REG_RESP_LIMIT = 16'h62C;
   localparam logic [15:0] REG_PAIR_MASK = 16'h710;
   localparam logic [15:0] REG_GAMMA_BASE = 16'h8000;
 

@@ -803,6 +803,18 @@ module klt_top_tb;
     end
   endtask
 
+  // Let the read quiet wait after reset pass before the first frame. It
+  // lasts RESP_LIMIT cycles, and a filtered frame granted inside it holds
+  // the pipeline until it ends, which at the reset limit of 65,535 cycles
+  // overflows the elastic buffer with any frame over 1,024 pairs.
+  task automatic wait_quiet();
+    logic [31:0] limit;
+    h.apb.read(REG_RESP_LIMIT, limit);
+    $display("memory: reads wait %0d cycles after reset, until cycle %0d", limit[15:0],
+             h.reset_end_cycle + limit[15:0] + 16);
+    h.wait_until(h.reset_end_cycle + limit[15:0] + 16);
+  endtask
+
   task automatic test_tnr_streams();
     load_pokes();
     fork
@@ -847,6 +859,7 @@ module klt_top_tb;
     current  = 0;
     expected = 0;
     h.bring_up(0);
+    if (reads) wait_quiet();
     while ($fscanf(
         file, "%d %d %d %d\n", index, set, frames, kind
     ) == 4) begin
