@@ -440,6 +440,11 @@ module klt_regs
   localparam logic [5:0] ZONE_COLS_MAX = 6'(TONE_ZONES_X);
   localparam logic [4:0] ZONE_ROWS_MAX = 5'(TONE_ZONES_Y);
 
+  // Noise filter slots
+  localparam int unsigned TNR_CTRL_SLOT = slot_of(16'hA00);
+  localparam int unsigned TNR_LUMA_SLOT = slot_of(16'hA04);
+  localparam int unsigned TNR_CHROMA_SLOT = slot_of(16'hA28);
+
   logic [TONE_STRENGTH_W-1:0] strength_field;
   logic [TONE_ALPHA_W-1:0] alpha_field;
   logic [5:0] zone_cols_field;
@@ -558,14 +563,24 @@ module klt_regs
     cfg_out.stats.zone_w = shadow[slot_of(16'h500)][7:0];
     cfg_out.stats.zone_h = shadow[slot_of(16'h500)][15:8];
     cfg_out.stats.clip_level = shadow[slot_of(16'h504)][13:0];
+    cfg_out.tnr.enable = shadow[TNR_CTRL_SLOT][0];
+    cfg_out.tnr.chroma_enable = shadow[TNR_CTRL_SLOT][1];
+    cfg_out.tnr.shift = shadow[TNR_CTRL_SLOT][6:4];
+    for (int unsigned entry = 0; entry < TNR_ENTRIES; entry++) begin
+      cfg_out.tnr.luma_table[entry]   = shadow[TNR_LUMA_SLOT+entry/2][16*(entry%2)+:TNR_K_W];
+      cfg_out.tnr.chroma_table[entry] = shadow[TNR_CHROMA_SLOT+entry/2][16*(entry%2)+:TNR_K_W];
+    end
     cfg_out.dma.y_base = {shadow[slot_of(16'h604)][7:0], shadow[slot_of(16'h600)]};
     cfg_out.dma.uv_base = {shadow[slot_of(16'h60C)][7:0], shadow[slot_of(16'h608)]};
+    cfg_out.dma.y_base2 = {shadow[slot_of(16'h644)][7:0], shadow[slot_of(16'h640)]};
+    cfg_out.dma.uv_base2 = {shadow[slot_of(16'h64C)][7:0], shadow[slot_of(16'h648)]};
     cfg_out.dma.y_stride = shadow[slot_of(16'h610)][15:0];
     cfg_out.dma.uv_stride = shadow[slot_of(16'h614)][15:0];
     cfg_out.dma.stats_base = {shadow[slot_of(16'h61C)][7:0], shadow[slot_of(16'h618)]};
     cfg_out.dma.meta_base = {shadow[slot_of(16'h624)][7:0], shadow[slot_of(16'h620)]};
     cfg_out.dma.format = format_e'(shadow[slot_of(16'h628)][0]);
     cfg_out.dma.stats_enable = shadow[slot_of(16'h628)][1];
+    cfg_out.dma.alternate = shadow[slot_of(16'h628)][2];
     cfg_out.dma.resp_limit = shadow[slot_of(16'h62C)][15:0];
     cfg_out.dma.expect_crc_y = shadow[slot_of(16'h630)];
     cfg_out.dma.expect_crc_uv = shadow[slot_of(16'h634)];

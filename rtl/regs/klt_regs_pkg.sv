@@ -3,7 +3,7 @@
 package klt_regs_pkg;
   import klt_pkg::*;
 
-  localparam int unsigned CFG_WORDS = 189;
+  localparam int unsigned CFG_WORDS = 212;
   localparam int unsigned SLOT_W = 8;
 
   // Direct register offsets
@@ -47,7 +47,7 @@ package klt_regs_pkg;
   localparam int unsigned GAM_CODE_W = GAM_DATA_W + RAM_CHECK_W;
 
   // Codeword widths of the injection targets
-  localparam int unsigned INJ_TARGETS = 30;
+  localparam int unsigned INJ_TARGETS = 34;
   localparam int unsigned ELASTIC_CODE_W = 2 * RAW_W + 3 + EXP_W + RAM_CHECK_W;
   localparam int unsigned FRONTEND_CODE_W = 2 * LIN_W + RAM_CHECK_W;
   localparam int unsigned GREEN_CODE_W = 2 * PIX_W + RAM_CHECK_W;
@@ -71,6 +71,11 @@ package klt_regs_pkg;
   localparam int unsigned HIST_RAM_CODE_W = 2 * STATS_SUM_W + RAM_CHECK_W;
   localparam int unsigned STORE_CODE_W = STORE_DATA_W + RAM_CHECK_W;
   localparam int unsigned TONE_CODE_W = TONE_WORD_W + RAM_CHECK_W;
+
+  // Noise filter stores, where a FIFO entry takes its flip in the low codeword of its beat
+  localparam int unsigned TNR_ROWS_CODE_W = 4 * YUV_W + RAM_CHECK_W;
+  localparam int unsigned TNR_CHROMA_CODE_W = 4 * YUV_W + TNR_MOTION_W + RAM_CHECK_W;
+  localparam int unsigned TNR_FIFO_CODE_W = AXI_DATA_W / 2 + RAM_CHECK_W;
 
   // Counter upset targets and the widths of their counter copies
   localparam int unsigned INJ_FRAME_COUNTER_W = 32;
@@ -105,6 +110,9 @@ package klt_regs_pkg;
       INJ_HIST_RAM: return HIST_RAM_CODE_W;
       INJ_STORE_BANK0, INJ_STORE_BANK1, INJ_STORE_BANK2, INJ_STORE_BANK3: return STORE_CODE_W;
       INJ_TONE_ROW0, INJ_TONE_ROW1, INJ_GRID_BANK0, INJ_GRID_BANK1: return TONE_CODE_W;
+      INJ_TNR_ROWS: return TNR_ROWS_CODE_W;
+      INJ_TNR_CHROMA: return TNR_CHROMA_CODE_W;
+      INJ_TNR_Y_FIFO, INJ_TNR_UV_FIFO: return TNR_FIFO_CODE_W;
       default: return 256;
     endcase
   endfunction
@@ -134,9 +142,11 @@ package klt_regs_pkg;
     if (slot < 100) return 16'h400 + 16'(4 * (slot - 87));
     if (slot < 102) return 16'h500 + 16'(4 * (slot - 100));
     if (slot < 117) return 16'h600 + 16'(4 * (slot - 102));
-    if (slot < 124) return 16'h700 + 16'(4 * (slot - 117));
-    if (slot < 138) return 16'h800 + 16'(4 * (slot - 124));
-    return 16'h900 + 16'(4 * (slot - 138));
+    if (slot < 121) return 16'h640 + 16'(4 * (slot - 117));
+    if (slot < 128) return 16'h700 + 16'(4 * (slot - 121));
+    if (slot < 142) return 16'h800 + 16'(4 * (slot - 128));
+    if (slot < 193) return 16'h900 + 16'(4 * (slot - 142));
+    return 16'hA00 + 16'(4 * (slot - 193));
   endfunction
 
   // Slot of a byte offset (constant use only)
@@ -161,6 +171,9 @@ package klt_regs_pkg;
     if (offset >= 16'h918 && offset < 16'h928) return 32'h003F_FFFF;
     if (offset >= 16'h928 && offset < 16'h938) return 32'hFFFF_FFFF;
     if (offset >= 16'h93C && offset < 16'h9C0) return 32'h0007_FFFF;
+    if (offset >= 16'hA04 && offset < 16'hA4C) begin
+      return (offset == 16'hA24 || offset == 16'hA48) ? 32'h0000_01FF : 32'h01FF_01FF;
+    end
     case (offset)
       16'h100: return 32'h0FFF_0FFF;
       16'h104: return 32'h0000_0003;
@@ -173,11 +186,11 @@ package klt_regs_pkg;
       16'h430: return 32'h0000_0003;
       16'h500: return 32'h0000_FFFF;
       16'h504: return 32'h0000_3FFF;
-      16'h600, 16'h608, 16'h618: return 32'hFFFF_FFF0;
+      16'h600, 16'h608, 16'h618, 16'h640, 16'h648: return 32'hFFFF_FFF0;
       16'h620: return 32'hFFFF_FFE0;
-      16'h604, 16'h60C, 16'h61C, 16'h624: return 32'h0000_00FF;
+      16'h604, 16'h60C, 16'h61C, 16'h624, 16'h644, 16'h64C: return 32'h0000_00FF;
       16'h610, 16'h614: return 32'h0000_FFF0;
-      16'h628: return 32'h0000_0003;
+      16'h628: return 32'h0000_0007;
       16'h62C: return 32'h0000_FFFF;
       16'h630, 16'h634, 16'h638: return 32'hFFFF_FFFF;
       16'h700, 16'h718: return 32'h0000_0001;
@@ -194,6 +207,7 @@ package klt_regs_pkg;
       16'h914: return 32'h7FFF_7FFF;
       16'h938: return 32'h0000_00FF;
       16'h9C0, 16'h9C4, 16'h9C8: return 32'hFFFF_FFFF;
+      16'hA00: return 32'h0000_0073;
       default: return 32'h0;
     endcase
   endfunction
@@ -216,6 +230,9 @@ package klt_regs_pkg;
     if (offset >= 16'h918 && offset < 16'h928) return 32'h0017_8000;
     if (offset >= 16'h928 && offset < 16'h938) return 32'hFFFF_FFFF;
     if (offset >= 16'h93C && offset < 16'h9C0) return 32'd10240 * 32'(slot - slot_of(16'h93C));
+    if (offset >= 16'hA04 && offset < 16'hA4C) begin
+      return (offset == 16'hA24 || offset == 16'hA48) ? 32'h0000_0100 : 32'h0100_0100;
+    end
     case (offset)
       16'h100: return 32'h0010_0040;
       16'h204, 16'h208: return 32'h8000_0002;
