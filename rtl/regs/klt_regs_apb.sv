@@ -126,6 +126,9 @@ module klt_regs_apb
   logic strobe_error, direct_error, config_error, table_error, inj_error;
   logic ctrl_early;
   logic wait_state;
+  logic idle_access;
+  logic config_ok;
+  logic table_ok;
   logic go;
   logic write_ok;
   logic read_q;
@@ -286,17 +289,23 @@ module klt_regs_apb
   assign unused_inputs = ^{paddr[1:0], pprot};
 
   // Start the access in its first cycle without a wait, and none in reset
-  assign go = access && !rst && !pready_q && !read_q && !wait_state;
+  assign idle_access = access && !rst && !pready_q && !read_q;
+  assign go = idle_access && !wait_state;
   assign write_ok = go && pwrite && !error;
 
-  // Reach the RAMs in the starting cycle
-  assign file_we = write_ok && kind_q == KIND_CONFIG;
-  assign file_re = go && !pwrite && !error && kind_q == KIND_CONFIG;
+  // Reach the RAMs in the starting cycle. Build each request from the checks
+  // of its own kind, which give go and !error for that kind, so that pwdata
+  // (read only by the INJ_CTRL check) stays out of the RAM claims and so out
+  // of the scrub write of every shadow word.
+  assign config_ok = !strobe_error && !config_error && file_ready;
+  assign table_ok = !strobe_error && !table_error && !table_busy;
+  assign file_we = idle_access && config_ok && pwrite && kind_q == KIND_CONFIG;
+  assign file_re = idle_access && config_ok && !pwrite && kind_q == KIND_CONFIG;
   assign file_slot = slot_q;
   assign file_wdata = pwdata & slot_mask_q;
   assign table_we = pwrite;
-  assign shd_req = go && !error && kind_q == KIND_SHADING;
-  assign gam_req = go && !error && kind_q == KIND_GAMMA;
+  assign shd_req = idle_access && table_ok && kind_q == KIND_SHADING;
+  assign gam_req = idle_access && table_ok && kind_q == KIND_GAMMA;
   assign shd_bank = shd_bank_q;
   assign shd_addr = shd_addr_q;
   assign gam_bank = gam_bank_q;
