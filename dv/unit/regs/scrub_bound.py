@@ -6,7 +6,7 @@ from functools import lru_cache
 
 sys.setrecursionlimit(50000)
 
-REG_SLOTS = 189
+REG_SLOTS = 212
 SHD_WORDS = 273
 GAM_WORDS = 256
 
@@ -18,7 +18,7 @@ READ, DECODE, WRITE = 0, 1, 2
 
 # Worst cases over every placement of host accesses, from the interface specification
 SPEC = {
-    "register": {"lap_quiet": 378, "lap_busy": 567, "found_quiet": 379, "found_busy": 568},
+    "register": {"lap_quiet": 424, "lap_busy": 636, "found_quiet": 425, "found_busy": 637},
     "shading": {"lap_quiet": 273, "lap_busy": 819, "found_quiet": 274, "found_busy": 818},
     "gamma": {"lap_quiet": 256, "lap_busy": 768, "found_quiet": 257, "found_busy": 767},
 }

@@ -10,8 +10,9 @@ module tb_regs;
   import klt_regs_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
-  localparam int unsigned COMMIT_LIMIT = 800;
+  localparam int unsigned COMMIT_LIMIT = 810;
   localparam int unsigned REPAIR_LIMIT = 520;
+  localparam int unsigned REPAIR_TRAFFIC_LIMIT = 645;
   localparam int unsigned SHD_WORDS = SHD_BANK_WORDS;
   localparam int unsigned SCRUB_LAP = 3 * CFG_WORDS + 8;
   localparam int unsigned INIT_LIMIT = CFG_WORDS + 4;
@@ -31,6 +32,9 @@ module tb_regs;
   cfg_t cfg;
   inj_req_t inj;
   logic inj_done = 1'b0;
+  logic unit_write = 1'b0;
+  logic unit_done;
+  logic [39:0] unit_mask;
 
   klt_ctl_if ctl ();
   klt_fault_if fault ();
@@ -68,10 +72,6 @@ module tb_regs;
   );
 
   // One unit store with its spent flag, for the green line buffer
-  logic unit_write = 1'b0;
-  logic unit_done;
-  logic [39:0] unit_mask;
-
   klt_inj_mask #(
       .CODE_W(40),
       .TARGET(INJ_GREEN_ROW)
@@ -791,7 +791,11 @@ module tb_regs;
       64,
       64,
       64,
-      64
+      64,
+      48,
+      62,
+      72,
+      72
   };
 
   // Wait between edges until the register file shows a mode, a step and a slot
@@ -834,11 +838,46 @@ module tb_regs;
     access_squash = dut.u_file.squash;
   endtask
 
+  // Read a configuration register back to back, a read acting in every fourth
+  // cycle, from the start to the end of a commit's stage pass
+  task automatic reads_through_stage(input logic [15:0] address, input logic [31:0] expected,
+                                     input int unsigned delay, output int unsigned count);
+    int unsigned start_cycle;
+    count = 0;
+    start_cycle = cycle;
+    while (dut.u_file.mode_q != FILE_STAGE) begin
+      @(negedge clk);
+      if (cycle - start_cycle > 2000) $fatal(1, "stage pass never started");
+    end
+    repeat (delay) @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = address;
+    while (dut.u_file.mode_q == FILE_STAGE) begin
+      @(negedge clk);
+      penable = 1'b1;
+      #0.1;
+      while (!pready) begin
+        @(negedge clk);
+        #0.1;
+      end
+      check(!pslverr && prdata == expected, $sformatf(
+            "back-to-back read of %h gave %h", address, prdata));
+      count++;
+      @(posedge clk);
+      #0.1;
+      penable = 1'b0;
+      @(negedge clk);
+    end
+    psel = 1'b0;
+  endtask
+
   // Scrub laps and detection bounds, from the interface specification
-  localparam int unsigned REG_LAP_QUIET = 378;
-  localparam int unsigned REG_LAP_BUSY = 567;
-  localparam int unsigned REG_FOUND_QUIET = 379;
-  localparam int unsigned REG_FOUND_BUSY = 568;
+  localparam int unsigned REG_LAP_QUIET = 424;
+  localparam int unsigned REG_LAP_BUSY = 636;
+  localparam int unsigned REG_FOUND_QUIET = 425;
+  localparam int unsigned REG_FOUND_BUSY = 637;
   localparam int unsigned SHD_LAP_QUIET = 273;
   localparam int unsigned SHD_LAP_BUSY = 819;
   localparam int unsigned SHD_FOUND_QUIET = 274;
@@ -1106,6 +1145,258 @@ module tb_regs;
     end
   endtask
 
+  // Noise filter registers from 0xA00 and the second plane bases from 0x640, in address order
+  localparam int unsigned TNR_WORDS = 19;
+  localparam int unsigned TNR_TABLE_WORDS = 9;
+  localparam int unsigned TNR_LUMA_INDEX = 1;
+  localparam int unsigned TNR_CHROMA_INDEX = TNR_LUMA_INDEX + TNR_TABLE_WORDS;
+  localparam int unsigned BASE2_WORDS = 4;
+  localparam logic [31:0] DMA_CTRL_MASK = 32'h0000_0007;
+
+  logic [31:0] tnr_words[TNR_WORDS];
+  logic [31:0] base2_words[BASE2_WORDS];
+  logic [31:0] dma_ctrl_word;
+
+  function automatic logic [15:0] tnr_offset(int unsigned index);
+    return 16'(16'hA00 + 4 * index);
+  endfunction
+
+  function automatic logic [15:0] base2_offset(int unsigned index);
+    return 16'(16'h640 + 4 * index);
+  endfunction
+
+  // The last word of each table holds entry 16 alone
+  function automatic bit tnr_last_word(int unsigned index);
+    return index == TNR_CHROMA_INDEX - 1 || index == TNR_WORDS - 1;
+  endfunction
+
+  function automatic logic [31:0] tnr_reset(int unsigned index);
+    if (index == 0) return 32'h0;
+    return tnr_last_word(index) ? 32'h0000_0100 : 32'h0100_0100;
+  endfunction
+
+  function automatic logic [31:0] tnr_mask(int unsigned index);
+    if (index == 0) return 32'h0000_0073;
+    return tnr_last_word(index) ? 32'h0000_01FF : 32'h01FF_01FF;
+  endfunction
+
+  function automatic logic [31:0] base2_mask(int unsigned index);
+    return index[0] ? 32'h0000_00FF : 32'hFFFF_FFF0;
+  endfunction
+
+  // The committed view of the noise filter words, the second bases and DMA_CTRL.ALTERNATE.
+  // Table entries pass as written, also above 256.
+  function automatic cfg_t tnr_view(input cfg_t base, input logic [31:0] words[TNR_WORDS],
+                                    input logic [31:0] bases[BASE2_WORDS],
+                                    input logic [31:0] dma_ctrl);
+    cfg_t expected;
+    expected = base;
+    expected.tnr.enable = words[0][0];
+    expected.tnr.chroma_enable = words[0][1];
+    expected.tnr.shift = words[0][6:4];
+    for (int unsigned entry = 0; entry < TNR_ENTRIES; entry++) begin
+      expected.tnr.luma_table[entry]   = words[TNR_LUMA_INDEX+entry/2][16*(entry%2)+:9];
+      expected.tnr.chroma_table[entry] = words[TNR_CHROMA_INDEX+entry/2][16*(entry%2)+:9];
+    end
+    expected.dma.y_base2   = {bases[1][7:0], bases[0][31:4], 4'h0};
+    expected.dma.uv_base2  = {bases[3][7:0], bases[2][31:4], 4'h0};
+    expected.dma.alternate = dma_ctrl[2];
+    return expected;
+  endfunction
+
+  // Check the noise filter view of cfg_out against the register words
+  task automatic check_tnr(input string label);
+    cfg_t expected;
+    expected = tnr_view(cfg, tnr_words, base2_words, dma_ctrl_word);
+    check(cfg.tnr == expected.tnr, $sformatf(
+          "%s: noise filter %h, expected %h", label, cfg.tnr, expected.tnr));
+    check(
+        cfg.dma.y_base2 == expected.dma.y_base2 && cfg.dma.uv_base2 == expected.dma.uv_base2 &&
+          cfg.dma.alternate == expected.dma.alternate,
+        $sformatf(
+        "%s: second bases %h %h alternate %0d, expected %h %h %0d",
+        label,
+        cfg.dma.y_base2,
+        cfg.dma.uv_base2,
+        cfg.dma.alternate,
+        expected.dma.y_base2,
+        expected.dma.uv_base2,
+        expected.dma.alternate
+        ));
+  endtask
+
+  // Every new word of the map: the offsets of the noise filter, the second bases and DMA_CTRL
+  function automatic logic [15:0] tnr_map_offset(int unsigned index);
+    if (index < BASE2_WORDS) return base2_offset(index);
+    if (index == BASE2_WORDS) return 16'h628;
+    return tnr_offset(index - BASE2_WORDS - 1);
+  endfunction
+
+  localparam int unsigned TNR_MAP_WORDS = BASE2_WORDS + 1 + TNR_WORDS;
+
+  task automatic tnr_masks_test();
+    logic [31:0] data;
+    bit error;
+    int unsigned waits;
+    $display("test: noise filter, second base and DMA_CTRL masks and reset values");
+    for (int unsigned index = 0; index < TNR_WORDS; index++) tnr_words[index] = tnr_reset(index);
+    for (int unsigned index = 0; index < BASE2_WORDS; index++) base2_words[index] = 32'h0;
+    dma_ctrl_word = 32'h0;
+    check_tnr("reset");
+    check(
+        cfg.tnr.luma_table == {TNR_ENTRIES{9'(TNR_K_ONE)}} &&
+              cfg.tnr.chroma_table == {TNR_ENTRIES{9'(TNR_K_ONE)}} && !cfg.tnr.enable,
+        "noise filter tables not 256 throughout at reset");
+    for (int unsigned index = 0; index < TNR_WORDS; index++) begin
+      read_expect(tnr_offset(index), tnr_reset(index));
+      write_ok(tnr_offset(index), 32'hFFFF_FFFF);
+      read_expect(tnr_offset(index), tnr_mask(index));
+      write_ok(tnr_offset(index), 32'h0);
+      read_expect(tnr_offset(index), 32'h0);
+      write_ok(tnr_offset(index), tnr_reset(index));
+    end
+    for (int unsigned index = 0; index < BASE2_WORDS; index++) begin
+      read_expect(base2_offset(index), 32'h0);
+      write_ok(base2_offset(index), 32'hFFFF_FFFF);
+      read_expect(base2_offset(index), base2_mask(index));
+      write_ok(base2_offset(index), 32'h0);
+      read_expect(base2_offset(index), 32'h0);
+    end
+    read_expect(16'h0628, 32'h0);
+    write_ok(16'h0628, 32'hFFFF_FFFF);
+    read_expect(16'h0628, DMA_CTRL_MASK);
+    write_ok(16'h0628, 32'h0);
+
+    // Neighbours of the new words are not mapped
+    write_err(base2_offset(BASE2_WORDS), 32'h1);
+    write_err(16'h063C, 32'h1);
+    write_err(tnr_offset(TNR_WORDS), 32'h1);
+    write_err(16'h09FC, 32'h1);
+    apb(1'b0, tnr_offset(TNR_WORDS), 0, 4'h0, data, error, waits);
+    check(error && data == 0, "read past the last noise filter register");
+  endtask
+
+  // Random words through commit and grant, and the table entries at 256 and above
+  task automatic tnr_test();
+    int unsigned cycles;
+    cfg_t cfg_before;
+    $display("test: noise filter and second base registers through commit and grant");
+    for (int unsigned round = 0; round < 3; round++) begin
+      for (int unsigned index = 0; index < TNR_WORDS; index++) begin
+        tnr_words[index] = $urandom & tnr_mask(index);
+      end
+      for (int unsigned index = 0; index < BASE2_WORDS; index++) begin
+        base2_words[index] = $urandom & base2_mask(index);
+      end
+      dma_ctrl_word = $urandom & DMA_CTRL_MASK;
+
+      // Put ENABLE, CHROMA and ALTERNATE in every state over the rounds and entries on both
+      // sides of 256
+      tnr_words[0][1:0] = 2'(round + 1);
+      dma_ctrl_word[2] = round[0];
+      tnr_words[TNR_LUMA_INDEX][24:16] = 9'(TNR_K_ONE + round);
+      tnr_words[TNR_CHROMA_INDEX-1][8:0] = 9'(511 - round);
+      tnr_words[TNR_WORDS-1][8:0] = 9'(TNR_K_ONE - round);
+
+      for (int unsigned index = 0; index < TNR_WORDS; index++) begin
+        write_ok(tnr_offset(index), $urandom | ~tnr_mask(index));
+        write_ok(tnr_offset(index), tnr_words[index]);
+        read_expect(tnr_offset(index), tnr_words[index]);
+      end
+      for (int unsigned index = 0; index < BASE2_WORDS; index++) begin
+        write_ok(base2_offset(index), base2_words[index] | ~base2_mask(index));
+        read_expect(base2_offset(index), base2_words[index]);
+      end
+      write_ok(16'h0628, dma_ctrl_word);
+      cfg_before = cfg;
+      commit(cycles);
+      check(cfg == cfg_before, "noise filter registers changed before the grant");
+      pulse_grant();
+      check_tnr($sformatf("round %0d after the grant", round));
+      $display(
+          "  round %0d: ENABLE %0d CHROMA %0d SHIFT %0d ALTERNATE %0d, luma entries 1 and 16 %0d %0d, chroma entry 16 %0d",
+          round, cfg.tnr.enable, cfg.tnr.chroma_enable, cfg.tnr.shift, cfg.dma.alternate,
+          cfg.tnr.luma_table[1], cfg.tnr.luma_table[16], cfg.tnr.chroma_table[16]);
+    end
+    check(sets_agree(), "shadow, backup and reserve differ after the noise filter commits");
+  endtask
+
+  // Writes to every new word while a commit is pending end in PSLVERR and change nothing
+  task automatic tnr_busy_test();
+    logic [31:0] data;
+    logic [31:0] status;
+    $display("test: noise filter and second base writes while a commit is pending");
+    commit_allow = 1'b0;
+    write_ok(ADDR_CTRL, 32'h4);
+    read(ADDR_STATUS, status);
+    check(status[1], "BUSY not set by COMMIT");
+    for (int unsigned index = 0; index < TNR_MAP_WORDS; index++) begin
+      read(tnr_map_offset(index), data);
+      write_err(tnr_map_offset(index), ~data);
+      read_expect(tnr_map_offset(index), data);
+    end
+    commit_allow = 1'b1;
+    while (dut.busy_q) @(posedge clk);
+    pulse_grant();
+    check_tnr("after the commit that refused the writes");
+  endtask
+
+  // The new words stay writable once the lock is committed
+  task automatic tnr_lock_test();
+    int unsigned cycles;
+    logic [31:0] data;
+    $display("test: noise filter and second base registers after the lock");
+    write_ok(16'h0718, 32'h1);
+    commit(cycles);
+    pulse_grant();
+    read(ADDR_STATUS, data);
+    check(data[4], "LOCKED not set");
+    write_err(16'h0100, 32'h0010_0040);
+    for (int unsigned index = 0; index < TNR_MAP_WORDS; index++) begin
+      read(tnr_map_offset(index), data);
+      write_ok(tnr_map_offset(index), data ^ 32'h0000_0010);
+      write_ok(tnr_map_offset(index), data);
+      read_expect(tnr_map_offset(index), data);
+    end
+  endtask
+
+  // Flips of the noise filter stores: the last BIT in the codeword goes to the units,
+  // one past it ends in PSLVERR and changes nothing
+  task automatic tnr_inj_test();
+    $display("test: INJ_CTRL range of the noise filter targets");
+    for (int unsigned target = INJ_TNR_ROWS; target <= INJ_TNR_UV_FIFO; target++) begin
+      for (int unsigned kind = 0; kind < 2; kind++) begin
+        logic [31:0] request;
+        int unsigned last;
+        last = INJ_WIDTHS[target] - 1 - kind;
+        request = {8'(last), 8'(target), 5'd0, 2'(kind), 1'b1};
+        write_ok(ADDR_INJ_CTRL, request);
+        @(negedge clk);
+        @(negedge clk);
+        check(
+            inj.arm && inj.target == 8'(target) && inj.bit_index == 8'(last) &&
+              inj.double_flip == kind[0] && !ctl.inj_arm,
+            $sformatf("target %0d kind %0d BIT %0d not sent to the units", target, kind, last));
+        read_expect(ADDR_INJ_CTRL, request);
+        write_ok(ADDR_INJ_CTRL, 32'h0);
+        write_err(ADDR_INJ_CTRL, {8'(last + 1), 8'(target), 5'd0, 2'(kind), 1'b1});
+        check(!inj.arm && !ctl.inj_arm, "refused flip reached a unit");
+        read_expect(ADDR_INJ_CTRL, 32'h0);
+        $display("  target %0d kind %0d: BIT %0d accepted and sent to the units, %0d refused",
+                 target, kind, last, last + 1);
+      end
+    end
+  endtask
+
+  // The noise filter registers alone
+  task automatic tnr_suite();
+    tnr_masks_test();
+    tnr_test();
+    tnr_busy_test();
+    tnr_inj_test();
+    tnr_lock_test();
+  endtask
+
   // Full configuration sets, listed in address order from the register map
   localparam int unsigned SET_COUNT = 4;
   logic [15:0] map_offset[CFG_WORDS];
@@ -1134,9 +1425,12 @@ module tb_regs;
     offsets.push_back(16'h500);
     offsets.push_back(16'h504);
     for (int unsigned index = 0; index < 15; index++) offsets.push_back(16'(16'h600 + 4 * index));
+    for (int unsigned index = 0; index < BASE2_WORDS; index++)
+      offsets.push_back(base2_offset(index));
     for (int unsigned index = 0; index < 7; index++) offsets.push_back(16'(16'h700 + 4 * index));
     for (int unsigned index = 0; index < 14; index++) offsets.push_back(16'(16'h800 + 4 * index));
     for (int unsigned index = 0; index < TONE_WORDS; index++) offsets.push_back(tone_offset(index));
+    for (int unsigned index = 0; index < TNR_WORDS; index++) offsets.push_back(tnr_offset(index));
     if (offsets.size() != CFG_WORDS) begin
       $fatal(1, "register map lists %0d words, expected %0d", offsets.size(), CFG_WORDS);
     end
@@ -1158,6 +1452,8 @@ module tb_regs;
     logic [31:0] word;
     logic [31:0] high;
     logic [31:0] tone_set[TONE_WORDS];
+    logic [31:0] tnr_set[TNR_WORDS];
+    logic [31:0] base2_set[BASE2_WORDS];
     expected = '0;
 
     // Geometry and test frame
@@ -1309,6 +1605,15 @@ module tb_regs;
     word = set_word(set, 16'h718);
     expected.safety.lock = word[0];
 
+    // Noise filter, the second plane bases and alternation
+    for (int unsigned index = 0; index < TNR_WORDS; index++) begin
+      tnr_set[index] = set_word(set, tnr_offset(index));
+    end
+    for (int unsigned index = 0; index < BASE2_WORDS; index++) begin
+      base2_set[index] = set_word(set, base2_offset(index));
+    end
+    expected = tnr_view(expected, tnr_set, base2_set, set_word(set, 16'h628));
+
     // Tone mapping, the test pair and the second expected CRCs
     for (int unsigned index = 0; index < TONE_WORDS; index++) begin
       tone_set[index] = set_word(set, tone_offset(index));
@@ -1336,6 +1641,8 @@ module tb_regs;
           "%s: colour difference %h, expected %h", label, seen.cdiff, expected.cdiff));
     check(seen.color == expected.color, $sformatf(
           "%s: colour %h, expected %h", label, seen.color, expected.color));
+    check(seen.tnr == expected.tnr, $sformatf(
+          "%s: noise filter %h, expected %h", label, seen.tnr, expected.tnr));
     check(seen.stats == expected.stats, $sformatf(
           "%s: statistics %h, expected %h", label, seen.stats, expected.stats));
     check(seen.dma == expected.dma, $sformatf(
@@ -1349,6 +1656,9 @@ module tb_regs;
       write_ok(map_offset[index], set_value[set][index]);
     end
   endtask
+
+  // The scrubber, started at slot 0 with the upset, cannot reach WDG_OPEN sooner
+  localparam int unsigned SCRUB_REPAIR_EARLIEST = 100;
 
   // Upset the WDG_OPEN shadow word between the commit of a new set and its
   // grant, optionally request a recovery repair at once, and watch cfg_out in
@@ -1463,9 +1773,6 @@ module tb_regs;
             ));
     end
   endtask
-
-  // The scrubber, started at slot 0 with the upset, cannot reach WDG_OPEN sooner
-  localparam int unsigned SCRUB_REPAIR_EARLIEST = 100;
 
   // A shadow word upset between the end of a commit and the next grant
   task automatic shadow_window_test();
@@ -1916,6 +2223,9 @@ module tb_regs;
     int unsigned mark;
     int unsigned random_steps;
     int unsigned reads_in_pass;
+    int unsigned writes_in_repair;
+    int unsigned done_cycle;
+    logic [31:0] traffic_saved[4];
     int unsigned slot_size, slot_bayer, slot_ccm, slot_lock, slot_ybase;
     logic [31:0] hdr_words[HDR_WORDS];
     string suite;
@@ -1927,7 +2237,8 @@ module tb_regs;
     // Stop when the RAM wrapper tiles the register sets other than the views above assume
     if (dut.u_file.u_working.MACRO_DEPTH != REG_MACRO_WORDS ||
         dut.u_file.u_working.MACRO_WIDTH != REG_MACRO_W ||
-        dut.u_file.u_working.ROWS != REG_MACRO_ROWS || dut.u_file.u_working.COLUMNS != 2) begin
+        dut.u_file.u_working.ROWS != REG_MACRO_ROWS ||
+        dut.u_file.u_working.COLUMNS != REG_MACRO_COLUMNS) begin
       $fatal(1, "register RAMs tiled as %0d x %0d macros of %0d x %0d", dut.u_file.u_working.ROWS,
              dut.u_file.u_working.COLUMNS, dut.u_file.u_working.MACRO_DEPTH,
              dut.u_file.u_working.MACRO_WIDTH);
@@ -2004,6 +2315,7 @@ module tb_regs;
         "shadow_window": shadow_window_test();
         "requests_meet": requests_meet_test();
         "hdr": hdr_test();
+        "tnr": tnr_suite();
         default: $fatal(1, "unknown suite %s", suite);
       endcase
       check(path_errors == 0, $sformatf(
@@ -2071,6 +2383,7 @@ module tb_regs;
 
     hdr_masks_test();
     tone_masks_test();
+    tnr_masks_test();
     read(ADDR_STATUS, data);
     check(data[9:8] == 2'b00, $sformatf("test bits of STATUS %h", data));
     test_pending = 1'b1;
@@ -2134,6 +2447,7 @@ module tb_regs;
 
     exposure_count_test(hdr_words);
     tone_test();
+    tnr_test();
 
     // Test frame requests once a commit has completed
     $display("test: test frame request");
@@ -2159,6 +2473,7 @@ module tb_regs;
     check(waits > 2, $sformatf("table read during a commit waited %0d cycles", waits));
     while (dut.busy_q) @(posedge clk);
     pulse_grant();
+    tnr_busy_test();
 
     // Commit cancelled by a working register
     $display("test: commit with a double-bit error in a working register");
@@ -2311,6 +2626,32 @@ module tb_regs;
     check(gam_active[17] == gamma_reset(17) && shd_active[18][5] == {15'h1000, 15'h1000},
           "active tables not repaired");
 
+    // The repair walk shares the working RAM with the host as the scrubber does
+    $display("test: recovery repair under back-to-back configuration writes");
+    for (int unsigned index = 0; index < 4; index++) begin
+      read(16'(16'h0600 + 4 * index), traffic_saved[index]);
+    end
+    mark = repair_done_count;
+    @(negedge clk);
+    repair = 1'b1;
+    @(negedge clk);
+    repair = 1'b0;
+    start_cycle = cycle;
+    writes_in_repair = 0;
+    while (repair_done_count == mark) begin
+      scrub_write(SCRUB_REGS, 1'b0, traffic_index(SCRUB_REGS, writes_in_repair, 1000),
+                  traffic_value(writes_in_repair), done_cycle);
+      writes_in_repair++;
+      if (cycle - start_cycle > 2000) $fatal(1, "repair under host writes never ended");
+    end
+    $display("  repair with %0d host writes took %0d cycles", writes_in_repair,
+             cycle - start_cycle);
+    check(cycle - start_cycle <= REPAIR_TRAFFIC_LIMIT, $sformatf(
+          "repair under host writes took %0d cycles", cycle - start_cycle));
+    for (int unsigned index = 0; index < 4; index++) begin
+      write_ok(16'(16'h0600 + 4 * index), traffic_saved[index]);
+    end
+
     // Review case 3: lock and a double-bit error in a locked working register
     $display("test: lock");
     write_ok(16'h0718, 32'h1);
@@ -2337,6 +2678,11 @@ module tb_regs;
     read_expect(16'h0800, 32'h3);
     write_ok(16'h0804, 32'h0123_0456);
     read_expect(16'h0804, 32'h0123_0456);
+    for (int unsigned index = 0; index < TNR_MAP_WORDS; index++) begin
+      read(tnr_map_offset(index), data);
+      write_ok(tnr_map_offset(index), data ^ 32'h0000_0010);
+      write_ok(tnr_map_offset(index), data);
+    end
     write_ok(16'h0104, 32'h2);
     mark_faults();
     flip_working(slot_size, 39'h30);
@@ -2561,6 +2907,24 @@ module tb_regs;
         "set committed against host accesses");
     check(new_faults() == '0, "faults from host accesses during the stage pass");
     check(sets_agree(), "sets differ after host accesses during the stage pass");
+
+    // Reads back to back take the working RAM in every fourth cycle of the stage
+    // pass, in each of the four phases against the pass
+    $display("test: back-to-back host reads through the stage pass");
+    for (int unsigned delay = 0; delay < 4; delay++) begin
+      write_ok(16'h0104, 32'(delay));
+      fork
+        commit(cycles);
+        reads_through_stage(16'h0608, 32'h1111_2220, delay, reads_in_pass);
+      join
+      $display("  reads from cycle %0d of the stage pass: %0d reads, commit took %0d cycles",
+               delay, reads_in_pass, cycles);
+      check(cycles <= COMMIT_LIMIT, $sformatf(
+            "commit with back-to-back host reads took %0d cycles", cycles));
+      pulse_grant();
+      check(cfg.geom.bayer == bayer_e'(delay) && sets_agree(),
+            "set committed against back-to-back reads");
+    end
 
     // A corrected working word written back by the stage pass in the cycle of
     // a host read: the pass waits for the port and reads the next slot again
