@@ -72,6 +72,10 @@
 #define KLT_INJ_STORE_BANK(b)   (22u + (b))
 #define KLT_INJ_TONE_ROW(r)     (26u + (r))
 #define KLT_INJ_GRID_BANK(b)    (28u + (b))
+#define KLT_INJ_TNR_ROWS        30u
+#define KLT_INJ_TNR_CHROMA      31u
+#define KLT_INJ_TNR_Y_FIFO      32u
+#define KLT_INJ_TNR_UV_FIFO     33u
 #define KLT_INJ_FRAME_A         0u
 #define KLT_INJ_FRAME_B         1u
 #define KLT_INJ_LINE_A          2u
@@ -92,6 +96,8 @@
 #define KLT_FAULT_COUNTER       (1u << 9)
 #define KLT_FAULT_ECC_BACKUP    (1u << 10)
 #define KLT_FAULT_TEST_FRAME    (1u << 11)
+#define KLT_FAULT_REF_CRC       (1u << 12)
+#define KLT_FAULT_READ_ORDER    (1u << 13)
 
 /* Configuration registers (staged, taken by a commit) */
 #define KLT_FRAME_SIZE          0x100u
@@ -145,10 +151,15 @@
 #define KLT_DMA_CTRL            0x628u
 #define KLT_DMA_P010            (1u << 0)
 #define KLT_DMA_STATS           (1u << 1)
+#define KLT_DMA_ALTERNATE       (1u << 2)
 #define KLT_RESP_LIMIT          0x62Cu
 #define KLT_EXPECT_Y            0x630u
 #define KLT_EXPECT_UV           0x634u
 #define KLT_EXPECT_STATS        0x638u
+#define KLT_Y_BASE2_LO          0x640u
+#define KLT_Y_BASE2_HI          0x644u
+#define KLT_UV_BASE2_LO         0x648u
+#define KLT_UV_BASE2_HI         0x64Cu
 #define KLT_WDG_CTRL            0x700u
 #define KLT_WDG_OPEN            0x704u
 #define KLT_WDG_CLOSE           0x708u
@@ -198,6 +209,16 @@
 #define KLT_EXPECT_Y2           0x9C0u
 #define KLT_EXPECT_UV2          0x9C4u
 #define KLT_EXPECT_STATS2       0x9C8u
+#define KLT_TNR_CTRL            0xA00u
+#define KLT_TNR_ENABLE          (1u << 0)
+#define KLT_TNR_CHROMA_ENABLE   (1u << 1)
+#define KLT_TNR_SHIFT(s)        (((uint32_t)(s) & 0x7u) << 4)
+#define KLT_TNR_LUMA(n)         (0xA04u + 4u * (n))
+#define KLT_TNR_CHROMA(n)       (0xA28u + 4u * (n))
+#define KLT_TNR_TABLE_WORDS     9u
+#define KLT_TNR_ENTRIES         17u
+#define KLT_TNR_WEIGHT_FULL     256u
+#define KLT_TNR_TABLE_VALUE(even, odd) (((uint32_t)(even) & 0x1FFu) | (((uint32_t)(odd) & 0x1FFu) << 16))
 
 /* Tables */
 #define KLT_SHD_GRID(c, w)      (0x4000u + 4u * (576u * (c) + (w)))
@@ -217,7 +238,10 @@
 #define KLT_META_TEST_FAIL      (1u << 6)
 #define KLT_META_GRID_VALID     (1u << 7)
 #define KLT_META_GRID_FRAME(status) (((uint32_t)(status) >> 8) & 0xFFFFFFu)
+/* Size word (0x18) */
 #define KLT_META_EXPOSURES(size) (((uint32_t)(size) >> 28) & 0x3u)
+#define KLT_META_REF_USED       (1u << 30)
+#define KLT_META_REF_FAILED     (1u << 31)
 
 struct klt_meta_record {
   uint32_t frame_count;
