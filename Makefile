@@ -52,6 +52,11 @@ cpsnr:
 precision:
 	python3 dv/model/precision.py
 
+# Noise filter PSNR and mean level per scene, filter on and off
+.PHONY: tnr-psnr
+tnr-psnr:
+	python3 dv/model/tnr_psnr.py
+
 mutants: test
 	@tools/run_mutants.sh
 
