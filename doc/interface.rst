@@ -631,7 +631,7 @@ tables alike, and for accesses that end in PSLVERR.
 An access waits, with ``pready`` low, in these cases:
 
 * a configuration register access while the hardware pass after reset writes
-  the register RAMs, which takes the first 189 cycles after reset;
+  the register RAMs, which takes the first 212 cycles after reset;
 * a table access while the block owns the table RAMs: during the hardware
   pass after reset (``STATUS.INIT_BUSY``), during a commit (reads only,
   because writes end in PSLVERR at once), during the repair pass of a
@@ -891,7 +891,7 @@ committed set stays in force, ``STATUS.COMMIT_FAILED`` and
 ``IRQ_STATUS.COMMIT_FAILED`` are set and the ``ECC_STAGING`` fault is raised.
 After a clean pass the new tables are written into the active copies, and at
 the next grant the shadow registers take the new values in one cycle. The
-commit (both table passes) takes at most 800 cycles, because the gamma table
+commit (both table passes) takes at most 810 cycles, because the gamma table
 reaches its unit through one lane of 512 words and may be written only after
 every staging word has passed its check. ``STATUS.COMMITTED`` and
 ``IRQ_STATUS.COMMIT_DONE`` are set at its end. Configuration register reads
@@ -958,7 +958,7 @@ word to the next.
 scrubber       stores it walks             lap, no   lap, most  L, no     L
                                            traffic   traffic    traffic
 =============  ==========================  ========  =========  ========  ====
-register       slots 0 to 188 of the       378       567        379       568
+register       slots 0 to 211 of the       424       636        425       637
                working, backup, reserve
                and shadow sets
 shading table  8 staging and 8 backup      273       819        274       818
@@ -979,7 +979,7 @@ The register scrubber stops during the stage and apply passes of a commit,
 and a recovery repair replaces it with a repair walk over every slot. Both
 read every working word, so a commit or repair that starts before the word
 is found finds it itself, at the latest by its own end. The walk then starts
-again at slot 188 after a commit, and at slot 0 after a repair or a cancelled
+again at slot 211 after a commit, and at slot 0 after a repair or a cancelled
 commit.
 
 The table scrubbers stop while a commit, a recovery repair or a restore pass

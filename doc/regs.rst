@@ -15,30 +15,40 @@ Storage
 
 Every configuration register is a 32-bit word with 7 Hsiao check bits
 (``klt_secded_enc`` and ``klt_secded_dec`` with ``CHECK_W`` of 7). Bits that
-the map does not list are stored as 0. There are 189 configuration words,
-numbered in address order from ``FRAME_SIZE`` (slot 0) to ``EXPECT_STATS2``
-(slot 188).
+the map does not list are stored as 0. There are 212 configuration words,
+numbered in address order from ``FRAME_SIZE`` (slot 0) to ``TNR_CHROMA[8]``
+(slot 211).
 
 ==========  ===============================================================
 slots       registers
 ==========  ===============================================================
-114 to 116  ``EXPECT_Y``, ``EXPECT_UV`` and ``EXPECT_STATS``
-117         ``WDG_CTRL``
-123         ``LOCK``
-124 to 137  ``HDR_CTRL`` to ``HDR_BLACK_B[2]``
-138 to 185  ``TONE_CTRL`` to ``TONE_CURVE[32]``, slot ``s`` at offset
-            0x900 + 4 (``s`` - 138)
-186 to 188  ``EXPECT_Y2``, ``EXPECT_UV2`` and ``EXPECT_STATS2``
+102 to 116  ``Y_BASE_LO`` to ``EXPECT_STATS``, slot ``s`` at offset
+            0x600 + 4 (``s`` - 102), ``DMA_CTRL`` in slot 112
+117 to 120  ``Y_BASE2_LO``, ``Y_BASE2_HI``, ``UV_BASE2_LO`` and
+            ``UV_BASE2_HI``
+121         ``WDG_CTRL``
+127         ``LOCK``
+128 to 141  ``HDR_CTRL`` to ``HDR_BLACK_B[2]``
+142 to 189  ``TONE_CTRL`` to ``TONE_CURVE[32]``, slot ``s`` at offset
+            0x900 + 4 (``s`` - 142)
+190 to 192  ``EXPECT_Y2``, ``EXPECT_UV2`` and ``EXPECT_STATS2``
+193         ``TNR_CTRL``
+194 to 202  ``TNR_LUMA[0]`` to ``TNR_LUMA[8]``
+203 to 211  ``TNR_CHROMA[0]`` to ``TNR_CHROMA[8]``
 ==========  ===============================================================
+
+Slot numbers follow the offsets, so a register added inside the map moves
+every slot above it. Take a slot number from ``slot_of`` in
+``klt_regs_pkg`` wherever a later register could move it.
 
 Each slot exists four times:
 
 =========  =================================  ===============================
 set        content                            storage
 =========  =================================  ===============================
-working    written by the host, read back by  single-port RAM of 189 words of
+working    written by the host, read back by  single-port RAM of 212 words of
            the host, the source of a commit   39 bits behind ``klt_ram_sp``
-backup     the latest committed set, written  single-port RAM of 189 words of
+backup     the latest committed set, written  single-port RAM of 212 words of
            by the stage pass of a commit      39 bits behind ``klt_ram_sp``
 reserve    a second copy of the latest        flops, so that a grant can copy
            committed set, written by the      every word in one cycle
@@ -55,11 +65,14 @@ it still holds the previous set. The reserve and the shadow take their
 encoded reset values in reset. The RAM contents are not reset: the hardware
 pass after reset writes both RAMs (see `Hardware pass after reset`_).
 
-Each register RAM holds 7,371 bits, and the RAM wrapper builds it from six
-``fakeram7_64x21`` macros, three rows of 64 words by two columns of 21 bits.
-This is the tiling of least area for 189 words, which do not fit the
-128-word macro. The sets have room for three more slots before a fourth row
-is needed.
+Each register RAM holds 8,268 bits, and the RAM wrapper builds it from two
+``fakeram7_128x64`` macros, two rows of 128 words in one column, of which 39
+bits are used. This is the tiling of least area for 212 words. Up to 192
+words the wrapper chose six ``fakeram7_64x21`` macros (three rows by two
+columns), and a fourth row of them would take more area with its halos
+than the two larger macros. The sets have room for 44 more slots before a
+third row is needed. The reserve and the shadow set hold 8,268 bits of flops
+each.
 
 The tables have a staging copy and a backup copy in ``klt_ram_sp``, with 8
 check bits on each word. The active copies live in the shading and colour
@@ -119,10 +132,18 @@ field of ``cfg_out``   register field          decoded value
 =====================  ======================  ===============================
 
 The range weights are taken byte by byte, entry ``n`` from byte ``n mod 4``
-of ``TONE_RANGE[n / 4]``. The compression knees (``CMP_KNEE_A`` and
-``CMP_KNEE_B``) decode into ``cfg_out.tone.cmp_x``, ``cmp_y`` and
-``cmp_slope``. A read of ``HDR_CTRL``, ``TONE_CTRL``, ``TONE_ZONE_X`` or
-``TONE_ZONE_Y`` returns the fields as written.
+of ``TONE_RANGE[n / 4]``. The noise filter weights are taken two to a word,
+entry ``n`` from bits [8:0] (even ``n``) or [24:16] (odd ``n``) of
+``TNR_LUMA[n / 2]`` into ``cfg_out.tnr.luma_table`` and of ``TNR_CHROMA[n /
+2]`` into ``cfg_out.tnr.chroma_table``. They are not clamped: an entry above
+256 reaches ``cfg_out`` as written, and the filter takes it as 256 (see
+:doc:`tnr`). ``TNR_CTRL`` gives ``enable``, ``chroma_enable`` and ``shift``,
+``DMA_CTRL.ALTERNATE`` gives ``cfg_out.dma.alternate``, and the second bases
+give ``cfg_out.dma.y_base2`` and ``uv_base2`` as the first set does. The
+compression knees (``CMP_KNEE_A`` and ``CMP_KNEE_B``) decode into
+``cfg_out.tone.cmp_x``, ``cmp_y`` and ``cmp_slope``. A read of ``HDR_CTRL``,
+``TONE_CTRL``, ``TONE_ZONE_X`` or ``TONE_ZONE_Y`` returns the fields as
+written.
 
 Between the end of a commit and the next grant the reserve holds the new set
 and the shadow the previous one. A shadow word repaired in that time, by the
@@ -152,7 +173,7 @@ cycle in which each kind of write takes effect.
 An access waits with ``pready`` low while its store is owned by a pass:
 
 * a configuration register access while the hardware pass writes the register
-  RAMs (the first 189 cycles after reset);
+  RAMs (the first 212 cycles after reset);
 * a table access during the hardware pass after reset (``STATUS.INIT_BUSY``),
   during a commit (for reads, because writes end in PSLVERR at once), and
   during the repair pass of a recovery and the restore pass of a table backup;
@@ -176,11 +197,15 @@ mask, the lock and read-only flags, and the table bank and word), and the
 access phase works from these registers. APB4 holds ``paddr`` from the setup
 phase to the end of the access, so the registered decode is always that of
 the current access, including an access that waits through reset. Write data
-and ``pstrb`` are checked when the access acts. ``IRQ_ENABLE`` and
-``INJ_CTRL`` take ``pwdata`` in the completing cycle, which APB4 also holds.
-Note that a master that raises ``penable`` without a setup phase, or changes
-``paddr`` between the phases, breaks the protocol and gets the decode of the
-previous address.
+and ``pstrb`` are checked when the access acts. A request to a register or
+table RAM is built from the checks of its own kind (``pstrb``, ``BUSY``, the
+lock and the owner of the RAM) and never from the ``INJ_CTRL`` range check,
+so ``pwdata`` reaches the RAMs only as data and stays off the scrub write of
+the shadow words, which waits on the host's claim of the working RAM.
+``IRQ_ENABLE`` and ``INJ_CTRL`` take ``pwdata`` in the completing cycle,
+which APB4 also holds. Note that a master that raises ``penable`` without a
+setup phase, or changes ``paddr`` between the phases, breaks the protocol and
+gets the decode of the previous address.
 
 Write data is masked to the listed bits and encoded before it is stored. A
 read of a configuration register returns the corrected working word. A read
@@ -215,7 +240,7 @@ the results in the cycle after that. A pass that must write the working RAM
 (a stage pass write-back) waits while the host reads. The word that it read
 in the cycle before is then lost, because the host read replaces the RAM
 output, and that slot is read again. The stage and apply passes each take
-189 cycles and one more for every host read that meets their read.
+212 cycles and one more for every host read that meets their read.
 
 The scrubber works on one slot at a time in three steps: read both RAMs,
 decode the words, and write back. It reads the next slot in its write-back
@@ -249,7 +274,7 @@ once.
 pass     work
 =======  ====================================================================
 stage    Every working word is decoded and written, re-encoded, into the
-         backup, one word a cycle (189 cycles). A corrected working word is
+         backup, one word a cycle (212 cycles). A corrected working word is
          also written back into the working RAM. Every table staging word is
          decoded and written into the table backup, all banks of a table in
          parallel (273 cycles for shading, 256 for gamma).
@@ -261,38 +286,52 @@ apply    Started only when the stage pass found no double-bit error in
          reading the two banks in turn.
 =======  ====================================================================
 
-A commit therefore ends at most 800 cycles after it starts (about 276 cycles
-of stage pass and 516 of apply pass, set by the single gamma lane), as long
-as the units keep ``ready`` high on their table ports while idle. The
-register passes end well inside both table passes, even with a host read in
-every fourth cycle, so the number of configuration registers does not set
-the commit time. The unit testbench measures 794 cycles from the ``COMMIT``
-write to ``commit_done`` for a cancelled commit, one that repairs a locked
-working word and one that falls back to staging in its apply pass, and 795
-for a clean commit and for one with host reads during its stage pass. This
-leaves a margin of 5 cycles. The gamma apply pass cannot start earlier, because a staging error
-found late in the stage pass must still leave the whole old gamma table in
-force. At the end of the commit ``STATUS.COMMITTED`` is set,
-``STATUS.COMMIT_FAILED`` is cleared, the sequencer gets ``commit_done`` and
-the shadow set is marked for loading at the next grant. At that grant all 189
-shadow words take the reserve in one cycle. The safety manager also pulses
-``ctl.grant`` at a test start, so a test frame is generated with the
-committed set. No commit can complete before the test frame's own grant, and
-that second pulse finds no new set and loads nothing. Tables need no step at
-the grant, because their active copies were written while the pipeline was
-idle and no frame can start before the grant.
+Without host reads the stage pass takes about 276 cycles, set by the
+shading banks, and the apply pass 516, set by the single gamma lane. The
+register stage pass ends inside the shading stage pass unless the host reads
+configuration registers during it. A read acts in at most every fourth
+cycle, and each read that takes the working RAM from the pass costs the pass
+a cycle, so back-to-back reads stretch the register stage pass to about 283
+cycles, and the apply pass starts up to 11 cycles later. A commit therefore
+ends at most 810 cycles after it starts, as long as the units keep ``ready``
+high on their table ports while idle. The unit testbench measures these
+cycles from the ``COMMIT`` write to ``commit_done``:
+
+==================================================================  ======
+commit                                                              cycles
+==================================================================  ======
+cancelled, repairing a locked working word, or falling back to      794
+staging in its apply pass
+clean, or with a host read in every fifth cycle of its stage pass   795
+with back-to-back host reads through its stage pass, in each of     805 to
+the four phases against the pass                                    806
+==================================================================  ======
+
+This leaves a margin of 4 cycles. The gamma apply pass cannot start earlier,
+because a staging error found late in the stage pass must still leave the
+whole old gamma table in force, and the register stage pass cannot go faster,
+because it shares the one port of the working RAM with host reads. At the end
+of the commit ``STATUS.COMMITTED`` is set, ``STATUS.COMMIT_FAILED`` is
+cleared, the sequencer gets ``commit_done`` and the shadow set is marked for
+loading at the next grant. At that grant all 212 shadow words take the
+reserve in one cycle. The safety manager also pulses ``ctl.grant`` at a test
+start, so a test frame is generated with the committed set. No commit can
+complete before the test frame's own grant, and that second pulse finds no
+new set and loads nothing. Tables need no step at the grant, because their
+active copies were written while the pipeline was idle and no frame can start
+before the grant.
 
 A double-bit error in a staging word during the stage pass cancels the
 commit. The pass runs to its end, and then:
 
 * a restore walk writes every reserve word into the backup RAM, one a cycle
-  (189 cycles), so the backup holds the latest committed set again;
+  (212 cycles), so the backup holds the latest committed set again;
 * the table backups are restored from the active copies, read through
   ``klt_tbl_if`` (273 and 512 transfers in parallel);
 * ``STATUS.COMMIT_FAILED`` is set and ``commit_failed`` is pulsed; the
   ``ECC_STAGING`` fault was raised when the word was read.
 
-A cancelled commit ends at most 800 cycles after it starts. The shadow, the
+A cancelled commit ends at most 810 cycles after it starts. The shadow, the
 reserve and the active tables are never written by a cancelled commit, so the
 pipeline keeps the whole previous set. A backup word upset during the restore
 walk before the walk reaches it is rewritten without a report.
@@ -324,19 +363,19 @@ frame.
 Scrubbing
 ---------
 
-The register scrubber visits the slots 0 to 188 in turn. For each slot it
+The register scrubber visits the slots 0 to 211 in turn. For each slot it
 reads the working and backup words, decodes them in the next cycle, and in
 the write-back step decodes the reserve and shadow words and writes back what
 the table below asks for. When the write-back step writes no RAM word and the
 host leaves the working RAM free, it also reads the next slot, so a clean slot
-takes two cycles and a lap 378. A host access in the write-back step costs
+takes two cycles and a lap 424. A host access in the write-back step costs
 the next slot its own read cycle. Because an APB write takes three cycles, a
 host that writes configuration registers back to back holds every slot to
 three cycles. The walked slot is held both as a number
 and as a one-hot vector, which selects the reserve and shadow words without a
 compare. The scrubber stops during the stage and apply passes of a commit,
 and a commit starts only between two of its steps. After a commit the walk
-starts again at slot 188, and after a repair or a cancelled commit at slot 0.
+starts again at slot 211, and after a repair or a cancelled commit at slot 0.
 
 The table scrubber reads one address of every staging and backup bank of a
 table, and in the next cycle writes back each word that had a single-bit
@@ -432,7 +471,7 @@ Hardware pass after reset
 -------------------------
 
 After reset the register block writes both register RAMs with the encoded
-reset values, one slot a cycle (189 cycles). At the same time every staging
+reset values, one slot a cycle (212 cycles). At the same time every staging
 and backup word of both tables is written with the reset contents (shading
 gain 0x1000, gamma entry *i* equal to 4 *i*, with check bits), 273 cycles for
 shading and 256 for gamma. Then the active copies are written from the
@@ -440,7 +479,7 @@ backups by an apply pass. ``STATUS.INIT_BUSY`` is set and ``table_ready`` is
 low on both table ports until the pass ends, 875 cycles after reset as the
 unit testbench measures it. Configuration register accesses wait until the
 register RAMs are written, so an access in the first cycle after reset
-completes about 190 cycles later. Table accesses and ``CTRL`` writes that set
+completes about 213 cycles later. Table accesses and ``CTRL`` writes that set
 ``COMMIT`` or ``START`` wait until the whole pass ends, so an accepted write
 is never overwritten. Direct registers are served at once.
 
@@ -451,14 +490,19 @@ When the safety manager starts a recovery it requests a repair, which starts
 between two scrub steps. In the first cycle of the repair every shadow word
 whose decoder shows a double-bit error takes its reserve word. Then a repair
 walk visits every slot as the scrubber does, so a reserve word with a
-double-bit error is rewritten from the backup and the shadow word from it.
-At the same time the active tables are rewritten from the table backups by an
+double-bit error is rewritten from the backup and the shadow word from it. At
+the same time the active tables are rewritten from the table backups by an
 apply pass, shading and gamma in parallel, without the staging fallback.
-``table_ready`` is low during the pass. The repair ends when both are done, at
-most 520 cycles after it starts, or after the end of a commit that was running
-when it was requested. If a backup word has a double-bit error during this
-pass (a second fault), ``ECC_BACKUP`` is raised and ``table_ready`` of that
-table stays low, so no frame uses the table until reset.
+``table_ready`` is low during the pass. The repair ends when both are done,
+at most 520 cycles after it starts without host accesses to the configuration
+registers, or after the end of a commit that was running when it was
+requested. Host accesses slow the repair walk as they slow the scrubber, to
+three cycles a slot under back-to-back writes, and the repair then takes up
+to 645 cycles (642 measured). The repair walk takes 424 cycles without
+traffic and ends inside the gamma pass. If a backup word has a double-bit
+error during this pass (a second fault), ``ECC_BACKUP`` is raised and
+``table_ready`` of that table stays low, so no frame uses the table until
+reset.
 
 Fault injection
 ---------------
@@ -501,15 +545,17 @@ PSLVERR and changes nothing. The widths come from the package constants of
 the stores (``REG_CODE_W``, ``SHD_CODE_W``, ``GAM_CODE_W`` and the widths
 built from ``RAW_W``, ``EXP_W``, ``LIN_W``, ``PIX_W``, ``CD_P1_PIX_W``,
 ``CD_P2_PIX_W``, ``CHROMA_SUM_W``, ``AXI_DATA_W``, ``STATS_SUM_W``,
-``STORE_DATA_W`` and ``TONE_WORD_W``), through ``inj_code_width`` in
-``klt_regs_pkg``. The four tone targets (26 to 29) share ``TONE_CODE_W``, 64
-bits. The flip mask of the targets 0 to 2
-is decoded bit by bit, so no bit wraps around.
+``STORE_DATA_W``, ``TONE_WORD_W``, ``YUV_W`` and ``TNR_MOTION_W``), through
+``inj_code_width`` in ``klt_regs_pkg``. The four tone targets (26 to 29)
+share ``TONE_CODE_W``, 64 bits. For a target above 2 the register block only
+checks ``BIT`` against these widths and passes the request on, and the unit
+that holds the store applies the flip. The flip mask of the targets 0 to 2 is
+decoded bit by bit, so no bit wraps around.
 
-The DMA queues, the DMA burst ledger and the histogram bank are held in
-units that keep their entry layouts to themselves, so ``klt_regs_pkg`` names
-their widths on its own. You must change these constants together with the
-entries.
+The DMA queues, the DMA burst ledger, the histogram bank and the noise
+filter stores are held in units that keep their entry layouts to
+themselves, so ``klt_regs_pkg`` names their widths on its own. You must
+change these constants together with the entries.
 
 ======  ========================  ============================================
 target  constant, bits            built as
@@ -526,6 +572,14 @@ target  constant, bits            built as
         20
 21      ``HIST_RAM_CODE_W``, 72   two ``STATS_SUM_W`` counts and
                                   ``RAM_CHECK_W``
+30      ``TNR_ROWS_CODE_W``, 48   four ``YUV_W`` samples (two current and two
+                                  reference lumas) and ``RAM_CHECK_W``
+31      ``TNR_CHROMA_CODE_W``,    four ``YUV_W`` samples (Cb, Cr and their
+        62                        references), a ``TNR_MOTION_W`` motion and
+                                  ``RAM_CHECK_W``
+32, 33  ``TNR_FIFO_CODE_W``, 72   half a reference beat (``AXI_DATA_W`` / 2)
+                                  and ``RAM_CHECK_W``, the low codeword of
+                                  an entry, which takes the flip
 ======  ========================  ============================================
 
 A write that arms a counter upset (``KIND`` 2) also ends in PSLVERR and
@@ -617,6 +671,18 @@ model of the sequencer and of both table units. It checks:
   six commits that put ``STRENGTH``, ``ALPHA`` and both zone counts at 0, at
   their limits and one above, up to the largest field value, against the
   clamps and ``test_pair`` above;
+* the reset value and the mask of each of the 19 noise filter registers, the
+  four second-set base registers and ``DMA_CTRL``, their reset view on
+  ``cfg_out`` (every weight 256), and PSLVERR at the unmapped neighbours
+  0x63C, 0x650, 0x9FC and 0xA4C;
+* three commits of random values in every noise filter and second-set base
+  register and in ``DMA_CTRL``, with ``ENABLE``, ``CHROMA`` and
+  ``ALTERNATE`` in both states and weights from 254 to 258 and at 511, each
+  field of ``cfg_out.tnr``, ``y_base2``, ``uv_base2`` and ``alternate``
+  unchanged until the grant and then as written;
+* PSLVERR on a write to each of these 24 registers while a commit is
+  pending, with the read-back unchanged, and each of them still writable
+  after the locking commit;
 * the wait states of direct, configuration and table accesses, reads and
   writes, and the wait during the hardware pass;
 * a configuration write in the first cycle of the hardware pass, which waits
@@ -661,9 +727,12 @@ model of the sequencer and of both table units. It checks:
 * ``INJ_CTRL`` with ``BIT`` at the last accepted value and one past it for
   every listed target, single and double, and the flips at the last bit of a
   working word landing on exactly those bits;
-* for the targets 15 to 29, single and double, the last accepted ``BIT``
+* for the targets 15 to 33, single and double, the last accepted ``BIT``
   accepted and every value above it up to 255 refused with ``INJ_CTRL``
   unchanged and no request to a unit;
+* for the noise filter targets 30 to 33, single and double, the last
+  accepted ``BIT`` (47, 61, 71 and 71 for a single flip) reaching the units
+  on ``inj`` with its target, bit and kind, and one past it refused;
 * for a counter upset of each of the ten counter copies, the highest ``BIT``
   accepted and passed to the safety manager, and every value from the width
   of the copy to 255 refused with ``INJ_CTRL`` unchanged; a counter upset of
@@ -681,8 +750,9 @@ model of the sequencer and of both table units. It checks:
   correction is counted;
 * host writes and reads in the cycle in which the stage pass reads a word, a
   host read against a stage pass write-back (the pass reads its next slot
-  again, and the correction is counted once), and reads in every fifth cycle
-  through the stage pass;
+  again, and the correction is counted once), reads in every fifth cycle
+  through the stage pass, and back-to-back reads through the stage pass in
+  each of the four phases against it, each commit within the bound;
 * double-bit errors in a working word and in a backup word during the stage
   pass, the apply pass, the restore walk and the scrub;
 * injection requests to the units: the fields of ``inj`` for a single and a
@@ -691,8 +761,10 @@ model of the sequencer and of both table units. It checks:
   ``inj_done``, and no ``inj`` request for kinds 2 and 3 or for targets 0 to 2;
 * reset in the middle of a commit, followed by an access;
 * scrub repair of single-bit and double-bit errors in every set;
-* the recovery repair of a shadow word and of the active tables;
-* the commit time against the 800-cycle bound;
+* the recovery repair of a shadow word and of the active tables, and a
+  repair under back-to-back configuration writes against the 645-cycle
+  bound;
+* the commit time against the 810-cycle bound;
 * random register and gamma traffic with commits and grants against a model
   of the working, committed and shadow sets (``+random=N``).
 
@@ -705,7 +777,7 @@ regs_directed        every directed check above except the suites below
 regs_random          the directed checks and 400 random steps
 regs_rand_init       the directed checks and 200 random steps, from a random
                      state of every flop and RAM model
-regs_inj_range       the ``INJ_CTRL`` ranges of the targets 15 to 29 and of
+regs_inj_range       the ``INJ_CTRL`` ranges of the targets 15 to 33 and of
                      the counter upsets (``+suite=inj_range``)
 regs_scrub_laps      the scrub laps and the latency of a flipped word
                      (``+suite=scrub_laps``)
@@ -743,6 +815,12 @@ regs_hdr             the HDR registers alone (``+suite=hdr``): reset values
                      ``LOCK`` and refused after the locking commit, and a
                      double-bit error in its locked working word, reported
                      once and repaired from the reserve
+regs_tnr             the noise filter registers, the second-set bases and
+                     ``DMA_CTRL.ALTERNATE`` alone (``+suite=tnr``): reset
+                     values, masks and unmapped neighbours, three commits of
+                     random values, PSLVERR while a commit is pending, the
+                     ``INJ_CTRL`` range of the targets 30 to 33 and the
+                     registers still writable after the lock
 ===================  ==========================================================
 
 Every test runs with the register block checker bound. The last run of
@@ -753,14 +831,14 @@ scrubber    lap, no   lap, back-  flip found, no       flip found, back-to-
             traffic   to-back     traffic (bound)      back writes (bound)
                       writes
 ==========  ========  ==========  ===================  =====================
-register    378       567         379 (379)            565 (568)
+register    424       636         425 (425)            634 (637)
 shading     273       819         274 (274)            818 (818)
 gamma       256       768         257 (257)            767 (767)
 ==========  ========  ==========  ===================  =====================
 
 Each flip figure is the worst of three single and three double flips, each
 written just after the scrubber passed the word. The bounds come from
-``regs_scrub_bound``. The testbench does not reach the register bound of 568
+``regs_scrub_bound``. The testbench does not reach the register bound of 637
 cycles, because the ``INJ_CTRL`` write before the flip leaves the working RAM
 free for three cycles.
 
