@@ -28,7 +28,7 @@ FLT_ECC_STAGING = 4
 # Cycles from the completing cycle of an APB write of a working register or
 # staging word to the scrubber's report, when the write is the only access to
 # the scrubbed RAM (interface specification, "Scrub laps")
-REGISTER_SCRUB_FOUND = 379
+REGISTER_SCRUB_FOUND = 425
 SHADING_SCRUB_FOUND = 274
 GAMMA_SCRUB_FOUND = 257
 
