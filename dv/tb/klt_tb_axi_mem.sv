@@ -471,9 +471,10 @@ module klt_tb_axi_mem
           latest = beats[addr[39:4]+36'(index)].answered;
       end
     end
+    if (latest != 0 && ar_shown >= latest && ar_shown - latest < shortest_wait_gap)
+      shortest_wait_gap = ar_shown - latest;
     if (latest != 0 && ar_shown >= latest && ar_shown - latest <= wait_window) begin
       waited_reads++;
-      if (ar_shown - latest < shortest_wait_gap) shortest_wait_gap = ar_shown - latest;
       if (waited_reads <= wait_prints)
         $display(
             "axi read: burst at %h shown %0d cycles after the write answer of its bytes",
@@ -634,6 +635,11 @@ module klt_tb_axi_mem
              ar_count, r_count, max_read_outstanding, stray_sent);
     $display("axi read: %0d bursts shown within %0d cycles of the write answer of their bytes",
              waited_reads, wait_window);
+    if (shortest_wait_gap != NEVER)
+      $display(
+          "axi read: the closest burst shown %0d cycles after the write answer of its bytes",
+          shortest_wait_gap
+      );
     if (unloaded_reads != 0)
       $display("axi read: %0d beats read where nothing was written", unloaded_reads);
   endfunction

@@ -834,8 +834,8 @@ module klt_top_tb;
 
     // Show that the reads waited for write answers where the run says so
     if (h.params.exists("read_waits") && h.param("read_waits") != 0) begin
-      $display("memory: %0d reads shown within %0d cycles of the write answer, the closest %0d",
-               h.mem.waited_reads, h.mem.wait_window, h.mem.shortest_wait_gap);
+      $display("memory: %0d reads shown within %0d cycles of the write answer of their bytes",
+               h.mem.waited_reads, h.mem.wait_window);
       if (h.mem.waited_reads == 0) tb_error("no read waited for the write answer of its bytes");
     end
   endtask
