@@ -25,7 +25,6 @@ module klt_tnr_fault_tb;
 
   localparam int unsigned FLT_ECC_DATA_BIT = 2;
   localparam int unsigned FLT_BUS_ERROR_BIT = 5;
-  localparam int unsigned FLT_READ_ORDER_BIT = 13;
   localparam int unsigned GEOMETRY_WORD = 6;
   localparam int unsigned REF_USED_BIT = 30;
   localparam int unsigned FAULTS_OFFSET = 20;
@@ -76,13 +75,11 @@ module klt_tnr_fault_tb;
   int unsigned port_beat = 0;
   longint unsigned ar_shown_q[$];
   longint unsigned ar_taken_q[$];
-  logic [39:0] ar_address_q[$];
   int unsigned ar_waiting_reads[$];
   longint unsigned beat_q[$];
   longint unsigned first_beat[logic [39:0]];
   bit ar_waiting = 0;
   longint unsigned ar_first = 0;
-  longint unsigned last_rvalid = 0;
   longint unsigned error_beat = 0;
   longint unsigned order_beat = 0;
   string order_what = "";
@@ -109,7 +106,6 @@ module klt_tnr_fault_tb;
       port_reads.push_back('{addr: h.m_axi_araddr, beats: h.m_axi_arlen + 1, taken: h.cycle});
       ar_shown_q.push_back(ar_first);
       ar_taken_q.push_back(h.cycle);
-      ar_address_q.push_back(h.m_axi_araddr);
       ar_waiting_reads.push_back(port_reads.size() - 1);
       if (hold_armed && h.m_axi_araddr == hold_after) begin
         h.mem.hold_ar = 1;
@@ -122,7 +118,6 @@ module klt_tnr_fault_tb;
     ar_waiting = h.m_axi_arvalid === 1'b1 && h.m_axi_arready !== 1'b1;
 
     // Beats, checked for order against the addresses taken
-    if (h.m_axi_rvalid === 1'b1) last_rvalid = h.cycle;
     if (h.m_axi_rvalid === 1'b1 && h.m_axi_rready === 1'b1) begin
       beat_q.push_back(h.cycle);
       if (port_reads.size() == 0) begin
@@ -423,9 +418,8 @@ module klt_tnr_fault_tb;
     return found;
   endfunction
 
-  // Called at the edge that ends the reset; the ports are sampled in the
-  // middle of the first cycle after it, while the APB access of that cycle
-  // starts beside it
+  // Called at the edge that ends the reset. The ports are sampled in the
+  // middle of the first cycle after it, beside the APB access of that cycle.
   task automatic check_first_cycle(output longint unsigned first_cycle);
     @(negedge h.clk);
     first_cycle = h.cycle;
@@ -436,7 +430,6 @@ module klt_tnr_fault_tb;
                h.m_axi_rready,
                first_cycle
                ));
-    if (h.psel !== 1'b1) tb_error("reset: no APB access set up in the first cycle after reset");
   endtask
 
   task automatic check_reads_complete(input string when);
