@@ -696,7 +696,7 @@ def tnr_scenarios():
 # Latency table from the test logs
 
 LATENCY_LINE = re.compile(
-    r"latency: target (\d+) .*?pair (\d+) cycles after the reference, read after (\d+) to (\d+) "
+    r"latency: target (\d+) .*?pair (-?\d+) cycles after the reference, read after (\d+) to (\d+) "
     r"cycles, so (-?\d+) to (-?\d+) cycles from the read")
 
 
