@@ -234,7 +234,8 @@ bit   set when
       (a reference read of the frame failed)
 2     ``status_faults`` has ``FLT_MALFORMED``
 3     the fault word has one of ``FLT_EB_OVERFLOW``, ``FLT_ECC_DATA``,
-      ``FLT_ECC_CONFIG``, ``FLT_PROGRESS`` or ``FLT_COUNTER`` (the frame
+      ``FLT_ECC_CONFIG``, ``FLT_PROGRESS``, ``FLT_COUNTER`` or
+      ``FLT_READ_ORDER`` (the frame
       went through recovery, or one of its words or a queue entry had a
       double-bit error)
 4     all 256 words of the statistics block were sent and every

@@ -22,17 +22,18 @@ module klt_color_chk (
 
   localparam int unsigned COUNT_W = 32;
 
-  // Hold outputs until taken
+  // Hold outputs until taken. A flush drops a held beat, so a beat held in the
+  // flush cycle may change in the next.
   a_y_stable :
   assert property (@(posedge clk) disable iff (rst || flush)
-      y_valid && !y_ready |=> y_valid && $stable(
+      y_valid && !y_ready && !flush |=> y_valid && $stable(
       {y_sof, y_eol, y_data}
   ))
   else $error("luma output changed before ready");
 
   a_uv_stable :
   assert property (@(posedge clk) disable iff (rst || flush)
-      uv_valid && !uv_ready |=> uv_valid && $stable(
+      uv_valid && !uv_ready && !flush |=> uv_valid && $stable(
       {uv_sof, uv_eol, uv_data}
   ))
   else $error("chroma output changed before ready");

@@ -86,7 +86,7 @@ module klt_dma_record
     record_status[REC_MALFORMED] = record_faults[FLT_MALFORMED];
     record_status[REC_RECOVERY] = record_faults[FLT_EB_OVERFLOW] || record_faults[FLT_ECC_DATA]
         || record_faults[FLT_ECC_CONFIG] || record_faults[FLT_PROGRESS]
-        || record_faults[FLT_COUNTER];
+        || record_faults[FLT_COUNTER] || record_faults[FLT_READ_ORDER];
     record_status[REC_STATS] = record_stats;
     record_status[REC_TEST_FRAME] = slot_cfg[record_ptr].test;
     record_status[REC_TEST_FAIL] = slot_cfg[record_ptr].test && (record_aborted || crc_differs);
