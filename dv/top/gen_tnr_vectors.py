@@ -266,23 +266,26 @@ def scenarios():
         "reference": [0, 0, 0, 0, 1, 1, 0, 0, 0, 1, 1],
     }
 
-    # Back-to-back small frames at the minimum blanking with the filter on; the reads of the last
-    # reference rows must wait for their write responses
+    # Back-to-back small frames at the minimum blanking with the filter on. With 300-cycle write
+    # responses every reference row is answered before the next frame reads it, so the list runs the
+    # same frames again with 1,000-cycle responses, where the reads of the last rows must wait.
     tests["minimum_blanking"] = {
         "sets": [filter_set(64, 16)],
         "sends": scene_run(0, "static", 0, 8),
         "reference": [0] + [1] * 7,
         "timing": {"line_idle": MIN_LINE_IDLE, "frame_idle": minimum_frame_blank(64) - 1},
-        "read_waits": 1,
     }
+    tests["reads_wait"] = dict(tests["minimum_blanking"], read_waits=1)
 
-    # A two-frame test sequence with the filter on between live frames, then a single test frame
+    # A two-frame test sequence with the filter on between live frames, then a single test frame. The
+    # second test frame follows the first after a line gap, so its reads wait for the first one's writes.
     tests["test_sequence"] = {
         "sets": [filter_set(64, 16, pattern=testframe.RAMP, strength=256, stats=(4, 2, 0x3F00)),
                  filter_set(64, 16, pattern=testframe.LFSR)],
         "sends": scene_run(0, "static", 0, 2) + [test_request(0)] + scene_run(0, "static", 2, 2)
                  + scene_run(1, "static", 4, 1) + [test_request(1)] + scene_run(1, "static", 5, 2),
         "reference": [0, 1, 0, 1, 0, 1, 1, 0, 0, 1],
+        "read_waits": 1,
     }
     return tests
 
