@@ -1119,8 +1119,11 @@ exists, each line followed by 16 idle cycles. Each exposure is therefore two
 lines behind the one before, and the frame passes the stagger rules at every
 width. The merge uses the committed HDR registers.
 
-With ``TONE_CTRL.STRENGTH`` above 0 the request sends a sequence of two
-such frames, so the start-up check covers the tone unit's gain path. The
+With ``TONE_CTRL.STRENGTH`` above 0, or with ``TNR_CTRL.ENABLE`` and
+``DMA_CTRL.ALTERNATE`` both set, the request sends a sequence of two such
+frames, so the start-up check covers the tone unit's gain path and the
+noise filter's read path: the second frame is filtered against the first
+one's output as read back from memory (see `Reference rule`_). The
 tone grid is made not valid when the sequence starts, so the first frame
 is mapped with gain 1.0 and builds a grid, and the second frame is mapped
 with that grid at the programmed strength. Each frame is granted and

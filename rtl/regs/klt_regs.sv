@@ -483,7 +483,9 @@ module klt_regs
     cfg_out.geom.bayer = bayer_e'(shadow[slot_of(16'h104)][1:0]);
     cfg_out.ingress.test_pattern = test_pattern_e'(shadow[slot_of(16'h108)][1:0]);
     cfg_out.ingress.exposures = exposures;
-    cfg_out.ingress.test_pair = strength_field != '0;
+    // A second test frame exercises the tone gains or the noise filter's read path
+    cfg_out.ingress.test_pair = (strength_field != '0) ||
+        (shadow[TNR_CTRL_SLOT][0] && shadow[slot_of(16'h628)][2]);
     cfg_out.hdr.exposures = exposures;
     cfg_out.hdr.saturation[0] = shadow[HDR_SAT_SLOT][11:0];
     cfg_out.hdr.saturation[1] = shadow[HDR_SAT_SLOT][27:16];

@@ -139,7 +139,8 @@ def decode(regs):
     cfg["ingress"] = {
         "test_pattern": field(get(0x108), 0, 2),
         "exposures": exposures,
-        "test_pair": int(field(tone_ctrl, 0, 9) != 0),
+        "test_pair": int(field(tone_ctrl, 0, 9) != 0
+                         or (field(get(TNR_CTRL), 0, 1) and field(get(DMA_CTRL), 2, 1))),
     }
     dpc = get(0x1A0)
     cfg["frontend"] = {
