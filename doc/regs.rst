@@ -128,7 +128,9 @@ field of ``cfg_out``   register field          decoded value
 ``tone.alpha``         ``TONE_CTRL[20:16]``    the field, 16 above 16
 ``tone.zone_cols``     ``TONE_ZONE_X[5:0]``    1 for 0, 32 above 32
 ``tone.zone_rows``     ``TONE_ZONE_Y[4:0]``    1 for 0, 18 above 18
-``ingress.test_pair``  ``TONE_CTRL[8:0]``      1 when the field is not 0
+``ingress.test_pair``  ``TONE_CTRL[8:0]``,     1 when the field is not 0, or
+                       ``TNR_CTRL[0]``,        when both bits are set
+                       ``DMA_CTRL[2]``
 =====================  ======================  ===============================
 
 The range weights are taken byte by byte, entry ``n`` from byte ``n mod 4``

@@ -119,7 +119,8 @@ applies to it in the same way.
 Test frame pair
 ~~~~~~~~~~~~~~~
 
-With the input ``test_pair`` high (``TONE_CTRL.STRENGTH`` not 0), a test
+With the input ``test_pair`` high (``TONE_CTRL.STRENGTH`` not 0, or the
+noise filter on with alternation), a test
 request sends a sequence of two test frames. The manager reads ``test_pair``
 at the first grant of the sequence, when the set committed at the test start
 is in place, because no commit can complete in between. The ingress latches
