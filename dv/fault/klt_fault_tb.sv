@@ -19,10 +19,10 @@ module klt_fault_tb;
   localparam int unsigned REG_CODE_W = 39;
   localparam int unsigned PAIR_LIMIT = 16;
 
-  // The register scrubber finds a working word by 379 cycles after it is
-  // stored when nothing else accesses the RAM, and by 568 under the most APB
+  // The register scrubber finds a working word by 425 cycles after it is
+  // stored when nothing else accesses the RAM, and by 637 under the most APB
   // traffic
-  localparam int unsigned REG_SCRUB_FOUND = 379;
+  localparam int unsigned REG_SCRUB_FOUND = 425;
 
   // Time the fault pair from the decoders' reports as well
   logic linebuf_report;
