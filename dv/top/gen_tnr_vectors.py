@@ -277,14 +277,15 @@ def scenarios():
     }
     tests["reads_wait"] = dict(tests["minimum_blanking"], read_waits=1)
 
-    # A two-frame test sequence with the filter on between live frames, then a single test frame. The
-    # second test frame follows the first after a line gap, so its reads wait for the first one's writes.
+    # Two test sequences between live frames, at full tone strength and at strength 0. Each has two
+    # frames because the filter is on with alternation. The second test frame follows the first after a
+    # line gap, so its reads wait for the first one's writes.
     tests["test_sequence"] = {
         "sets": [filter_set(64, 16, pattern=testframe.RAMP, strength=256, stats=(4, 2, 0x3F00)),
                  filter_set(64, 16, pattern=testframe.LFSR)],
         "sends": scene_run(0, "static", 0, 2) + [test_request(0)] + scene_run(0, "static", 2, 2)
                  + scene_run(1, "static", 4, 1) + [test_request(1)] + scene_run(1, "static", 5, 2),
-        "reference": [0, 1, 0, 1, 0, 1, 1, 0, 0, 1],
+        "reference": [0, 1, 0, 1, 0, 1, 1, 0, 1, 0, 1],
         "read_waits": 1,
     }
     return tests
