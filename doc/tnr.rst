@@ -386,9 +386,9 @@ so a single flip is counted at each read of the word. A FIFO entry is
 checked when the filter's input stage takes the first sample of its beat,
 once for each of its two codewords, and an entry flushed before that is not
 reported. The input stage holds up to two samples ahead of the pair that
-uses them, so when the filter is waiting for reference data, as at the
-start of a frame, an entry is checked within a few cycles of the arrival of
-its beat. A line-buffer word is
+uses them, so when the filter is waiting for reference data, as for the
+first beat of a frame, an entry is checked at most 8 cycles after the
+handshake of its beat on R. A line-buffer word is
 read for every output row whose window takes it from the RAM, twice for
 input rows 0 to ``H`` - 2 and once for row ``H`` - 1, and a window that
 takes one word twice counts it once. A word written in one frame and never

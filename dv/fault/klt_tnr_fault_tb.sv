@@ -7,6 +7,9 @@ module klt_tnr_fault_tb;
   import klt_tb_axi_read_pkg::*;
 
   localparam int unsigned PAIR_LIMIT = 16;
+  // A reference FIFO entry met by a waiting filter is checked at most this many
+  // cycles after the handshake of its beat
+  localparam int unsigned FIFO_CHECK_MAX = 8;
   localparam int unsigned CLEAR_LIMIT = 8000;
   localparam int unsigned RECOVERY_POLLS = 200;
   localparam int unsigned MAX_PATHS = 4;
@@ -877,16 +880,17 @@ module klt_tnr_fault_tb;
              kind, target, h.param("flip_bit"), armed, h.sof_count, h.beat_line);
   endtask
 
-  // The flipped FIFO entry is the first beat of the plane's first burst
-  task automatic report_fifo_beat(input longint unsigned armed);
+  // Time the pair from the R beat of the flipped FIFO entry, the first beat of
+  // the plane's first burst, which the waiting filter checks on arrival
+  task automatic check_fifo_rise(input longint unsigned armed);
     logic [39:0] address;
-    longint rise;
     address = 40'(h.param("fifo_address"));
-    rise = h.first_rise_after(armed);
-    if (!first_beat.exists(address) || rise < 0) return;
-    $display(
-        "inject: the flipped entry's R beat (burst at %h) taken at cycle %0d, pair %0d cycles later",
-        address, first_beat[address], rise - longint'(first_beat[address]));
+    if (!first_beat.exists(address)) begin
+      tb_error($sformatf("the R beat of the flipped entry (burst at %h) never came", address));
+      return;
+    end
+    check_rise(armed, first_beat[address], $sformatf("R beat of the burst at %h", address), 1,
+               FIFO_CHECK_MAX, 1'b1);
   endtask
 
   task automatic test_inject();
@@ -938,10 +942,11 @@ module klt_tnr_fault_tb;
     if (!reference_seen) tb_error("the beat that reads the flipped word was never sent");
 
     if (double) begin
-      check_rise(armed, reference_cycle, $sformatf(
-                 "frame 2 line %0d pair %0d", reference_line, reference_pair), h.param("transit_min"
-                 ), h.param("transit_max"), target >= 32);
-      if (h.params.exists("fifo_address")) report_fifo_beat(armed);
+      if (h.params.exists("fifo_address")) check_fifo_rise(armed);
+      else
+        check_rise(armed, reference_cycle, $sformatf(
+                   "frame 2 line %0d pair %0d", reference_line, reference_pair), h.param(
+                   "transit_min"), h.param("transit_max"), 1'b0);
       h.check_fault(FLT_ECC_DATA_BIT);
       h.wait_status(STATUS_RECOVERING, 1'b0, RECOVERY_POLLS);
       h.send(2);

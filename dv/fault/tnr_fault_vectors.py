@@ -406,8 +406,9 @@ def injection_timing(target):
     or word 0 of the chroma row, written with output row 2 and read with
     output row 3, which leaves while input row 4 arrives. A reference FIFO
     flip is armed before frame 2 and lands in the first beat of the plane,
-    checked when the filter takes its first sample: input row 0 for luma,
-    and the chroma of row 1 for chroma.
+    which the filter, waiting for reference data at the frame's start,
+    checks within a few cycles of the beat's arrival; the testbench times
+    that case from the R beat, and the window here is only printed.
     """
     transit = {"transit_min": TNR_IN[2], "transit_max": TNR_IN[2] + TNR_OUT}
     if target in (TNR_ROWS, TNR_CHROMA):
