@@ -182,7 +182,7 @@ Elastic buffer budget
 A commit that is pending when a frame ends or is aborted starts as soon as
 the pixel units are idle, and the next SOF waits in the elastic buffer until
 it ends. After an abort the units are idle one cycle after the flush, so the
-SOF is held for at most 800 cycles of commit plus a few cycles of hand-over.
+SOF is held for at most 810 cycles of commit plus a few cycles of hand-over.
 Input arrives at one pair per cycle at most, so at most about 810 pairs enter
 the 1,024-pair buffer while the SOF is held, and the buffer does not
 overflow at any width. A held SOF after a normal frame end waits in addition
@@ -438,9 +438,10 @@ In the cycle after the report the manager:
 ``STATUS.RECOVERING`` stays high until the register block signals
 ``repair_done``. Recovery-class faults reported meanwhile are recorded in
 ``FAULT_STATUS`` but do not start a second recovery. The repair takes at most
-520 cycles, and a commit running at the request may delay its start by at
-most 800 cycles, so recovery returns to run within 1,330 cycles, plus the wait
-for the first SOF that arrives at the ingress after the restart. With a stop
+520 cycles without host accesses and 645 under back-to-back host writes, and
+a commit running at the request may delay its start by at most 810 cycles,
+so recovery returns to run within 1,465 cycles, plus the wait for the first
+SOF that arrives at the ingress after the restart. With a stop
 pending, recovery ends in stopped.
 
 Fault collector
@@ -732,7 +733,7 @@ The formal harness ``formal/safety_recovery.sby`` proves by k-induction at
 depth 20 that, with a register block that answers a repair within 8 cycles,
 recovery ends at most 9 cycles after it starts, for any faults, frames, test
 frame requests and host requests. The bound grows one for one with the repair
-time. ``klt_safety_chk`` checks the full bound of 1,330 cycles as concurrent
+time. ``klt_safety_chk`` checks the full bound of 1,465 cycles as concurrent
 SVA in every simulation. It checks that a grant never meets a frame in flight
 or a recovery, and meets a commit hold only after a test start. It also checks
 that a test start never meets a grant, a frame in flight, a commit hold or a

@@ -3,7 +3,7 @@
 module klt_safety_chk
   import klt_pkg::*;
 #(
-    parameter int unsigned RECOVERY_BOUND  = 1330,
+    parameter int unsigned RECOVERY_BOUND  = 1465,
     parameter int unsigned COUNTER_TARGETS = 10
 ) (
     input logic                    clk,

@@ -9,7 +9,7 @@ module tb_safety;
   localparam int unsigned DMA_UNIT = 6;
   localparam int unsigned TNR_UNIT = 11;
   localparam int unsigned PAIR_LIMIT = 16;
-  localparam int unsigned RECOVERY_LIMIT = 1330;
+  localparam int unsigned RECOVERY_LIMIT = 1465;
   localparam int unsigned REPAIR_CYCLES = 40;
   localparam int unsigned LINES = 16;
   localparam int unsigned LINE_CYCLES = 40;
