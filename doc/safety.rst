@@ -669,7 +669,7 @@ ingress, the DMA, the pixel units and the register block. It checks:
 * the watchdog serviced inside, before and after its window, and the
   progress timeout by a stall in the middle of a frame and by injection;
 * a commit pending when a frame is aborted: ``commit_allow`` rises once the
-  units are idle and the next SOF waits 800 cycles for the commit hold;
+  units are idle and the next SOF waits 810 cycles for the commit hold;
 * a counter upset armed for a target that holds no counter (10): no effect
   and ``ARM`` kept;
 * ``frame_done`` exactly in the cycles in which a record without the aborted
