@@ -451,7 +451,7 @@ module klt_fault_tb;
     slot = klt_regs_pkg::slot_of(REG_BAYER);
     @(negedge h.clk);
     flip_register(SET_BACKUP, slot, REG_CODE_W'(3));
-    repeat (400) @(posedge h.clk);
+    repeat (REG_SCRUB_FOUND + 21) @(posedge h.clk);
     h.check_fault(FLT_ECC_BACKUP_BIT);
     if (set_word(SET_BACKUP, slot) !== h.dut.u_regs.u_file.reserve[slot])
       tb_error($sformatf(
