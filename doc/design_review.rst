@@ -531,11 +531,7 @@ The reviewer worked switch-on, back-to-back frames, read errors, misplaced
 ``rlast`` and resets through the plan and recomputed the read load (0.29
 beats a clock, 0.39 on rows with chroma, against about 0.75 with 16
 bursts outstanding under 25% drops and 300-cycle latency), the 2,467-clock
-line and the FIFO refill within the line blanking, which held. The noise
-filter is built and tested as a unit and is not yet part of the block, so
-the rows that need the sequencer's reference rule or the DMA's answered-row
-counters name the unit tests that cover the unit's part and say what is not
-yet run.
+line and the FIFO refill within the line blanking, which held.
 
 .. list-table::
    :header-rows: 1
@@ -556,9 +552,12 @@ yet run.
      - A reference is usable only if the previous frame was granted with
        alternation on and no abort of it is known at the grant. The unit
        filters only when the link gives ``use_ref`` with ``start``.
-     - Unit: ``tnr_vectors`` (pass-through with ``use_ref`` clear, a
-       changed reference byte with ``ref_fail``). The switch-on at an even
-       and an odd frame at the top level is not yet run.
+     - ``tnr_top_switch_on`` (alternation and the enable switched on in
+       one commit at an even and at an odd frame, frames bit-exact with no
+       reference for the switch-on frame), ``tnr_fault_late_write_y_fast``
+       and ``_uv_fast`` (the error known before the grant: no reference),
+       ``safety_directed`` (each condition of the rule on its own),
+       ``model_tnr_top``.
    * - N2
      - NV12 reference on a static area with ``k`` = 32: a difference of up
        to 11 ten-bit steps never reaches the 8-bit reference, and rounding
@@ -566,8 +565,8 @@ yet run.
      - low
      - :doc:`tnr` states the band (``-640/k <= cur - 4b < 384/k``) and its
        bias, and the PSNR target prints the mean level.
-     - ``model_tnr`` (the band's edges at ``k`` = 32). The PSNR target with
-       its mean level is not yet written.
+     - ``model_tnr`` (the band's edges at ``k`` = 32), ``make tnr-psnr``
+       (the mean level beside the PSNR, NV12 and P010).
    * - N3
      - SLVERR on the reference frame's last Y burst at 64x16 with 300-cycle
        responses: the frame is still in the pixel units when the error
@@ -576,11 +575,14 @@ yet run.
      - The DMA counts only rows answered OKAY, and the fetch engine issues
        the first burst of a reference row only once the row is counted, so
        a frame that could use a damaged row is still waiting when the
-       error's abort flushes it.
-     - Unit: ``tnr_fetch_rows`` (rows released one by one, no read before
-       its row is counted), the proof ``tnr_fetch`` (never before the row
-       is answered). The DMA's counters and the top-level SLVERR cases are
-       not yet built.
+       error comes. The sequencer then aborts that frame as well, with the
+       bus error bit in its record, because the block flushes the pixel
+       units only for a bus error of the frame in flight.
+     - ``tnr_fault_late_write_y_slow`` and ``_uv_slow`` (the frame filtered
+       against the failed frame is aborted), ``_fast`` (no reference),
+       ``tnr_top_reads_wait`` (reads that waited for write answers),
+       ``dma_rows`` and ``dma_rows_late``, ``tnr_fetch_rows``, the proof
+       ``tnr_fetch`` (never before the row is answered).
    * - N4
      - ``rlast`` after 8 of 16 beats with 16 reads outstanding: a drain
        that counts ``arlen`` takes beats of the next burst and every later
@@ -595,4 +597,8 @@ yet run.
        and between frames), ``tnr_fetch_reset`` (stray beats after reset,
        a start in the first cycle after it, a reset in mid-frame),
        ``tnr_vectors`` (an early ``rlast`` in the whole unit), the proof
-       ``tnr_fetch``. The recovery at the top level is not yet run.
+       ``tnr_fetch``; at the top level ``tnr_fault_rlast_early``,
+       ``_rlast_late``, ``_stray_beat``, ``_reset_reads`` and
+       ``_recovery_reads``, each with the frame behind the second SOF
+       bit-exact, and ``tnr_fault_forgotten_address`` (an address held
+       past the response limit falls inside the quiet wait).

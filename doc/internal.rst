@@ -256,6 +256,10 @@ cdiff     ``u_linebuf1.g_slot[0..6].u_ram``        7      1920  64    fakeram7_1
 cdiff     ``u_linebuf2.g_slot[0..2].u_ram``        3      1920  96    fakeram7_2048x39  1 x 3        9        76.9%
 color     ``u_row`` (chroma row)                   1      1920  30    fakeram7_2048x39  1 x 1        1        72.1%
 color     ``u_gamma.g_copy[0..5].u_even, u_odd``   12     512   32    fakeram7_256x32   2 x 1        24       100.0%
+tnr       ``u_filter.u_lines.g_slot[0..2].u_ram``  3      1920  48    fakeram7_128x64   15 x 1       45       75.0%
+tnr       ``u_filter.u_chroma.u_ram`` (chroma row) 1      1920  62    fakeram7_128x64   15 x 1       15       96.9%
+tnr       ``u_fetch.u_y, u_uv .u_fifo.u_ram``      2      512   288   fakeram7_256x32   2 x 9        36       100.0%
+          (1,024 x 144 each, paired)
 shading   ``u_grid.g_lane[0..7].u_ram``            8      273   38    fakeram7_64x21    5 x 2        80       77.2%
 tone      ``u_lines.g_ram[0..1].u_ram``            2      1920  64    fakeram7_128x64   15 x 1       30       100.0%
 tone      ``u_grid.g_bank[0..1].u_ram``            2      576   64    fakeram7_128x64   5 x 1        10       90.0%
@@ -263,7 +267,7 @@ stats     ``u_zone.g_bank[0..1].u_ram``            2      192   144   fakeram7_2
 stats     ``u_hist.u_ram`` (histogram RAM)         1      64    144   fakeram7_64x21    1 x 7        7        98.0%
 dma       ``u_y, u_uv .g_half[0..1].u_data``       4      128   144   fakeram7_128x64   1 x 3        12       75.0%
           (256 x 72 each, paired)
-regs      working and backup sets                  2      189   39    fakeram7_64x21    3 x 2        12       91.4%
+regs      working and backup sets                  2      212   39    fakeram7_128x64   2 x 1        4        50.5%
 regs      gamma staging and backup banks           4      256   32    fakeram7_256x32   1 x 1        4        100.0%
 regs      shading staging and backup banks         16     273   38    fakeram7_64x21    5 x 2        160      77.2%
 dma       statistics FIFO halves                   2      32    72    flops             \-           \-       \-
@@ -271,12 +275,12 @@ dma       burst queues ``u_burst``                 2      32    49    flops     
 dma       W order queue                            1      32    16    flops             \-           \-       \-
 dma       B order queue                            1      16    11    flops             \-           \-       \-
 dma       issued burst ledger                      1      16    20    flops             \-           \-       \-
-regs      reserve and shadow sets                  2      189   39    flops             \-           \-       \-
+regs      reserve and shadow sets                  2      212   39    flops             \-           \-       \-
 stats     histogram counting bank                  1      256   34    flops             \-           \-       \-
 ========= ======================================== ====== ===== ===== ================= ============ ======== ======
 
-The design places 584 macros: 259 ``fakeram7_64x21``, 232
-``fakeram7_128x64``, 44 ``fakeram7_256x32`` and 49 ``fakeram7_2048x39``.
+The design places 672 macros: 247 ``fakeram7_64x21``, 296
+``fakeram7_128x64``, 80 ``fakeram7_256x32`` and 49 ``fakeram7_2048x39``.
 The register block's rows follow its own specification (working and backup
 sets in single-port RAM, gamma tables re-banked as 2 banks of 256 words).
 
@@ -284,7 +288,7 @@ Three kinds of flop storage are kept on purpose although they exceed
 4,096 bits. The histogram counting bank (8,704 bits, every bin with two
 parity bits) is updated at two data-dependent bins in one cycle and read four
 bins a cycle by the move, which no single-port macro can serve. The
-reserve and shadow register sets (7,371 bits each) are copied whole in one
+reserve and shadow register sets (8,268 bits each) are copied whole in one
 cycle at a grant, and every shadow word is decoded in every cycle. Each
 paired FIFO also keeps its assembly, pending and head-queue registers in
 flops (11 entries).

@@ -4,10 +4,9 @@ Known issues
 Each line names a test that is marked ``known`` in its list, a target that
 is not met, or a weakness found while building and checking the block, with
 the reason. Every feature of the requirements' three releases is built, and
-so are the two features of the later work, the staggered HDR merge and
-local tone mapping. The third, temporal noise reduction, is built and
-tested as a unit but not yet wired into the block (see `Features not yet
-built`_).
+so are the first three features of the later work: the staggered HDR merge,
+local tone mapping and temporal noise reduction. The closure checks of the
+noise filter (see `Features not yet built`_) are still to be run.
 
 Tests marked known
 ------------------
@@ -72,20 +71,16 @@ Targets
 Features not yet built
 ----------------------
 
-* Temporal noise reduction is built as the unit ``klt_tnr`` (filter and
-  fetch engine, :doc:`tnr`) with its model, unit tests, bound checkers, a
-  proof and three drawn mutants, but it is not in the block's design list.
-  The block has no read channels yet, and the registers and tables of the
-  filter, the second set of plane bases with alternation, the DMA's
-  answered-row counters and kept CRCs, the reference rule at the grant,
-  the record bits, the new fault classes and injection targets 30 to 33 in
-  the register block and the safety manager, the top-level tests, the PSNR
-  target, the full-rate runs with the filter on, the layout of the unit and
-  its coverage in the block's figures are still to be built.
-* Because the unit is not in the design list, ``make lint`` and ``make
-  elab`` do not read it. Its files were linted with Verilator ``-Wall`` and
-  slang through wrappers that are not committed, and its unit testbenches
-  build in Verilator and in the simulator.
+* The noise filter is wired in, specified and tested at the top level, but
+  the checks that close it as a release have not been run on this tree: the
+  full-rate runs with the filter on (``make perf``), synthesis of the whole
+  block with the read port (``make synth``), the layout of the noise filter
+  unit and of the units it changed (``make pnr``), its size (``make size
+  U=tnr``) and the gate-level run (``make gatesim``). The timing of the
+  fetch engine's registered read port and of the DMA's answered-row counts,
+  which the DMA selects in the cycle of a descriptor take, is therefore not
+  measured.
+* The second-camera contexts are not built.
 
 Weaknesses
 ----------
@@ -245,16 +240,12 @@ Weaknesses
   outside ``make formal``, and with the real 16 it did not finish in 25
   minutes, so the full ledger is checked by the unit tests and the bound
   checker only.
-* After an overdue read or a protocol fault the fetch engine forgets an
-  address that still waits for ``arready``. The address stays on the bus
-  until taken, so if the memory answers it after the quiet wait, its beats
-  raise ``FLT_READ_ORDER`` and a second recovery follows.
-* The fetch engine's ``rvalid``, ``rlast``, ``rresp`` and ``arready`` reach
-  its grant without a register, and its reference stream data come from the
-  FIFO head through the SECDED decoder, which met the clock with about
-  100 ps to spare in a synthesis of the engine alone. The filter's
-  ``y_out.ready`` reaches ``inj_done`` and the line-buffer write without a
-  register, as in the colour unit.
+* The read port is registered (see :doc:`tnr`), but the fetch engine's
+  reference stream data still come from the FIFO head through the SECDED
+  decoder, which met the clock with about 100 ps to spare in a synthesis of
+  the engine alone before the change, and the filter's ``y_out.ready``
+  reaches ``inj_done`` and the line-buffer write without a register, as in
+  the colour unit. Neither has been timed in the block.
 * The noise filter unit tests run frames of 64 and 128 pixels, one of
   3840 x 4 and fetch frames of up to 40 rows, arm every injection before a
   frame starts, and check the arbiter's choice only as the first burst of

@@ -77,8 +77,8 @@ of the macros are timed with their typical figures beside slow-corner cells.
 Cells that the platform keeps out of synthesis are not used, and every
 register keeps the polarity of its RTL value. Synthesis builds arrays of
 flops up to 8,192 bits, above its default of 4,096, because the reserve and
-shadow sets of the register block are flop arrays of 189 words of 39 bits
-(7,371 bits each).
+shadow sets of the register block are flop arrays of 212 words of 39 bits
+(8,268 bits each).
 
 Synthesis also builds what the layout would otherwise add before timing:
 buffer trees on every net of more than 24 loads (a fan-out limit of the

@@ -1864,31 +1864,44 @@ fill of the three DMA FIFOs at ``u_dma.data_count`` (the paths given in
 :doc:`dma`) when it arms a plane FIFO flip, so that you can see that the
 flip lands behind other words. The checks do not use these paths.
 
-Noise filter unit tests
------------------------
+Noise filter tests
+------------------
 
-The noise filter (:doc:`tnr`) is built and tested as a unit and is not yet
-part of the block's design list, so the top-level testbench does not reach
-it and the block's coverage figures do not count it. The model
-``dv/model/klt_model/tnr.py`` holds the filter to the bit: unpacking and
-packing of NV12 and P010, the difference, the mirrored 3x3 motion, the
-chroma motion, the table weight with its clamp at 256, the blend, a whole
-frame filtered or passed through, and the reference plane bytes with their
-CRC-32 as the fetch engine reads them. ``dv/model/tests/test_tnr.py``
-checks it against hand-worked cases (``k`` of 256 and 0, each mirrored
-edge, interpolation between entries, the NV12 dead zone, P010 passed
-through) and against a pixel-at-a-time version on 24 random frames.
+The noise filter (:doc:`tnr`) is tested in its unit testbenches and in the
+block. The model ``dv/model/klt_model/tnr.py`` holds the filter to the bit:
+unpacking and packing of NV12 and P010, the difference, the mirrored 3x3
+motion, the chroma motion, the table weight with its clamp at 256, the
+blend, a whole frame filtered or passed through, and the reference plane
+bytes with their CRC-32 as the fetch engine reads them.
+``dv/model/tests/test_tnr.py`` checks it against hand-worked cases (``k`` of
+256 and 0, each mirrored edge, interpolation between entries, the NV12 dead
+zone, P010 passed through) and against a pixel-at-a-time version on 24
+random frames. In the block model (``top.py``, ``regs.py``, ``dma.py``) each
+frame writes the set of its frame count's parity, the reference rule of the
+interface specification decides at each grant with a reason for each
+outcome, and a filtered frame reads its reference from the model's memory
+image, so a byte changed between frames changes the frame and fails the
+reference CRC as it does in the block. ``dv/model/tests/test_tnr_top.py``
+(``model_tnr_top``) checks every condition of the rule false on its own,
+the switch-on at an even and at an odd frame, reads from both sets and a
+changed byte in NV12 and P010.
 
 ``tb_tnr`` drives the whole unit, filter and fetch engine, as the colour
 unit and the DMA would: each odd row's luma beat with its chroma beat, held
 until taken, random gaps, random backpressure on both outputs, and the
-reference planes in a read memory of its own with latency and random
-``arready`` and ``rvalid`` drops. Every output beat, ``ref_done``,
-``ref_fail`` and the fault report are compared with the model.
-``tb_tnr_fetch`` drives the fetch engine alone with a read memory that can
-also answer SLVERR, DECERR or EXOKAY, move ``rlast`` a beat early or late,
-send a stray beat, withhold a burst, change a byte between frames and keep
-answering across a reset, and it checks every AXI rule of the read port.
+reference planes in the read channel of the block's memory model
+(``dv/tb/klt_tb_axi_mem.sv``, its write channel idle) with latency and
+random ``arready`` and ``rvalid`` drops. Every output beat, ``ref_done``,
+``ref_fail``, ``read_error`` and the fault report are compared with the
+model. ``tb_tnr_fetch`` drives the fetch engine alone on the same memory
+model, which can also answer SLVERR, DECERR or EXOKAY, move ``rlast`` a beat
+early or late, send a stray beat, withhold a burst, hold ``arready`` low for
+a given time, change a byte between frames and keep answering across a
+reset, and it checks every AXI rule of the read port. The same memory model
+serves the block in every top-level testbench, with a read-after-write
+check: a read whose bytes overlap a write that was taken on AW and not yet
+answered is an error, and the model counts the reads that came within 32
+cycles of the write answer of their bytes.
 
 ======================  ==================================================
 list                    what it covers
@@ -1905,11 +1918,14 @@ list                    what it covers
                         dropped) and a random start state
 ``tnr_fetch.tests``     reference beats against the model with random
                         backpressure, rows read only once answered (shown
-                        row by row), burst split at 4 KB and row ends,
+                        row by row), CRCs taken from the link only at the
+                        end of each plane, burst split at 4 KB and row ends,
                         16 outstanding, CRC pass and fail, SLVERR and
                         DECERR on each plane's first and last burst, an
-                        overdue burst, ``rlast`` early and late and a stray
-                        beat with the quiet wait, stray beats after reset
+                        overdue burst, an overdue burst while the next
+                        address waits for ``arready`` past the response
+                        limit (``tnr_fetch_held_address``), ``rlast`` early
+                        and late and a stray beat with the quiet wait, stray beats after reset
                         and a start in the first cycle after it, a flush
                         with bursts outstanding and with an address
                         waiting, every bit of both FIFO codewords flipped
@@ -1917,12 +1933,51 @@ list                    what it covers
                         latency and 25% drops with the FIFOs never empty in
                         mid-row, random runs of 60 to 80 frames and a
                         random start state
+``tnr_top.tests``       the block against the model, each run six to
+                        twelve frames with alternation, 300-cycle reads
+                        and 25% ``arready`` and ``rvalid`` drops: a static
+                        noisy ramp, a moving colour edge and a moving
+                        fence, each in NV12 and P010 with a format change;
+                        a geometry change; an enable change; alternation
+                        and the enable switched on in one commit at an
+                        even and an odd frame (finding N1); back-to-back
+                        64x16 frames at the specification's minimum
+                        blanking with the filter on; the same frames with
+                        1,000-cycle write responses, in which reference
+                        reads wait for write answers (81 reads, counted by
+                        the memory model); two test sequences with the
+                        filter on, whose second frames are filtered
+                        against the first
+``tnr_fault.tests``     SLVERR and DECERR on the first and last reference
+                        burst of each plane; SLVERR on the reference
+                        frame's last plane burst after the next frame
+                        started, with fast and 300-cycle write responses
+                        (finding N3); ``rlast`` early and late, a stray
+                        beat, a reset and a recovery with reads
+                        outstanding (finding N4); an overdue read; the
+                        overdue read with an address held past the
+                        response limit; a changed reference byte in each
+                        plane; a stray beat taken in the first cycle after
+                        reset. Each checks records, fault bits and the
+                        pair, and the frames behind the second SOF
+                        bit-exact
+``campaign.tests``      ``campaign_inject_30`` to ``_33``: single and
+                        double flips in the noise filter's line buffer,
+                        chroma row and reference FIFOs with the filter
+                        running, in the noise filter fault testbench
 ======================  ==================================================
 
+At the specification's minimum blanking with 300-cycle write responses
+every reference row of a 64x16 frame is answered before the next frame
+reads it, so ``tnr_top_minimum_blanking`` shows no read that waited, and
+the waits are shown by ``tnr_top_reads_wait`` with 1,000-cycle responses.
+With the filter's enable clear every earlier test gives its earlier frames
+and records, and the model's earlier vectors are unchanged byte for byte.
+
+
 The proof ``tnr_fetch`` (see `Formal proofs`_) covers the fetch engine's
-read order and its R beats. The stream ordering of the filter's line buffer
-is that of the common line-buffer controller, which ``linebuf_order``
-proves.
+read order and its R beats, and ``tnr_lines`` the order of the filter's
+line buffer at 64-pixel lines.
 
 Mutants
 -------
@@ -2048,13 +2103,18 @@ tone_lines         each line-buffer RAM is accessed by the    k-induction at dep
                    written again before it is read            free input, stalls and
                                                               flushes, and back-to-back
                                                               lines; cover at 4-pixel lines
-tnr_fetch          each reference row's beats are granted     order: k-induction at depth 4;  73 s
+tnr_fetch          each reference row's beats are granted     order: k-induction at depth 4;  157 s
                    once, in address order, cut at 16 beats,   beats: k-induction at depth 2,  (alone)
                    4 KB and the row end, never before the     a 4-burst ledger; reach: cover
                    row is answered, and leave on AR as        at depth 40; 64-pixel lines,
                    granted; every R beat taken lands in the   16-beat FIFOs, free starts,
                    FIFO of its burst's plane, never a full    flushes, resets, rows answered
-                   one, unless the specification drops it     and R inputs
+                   one, unless the specification drops it     and R inputs behind the port
+                                                              register
+tnr_lines          no row of the noise filter's line buffer   k-induction at depth 4, 64-     22 s
+                   is read before it is written in the frame  pixel lines; cover at depth     (alone)
+                   or written again before it is read, and    40 at 4-pixel lines
+                   the last row is emitted from stored rows
 =================  =========================================  ==============================  ========
 
 The job ``tnr_fetch`` runs the noise filter's fetch engine alone, with its
@@ -2063,8 +2123,13 @@ changes). A beat may be dropped only in the quiet wait, when it breaks its
 burst's length, when no address was taken before it, when it answers an
 error or when its burst was granted before a flush, a frame start or an
 error response, and the harness models the faults, the quiet wait and the
-grants to check exactly that. Defining ``LEDGER_8`` runs ``beats`` with a
-ledger of 8 bursts, which passed in 644 s outside ``make formal``. The
+grants to check exactly that. The quiet wait counts only cycles with no
+address on AR, and R reaches the engine through the port register, as in
+the RTL. The times of ``tnr_fetch`` and ``tnr_lines`` are the processor
+times of each job run alone on this tree (15 s, 97 s and 45 s for the three
+tasks of ``tnr_fetch``; 9 s and 13 s for ``tnr_lines``). Defining
+``LEDGER_8`` runs ``beats`` with a ledger of 8 bursts, which passed in
+644 s outside ``make formal`` before the port register was added. The
 same properties are concurrent assertions in ``klt_tnr_fetch_chk``.
 
 A proof that does not finish, or ends in anything but a pass, fails the

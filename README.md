@@ -23,20 +23,23 @@ noise filter and that no unit of the block uses. The continuous-integration
 run of release 1.2 passed on a clean clone in 15 min 7 s (906 s) on 8 cores
 and in 57 min 19 s (3,438 s) on two cores.
 
-This tree also holds the third feature of the later work, temporal noise
-reduction, as a unit (`rtl/tnr`) that is built, specified and tested on its
-own but not yet wired into the block, so no port, register or record of the
-block shows it yet. The weaknesses that remain, and what is not yet built,
-are in `doc/known_issues.rst`. None of them is a known data corruption,
-hang or record that describes a damaged frame as good.
+This tree adds the third feature of the later work, temporal noise
+reduction, built, wired in between the colour unit and the DMA, specified
+and tested at the top level. Its closure checks (the full-rate runs with the
+filter on, synthesis and layout, the gate-level run) have not been run on
+this tree, so it is not a release. The weaknesses that remain, and what is
+not yet built, are in `doc/known_issues.rst`. None of them is a known data
+corruption, hang or record that describes a damaged frame as good.
 
 ```
- s_axis ──> ingress ──> hdr ──> frontend ──> shading ──> tone ──> green ──> cdiff ──┬──> color ──> dma ──> m_axi
- (tdest)    (elastic    (stagger (decompand,  (lens grid,  (zone    (edge-    (R-G, B-G │   (CCM,      (NV12/P010,
-             buffer,     store,   black level, white       grid,    directed  two-pass  │    gamma,     CRC-32,
-             checks per  exposure defects)     balance)    quad     green)    rebuild)  │    BT.709,    statistics
-             exposure,   merge)                            gains,                       │    4:2:0)     block,
-             test frame)                                   compress)                    └──> stats ──>  records)
+ s_axis ──> ingress ──> hdr ──> frontend ──> shading ──> tone ──> green ──> cdiff ──┬──> color ──> tnr ──> dma ──> m_axi (AW, W, B)
+ (tdest)    (elastic    (stagger (decompand,  (lens grid,  (zone    (edge-    (R-G, B-G │   (CCM,      (motion,  (NV12/P010,
+             buffer,     store,   black level, white       grid,    directed  two-pass  │    gamma,     weights,  CRC-32,
+             checks per  exposure defects)     balance)    quad     green)    rebuild)  │    BT.709,    blend)    statistics
+             exposure,   merge)                            gains,                       │    4:2:0)     ^         block,
+             test frame)                                   compress)                    │               │         records)
+                                                                                        │     fetch <── m_axi (AR, R)
+                                                                                        └──> stats ──> dma
                                                                                            (zones, histogram,
                                                                                             flop and RAM banks)
  APB ──> regs (working, backup, reserve and shadow sets, tables, scrub, lock, injection)
@@ -111,16 +114,24 @@ hang or record that describes a damaged frame as good.
   shadow sets in flops, an all-or-nothing commit at a frame boundary, table
   staging and backup copies in RAM banks, continuous scrubbing with repair
   from the other copy, and a lock that acts once committed.
-* Temporal noise reduction, as a unit not yet in the block: a fetch engine
-  reads the previous output frame back over AXI4 read channels (bursts of
-  at most 16 beats cut at 4 KB and row ends, at most 16 outstanding, room
-  reserved so that RREADY stays high, each reference row read only once the
-  DMA counts it as answered, SECDED reference FIFOs, the CRC-32 of each
-  reference plane checked against its record, a quiet wait after reset and
-  after a misplaced RLAST), and the filter blends every Y, Cb and Cr sample
-  with its reference by a weight from two interpolated 17-entry tables over
-  the 3x3 motion, behind a one-row SECDED line buffer, two pairs a clock.
-  Frames without a reference pass through bit for bit (`doc/tnr.rst`).
+* Temporal noise reduction between the colour unit and the DMA: the DMA
+  alternates between two sets of plane bases by frame count parity, and a
+  fetch engine reads the previous output frame back over the AXI4 read
+  channels of the memory port (a registered R port, bursts of at most 16
+  beats cut at 4 KB and row ends, at most 16 outstanding, room reserved so
+  that RREADY stays high, each reference row read only once the DMA counts
+  it as answered OKAY, SECDED reference FIFOs, the CRC-32 of each reference
+  plane checked against the CRC the DMA computed when it wrote it, a quiet
+  wait after reset and after a misplaced RLAST). The filter blends every Y,
+  Cb and Cr sample with its reference by a weight from two interpolated
+  17-entry tables over the 3x3 motion, behind a one-row SECDED line buffer,
+  two pairs a clock. The sequencer decides at each grant whether the
+  previous frame is a usable reference, the record states whether a
+  reference was used and whether it failed its CRC, read errors abort the
+  frame, and a test sequence with the filter on filters its second frame
+  against the first. With the enable clear, or without a usable reference,
+  frames pass through bit for bit (`doc/tnr.rst`, and the interface
+  specification's section on temporal noise reduction).
 * Memories: every array over 4,096 bits sits in the platform's single-port
   RAM macro and tiling of least area (halo included), and every FIFO above
   that size, the elastic buffer included, runs one push and one pop a cycle
@@ -133,7 +144,8 @@ hang or record that describes a damaged frame as good.
   counters, and fault injection into every checked store (registers, table
   staging and active copies, the elastic buffer, the stagger store banks,
   every line buffer, the tone grid banks, the chroma row, the DMA FIFOs, queues and issued burst
-  ledger, and the statistics zone, histogram and histogram RAM banks), the
+  ledger, the statistics zone, histogram and histogram RAM banks, and the
+  noise filter's line buffer, chroma row and reference FIFOs), the
   counters and the timeouts. An injection armed past the target's codeword
   or past the counter's width ends in PSLVERR.
 
@@ -155,6 +167,7 @@ in `tools/` (see `tools/README.rst`).
 | `make mutants` | the drawn one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each applied to a copy and run against its test |
 | `make cpsnr` | the CPSNR table of the demosaic on the synthetic image set |
 | `make coverage` | line and branch coverage with Verilator, over every test but those that `dv/coverage/left_out.txt` names because the others reach all their points; `COV_ALL=1` runs every test, and `scripts/coverage_pick.py` then chooses that list again (`doc/coverage.rst`) |
+| `make tnr-psnr` | the noise filter's luma and chroma PSNR against the clean scene with the filter on and off, and the mean luma level, per scene in NV12 and P010 (figures, not targets; 5 s) |
 | `make perf` | full-rate 3840x2160 runs in 4400x2250 timing: two frames in P010 and two in NV12, two frames each with two and with three staggered exposures, and two frames each with tone mapping at full strength with one, two and three exposures (outside CI, 1,713 s with three runs at a time on 8 cores shared with a CI run) |
 | `make synth` | full-size synthesis and timing at the slow corner (outside CI) |
 | `make pnr` | place and route of each unit on ASAP7 at the slow and fast corners, and an equivalence check of each routed netlist against its RTL (outside CI) |
