@@ -26,8 +26,8 @@ done
 # Cells the platform keeps out of synthesis
 dont_use=('*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*')
 
-# The reserve and shadow sets of the register block are arrays of 138 flop
-# words (5,382 bits each) by design, because the shadow set is decoded every
+# The reserve and shadow sets of the register block are arrays of 212 flop
+# words (8,268 bits each) by design, because the shadow set is decoded every
 # cycle, so the limit on arrays built from registers is raised above the
 # default 4,096
 memory_limit=8192
