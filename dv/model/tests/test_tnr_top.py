@@ -267,6 +267,8 @@ checker.check([r["crc_y"] for r in alone] == [r["crc_y"] for r in results[2:4]]
               and used(alone) == [0, 1], "the sequence alone gives the same CRCs")
 single = top.run([{"beats": beats(frames(2)), "regs": writes()}, {"test": True, "beats": []},
                   {"beats": beats(frames(2, seed=3))}])
-checker.check(used(single) == [0, 1, 0, 0, 1], f"a single test frame has none, nor the frame after: {used(single)}")
+checker.check([r["test"] for r in single] == [False, False, True, True, False, False]
+              and used(single) == [0, 1, 0, 1, 0, 1],
+              f"at strength 0 the filter with alternation still asks for a pair: {used(single)}")
 
 checker.finish()
