@@ -617,6 +617,22 @@ with ``TNR_CTRL.ENABLE`` set the gap between frames given in `Sensor input`_
 grows by ``W/2 + 16`` clocks plus the memory's read latency (cycles from the
 address of the first reference burst to its first beat).
 
+A filtered frame reads each row of the previous frame about one frame period
+after that row was written, and only once its writes are answered. The write
+response time plus the read latency must therefore stay well below the frame
+period (``H (W/2 + 3)`` clocks plus the gap); when they do not, the reads
+wait, the pipeline holds the input back and the elastic buffer absorbs the
+wait only as far as its room allows. At 64x16 frames with the minimum gap
+and 300-cycle reads, write responses of 1,000 cycles keep the buffer below
+half full, and 1,500 cycles overflow it.
+
+After reset and after a ``READ_ORDER`` fault the read port stays quiet for
+``RESP_LIMIT`` cycles (see `Reference reads`_), and a filtered frame
+granted in that time waits for the wait to end. At the reset value of
+``RESP_LIMIT`` (65,535 cycles, about 0.2 ms) this is far shorter than a
+frame at full rate, but with small frames and short gaps you must program
+``RESP_LIMIT`` below the time between frames.
+
 APB4 slave
 ----------
 
