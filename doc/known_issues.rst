@@ -246,6 +246,61 @@ Weaknesses
   the engine alone before the change, and the filter's ``y_out.ready``
   reaches ``inj_done`` and the line-buffer write without a register, as in
   the colour unit. Neither has been timed in the block.
+* The reference rule is checked in simulation only (the safety manager's
+  bound checker asserts its outcome with a reason at every start, and
+  ``safety_directed`` and the top-level runs exercise it); no proof covers
+  it. An overdue write response carries no frame tag, so every
+  ``BUS_TIMEOUT`` of the DMA takes the reference from the frame after the
+  latest start, which can be a frame other than the one whose write was
+  late. A ``START`` written while running, and a ``STOP`` that a ``START``
+  cancels, also take the next frame's reference away.
+* The DMA selects its answered-row counts and kept CRCs for the link in the
+  cycle of a descriptor take, through the descriptor handshake, which
+  includes the burst queue's check. After a failed queue entry it stops
+  every count until the slot takes a new descriptor, which the link
+  contract does not state and no model checks (the recovery that follows
+  ends the frame). The DMA proofs tie the link to 0 and prove nothing about
+  the counts, which the DMA unit tests and the bound checker check.
+* The minimum blanking of the interface specification gives the effect of
+  slow write responses and of the quiet wait after reset or a read-order
+  fault in words and measured figures (write responses of 1,000 cycles
+  pass at 64x16 and 1,500 overflow the elastic buffer), not as a bound
+  derived to the cycle. ``tnr_top_minimum_blanking`` at that gap with
+  300-cycle write responses shows no read that waited, because every row
+  was answered in time, so the waits are shown by ``tnr_top_reads_wait``
+  with 1,000-cycle responses. The memory model counts a read as one that
+  waited when it comes within 32 cycles of the write answer of its bytes,
+  which is a heuristic.
+* In the noise filter fault runs at 64x16 the whole reference fits in the
+  FIFOs, so the read errors on a plane's last burst land before the
+  frame's pixels reach the filter. Only the write-error, overdue-read and
+  injection runs hit a frame while the filter works, only
+  ``tnr_fault_forgotten_address`` grants a filtered frame inside the quiet
+  wait, and the quiet wait after reset is run with ``RESP_LIMIT`` at 2,000
+  only. For targets 30 and 31 the campaign checks only that the pair did
+  not rise before the beat that reads the word, because the cycles of the
+  line-buffer and chroma-row reads are not specified. The fault runs keep
+  the tone strength at 0.
+* The model's ``top.remap`` keeps the reference that a frame read and does
+  not follow a reference frame that is itself remapped, which matters only
+  in a fault run that combines tone mapping and the filter.
+* ``tnr_lines`` assumes that a frame starts only while the filter is idle,
+  which is the sequencer's contract.
+* The gate-level reset test now ties the read inputs and checks
+  ``m_axi_arvalid`` and ``m_axi_rready`` after reset, but it has not been
+  run on a netlist of this tree.
+* Synthesis warns that the weight lookup's upper entry index of the noise
+  filter could pass the end of its 17-entry table. The index is at most 16
+  by construction (``x >> 4`` of an 8-bit ``x``, plus one).
+* With the filter on, the chroma PSNR of the moving colour edge scene falls
+  by about 1 dB (``make tnr-psnr``), because a chroma sample takes the
+  largest luma motion of its 2x2 block and the edge's chroma moves with a
+  luma step that the 3x3 sum sees only partly. These are figures, not
+  targets.
+* The register block's size without timing grew from 126,687 to 155,818
+  cells with the 23 new slots, most of it in the mapping of its SECDED
+  decoders, in a synthesis of the block alone; the whole block has not been
+  synthesized on this tree.
 * The noise filter unit tests run frames of 64 and 128 pixels, one of
   3840 x 4 and fetch frames of up to 40 rows, arm every injection before a
   frame starts, and check the arbiter's choice only as the first burst of
