@@ -115,7 +115,7 @@ if [[ "${COV_ALL:-0}" != 1 ]]; then
 fi
 grep -hv '^\s*\(#\|$\)' "${lists[@]}" >"$out/all.lines"
 awk '$1 == "gen"' "$out/all.lines" >"$out/gen.lines"
-awk -v f="$subset" 'NR == FNR { skip[$1] = 1; next }
+awk -v f="$subset" 'FILENAME == ARGV[1] { skip[$1] = 1; next }
   $1 == "sv" && $7 == "pass" && !($2 in skip) && (f == "" || $2 ~ f)' \
   "$out/skip.txt" "$out/all.lines" >"$out/tests.lines"
 awk -v f="$subset" '$1 == "sv" && $7 != "pass" && (f == "" || $2 ~ f) {print $2 " (" $7 ")"}' \
