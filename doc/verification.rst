@@ -544,6 +544,25 @@ colour tiles of the image set, which are drawn without oversampling, and
 their plane bytes are not written, because those runs check the record's
 CRCs only.
 
+The noise filter runs (``tnr_streams``) take the folder of the tone runs and
+a file ``pokes.txt`` whose lines give a record count, an address and a byte:
+once that many records have been written, the memory model changes that
+byte. The memory keeps every byte the block writes, because the filter
+reads it back.
+
+The read side of the memory model takes these plusargs beside the write
+side's ``+DROP`` and ``+LATENCY``: ``+READ_LATENCY`` and ``+READ_JITTER``
+(cycles from the AR handshake to the first beat), ``+AR_DROP`` and
+``+R_DROP`` (percent of cycles with ``arready`` or ``rvalid`` low),
+``+AR_HOLD`` (cycles that ``arready`` stays low), ``+READ_EXOKAY``, and
+``+READ_SLVERR``, ``+READ_DECERR``, ``+RLAST_EARLY``, ``+RLAST_LATE`` and
+``+READ_HANG``, each with the ordinal of a burst since reset or, in the
+``_AT`` form, its address. ``+READ_HANG_CYCLES`` answers a withheld burst
+late, ``+READ_STRAY`` sends a stray beat at a given cycle and
+``+TRACE_READS`` prints every read. A beat with an error response or a
+misplaced ``rlast`` starts the fault-pair timer of the harness unless
+``+READ_MARK=0``.
+
 Scoreboard
 ~~~~~~~~~~
 
