@@ -183,7 +183,11 @@ budget of each side. The whole block is timed in `make synth` (see
 ## Measured results
 
 Each figure names the make target that measured it. The targets are the
-requirements' figures.
+requirements' figures and those of the architecture's feature sections. The
+rows of `make perf`, `make precision`, `make synth`, `make pnr`, `make size`
+and `make gatesim` were measured on the trees of release 1.2 and 1.1 named
+above, before the noise filter was wired in, and have not been run on this
+tree (see `doc/known_issues.rst`).
 
 | figure | measured | target | make target |
 |---|---|---|---|
@@ -199,11 +203,14 @@ requirements' figures.
 | pixel pairs per clock | 1, with at most 2 bubble cycles a line in each unit and 41 cycles at the start of a frame in shading | 1 | `make test` (unit tests) |
 | fixed-point against floating-point demosaic, CPSNR | -0.001 dB on average, -0.009 dB worst image | within 0.1 dB | `make cpsnr` |
 | demosaic CPSNR on the synthetic set (average) | BI 18.99 dB, ECI 24.94 dB, this design 33.97 dB | none | `make cpsnr` |
-| uncorrectable error to fault pair | 2 cycles from a line-buffer decoder report; at most 5 cycles after the latest documented read of the flipped word over every pipeline injection target, the stagger store banks included; 11 cycles after the SOF of the frame that loads a flipped tone grid node, which it reads within 22 cycles of that SOF (design: 4 cycles after the read); 2 cycles after the word ahead of a flipped Y or UV FIFO word leaves on W; at most 14 cycles for a DMA queue or ledger entry and for a histogram bin, each after the earliest port event at which the entry or bin can be read | 16 | `make test` (`fault_linebuf_double`, `campaign_inject_*`, `hdr_fault_bank_*`, `record_fifo_double_*`) |
+| noise filter frames against the model | bit-exact over runs of six to twelve frames with alternation, 300-cycle reads and 25% ARREADY and RVALID drops: a static noisy ramp, a moving colour edge and a moving fence, each in NV12 and P010 with a format change; a geometry change and an enable change inside a run; alternation and the enable switched on in one commit at an even and an odd frame; 64x16 frames at the minimum blanking; reads that wait for write answers (81 reads with 1,000-cycle write responses); two test sequences whose second frames are filtered against the first; with the enable clear every earlier test gives its earlier frames | bit-exact | `make test` (`tnr_top_*`) |
+| noise filter faults, frame behind the second SOF | SLVERR and DECERR on the first and last reference burst of each plane, a write error on the reference frame's last burst after the next frame started with fast and 300-cycle responses, RLAST early and late, a stray beat, a reset and a recovery with reads outstanding, an overdue read, an address held past the response limit, a changed reference byte in each plane (REF_CRC, reference failed, next frame without reference), a stray beat in the first cycle after reset, and single and double flips in targets 30 to 33: each with its record and fault, and the later frames bit-exact | bit-exact | `make test` (`tnr_fault_*`, `campaign_inject_3*`) |
+| noise filter PSNR, 128x32, frames 2 to 8 | luma PSNR with the filter off and on: static 39.26 / 42.75 dB (NV12), 39.36 / 43.38 dB (P010); moving edge 38.25 / 38.78 dB, 38.38 / 39.10 dB; moving fence 39.07 / 39.58 dB, 39.16 / 39.70 dB. Mean luma of the static scene: 512.28 clean, 513.35 with the filter in NV12 (the dead zone's bias), 511.67 in P010 | none (figures) | `make tnr-psnr` |
+| uncorrectable error to fault pair | 2 cycles from a line-buffer decoder report; 5 cycles after the R beat of a flipped noise filter reference FIFO entry (checked within 8 cycles of it); at most 5 cycles after the latest documented read of the flipped word over every pipeline injection target, the stagger store banks included; 11 cycles after the SOF of the frame that loads a flipped tone grid node, which it reads within 22 cycles of that SOF (design: 4 cycles after the read); 2 cycles after the word ahead of a flipped Y or UV FIFO word leaves on W; at most 14 cycles for a DMA queue or ledger entry and for a histogram bin, each after the earliest port event at which the entry or bin can be read | 16 | `make test` (`fault_linebuf_double`, `campaign_inject_*`, `hdr_fault_bank_*`, `record_fifo_double_*`) |
 | SLVERR to fault pair | 3 cycles | 16 | `make test` (`top_fault_latency`) |
-| second SOF after a single fault bit-exact, no reset | a single and a double flip in each of the 30 injection targets (the DMA queues and ledger also with two frames held in the DMA, the stagger store banks with staggered frames, the tone grid banks with the grid lost after a double flip), an upset of each of the six exposure line counter copies, and a double flip in the Y, UV and statistics FIFOs of a frame that has left the pixel units, recovery without reset | bit-exact | `make test` (`campaign_inject_*`, `hdr_fault_*`, `record_fifo_double_*`) |
+| second SOF after a single fault bit-exact, no reset | a single and a double flip in each of the 34 injection targets (the DMA queues and ledger also with two frames held in the DMA, the stagger store banks with staggered frames, the tone grid banks with the grid lost after a double flip), an upset of each of the six exposure line counter copies, and a double flip in the Y, UV and statistics FIFOs of a frame that has left the pixel units, recovery without reset | bit-exact | `make test` (`campaign_inject_*`, `hdr_fault_*`, `record_fifo_double_*`) |
 | corrections counted once, in the owning frame's record | records add up to `CORR_COUNT`, each correction in the record that the interface specification names | exact | `make test` (`record_corrections`, `dma_ecc_split`) |
-| commit, both table passes | 795 cycles | none (elastic buffer budget) | `make test` (`regs_directed`) |
+| commit, both table passes | 795 cycles, 806 with back-to-back host reads (212 register slots) | none (elastic buffer budget) | `make test` (`regs_directed`) |
 | proofs | 16 of 16 pass in `make formal` beside other runs, among them the stagger store order, the input checker's stagger rules, the exposure counter copies, the tone grid's bank ownership and swap rule, the tone line buffer's order at 64-pixel lines, and the noise filter fetch engine's read order and read beats by k-induction at 64-pixel lines; the DMA's bounded at the depths its document states | all pass | `make formal` |
 | mutants | 40 rows, 39 drawn (3 of them in the merge unit, 3 in the tone unit and 3 in the noise filter unit) and one planted fault in the tone unit's gain path: 37 killed, 1 proved equivalent by eqy, 2 waived with reasons | all killed or proved equivalent, at most two waived | `make mutants` |
 | line and branch coverage of the RTL | 99.8% of lines (3,198 of 3,205), 98.8% of branches (1,895 of 1,918), every cover point hit (250 of 250, counted per instance where a checker is bound several times, one FIFO instance excluded with its reason), over the 84 runs that `dv/coverage/left_out.txt` leaves, the same figures as a run of every test | 90% | `make coverage` |
