@@ -453,8 +453,16 @@ module klt_tnr_fetch_formal
 
   assign cut_addr[0] = u_fetch.g_cut[0].u_cut.addr;
   assign cut_addr[1] = u_fetch.g_cut[1].u_cut.addr;
-  assign cut_next[0] = u_fetch.g_cut[0].u_cut.next_row;
-  assign cut_next[1] = u_fetch.g_cut[1].u_cut.next_row;
+  // The cutter advances its next row base a cycle after the grant that
+  // takes it, so in that cycle it is one stride behind the model
+  logic [1:0] cut_advance;
+
+  assign cut_advance[0] = u_fetch.g_cut[0].u_cut.advance;
+  assign cut_advance[1] = u_fetch.g_cut[1].u_cut.advance;
+  assign cut_next[0] = u_fetch.g_cut[0].u_cut.next_row +
+      (cut_advance[0] ? WORD_ADDR_W'(stride[0]) : '0);
+  assign cut_next[1] = u_fetch.g_cut[1].u_cut.next_row +
+      (cut_advance[1] ? WORD_ADDR_W'(stride[1]) : '0);
   assign cut_left[0] = u_fetch.g_cut[0].u_cut.left;
   assign cut_left[1] = u_fetch.g_cut[1].u_cut.left;
   assign cut_row[0] = u_fetch.g_cut[0].u_cut.row;

@@ -63,15 +63,30 @@ module klt_tnr_fetch_cut
 
   always_ff @(posedge clk) begin
     if (load) begin
-      addr     <= base;
-      next_row <= base + WORD_ADDR_W'(stride);
+      addr <= base;
     end else if (grant) begin
-      if (row_end) begin
-        addr     <= next_row;
-        next_row <= next_row + WORD_ADDR_W'(stride);
-      end else begin
-        addr <= addr + WORD_ADDR_W'(len);
-      end
+      addr <= row_end ? next_row : addr + WORD_ADDR_W'(len);
+    end
+  end
+
+  // Advance the next row base a cycle after the grant that takes it. The
+  // grant arrives late, and grants of one plane are at least two cycles
+  // apart, so the base is ready before it is used again.
+  logic advance;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      advance <= 1'b0;
+    end else begin
+      advance <= grant && row_end && !load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      next_row <= base + WORD_ADDR_W'(stride);
+    end else if (advance) begin
+      next_row <= next_row + WORD_ADDR_W'(stride);
     end
   end
 
