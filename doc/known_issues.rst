@@ -78,8 +78,16 @@ Features not yet built
   unit and of the units it changed (``make pnr``), its size (``make size
   U=tnr``) and the gate-level run (``make gatesim``). The timing of the
   fetch engine's registered read port and of the DMA's answered-row counts,
-  which the DMA selects in the cycle of a descriptor take, is therefore not
-  measured.
+  which the DMA selects in the cycle of a descriptor take, is not measured
+  in a layout. Two runs of ``make synth`` were made on this tree. The first
+  missed the clock by 130 ps on the fetch engine's next-row base behind the
+  late burst grant, which the RTL now advances a cycle after the grant. The
+  second, on the fixed tree, missed it by 133.3 ps on 47 endpoints of the
+  statistics unit's histogram counting bank and by 57.2 ps on 2 endpoints
+  of the merge unit, neither of which this work changed (+2 and +3 ps by the
+  layout estimate). No path from an R or AR input is among the worst
+  endpoints of either run. Those misses are left to the closure of the
+  release.
 * The second-camera contexts are not built.
 
 Weaknesses
