@@ -31,7 +31,7 @@ Targets
   of the walked slot in registers loaded a cycle ahead, was not proved
   equal to the earlier text (the check gave no answer in 20 minutes). The
   register, fault, first-commit and gate-level tests pass on it.
-* Place and route passed for all twelve units of this tree (``make pnr``),
+* Place and route passed for all twelve units of the release 1.2 tree (``make pnr``),
   as it did for the eleven units of release 1.1, with every net routed, no
   DRC violation, positive slack at both corners and each routed netlist
   proved equal to its RTL. The register block's hold slack at BC is the

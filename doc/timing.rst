@@ -421,9 +421,11 @@ Running the layout
 
 The block is placed and routed unit by unit, because the whole design (some
 490,000 cells) is far larger than one run of the router should take. You run
-it with ``make pnr``, which takes the twelve units in turn: ``ingress``,
+it with ``make pnr``, which takes the thirteen units in turn: ``ingress``,
 ``hdr``, ``frontend``, ``shading``, ``tone``, ``green``, ``cdiff``,
-``color``, ``stats``, ``dma``, ``regs`` and ``safety``.
+``color``, ``tnr``, ``stats``, ``dma``, ``regs`` and ``safety``. The
+noise filter was added to the list after the runs given below, and has not
+been laid out yet.
 ``PNR_UNITS="color dma" make pnr`` runs a subset, and ``NUM_CORES`` (4 by
 default) sets the threads. Each unit goes through four steps:
 

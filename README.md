@@ -174,8 +174,8 @@ in `tools/` (see `tools/README.rst`).
 | `make size U=unit` | cells, registers and RAM macros by module of one unit, synthesized without timing (outside CI) |
 | `make gatesim` | the netlist of `make synth` in the simulator: reset from an unknown state and one top-level test (outside CI) |
 
-Place and route runs unit by unit: each of the twelve units is synthesized,
-placed and routed on its own from one configuration and one constraint file
+Place and route runs unit by unit: each of the thirteen units (the noise
+filter included) is synthesized, placed and routed on its own from one configuration and one constraint file
 (`syn/pnr/`), and paths between units are timed only against the port
 budget of each side. The whole block is timed in `make synth` (see
 `doc/timing.rst`).
