@@ -64,9 +64,15 @@ Targets
   whose points the others reach (84 of 343 run, on 22 of 30 models), every
   coverage model is built without optimization, the whole design is no
   longer built a further time for the list of points, and the full-size
-  tone frame moved to ``make full``. The coverage choice was made from runs
-  of the tree before this one and must be made again after a change to the
-  RTL or the tests (see :doc:`coverage`).
+  tone frame moved to ``make full``.
+* The tests that the coverage runs leave out were chosen on the tree of
+  release 1.2. This tree changed the RTL and added 45 tests, which run in
+  the coverage runs until the list is chosen again (129 of 388 tests run).
+  A run of every test (``COV_ALL=1 make coverage``) was started on this
+  tree and stopped after its first 20 runs, because it would not have
+  finished in the time of this work, so the choice was not made again and
+  a left-out test may now reach a point that the kept tests miss (see
+  :doc:`coverage`).
 
 Features not yet built
 ----------------------
