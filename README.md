@@ -213,7 +213,7 @@ tree (see `doc/known_issues.rst`).
 | commit, both table passes | 795 cycles, 806 with back-to-back host reads (212 register slots) | none (elastic buffer budget) | `make test` (`regs_directed`) |
 | proofs | 16 of 16 pass in `make formal` beside other runs, among them the stagger store order, the input checker's stagger rules, the exposure counter copies, the tone grid's bank ownership and swap rule, the tone line buffer's order at 64-pixel lines, and the noise filter fetch engine's read order and read beats by k-induction at 64-pixel lines; the DMA's bounded at the depths its document states | all pass | `make formal` |
 | mutants | 40 rows, 39 drawn (3 of them in the merge unit, 3 in the tone unit and 3 in the noise filter unit) and one planted fault in the tone unit's gain path: 37 killed, 1 proved equivalent by eqy, 2 waived with reasons | all killed or proved equivalent, at most two waived | `make mutants` |
-| line and branch coverage of the RTL | 99.8% of lines (3,198 of 3,205), 98.8% of branches (1,895 of 1,918), every cover point hit (250 of 250, counted per instance where a checker is bound several times, one FIFO instance excluded with its reason), over the 84 runs that `dv/coverage/left_out.txt` leaves, the same figures as a run of every test | 90% | `make coverage` |
+| line and branch coverage of the RTL, the noise filter included | 99.7% of lines (3,468 of 3,479), 98.8% of branches (2,091 of 2,116), every cover point hit (288 of 288, counted per instance where a checker is bound several times, one FIFO instance excluded with its reason), over the 129 runs that `dv/coverage/left_out.txt` leaves (a list chosen on the release 1.2 tree, see the known issues); release 1.2: 99.8%, 98.8% and 250 of 250 over 84 runs | 90% | `make coverage` |
 | continuous-integration run on a clean clone with an empty HOME | 15 min 7 s (906 s) on 8 cores, 57 min 19 s (3,438 s) pinned to two cores; per stage below | 30 min (aim) | `.ci/run` (`make check`) |
 | register block size, synthesized alone without timing | 126,497 cells and 20,818 registers with 176 RAM macros (189 register slots with the tone registers), against 97,163 cells with the 138 slots of release 1.1 and 249,183 cells before its sets moved into RAM | none | `make size U=regs` |
 | tone unit size, synthesized alone without timing | 72,951 cells, 14,825 registers and 40 RAM macros | none | `make size U=tone` |
