@@ -65,6 +65,20 @@ Targets
   coverage model is built without optimization, the whole design is no
   longer built a further time for the list of points, and the full-size
   tone frame moved to ``make full``.
+* ``make check`` misses the half-hour aim on this tree. A clean ``.ci/run``
+  of commit ``41e5920`` with an empty HOME passed every stage in 39 min
+  13 s on 8 cores (2,353 s for ``make check``, 18,013 s of processor time,
+  against 906 s and 6,883 s for release 1.2). Wall and processor seconds by
+  stage: generate 103 and 116, lint 624 and 140, test 1,007 and 5,338, elab
+  6 and 2, formal 1,164 and 2,948, cpsnr 34 and 10, mutants 369 and 639,
+  coverage 2,249 and 8,819. The coverage stage runs 129 tests instead of 84
+  (see the next entry), and the test and coverage stages took about three
+  times the processor time of release 1.2 for about 50 more tests, which
+  is more than the new tests explain and has not been traced yet. At that
+  processor time a machine with two cores would need well over the
+  120-minute limit of continuous integration. This is the first attempt at
+  the figure on this tree. Choosing the coverage list again and finding the
+  cause of the slower runs are the next steps.
 * The tests that the coverage runs leave out were chosen on the tree of
   release 1.2. This tree changed the RTL and added 45 tests, which run in
   the coverage runs until the list is chosen again (129 of 388 tests run).

@@ -158,7 +158,7 @@ in `tools/` (see `tools/README.rst`).
 
 | command | what it does |
 |---|---|
-| `make check` | the continuous-integration set: `lint`, `test`, `elab`, `formal`, `cpsnr`, `mutants` and `coverage`, side by side (`scripts/check.sh`); `.ci/run` runs this. On a clean clone with an empty HOME, `.ci/run` took 15 min 7 s (906 s) on 8 cores and 57 min 19 s (3,438 s) pinned to two cores (`taskset -c 0,1 bash .ci/run`); the stage table is below |
+| `make check` | the continuous-integration set: `lint`, `test`, `elab`, `formal`, `cpsnr`, `mutants` and `coverage`, side by side (`scripts/check.sh`); `.ci/run` runs this. On a clean clone of this tree with an empty HOME, `.ci/run` took 39 min 13 s on 8 cores (2,353 s for `make check`), over the half-hour aim (see `doc/known_issues.rst`); release 1.2 took 15 min 7 s on 8 cores and 57 min 19 s pinned to two cores; the stage table is below |
 | `make full` | the tests of full-size frames, outside CI (`dv/lists/*.full`): `tone_top_most_zones`, 3840x144 and 3840x2160 tone frames with 32 x 18 zones (329 s on 8 cores) |
 | `make lint` | Verilator `-Wall` and slang on the shipped design, waivers with reasons in `rtl/lint_waivers.vlt`, and a Verible format check of every tracked SystemVerilog file |
 | `make test` | every unit and top-level test of `dv/lists/*.tests` in the simulator, assertions on; `make test T=regex` runs a subset |
@@ -191,7 +191,7 @@ tree (see `doc/known_issues.rst`).
 
 | figure | measured | target | make target |
 |---|---|---|---|
-| unit, model, top-level, HDR, tone, fault, campaign, review, record and noise filter unit tests | 370 of 371 pass; `top_sustained_minimum_blanking` fails as listed, below the specification's minimum blanking; `tone_top_most_zones` runs in `make full` | all pass | `make test` |
+| unit, model, top-level, HDR, tone, noise filter, fault, campaign, review and record tests | 417 of 418 pass; `top_sustained_minimum_blanking` fails as listed, below the specification's minimum blanking; `tone_top_most_zones` runs in `make full` | all pass | `make test` |
 | staggered HDR frames against the model | bit-exact with two and three exposures at 64 and 3,840 pixels, at offsets of one line, mid-range and the store's limit, with the blend band and clipped areas; each HDR malformation flagged with exactly one aborted record and the next frame bit-exact; 8 random seeds of 6 to 10 frames with random malformations | bit-exact | `make test` (`top_hdr_*`, `hdr_fault_*`) |
 | full rate, 3840x2160 in 4400x2250 timing, AWREADY and WREADY low on 25% of cycles, BRESP 300 cycles after the last beat, statistics on, a commit between the frames | no input overflow and record CRCs equal to the model's, in P010 and in NV12; elastic buffer peak 45 of 1,024 pairs, Y FIFO 26 and UV FIFO 26 of 256 words (P010), 16 of 16 bursts outstanding | no input overflow | `make perf` |
 | full rate with staggered HDR, every 3840x2160 exposure in the same line timing, two exposures 32 lines apart and three 7 and 14 lines apart, memory load, statistics and commit as above | no input overflow and record CRCs equal to the model's, with two and with three exposures; elastic buffer peak 45 of 1,024 pairs, Y FIFO 26 and UV FIFO 26 of 256 words (two exposures), 16 of 16 bursts outstanding | no input overflow | `make perf` |
@@ -211,10 +211,10 @@ tree (see `doc/known_issues.rst`).
 | second SOF after a single fault bit-exact, no reset | a single and a double flip in each of the 34 injection targets (the DMA queues and ledger also with two frames held in the DMA, the stagger store banks with staggered frames, the tone grid banks with the grid lost after a double flip), an upset of each of the six exposure line counter copies, and a double flip in the Y, UV and statistics FIFOs of a frame that has left the pixel units, recovery without reset | bit-exact | `make test` (`campaign_inject_*`, `hdr_fault_*`, `record_fifo_double_*`) |
 | corrections counted once, in the owning frame's record | records add up to `CORR_COUNT`, each correction in the record that the interface specification names | exact | `make test` (`record_corrections`, `dma_ecc_split`) |
 | commit, both table passes | 795 cycles, 806 with back-to-back host reads (212 register slots) | none (elastic buffer budget) | `make test` (`regs_directed`) |
-| proofs | 16 of 16 pass in `make formal` beside other runs, among them the stagger store order, the input checker's stagger rules, the exposure counter copies, the tone grid's bank ownership and swap rule, the tone line buffer's order at 64-pixel lines, and the noise filter fetch engine's read order and read beats by k-induction at 64-pixel lines; the DMA's bounded at the depths its document states | all pass | `make formal` |
-| mutants | 40 rows, 39 drawn (3 of them in the merge unit, 3 in the tone unit and 3 in the noise filter unit) and one planted fault in the tone unit's gain path: 37 killed, 1 proved equivalent by eqy, 2 waived with reasons | all killed or proved equivalent, at most two waived | `make mutants` |
+| proofs | 17 of 17 pass in `make formal` beside other runs, among them the stagger store order, the input checker's stagger rules, the exposure counter copies, the tone grid's bank ownership and swap rule, the tone line buffer's order at 64-pixel lines, the noise filter fetch engine's read order and read beats and the noise filter line buffer's order by k-induction at 64-pixel lines; the DMA's bounded at the depths its document states | all pass | `make formal` |
+| mutants | 40 rows, all run on this tree, 39 drawn (3 of them in the merge unit, 3 in the tone unit and 3 in the noise filter unit) and one planted fault in the tone unit's gain path: 37 killed, 1 proved equivalent by eqy, 2 waived with reasons | all killed or proved equivalent, at most two waived | `make mutants` |
 | line and branch coverage of the RTL, the noise filter included | 99.7% of lines (3,468 of 3,479), 98.8% of branches (2,091 of 2,116), every cover point hit (288 of 288, counted per instance where a checker is bound several times, one FIFO instance excluded with its reason), over the 129 runs that `dv/coverage/left_out.txt` leaves (a list chosen on the release 1.2 tree, see the known issues); release 1.2: 99.8%, 98.8% and 250 of 250 over 84 runs | 90% | `make coverage` |
-| continuous-integration run on a clean clone with an empty HOME | 15 min 7 s (906 s) on 8 cores, 57 min 19 s (3,438 s) pinned to two cores; per stage below | 30 min (aim) | `.ci/run` (`make check`) |
+| continuous-integration run on a clean clone with an empty HOME | 39 min 13 s on 8 cores (`make check` 2,353 s, 18,013 s of processor time), every stage passed, not run on two cores; release 1.2: 15 min 7 s (906 s) on 8 cores, 57 min 19 s (3,438 s) pinned to two cores; per stage below | 30 min (aim) | `.ci/run` (`make check`) |
 | register block size, synthesized alone without timing | 126,497 cells and 20,818 registers with 176 RAM macros (189 register slots with the tone registers), against 97,163 cells with the 138 slots of release 1.1 and 249,183 cells before its sets moved into RAM | none | `make size U=regs` |
 | tone unit size, synthesized alone without timing | 72,951 cells, 14,825 registers and 40 RAM macros | none | `make size U=tone` |
 | statistics unit size, synthesized alone without timing | 68,534 cells, 13,950 registers and 17 RAM macros, against 141,653 cells with two histogram banks of flops | none | `make size U=stats` |
@@ -223,19 +223,20 @@ tree (see `doc/known_issues.rst`).
 | gate-level top-level test and reset from X | pass on this tree and on release 1.1, every control output known in reset and after it | pass | `make gatesim` |
 
 The stages of `make check` in the runs above, each timed in a subshell of
-its own (wall and processor time in seconds):
+its own (wall and processor time in seconds, the processor time being user
+and system time):
 
-| stage | 8 cores, wall | 8 cores, CPU | two cores, wall | two cores, CPU |
-|---|---|---|---|---|
-| generate | 40 | 44 | 161 | 44 |
-| lint | 253 | 63 | 360 | 63 |
-| test | 406 | 1,711 | 1,674 | 1,663 |
-| elab | 1 | 1 | 5 | 1 |
-| formal | 534 | 1,682 | 1,859 | 1,571 |
-| cpsnr | 16 | 4 | 31 | 6 |
-| mutants | 167 | 270 | 191 | 255 |
-| coverage | 866 | 3,107 | 3,277 | 3,030 |
-| `make check` | 906 | 6,883 | 3,438 | 6,632 |
+| stage | this tree, 8 cores, wall | this tree, 8 cores, CPU | release 1.2, 8 cores, wall | release 1.2, 8 cores, CPU | release 1.2, two cores, wall | release 1.2, two cores, CPU |
+|---|---|---|---|---|---|---|
+| generate | 103 | 116 | 40 | 44 | 161 | 44 |
+| lint | 624 | 140 | 253 | 63 | 360 | 63 |
+| test | 1,007 | 5,338 | 406 | 1,711 | 1,674 | 1,663 |
+| elab | 6 | 2 | 1 | 1 | 5 | 1 |
+| formal | 1,164 | 2,948 | 534 | 1,682 | 1,859 | 1,571 |
+| cpsnr | 34 | 10 | 16 | 4 | 31 | 6 |
+| mutants | 369 | 639 | 167 | 270 | 191 | 255 |
+| coverage | 2,249 | 8,819 | 866 | 3,107 | 3,277 | 3,030 |
+| `make check` | 2,353 | 18,013 | 906 | 6,883 | 3,438 | 6,632 |
 
 ## Layout
 
