@@ -14,6 +14,14 @@ package klt_dma_pkg;
   localparam int unsigned SOURCE_W = 2;
   localparam int unsigned OUTSTANDING_W = $clog2(DMA_MAX_OUTSTANDING + 1);
 
+  // 16-byte words in a row of either plane
+  localparam int unsigned ROW_WORDS_W = WIDTH_W - 3;
+
+  function automatic logic [ROW_WORDS_W-1:0] row_words_of(format_e format,
+                                                          logic [WIDTH_W-1:0] width);
+    return (format == FMT_P010) ? ROW_WORDS_W'(width >> 3) : ROW_WORDS_W'(width >> 4);
+  endfunction
+
   // Frame settings latched with a descriptor
   typedef struct packed {
     logic [TAG_W-1:0]      tag;

@@ -252,7 +252,7 @@ module klt_dma_plane
   assign row_now = fresh ? base_word : row_base;
   assign next_addr = addr_now + 1'b1;
   assign next_row = row_now + DMA_WORD_ADDR_W'(stride[15:4]);
-  assign row_words = (format == FMT_P010) ? ROW_WORDS_W'(width >> 3) : ROW_WORDS_W'(width >> 4);
+  assign row_words = klt_dma_pkg::row_words_of(format, width);
   assign start_now = (burst_count == '0) ? addr_now : burst_start;
   assign count_now = burst_count + 1'b1;
   assign row_end = (word_in_row == row_words - 1'b1);

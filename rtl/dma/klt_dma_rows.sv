@@ -22,8 +22,6 @@ module klt_dma_rows
     output logic    [         31:0]               crc_uv
 );
 
-  localparam int unsigned ROW_WORDS_W = WIDTH_W - 3;
-
   // Register the plane responses, so the counters start at flops
   logic                   answer;
   logic                   answer_error;
@@ -52,8 +50,7 @@ module klt_dma_rows
 
   always_comb begin
     for (int slot = 0; slot < DMA_SLOTS; slot++) begin
-      row_words[slot] = (format[slot] == FMT_P010) ? ROW_WORDS_W'(width[slot] >> 3)
-          : ROW_WORDS_W'(width[slot] >> 4);
+      row_words[slot] = row_words_of(format[slot], width[slot]);
     end
   end
 
