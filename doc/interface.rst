@@ -15,36 +15,42 @@ Clock and reset
 
 The block has one clock, ``clk`` (333 MHz, 3.0 ns), which drives the pixel
 pipeline, the DMA and the APB slave, and one reset domain. ``rst_n`` is
-asynchronous at the pin. Its assertion takes effect at the next rising edge of
-``clk``; its release is synchronized by two flops, so the internal reset ends
-on the second rising edge after ``rst_n`` rises. The first cycle after reset is
-the cycle that starts at that edge. Every flop inside uses a synchronous reset.
+asynchronous at the pin. Its assertion takes effect at once, without a clock
+edge, because it sets the two flops of the reset synchronizer asynchronously
+and also reaches the internal reset directly. ``s_axis_tready``,
+``m_axi_bready`` and ``m_axi_rready`` therefore go low, and the fault pair
+goes to (1, 0), as soon as ``rst_n`` falls. The release is synchronized by
+the two flops, so the internal reset ends on the second rising edge after
+``rst_n`` rises. The first cycle after reset is the cycle that starts at that
+edge. Every flop inside uses a synchronous reset.
 
-In reset the block accepts no transfer on any port:
+In reset the block accepts no transfer on any port. An entry marked "at once"
+follows the fall of ``rst_n`` without a clock edge:
 
 =================  ============================  ==============================
 port               in reset                      first cycle after reset
 =================  ============================  ==============================
-s_axis_tready      0                             1 (beats are dropped, see
+s_axis_tready      0, at once                    1 (beats are dropped, see
                                                  `Stopped state`_)
 pready             0                             may be 1; an access that was
                                                  waiting completes normally
 pslverr, prdata    0                             as the access requires
 m_axi_awvalid      0                             0
 m_axi_wvalid       0                             0
-m_axi_bready       0                             1
+m_axi_bready       0, at once                    1
 m_axi_arvalid      0                             0
-m_axi_rready       0                             1
+m_axi_rready       0, at once                    1
 irq                0                             0
-fault_p, fault_n   1, 0 (fault)                  0, 1 (no fault)
+fault_p, fault_n   1, 0 (fault), at once         0, 1 (no fault)
 =================  ============================  ==============================
 
 A reset in mid-traffic loses the frame in flight, every staged and committed
-register value and every table. Bursts already issued on AXI are abandoned;
-the memory system is expected to be reset with the block or to tolerate
-outstanding writes that are never answered. Reads issued before the reset
-may still be answered after it: the block takes and drops their beats (see
-`Reference reads`_).
+register value and every table. Bursts already issued on AXI are abandoned.
+The memory port must be reset with the block, because a reset may cut a
+write burst between its beats: no W beat is sent in reset, and the DMA starts
+afresh after it, so a burst whose address was taken is left short of beats.
+Reads issued before the reset may still be answered after it: the block takes
+and drops their beats (see `Reference reads`_).
 
 Ports
 -----
@@ -554,7 +560,10 @@ After reset, and after a ``READ_ORDER`` fault, the block issues no read until
 the cycle in which no address is presented any more, and takes and drops
 every beat until then. An address already presented is held until taken, as
 AXI requires, so every beat of a read issued before the reset or the fault
-falls inside this wait.
+falls inside this wait. An address may still be presented first in the cycle
+after the faulty beat is taken, and none later. Its beats fall inside the
+wait. The wait counts against ``RESP_LIMIT`` of the set in use, so a commit
+changes it from the next grant, also during a wait.
 
 Reference faults
 ~~~~~~~~~~~~~~~~
@@ -750,7 +759,9 @@ Configuration registers
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Locked registers (marked L) become read-only once a commit has made ``LOCK``
-part of the committed set, and stay so until reset.
+part of the committed set, and stay so until reset. Where a register or table
+is given per colour channel ``c`` (R, Gr, Gb, B), Gr is the green in a row
+with red, Gb the green in a row with blue.
 
 ======  ===============  ============================================  ===========
 offset  name             fields                                        reset
@@ -809,8 +820,11 @@ offset  name             fields                                        reset
 0x648   UV_BASE2_LO      second set: as UV_BASE_LO                     0
 0x64C   UV_BASE2_HI      second set: as UV_BASE_HI                     0
 0x700   WDG_CTRL (L)     [0] watchdog enable                           0
-0x704   WDG_OPEN (L)     [23:0] window opens, cycles after service     0
-0x708   WDG_CLOSE (L)    [23:0] window closes, cycles after service    0xFF_FFFF
+0x704   WDG_OPEN (L)     [23:0] a service d cycles after the previous  0
+                         one is early for d <= WDG_OPEN
+0x708   WDG_CLOSE (L)    [23:0] a service is in time up to d =         0xFF_FFFF
+                         WDG_CLOSE + 1, and WATCHDOG is raised
+                         WDG_CLOSE + 1 cycles after the last service
 0x70C   PROGRESS (L)     [23:0] frame progress limit in cycles,        0
                          0 disables
 0x710   PAIR_MASK (L)    [15:0] fault bits kept off the fault pair     0
@@ -1268,9 +1282,11 @@ bit    name             cause
                         reference read
 6      BUS_TIMEOUT      write response or reference read data later than
                         RESP_LIMIT cycles
-7      WATCHDOG         watchdog serviced before WDG_OPEN, or not
-                        serviced by WDG_CLOSE (a service at WDG_CLOSE is
-                        in time)
+7      WATCHDOG         watchdog serviced d cycles after the previous
+                        service with d <= WDG_OPEN, or not serviced
+                        within WDG_CLOSE + 1 cycles of it (the count is
+                        given in the safety manager document, Watchdog,
+                        progress timeout and fault injection)
 8      PROGRESS         no frame progress for PROGRESS cycles in a frame
 9      COUNTER          duplicated frame or line counters disagree
 10     ECC_BACKUP       double-bit error in a backup word
@@ -1295,7 +1311,8 @@ controller treats them as a failure of the pair itself. The pair goes to
 fault within 16 cycles of the detection of any fault whose bit is not set in
 ``PAIR_MASK``. It returns to no fault when a frame that was granted after the
 last such detection completes with a record that is not aborted and no new
-fault. A ``TEST_FRAME`` detection counts as a detection for the test frame
+fault. It returns to no fault two cycles after the write response of that
+record is taken. A ``TEST_FRAME`` detection counts as a detection for the test frame
 only, so a frame granted after the test frame can still clear the pair. A
 failed test frame never clears it. ``FAULT_STATUS`` bits stay set until the
 host clears them.

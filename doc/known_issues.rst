@@ -109,6 +109,8 @@ Features not yet built
   endpoints of either run. Those misses are left to the closure of the
   release.
 * The second-camera contexts are not built.
+* The RGB-IR 4x4 CFA support is not built.
+* The dewarp for fisheye lenses is not built.
 
 Weaknesses
 ----------

@@ -26,7 +26,7 @@ output delay, maximum  900 ps                            every output
 output delay, minimum  -50 ps                            every output
 input drive            ``BUFx2_ASAP7_75t_R``             every input but ``clk``
 output load            4 fF                              every output
-false path             from ``rst_n``                    reset synchronizer input
+false path             from ``rst_n``                    asynchronous reset
 =====================  ================================  =====================================
 
 The block sits between registered neighbours on the same clock: the CSI-2
@@ -52,10 +52,11 @@ clock source instead, and every input would then lose the latency of the
 tree (about 450 ps at the slow corner in the colour unit) to hold, and every
 output the same to setup.
 
-``rst_n`` is asynchronous at the pin and reaches only the two stages of the
-reset synchronizer, which settle it before the internal reset is used. No
-timing path can start there, so it is the one false path. There is no other
-exception and no multicycle path. A unit laid out on its own has the
+``rst_n`` is the asynchronous reset. Its assertion reaches the internal
+reset, and through it ``s_axis_tready``, ``m_axi_bready``, ``m_axi_rready``
+and the fault pair, without a clock, and its release is synchronized by the
+two stages of the reset synchronizer. Neither needs a timed path, so it is
+the one false path. There is no other exception and no multicycle path. A unit laid out on its own has the
 synchronized reset ``rst`` as an input instead, and it is timed like any
 other input, with one exception during the floorplan (see Running the
 layout).

@@ -28,8 +28,9 @@ set_output_delay -max $output_max -clock clk_io [all_outputs]
 set_output_delay -min $output_min -clock clk_io [all_outputs]
 set_load $port_load [all_outputs]
 
-# rst_n is asynchronous at the pin and only reaches the reset synchronizer,
-# whose two stages settle it, so no timing path starts there. A unit laid out
+# rst_n is the asynchronous reset: its assertion reaches the internal reset
+# and the ready and fault outputs without a clock, and its release is
+# synchronized by two stages, so neither needs a timed path. A unit laid out
 # on its own has the synchronized rst instead, which is timed.
 set async_reset [get_ports -quiet rst_n]
 if {[llength $async_reset] > 0} {
