@@ -95,7 +95,19 @@ the last column takes the remainder ``RW = QW - (ZC - 1) ZW``; rows 0 to
 1) ZH``. You must program ``ZW``, ``ZH``, ``RW`` and ``RH`` at least 4,
 the range weights at least 1, and the reciprocals and steps as below. Other
 values give gains that are not specified, and never change the timing of
-the frame or anything else the block writes.
+the frame or anything else the block writes. They raise no fault and count
+no correction, because the unit never reads a node word that its pass did
+not write.
+
+Two of these cases have a defined outcome. When the zone grid reaches below
+the frame, so that the last zone rows get no quad, the pass builds the node
+rows down to the one that holds the frame's last quad row, and every node
+row below it is taken as a copy of that row. With ``ZW`` and ``ZH`` at
+least 4 the gains then follow the formulas below, with ``RH`` as it comes
+out (0 or negative), unless the pass is discarded for the reason that
+follows. When a zone row ends sooner than the builder needs for the row
+above it (see `Builder`_), the pass is discarded as after a flush. Only
+values below 4 can bring this.
 
 For each zone-area class ``a`` with area ``A`` in quads (``ZW x ZH``,
 ``RW x ZH``, ``ZW x RH`` or ``RW x RH``) you program a mantissa ``M`` and a
@@ -328,11 +340,11 @@ The two grid banks are single-port RAMs of 576 node words with SECDED (the
 56-bit code of the line buffers). The bank in use is read by the pixel
 path, into flop caches of three node rows, and by the builder for ``gp``.
 The builder writes the next bank. Reads of the bank in use are arbitrated,
-the builder first. When a grid is valid, every node of the bank in use is
-read exactly twice in a frame that runs to its end: once into the node-row
-cache (rows 0, 1 and 2 when the frame starts and row ``r0 + 2`` whenever
-``r0`` advances, rows past ``ZR - 1`` not at all) and once by the builder.
-When no grid is valid the banks are not read.
+the builder first. When a grid is valid and its zone grid tiles the frame,
+every node of the bank in use is read exactly twice in a frame that runs to
+its end: once into the node-row cache (rows 0, 1 and 2 when the frame starts
+and row ``r0 + 2`` whenever ``r0`` advances, rows past ``ZR - 1`` not at
+all) and once by the builder. When no grid is valid the banks are not read.
 
 The swap follows the unit's own pass in stream order:
 
@@ -347,12 +359,16 @@ The swap follows the unit's own pass in stream order:
   not discard it, so whether a frame that is aborted near its end leaves
   a grid depends on where its last rows were when the abort came, and the
   record of the next frame says which grid it was mapped with;
-* ``start``, ``test_start``, ``test_end`` and a change of the zone grid make
-  the grid not valid and discard an eligible pass. The zone grid is ``W``,
-  ``H``, ``ZC``, ``ZR``, ``ZW`` and ``ZH`` as the unit uses them (after the
-  rules for 0 and for large values), and the unit compares it with the one
-  it saw last, so a commit that changes it takes effect at the grant that
-  loads it;
+* ``test_start``, ``test_end`` and a change of the zone grid make the grid
+  not valid, discard an eligible pass and spoil the pass in flight, so a
+  test pattern never steers a live frame. The zone grid is ``W``, ``H``,
+  ``ZC``, ``ZR``, ``ZW`` and ``ZH`` as the unit uses them (after the rules
+  for 0 and for large values), and the unit compares it with the one it saw
+  last, so a commit that changes it takes effect at the grant that loads it;
+* ``start`` discards an eligible pass and makes the grid not valid at the
+  next grant. It leaves the pass in flight alone, so the frame in flight is
+  mapped to its end with the grid it was granted, and its pass becomes
+  eligible at its end and swaps in at that next grant;
 * a double-bit error in a node of the bank in use raises ``ECC_DATA`` and
   makes the grid not valid. The recovery that follows discards the pass
   in flight.
@@ -515,18 +531,24 @@ Swap rule in the module
 The frame count of each grant is kept, and a pass takes it at
 ``frame_start`` together with the bank not in use. ``frame_start`` also
 drops an eligible pass that no grant took, because its bank is about to be
-written again. ``start``, ``test_start``, ``test_end``, a zone-grid change
-and a double-bit error also spoil a pass in flight, so that it never
-becomes eligible. In the block only the double-bit error can come while a
-pass is built, and the recovery that follows discards that pass anyway.
+written again. ``test_start``, ``test_end``, a zone-grid change, a
+double-bit error and a zone row that is ready while the builder is still
+busy also spoil a pass in flight, so that it never becomes eligible. A
+``start`` drops an eligible pass at once and otherwise only sets a flag, and
+the next grant clears the grid in use before it swaps in an eligible pass.
+
+The node-row cache loads a row below the last one that the grid's pass
+built from that last row instead. The row is kept with the grid at the swap
+and taken from the address of the pass's last node write.
 
 ``grid_valid`` and ``grid_frame`` are registered at each grant. The
 register block loads its shadow set at the grant, so a changed zone grid
 reaches the unit one cycle later. A zone-grid change in the cycle after a
 grant therefore cancels the grid of that grant, and the outputs show the
-cancelled values from that cycle on. Note that a double-bit error during a
-frame leaves the outputs as they were at the grant, because they describe
-the grid that mapped the frame.
+cancelled values from that cycle on. A ``start`` in that cycle does not,
+because the frame just granted keeps its grid. Note that a double-bit error
+during a frame leaves the outputs as they were at the grant, because they
+describe the grid that mapped the frame.
 
 Faults
 ------

@@ -214,8 +214,10 @@ module klt_tone_grid_formal
   end
 
   // Reference swap rule
+  logic spoil;
   logic discard;
   logic grid_fault;
+  logic start_seen;
   logic use_ref;
   logic valid_ref;
   logic pass_ref;
@@ -226,35 +228,43 @@ module klt_tone_grid_formal
   logic swap_ref;
   logic complete;
 
-  assign discard = start || test_start || test_end || zone_change;
+  assign spoil = test_start || test_end || zone_change;
+  assign discard = start || spoil;
 
   // Take the grid fault from the decoder, because the module reports it on
   // uncorrectable one cycle after the grid goes invalid
   assign grid_fault = u_dut.read_valid && u_dut.read_broken;
 
   assign swap_ref = grant && eligible_ref && !discard;
-  assign complete = pass_ref && stats_done && written_last && !flush && !discard && !grid_fault;
+  assign complete = pass_ref && stats_done && written_last && !flush && !spoil && !grid_fault;
 
   always_ff @(posedge clk) begin
     if (rst) begin
+      start_seen   <= 1'b0;
       use_ref      <= 1'b0;
       valid_ref    <= 1'b0;
       pass_ref     <= 1'b0;
       stats_done   <= 1'b0;
       eligible_ref <= 1'b0;
     end else begin
+      if (grant) start_seen <= 1'b0;
+      else if (start) start_seen <= 1'b1;
+
       if (swap_ref) begin
         use_ref   <= eligible_bank_ref;
         valid_ref <= 1'b1;
+      end else if (grant && (start || start_seen)) begin
+        valid_ref <= 1'b0;
       end
-      if (discard || grid_fault) valid_ref <= 1'b0;
+      if (spoil || grid_fault) valid_ref <= 1'b0;
 
       if (pass_begin && !flush) begin
         pass_ref      <= 1'b1;
         pass_bank_ref <= !use_ref;
         stats_done    <= 1'b0;
       end
-      if (flush || discard || grid_fault || complete) pass_ref <= 1'b0;
+      if (flush || spoil || grid_fault || complete) pass_ref <= 1'b0;
+      if (u_dut.row_ready && u_dut.build_busy) pass_ref <= 1'b0;
       if (stat_take && stat_last) stats_done <= 1'b1;
 
       if (complete) begin
@@ -271,6 +281,7 @@ module klt_tone_grid_formal
     if (!rst) begin
       assert (u_dut.use_bank == use_ref);
       assert (u_dut.grid_valid == valid_ref);
+      assert (u_dut.start_seen == start_seen);
       assert (u_dut.eligible == eligible_ref);
       if (eligible_ref) assert (u_dut.eligible_bank == eligible_bank_ref);
     end
@@ -338,9 +349,13 @@ module klt_tone_grid_formal
     end
   end
 
-  // Reads only of the valid bank in use, by the builder or the cache
+  // Reads only of the valid bank in use, by the builder or the cache, and
+  // only of node rows that its pass wrote
   always_comb begin
     if (!rst) begin
+      if (valid_ref && !zone_change) assert (u_dut.grid_row == last_row);
+      if (eligible_ref && !zone_change) assert (u_dut.eligible_row == last_row);
+      if (bank_read != '0) assert (u_dut.read_addr[TONE_NODE_ADDR_W-1:COL_W] <= last_row);
       assert (bank_read == '0 || (valid_ref && bank_read == (2'b01 << use_ref)));
       if (u_dut.prev_read) assert (bank_read == (2'b01 << use_ref));
       if (u_dut.cache_grant) assert (bank_read == (2'b01 << use_ref));
@@ -375,9 +390,11 @@ module klt_tone_grid_formal
     end
   end
 
-  // Reach swaps into both banks, the reads, a spoiled pass and a grid fault
+  // Reach swaps into both banks, the reads, a spoiled pass, a grid fault and a
+  // pass that a start did not spoil
   always_comb begin
     if (!rst) begin
+      cover (swap_ref && start_seen);
       cover (swap_ref && eligible_bank_ref);
       cover (swap_ref && !eligible_bank_ref);
       cover (swap_ref && zone_pick);

@@ -8,11 +8,14 @@
 # per grant, statistics in quad order inside a frame. A reference of the swap
 # rule, which ends a pass at the write of its last node address, shows that
 # reads come only from the valid bank in use (cache loads and the builder's
-# gp), writes go only to the other bank, the one the pass took at its start,
-# and the banks swap only at a grant after an eligible pass. Task prove is an
-# unbounded proof by k-induction at depth 16. Task cover reaches swaps into
-# both banks and with each zone grid, both readers, a grant after a spoiled
-# pass and a grid fault, at 8x8 frames of 2 x 2 quad zones within 110 steps.
+# gp) and only from node rows that its pass wrote, writes go only to the
+# other bank, the one the pass took at its start, and the banks swap only at
+# a grant after an eligible pass. Task prove is an unbounded proof by
+# k-induction at depth 16. Task cover reaches swaps into both banks and with
+# each zone grid, both readers, a grant after a spoiled pass, a grid fault
+# and a swap of a pass that a start did not spoil, at 8x4 frames of 2 x 2
+# quad zones within 110 steps. The frames hold one zone row, because two rows
+# of such small zones come faster than the builder and spoil the pass.
 [tasks]
 prove
 cover
@@ -31,7 +34,7 @@ smtbmc yices
 sources = ["klt_pkg.sv", "klt_secded_pkg.sv", "klt_tone_if.sv", "klt_secded_enc.sv", "klt_secded_dec.sv",
            "klt_ram_sp.sv", "fakeram7_128x64.sv", "klt_inj_mask.sv", "klt_tone_zones.sv", "klt_tone_build.sv",
            "klt_tone_cache_axis.sv", "klt_tone_cache.sv", "klt_tone_grid.sv", "klt_tone_grid_formal.sv"]
-settings = "-G QUAD_COLS=4 -G QUAD_ROWS=4 -G ZONE_SIZE=2 " if task == "cover" else ""
+settings = "-G QUAD_COLS=4 -G QUAD_ROWS=2 -G ZONE_SIZE=2 " if task == "cover" else ""
 output("read_slang " + settings + "--blackboxed-module klt_ram_sp --blackboxed-module klt_tone_cache_axis " +
        "--top klt_tone_grid_formal " + " ".join(sources))
 --pycode-end--

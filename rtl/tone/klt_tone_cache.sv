@@ -18,6 +18,7 @@ module klt_tone_cache
     input  logic       [             COL_W:0]                    zone_rows,
     input  logic       [           COL_W-1:0]                    last_zone_col,
     input  logic       [           ROW_W-1:0]                    last_zone_row,
+    input  logic       [           ROW_W-1:0]                    built_row,
     input  logic       [                 7:0]                    zone_w,
     input  logic       [                 7:0]                    zone_h,
     input  logic       [                15:0]                    last_cx,
@@ -162,8 +163,11 @@ module klt_tone_cache
   slot_t             return_slot;
   logic  [COL_W-1:0] return_col;
 
+  // Load rows past the last one the pass built from that row, because a zone
+  // grid below the frame leaves their words unwritten. The load keeps its
+  // length, so the timing stays the same.
   assign read_req = load_on && grid_valid && load_row <= target;
-  assign read_addr = {load_row, load_col};
+  assign read_addr = {(load_row > built_row) ? built_row : load_row, load_col};
 
   // Raise the target only once the first lookup of a row has read its rows,
   // so that no older lookup still needs the slot that the load overwrites.

@@ -175,6 +175,7 @@ module klt_tone_grid
   );
 
   // Look up nodes for the pixel path
+  logic [           ROW_W-1:0] grid_row;
   logic                        load_start;
   logic                        cache_req;
   logic [TONE_NODE_ADDR_W-1:0] cache_addr;
@@ -193,6 +194,7 @@ module klt_tone_grid
       .zone_rows    (zone_rows),
       .last_zone_col(last_zone_col),
       .last_zone_row(last_zone_row),
+      .built_row    (grid_row),
       .zone_w       (cfg.zone_w),
       .zone_h       (cfg.zone_h),
       .last_cx      (last_cx),
@@ -374,7 +376,11 @@ module klt_tone_grid
   assign unused_word = ^read_word[TONE_WORD_W-1:TONE_LOG_W+TONE_GAIN_W];
 
   // Track the pass, the eligible grid and the grid in use
+  logic                         spoil;
+  logic                         build_cut;
   logic                         discard;
+  logic                         start_seen;
+  logic                         drop;
   logic                         pass_start;
   logic                         pass_done;
   logic                         pass_active;
@@ -384,20 +390,36 @@ module klt_tone_grid
   logic                         eligible;
   logic                         eligible_bank;
   logic [TONE_GRID_FRAME_W-1:0] eligible_frame;
+  logic [            ROW_W-1:0] eligible_row;
   logic [TONE_GRID_FRAME_W-1:0] grid_frame;
   logic                         swap;
   logic                         grant_seen;
 
-  assign discard    = seq.start || seq.test_start || seq.test_end || zone_change;
+  // A start leaves the pass in flight and the grid that maps its frame alone,
+  // and drops the grid in use at the next grant. The pass in flight can then
+  // swap in at that grant. Test edges and a zone-grid change act at once.
+  assign spoil      = seq.test_start || seq.test_end || zone_change;
+  assign build_cut  = row_ready && build_busy;
+  assign discard    = seq.start || spoil;
+  assign drop       = seq.grant && (seq.start || start_seen);
   assign pass_start = en && frame_start;
   assign pass_done  = store_valid && store_last;
   assign swap       = seq.grant && eligible && !discard;
+
+  always_ff @(posedge clk) begin
+    if (rst || seq.grant) begin
+      start_seen <= 1'b0;
+    end else if (seq.start) begin
+      start_seen <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
       grid_valid  <= 1'b0;
       use_bank    <= 1'b0;
       grid_frame  <= '0;
+      grid_row    <= '0;
       eligible    <= 1'b0;
       pass_active <= 1'b0;
       pass_clean  <= 1'b0;
@@ -406,15 +428,19 @@ module klt_tone_grid
         grid_valid <= 1'b1;
         use_bank   <= eligible_bank;
         grid_frame <= eligible_frame;
+        grid_row   <= eligible_row;
+      end else if (drop) begin
+        grid_valid <= 1'b0;
       end
-      if (discard || read_error) begin
+      if (spoil || read_error) begin
         grid_valid <= 1'b0;
       end
 
-      if (pass_done && pass_active && pass_clean && !flush && !discard && !read_error) begin
+      if (pass_done && pass_active && pass_clean && !flush && !spoil && !read_error) begin
         eligible       <= 1'b1;
         eligible_bank  <= pass_bank;
         eligible_frame <= pass_frame;
+        eligible_row   <= store_addr[TONE_NODE_ADDR_W-1:COL_W];
       end else if (swap || discard || pass_start) begin
         eligible <= 1'b0;
       end
@@ -425,7 +451,10 @@ module klt_tone_grid
       end else if (flush || pass_done) begin
         pass_active <= 1'b0;
       end
-      if (discard || read_error || flush) begin
+      // Drop a pass whose zone row came before the previous row was built,
+      // because the rest of that row is never written. Only zones of fewer
+      // than 4 quads a side can bring this.
+      if (spoil || read_error || flush || build_cut) begin
         pass_clean <= 1'b0;
       end
     end
@@ -443,13 +472,16 @@ module klt_tone_grid
   end
 
   // Report the grid that maps the frame granted
+  logic                         grant_valid;
   logic                         out_valid;
   logic [TONE_GRID_FRAME_W-1:0] out_frame;
   logic                         out_cancel;
 
+  assign grant_valid = (swap || (grid_valid && !drop)) && !spoil && !read_error;
+
   // The shadow set loaded at a grant reaches the unit one cycle later, so a
   // zone-grid change seen then still cancels the grid of that grant.
-  assign out_cancel = grant_seen && discard;
+  assign out_cancel  = grant_seen && spoil;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -459,9 +491,8 @@ module klt_tone_grid
     end else begin
       grant_seen <= seq.grant;
       if (seq.grant) begin
-        out_valid <= (grid_valid || swap) && !discard && !read_error;
-        out_frame <= !(grid_valid || swap) || discard || read_error ? '0 :
-            (swap ? eligible_frame : grid_frame);
+        out_valid <= grant_valid;
+        out_frame <= !grant_valid ? '0 : (swap ? eligible_frame : grid_frame);
       end else if (out_cancel) begin
         out_valid <= 1'b0;
         out_frame <= '0;
@@ -475,7 +506,7 @@ module klt_tone_grid
   // Load the first node rows once the grid of the grant is settled
   logic load_due;
 
-  assign load_due = grant_seen && grid_valid && !discard;
+  assign load_due = grant_seen && grid_valid && !spoil;
   assign load_start = load_due && !read_error;
 
   // Keep the decoder out of busy, because busy leaves the unit as frame.idle

@@ -15,6 +15,7 @@ module klt_tone_grid_chk (
     input logic [23:0] out_grid_frame,
     input logic        grid_valid,
     input logic        use_bank,
+    input logic [ 4:0] grid_row,
     input logic        eligible,
     input logic        pass_active,
     input logic        pass_done,
@@ -33,11 +34,13 @@ module klt_tone_grid_chk (
     input logic [ 9:0] cache_addr,
     input logic [ 1:0] cache_slot,
     input logic        bank_read,
+    input logic [ 9:0] read_addr,
     input logic [ 1:0] bank_reads,
     input logic [ 1:0] bank_writes,
     input logic        eligible_bank,
     input logic        store_valid,
     input logic        store_bank,
+    input logic [ 9:0] store_addr,
     input logic        store_gain_high,
     input logic        store_gain_low,
     input logic        read_valid,
@@ -98,24 +101,39 @@ module klt_tone_grid_chk (
     );
 
   // Follow the swap rule: a pass from its first pair, spoiled by a flush, a
-  // start, a test edge, a zone-grid change or a grid fault
+  // test edge, a zone-grid change or a grid fault. A start drops an eligible
+  // pass at once and the grid in use at the next grant.
+  logic spoil;
   logic discard;
+  logic start_seen;
   logic pass_ok;
   logic rule_eligible;
   logic rule_bank;
+  logic rule_valid;
   logic swap_due;
 
-  assign discard  = start || test_start || test_end || zone_change;
+  assign spoil    = test_start || test_end || zone_change;
+  assign discard  = start || spoil;
   assign swap_due = grant && rule_eligible && !discard;
 
   always_ff @(posedge clk) begin
     if (rst) begin
+      start_seen    <= 1'b0;
       pass_ok       <= 1'b0;
       rule_eligible <= 1'b0;
+      rule_valid    <= 1'b0;
     end else begin
+      if (grant) start_seen <= 1'b0;
+      else if (start) start_seen <= 1'b1;
+
+      if (swap_due) rule_valid <= 1'b1;
+      else if (grant && (start || start_seen)) rule_valid <= 1'b0;
+      if (spoil || (read_valid && read_broken)) rule_valid <= 1'b0;
+
       if (en && frame_start && !flush) pass_ok <= 1'b1;
-      if (flush || discard || (read_valid && read_broken) || pass_done) pass_ok <= 1'b0;
-      if (pass_done && pass_ok && !flush && !discard && !(read_valid && read_broken)) begin
+      if (flush || spoil || (read_valid && read_broken) || (row_ready && build_busy) || pass_done)
+        pass_ok <= 1'b0;
+      if (pass_done && pass_ok && !flush && !spoil && !(read_valid && read_broken)) begin
         rule_eligible <= 1'b1;
         rule_bank     <= store_bank;
       end else if (swap_due || discard || (en && frame_start)) begin
@@ -123,6 +141,13 @@ module klt_tone_grid_chk (
       end
     end
   end
+
+  a_valid_rule :
+  assert property (@(posedge clk) disable iff (rst) grid_valid == rule_valid)
+  else
+    $error(
+        "tone grid valid %0d, the swap rule gives %0d", $sampled(grid_valid), $sampled(rule_valid)
+    );
 
   a_eligible_rule :
   assert property (@(posedge clk) disable iff (rst) eligible == rule_eligible)
@@ -196,9 +221,19 @@ module klt_tone_grid_chk (
   assert property (@(posedge clk) disable iff (rst) !out_grid_valid |-> out_grid_frame == '0)
   else $error("tone grid frame not zero with no valid grid");
 
-  // A zone row is built before the next one is ready
+  // A zone row is built before the next one is ready, where every zone is at
+  // least 4 quads a side
+  int   rest_w;
+  int   rest_h;
+  logic zones_specified;
+
+  assign rest_w = int'(quad_cols) - (int'(zone_cols) - 1) * int'(zone_w);
+  assign rest_h = int'(quad_rows) - (int'(zone_rows) - 1) * int'(zone_h);
+  assign zones_specified = zone_w >= 8'd4 && zone_h >= 8'd4 && rest_w >= 4 && rest_h >= 4;
+
   a_build_kept_up :
-  assert property (@(posedge clk) disable iff (rst || flush) row_ready |-> !build_busy)
+  assert property (@(posedge clk) disable iff (rst || flush)
+      zones_specified && row_ready |-> !build_busy)
   else $error("tone zone row ready while the previous row is still building");
 
   // Lookups and statistics in quad order
@@ -274,10 +309,13 @@ module klt_tone_grid_chk (
       lookup_read && grid_valid |-> holds_row0 && holds_row1)
   else $error("tone lookup of node rows %0d and %0d not in the cache", lookup_row0, lookup_row1);
 
-  // Read every node once per reader in a frame
+  // Read every node once per reader in a frame. A zone grid below the frame
+  // leaves rows past the last one built, which the builder never reads and
+  // the cache loads only as far as the lookups reach.
   logic        [NODES-1:0] builder_seen;
   logic        [NODES-1:0] cache_seen;
   int unsigned             zone_count;
+  int unsigned             built_count;
   int unsigned             builder_reads;
   int unsigned             cache_reads;
   logic                    frame_whole;
@@ -313,7 +351,8 @@ module klt_tone_grid_chk (
     end
   end
 
-  assign zone_count = int'(zone_cols) * int'(zone_rows);
+  assign zone_count  = int'(zone_cols) * int'(zone_rows);
+  assign built_count = (int'(grid_row) + 1) * int'(zone_cols);
 
   a_builder_once :
   assert property (@(posedge clk) disable iff (rst) builder_read |-> !builder_seen[builder_addr])
@@ -326,10 +365,11 @@ module klt_tone_grid_chk (
   a_every_node :
   assert property (@(posedge clk) disable iff (rst)
       grant && frame_whole && frame_built |->
-      builder_reads == zone_count && cache_reads == zone_count)
+      builder_reads == built_count &&
+      (cache_reads == zone_count || (built_count < zone_count && cache_reads < zone_count)))
   else
     $error(
-        "tone frame read %0d nodes by the builder and %0d into the cache, %0d expected",
+        "tone frame read %0d nodes by the builder and %0d into the cache, %0d built of %0d",
         $sampled(
             builder_reads
         ),
@@ -337,7 +377,35 @@ module klt_tone_grid_chk (
             cache_reads
         ),
         $sampled(
+            built_count
+        ),
+        $sampled(
             zone_count
+        )
+    );
+
+  // Read only words that the pass of the bank wrote
+  logic [1:0][NODES-1:0] written;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      written <= '0;
+    end else begin
+      if (en && frame_start) written[!use_bank] <= '0;
+      if (store_valid) written[store_bank][store_addr] <= 1'b1;
+    end
+  end
+
+  a_read_written :
+  assert property (@(posedge clk) disable iff (rst) bank_read |-> written[use_bank][read_addr])
+  else
+    $error(
+        "tone node %0d of bank %0d read, which its pass did not write",
+        $sampled(
+            read_addr
+        ),
+        $sampled(
+            use_bank
         )
     );
 

@@ -42,7 +42,7 @@ def make_cfg(width, height, cols, rows, zone_w, zone_h, alpha=8, boost=12288, cu
     rest_w = quad_cols - (cols - 1) * zone_w
     rest_h = quad_rows - (rows - 1) * zone_h
     areas = [zone_w * zone_h, rest_w * zone_h, zone_w * rest_h, rest_w * rest_h]
-    recips = [reciprocal(area) for area in areas]
+    recips = [reciprocal(max(1, area)) for area in areas]
     if curve == "lift":
         nodes = [min(tone.LOG_MAX, 10240 * j + 24000 - 600 * j) for j in range(tone.CURVE_NODES)]
     elif curve == "flat":
@@ -56,8 +56,8 @@ def make_cfg(width, height, cols, rows, zone_w, zone_h, alpha=8, boost=12288, cu
         "zone_h": zone_h,
         "step_x": round(32768 / zone_w),
         "step_y": round(32768 / zone_h),
-        "step_x_last": round(65536 / (zone_w + rest_w)),
-        "step_y_last": round(65536 / (zone_h + rest_h)),
+        "step_x_last": min(65535, round(65536 / max(1, zone_w + rest_w))),
+        "step_y_last": min(65535, round(65536 / max(1, zone_h + rest_h))),
         "boost": boost,
         "cut": cut,
         "alpha": alpha,
@@ -76,6 +76,22 @@ def zone_key(cfg):
     return (cfg["width"], cfg["height"], limits["zone_cols"], limits["zone_rows"], cfg["zone_w"], cfg["zone_h"])
 
 
+def last_built_row(lq, cfg):
+    """The zone row of the frame's last quad row, which ends the pass."""
+    quad_rows, quad_cols = lq.shape
+    _, rows, _, zone_h, _, _ = tone.zone_grid(cfg, quad_rows, quad_cols)
+    return int(tone.zone_index(quad_rows, zone_h, rows)[-1])
+
+
+def built_grid(lq, cfg, grid):
+    """The grid a pass builds, with the node rows it does not build taken from its last row."""
+    built = tone.build(lq, cfg, grid)
+    last = last_built_row(lq, cfg)
+    for name in ("level", "gain"):
+        built[name][last + 1 :] = built[name][last]
+    return built
+
+
 class Scenario:
     """Frame-level swap rule, as the grid module specification states it."""
 
@@ -91,6 +107,8 @@ class Scenario:
         self.count = 0
         self.flips = {0: None, 1: None}
         self.armed = None
+        self.start_seen = False
+        self.during = None
         self.write_config(cfg)
 
     def write_config(self, cfg):
@@ -112,12 +130,20 @@ class Scenario:
         self.valid = False
         self.eligible = None
 
+    def event_during(self, name, row):
+        """An event at the start of quad row row of the next frame, or in its last build past the frame."""
+        self.out.write(f"W {name} {row}\n")
+        self.during = (name, row)
+
     def inject(self, bank, double, bit=5):
         self.out.write(f"I {FIRST_TARGET + bank} {int(double)} {bit}\n")
         self.armed = (bank, double)
 
     def grant(self):
         self.count += 1
+        if self.start_seen:
+            self.valid = False
+            self.start_seen = False
         if self.eligible is not None:
             self.grid, frame, self.use_bank = self.eligible
             self.valid = True
@@ -130,13 +156,23 @@ class Scenario:
         shown = self.grid_frame if self.valid else 0
         self.out.write(f"G {self.count} {int(self.valid)} {shown}\n")
 
-    def frame(self, seed, offset, gx, gy, noise, flush_row=-1, lead=40, gap=None, rows=None):
+    def frame(self, seed, offset, gx, gy, noise, flush_row=-1, lead=40, gap=None, rows=None, cut=False):
+        """One frame; cut says that a zone row comes before the previous one is built."""
         cfg = self.cfg
         quad_cols, quad_rows = cfg["width"] // 2, cfg["height"] // 2
         gap = quad_cols if gap is None else gap
+        if cut:
+            self.out.write("U\n")
         self.out.write(f"F {seed} {offset} {gx} {gy} {noise} {flush_row} {lead} {gap}\n")
         lq = quad_levels(quad_rows, quad_cols, seed, offset, gx, gy, noise)
         grid = self.grid if self.valid else None
+        during, self.during = self.during, None
+        spoiled = during is not None and during[0] != "start"
+        if during is not None:
+            if 0 <= flush_row <= during[1]:
+                raise ValueError("an event at or after the flush of its frame")
+            if spoiled and grid is not None:
+                raise ValueError("a test edge during a frame mapped with a grid")
 
         # A double flip in the bank in use is found in this frame, which recovery ends
         flip = self.flips[self.use_bank] if self.valid else None
@@ -145,10 +181,11 @@ class Scenario:
 
         if not broken:
             self.lookups(lq, grid, flush_row, rows)
-            built = tone.build(lq, cfg, grid)
+            built = built_grid(lq, cfg, grid)
+        if not broken and not cut:
             words = tone.node_words(built)
-            columns, zone_rows = built["level"].shape[1], built["level"].shape[0]
-            for row in range(zone_rows):
+            columns = built["level"].shape[1]
+            for row in range(last_built_row(lq, cfg) + 1):
                 for column in range(columns):
                     address = 32 * row + column
                     word = int(words[address])
@@ -167,10 +204,12 @@ class Scenario:
         if broken:
             self.valid = False
             self.eligible = None
-        elif flush_row >= 0:
+        elif flush_row >= 0 or spoiled or cut:
             self.eligible = None
         else:
             self.eligible = (built, self.count & 0xFFFFFF, next_bank)
+        if during is not None and during[0] == "start":
+            self.start_seen = True
 
     def lookups(self, lq, grid, flush_row, rows):
         quad_rows, quad_cols = lq.shape
@@ -301,6 +340,79 @@ def full(folder):
     print("full: 3840x2160 with 32 x 18 zones")
 
 
+def start_during(folder):
+    cfg = make_cfg(64, 16, 8, 2, 4, 4, alpha=10)
+    run = Scenario(folder / "start_during.txt", cfg)
+    run.grant()
+    run.frame(seed=101, offset=2000, gx=8000, gy=4000, noise=20000)
+    run.grant()
+    run.frame(seed=102, offset=4000, gx=7000, gy=5000, noise=20000)
+
+    # Start inside a frame mapped with a grid, and in its last build
+    run.grant()
+    run.event_during("start", 5)
+    run.frame(seed=103, offset=6000, gx=6000, gy=6000, noise=20000)
+    run.grant()
+    run.event_during("start", 8)
+    run.frame(seed=104, offset=3000, gx=9000, gy=2000, noise=20000)
+    run.grant()
+    run.frame(seed=105, offset=5000, gx=5000, gy=3000, noise=20000)
+
+    # Start early in a frame that a flush then ends
+    run.grant()
+    run.event_during("start", 1)
+    run.frame(seed=106, offset=5000, gx=5000, gy=3000, noise=20000, flush_row=4)
+    run.grant()
+    run.frame(seed=107, offset=5000, gx=5000, gy=3000, noise=20000)
+    run.grant()
+    run.frame(seed=108, offset=1000, gx=8000, gy=3000, noise=20000)
+
+    # Start in the first frame of a test sequence, test edges inside frames
+    run.event("test_start")
+    run.grant()
+    run.event_during("start", 2)
+    run.frame(seed=109, offset=0, gx=9000, gy=1000, noise=1000)
+    run.grant()
+    run.frame(seed=109, offset=0, gx=9000, gy=1000, noise=1000)
+    run.event("test_end")
+    run.grant()
+    run.event_during("test_end", 3)
+    run.frame(seed=110, offset=8000, gx=3000, gy=3000, noise=20000)
+    run.grant()
+    run.event_during("test_start", 8)
+    run.frame(seed=111, offset=8000, gx=3000, gy=3000, noise=20000)
+    run.grant()
+    run.frame(seed=112, offset=7000, gx=4000, gy=3000, noise=20000)
+    run.grant()
+    run.frame(seed=113, offset=7000, gx=4000, gy=3000, noise=20000)
+    run.close()
+    print("start_during: starts inside frames and their last builds, test edges inside frames")
+
+
+def below(folder):
+    cfg = make_cfg(64, 32, 8, 18, 4, 4, alpha=9)
+    run = Scenario(folder / "below.txt", cfg)
+    for number in range(4):
+        run.grant()
+        run.frame(seed=120 + number, offset=6000, gx=7000, gy=9000, noise=30000)
+    run.configure(make_cfg(128, 28, 1, 18, 64, 241, alpha=12))
+    for number in range(3):
+        run.grant()
+        run.frame(seed=130 + number, offset=3000, gx=5000, gy=8000, noise=30000)
+
+    # A last zone row of one quad row comes before the row above is built
+    run.configure(make_cfg(64, 18, 8, 18, 4, 4, alpha=12))
+    for number in range(3):
+        run.grant()
+        run.frame(seed=140 + number, offset=3000, gx=5000, gy=8000, noise=30000, gap=0, cut=True)
+    run.configure(make_cfg(64, 16, 8, 2, 4, 4, alpha=12))
+    for number in range(2):
+        run.grant()
+        run.frame(seed=150 + number, offset=3000, gx=5000, gy=8000, noise=30000)
+    run.close()
+    print("below: zone grids whose last zone rows get no quad or come before the row above is built")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("folder")
@@ -314,6 +426,8 @@ def main():
     flips(folder)
     clamp(folder)
     full(folder)
+    start_during(folder)
+    below(folder)
 
 
 if __name__ == "__main__":

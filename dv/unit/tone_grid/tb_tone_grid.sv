@@ -202,9 +202,11 @@ module tb_tone_grid;
   end
 
   // Check the nodes as they are built
+  logic writes_free;
+
   always @(posedge clk) begin
     if (!rst && u_dut.build_write) begin
-      if (writes_seen < writes_expected.size()) begin
+      if (!writes_free && writes_seen < writes_expected.size()) begin
         write_t want;
         want = writes_expected[writes_seen];
         if (u_dut.build_addr !== TONE_NODE_ADDR_W'(want.address) ||
@@ -374,7 +376,7 @@ module tb_tone_grid;
     window_open = 1'b1;
   endtask
 
-  task automatic pulse_event(input string name);
+  task automatic pulse(input string name);
     idle_path();
     case (name)
       "start": link.start = 1'b1;
@@ -386,9 +388,17 @@ module tb_tone_grid;
     link.start = 1'b0;
     link.test_start = 1'b0;
     link.test_end = 1'b0;
+  endtask
+
+  task automatic pulse_event(input string name);
+    pulse(name);
     $display("[%0d] %s", cycle, name);
     repeat (4) @(negedge clk);
   endtask
+
+  // Event for the next frame, at the start of a quad row or in the last build
+  string during_name;
+  int during_row;
 
   // Read the Q, B and X lines of a frame
   task automatic read_frame(input int handle);
@@ -460,6 +470,10 @@ module tb_tone_grid;
         aborted = 1'b1;
         break;
       end
+      if (k == during_row) begin
+        pulse(during_name);
+        $display("[%0d] %s at quad row %0d", cycle, during_name, k);
+      end
       for (int beat = 0; beat < gap; beat++) begin
         step(1'b0, k, 0, '0);
         if (broken_count != broken_before) break;
@@ -477,7 +491,13 @@ module tb_tone_grid;
       for (int beat = 0; beat < stat_delay; beat++) step(1'b0, 0, 0, '0);
     end
 
-    // A flush row past the frame lands while the last zone row is built
+    // An event or a flush row past the frame lands while the last zone row is built
+    if (!aborted && during_row >= int'(quad_rows)) begin
+      idle_path();
+      repeat (BUILD_FLUSH_DELAY) @(negedge clk);
+      pulse(during_name);
+      $display("[%0d] %s during the last build", cycle, during_name);
+    end
     if (!aborted && flush_row >= int'(quad_rows)) begin
       idle_path();
       repeat (BUILD_FLUSH_DELAY) @(negedge clk);
@@ -498,7 +518,7 @@ module tb_tone_grid;
       if (took > build_worst) build_worst = took;
       if (took > BUILD_LIMIT)
         fail($sformatf("last zone row built %0d cycles after its last quad", took));
-      if (writes_seen != writes_expected.size())
+      if (!writes_free && writes_seen != writes_expected.size())
         fail($sformatf("%0d nodes built, expected %0d", writes_seen, writes_expected.size()));
       if (answers_checked != answers.size())
         fail($sformatf("%0d lookups checked, expected %0d", answers_checked, answers.size()));
@@ -509,6 +529,8 @@ module tb_tone_grid;
     $display(
         "[%0d] frame done: %0d nodes built, %0d lookups checked%s, last row built in %0d cycles",
         cycle, writes_seen, answers_checked, aborted ? " (aborted)" : "", took);
+    during_row  = -1;
+    writes_free = 1'b0;
   endtask
 
   initial begin
@@ -527,6 +549,8 @@ module tb_tone_grid;
     flips_armed = 0;
     window_open = 1'b0;
     build_worst = 0;
+    during_row = -1;
+    writes_free = 1'b0;
     cfg = '0;
     cfg.strength = 9'd256;
     geom = '0;
@@ -583,6 +607,8 @@ module tb_tone_grid;
           void'($fscanf(handle, "%d %d %d", count, want_valid, want_frame));
           grant(count, want_valid, want_frame);
         end
+        "W": void'($fscanf(handle, "%s %d", during_name, during_row));
+        "U": writes_free = 1'b1;
         "F": run_frame(handle);
         default: $fatal(1, "bad line kind %s", kind);
       endcase
