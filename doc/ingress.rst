@@ -176,8 +176,16 @@ buffer up to the next frame SOF, which then waits for its grant. An early
 frame SOF is therefore the start of the next frame, and a line one pixel
 short followed at once by SOF loses only the malformed frame. When the SOF
 that follows at once belongs to exposure 1, it is dropped with the rest of
-the frame. ``seq.drop`` puts the checker into the same dropping state when a
-frame is in flight and does nothing otherwise.
+the frame.
+
+``seq.drop`` aborts the granted frame without a fault. It acts from the
+cycle after the grant, in which the frame's SOF is still at the head, until
+the frame's last beat has left the head. The beat that leaves the head in
+the cycle of the drop is not passed, the output register is emptied and the
+checker drops beats up to the next frame SOF, so no beat of the frame
+reaches ``out`` after the drop. A granted SOF that cannot leave in that
+cycle is dropped when it does. At any other time ``seq.drop`` only empties
+the output register.
 
 Elastic buffer overflow
 -----------------------

@@ -18,7 +18,8 @@ weights and the blend, and holds the line buffer and the chroma row.
 A frame is either filtered or passed through. The sequencer decides at the
 frame's grant whether the frame has a usable reference and gives the
 decision on ``link.start`` with ``link.use_ref``. A frame is filtered only
-when ``use_ref`` and ``TNR_CTRL.ENABLE`` are both set at ``start``. The
+when ``use_ref`` and ``TNR_CTRL.ENABLE`` are both set at ``start`` and no
+flush comes in that cycle. The
 sequencer sets ``use_ref`` only with ``ENABLE`` set, because the fetch
 engine reads for every frame with ``use_ref`` and a frame that passes
 through would leave those beats untaken. A frame without a
@@ -417,6 +418,9 @@ Flush and idle
 
 ``frame.flush`` clears every valid bit, counter and skid buffer of the
 filter in the next cycle, and the engine as above. RAM contents are kept.
+A flush in the cycle of ``start`` wins over it. The frame that starts is
+aborted, reads nothing and passes through, and ``frame.idle`` returns once
+the bursts of earlier frames are answered.
 ``frame.idle`` is high when the filter holds no beat, both FIFOs are empty,
 no burst is outstanding outside the quiet wait and no address is on AR.
 
@@ -450,8 +454,9 @@ tnr_lines   the feed gives the line buffer the frame's      ``prove``: k-inducti
             and a chroma row word is read only after the    stalls, flushes and
             even row above wrote it in this frame, never    reference choice, starts
             written again before that read, and never read  only while idle (assumed).
-            and written in one cycle                        ``cover``: depth 40 at
-                                                            4-pixel lines
+            and written in one cycle, and a flush in the    ``cover``: depth 40 at
+            cycle of a start leaves the feed idle and the   4-pixel lines
+            frame unfiltered
 ==========  ==============================================  ===========================  ===============
 
 Both harnesses see the read port and the filter's stages the way the RTL
@@ -478,6 +483,8 @@ line buffer rows and windows                  ``klt_tnr_chk``: ``a_lines_column`
 chroma row order                              ``klt_tnr_chk``: ``a_chroma_read_written``,
                                               ``a_chroma_write_read``,
                                               ``a_chroma_one_access``
+flush in the cycle of a start                 ``klt_tnr_chk``: ``a_flush_start``, and
+                                              ``klt_tnr_fetch_chk``: ``a_flush_reads``
 ============================================  ===========================================
 
 ``tnr_fetch`` runs with a ledger of 4 bursts to stay within a few minutes.

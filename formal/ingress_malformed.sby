@@ -1,23 +1,27 @@
 # Malformed frames at 64-pixel lines, 2 to 4 lines a frame, with the real
 # 1,024-pair buffer. Sensor beats (valid, SOF, tlast, tkeep, exposure index,
-# data), grants, output stalls, test frame starts (at any time, with any
-# pattern) and injection requests are free, and so is the exposure count,
-# which holds still while a frame is in flight. The sequencer runs and never
-# restarts, drops or flushes. The harness judges each granted frame from the
+# data), grants, outside drops, output stalls, test frame starts (at any time,
+# with any pattern) and injection requests are free, and so is the exposure
+# count, which holds still while a frame is in flight. The sequencer runs and
+# never restarts or flushes. The harness judges each granted frame from the
 # beats that leave the buffer head (an early frame SOF judges it when it
 # reaches the head) by the line, exposure and stagger rules, with its own word
-# counts, and numbers frames by their grants. For a watched frame (any of the
-# first four, of one, two or three exposures), MALFORMED and the abort pulse
-# exactly in the cycle after the beat that makes it malformed, and frame_end
-# exactly after the last beat of a well-formed one; neither pulses otherwise.
-# A beat with an index of E or more raises MALFORMED in the next cycle and
-# never reaches the output. The pool rule cannot fail at this size (at most
+# counts, and numbers frames by their grants. A drop takes the frame from its
+# grant on, the beat leaving the head in the drop cycle included. For a
+# watched frame (any of the first four, of one, two or three exposures),
+# MALFORMED and the abort pulse exactly in the cycle after the beat that
+# makes it malformed, and frame_end exactly after the last beat of a
+# well-formed one that was not dropped; neither pulses otherwise. After a drop
+# no beat reaches the output until the next frame SOF passes. A beat with an
+# index of E or more raises MALFORMED in the next cycle and never reaches the
+# output. The pool rule cannot fail at this size (at most
 # 64 words a pool), so the checker's room counts are only tied to the word
 # counts. Unbounded proof by k-induction, with invariants that tie the judge
 # to the checker state.
 #   prove  k-induction, depth 20
 #   reach  cover, depth 48: a quad, an SOF order and an index malformation
-#          of staggered frames, so the proof is not vacuous at E > 1
+#          of staggered frames, so the proof is not vacuous at E > 1, and a
+#          drop in the cycle in which a granted SOF of such a frame leaves
 [tasks]
 prove
 reach

@@ -13,6 +13,7 @@ module klt_ingress_formal
     input logic                s_axis_tlast,
     input logic         [ 1:0] s_axis_tdest,
     input logic                grant,
+    input logic                drop,
     input logic                out_ready,
     input logic         [ 2:0] height_pick,
     input logic         [ 1:0] watch_pick,
@@ -26,7 +27,8 @@ module klt_ingress_formal
   typedef enum logic [1:0] {
     PENDING,
     GOOD,
-    BAD
+    BAD,
+    DROPPED
   } verdict_e;
 
   localparam int unsigned INDEX_W = 3;
@@ -45,11 +47,12 @@ module klt_ingress_formal
   assign rst = !started;
   always_ff @(posedge clk) started <= 1'b1;
 
-  // Run the sequencer without restarts, and start and end test frames at any time
+  // Run the sequencer without restarts, and drop frames and start and end
+  // test frames at any time
   assign seq.run = 1'b1;
   assign seq.grant = grant;
   assign seq.restart = 1'b0;
-  assign seq.drop = 1'b0;
+  assign seq.drop = drop;
   assign seq.count_load = 1'b0;
   assign seq.count_value = '0;
   assign seq.test_start = test_start;
@@ -111,6 +114,10 @@ module klt_ingress_formal
   logic early_sof;
   logic judged;
   logic bad;
+  logic granted_q;
+  logic cancelled_q;
+  logic drop_taken;
+  logic quiet_q;
   logic active_q;
   logic [INDEX_W-1:0] index_q;
   logic [INDEX_W-1:0] index;
@@ -144,10 +151,32 @@ module klt_ingress_formal
   assign head_leave = u_ingress.en && head_valid;
 
   // A frame SOF leaves the head only once granted, and an early one condemns
-  // the frame at once. The stagger rules are judged from word counts, as the
-  // interface specification gives them.
+  // the frame at once. An outside drop takes the frame from its grant on, and
+  // a granted SOF that stays at the head in the drop cycle leaves later
+  // unjudged. The stagger rules are judged from word counts, as the interface
+  // specification gives them.
   assign early_sof = head_valid && head_start && active_q;
-  assign judged = head_leave && (head_start || active_q) && !early_sof;
+  assign drop_taken = drop && (active_q || granted_q) && !early_sof;
+  assign judged = head_leave && ((head_start && !cancelled_q) || active_q) && !early_sof;
+
+  always_ff @(posedge clk) begin
+    if (rst || test_start) begin
+      granted_q   <= 1'b0;
+      cancelled_q <= 1'b0;
+    end else begin
+      if (seq.grant && seq.sof_waiting) begin
+        granted_q <= 1'b1;
+      end else if (head_leave && head_start) begin
+        granted_q <= 1'b0;
+      end
+      if (head_leave && head_start) begin
+        cancelled_q <= 1'b0;
+      end else if (drop_taken && granted_q) begin
+        cancelled_q <= 1'b1;
+      end
+    end
+  end
+
   assign index = head_start ? grants_q - 1'b1 : index_q;
   assign last = head_start ? ((cfg.exposures == '0) ? '0 : cfg.exposures - 1'b1) : last_q;
   assign pool = (last == EXP_W'(1)) ? ROOM_W'(2 * STORE_WORDS) : ROOM_W'(STORE_WORDS);
@@ -203,6 +232,9 @@ module klt_ingress_formal
       if (bad) begin
         active_q <= 1'b0;
         if (index == INDEX_W'(watch_q)) verdict_q <= BAD;
+      end else if (drop_taken) begin
+        active_q <= 1'b0;
+        if (index == INDEX_W'(watch_q)) verdict_q <= DROPPED;
       end else begin
         line_exposure_q <= head_exposure;
         if (head_start) begin
@@ -230,6 +262,28 @@ module klt_ingress_formal
           pixels_q <= pixels_before + WIDTH_W'(2);
         end
       end
+    end else if (drop_taken) begin
+      active_q <= 1'b0;
+      if ((active_q ? index_q : grants_q - 1'b1) == INDEX_W'(watch_q)) verdict_q <= DROPPED;
+    end
+  end
+
+  // No beat of a dropped frame reaches the output until the next frame SOF
+  // passes
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      quiet_q <= 1'b0;
+    end else if (drop_taken) begin
+      quiet_q <= 1'b1;
+    end else if (judged && head_start && !bad) begin
+      quiet_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst) begin
+      assert (!(quiet_q && out.valid));
+      assert (!(quiet_q && active_q));
     end
   end
 
@@ -266,6 +320,7 @@ module klt_ingress_formal
 
   // Tie the judge to the checker so that the induction closes
   localparam logic [1:0] IN_FRAME = 2'd1;
+  localparam logic [1:0] DROPPING = 2'd2;
 
   logic in_frame;
 
@@ -274,7 +329,10 @@ module klt_ingress_formal
   always_ff @(posedge clk) begin
     if (!rst) begin
       assert (active_q == in_frame);
-      assert (!u_ingress.granted || (u_ingress.state == '0 && head_valid && head_start));
+      assert (u_ingress.state <= DROPPING);
+      assert (u_ingress.granted == granted_q);
+      assert (!granted_q || (!in_frame && head_valid && head_start && !active_q));
+      assert (cancelled_q == (granted_q && u_ingress.state == DROPPING));
       assert (!active_q || (last_q == u_ingress.last_q && last_q < EXP_W'(MAX_EXPOSURES)));
       assert (!active_q || (pixels_q == u_ingress.pixels && line_exposure_q == u_ingress.line_exposure));
       assert (!active_q || (pixels_q == '0 || line_exposure_q <= last_q));
@@ -312,7 +370,8 @@ module klt_ingress_formal
       assert (!active_q || index_q == grants_q - 1'b1);
       assert (!(active_q || u_ingress.granted) || grants_q != '0);
       assert (verdict_q == PENDING || grants_q > INDEX_W'(watch_q) + 1'b1 ||
-              (grants_q == INDEX_W'(watch_q) + 1'b1 && !active_q && !u_ingress.granted));
+              (grants_q == INDEX_W'(watch_q) + 1'b1 && !active_q &&
+               (!granted_q || (verdict_q == DROPPED && cancelled_q))));
     end
   end
 
@@ -350,6 +409,7 @@ module klt_ingress_formal
       cover (judged && !head_start && last != '0 && quad_bad && !line_bad);
       cover (judged && !head_start && last == 2'd2 && head_sof && !started_q[head_exposure-1'b1]);
       cover (index_bad_q && last_q != '0);
+      cover (drop_taken && granted_q && head_leave && last != '0);
     end
   end
 `endif

@@ -214,7 +214,7 @@ module klt_tnr_fetch_formal
       reading   <= 1'b0;
       first_due <= 1'b0;
     end else if (start) begin
-      reading   <= use_ref;
+      reading   <= use_ref && !flush;
       first_due <= 1'b1;
     end else begin
       if (flush || error_event || fault_event) reading <= 1'b0;
@@ -704,6 +704,7 @@ module klt_tnr_fetch_formal
       cover (leave_quiet && taken_in_wait);
       cover (link.ref_done);
       cover (link.read_error);
+      cover (start && use_ref && flush);
     end
   end
 `endif

@@ -205,6 +205,15 @@ module klt_tnr_lines_formal
     end
   end
 
+  // A flush wins over a start in the same cycle
+  logic flushed;
+
+  always_ff @(posedge clk) flushed <= !rst && flush;
+
+  always_comb begin
+    if (!rst && flushed) assert (state == FEED_IDLE && !u_dut.filtered);
+  end
+
   // Row state of the line buffer against the rows the feed has placed
   always_comb begin
     if (checking) begin
@@ -436,6 +445,7 @@ module klt_tnr_lines_formal
       cover (watch_read);
       cover (watch_read && state == FEED_IDLE);
       cover (framed && start && use_ref && x_valid);
+      cover (start && use_ref && flush);
     end
   end
 

@@ -15,11 +15,12 @@
 #          address taken before it, answers an error, or belongs to a burst
 #          granted before a flush, a frame start or an error response; the
 #          faults, read_error, the grants and the quiet wait follow the same
-#          model, the wait counting only once no address is presented
+#          model, the wait counting only once no address is presented, and a
+#          frame started in the cycle of a flush grants nothing
 #   reach  cover, depth 40: both planes pushed, a row and a page cut, a
 #          dropped beat, each fault and read_error, all ledger places in use,
 #          an address taken in the quiet wait and the wait ending after it,
-#          and ref_done
+#          ref_done and a start with a reference in a flush cycle
 [tasks]
 order
 beats

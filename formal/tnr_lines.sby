@@ -11,8 +11,10 @@
 # words pass the motion stage in order, and for one symbolic column the chroma
 # row word is read only after the even row above wrote it in this frame, is
 # never written again before that read, and no cycle both reads and writes
-# the chroma row. Task cover reaches a read of the watched word, one in the
-# generated last row and a second frame, at 4-pixel lines within 40 steps.
+# the chroma row. A flush in the cycle of a start leaves the feed idle and
+# the frame unfiltered. Task cover reaches a read of the watched word, one in
+# the generated last row, a second frame and a start with a reference in a
+# flush cycle, at 4-pixel lines within 40 steps.
 [tasks]
 prove
 cover

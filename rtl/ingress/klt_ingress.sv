@@ -139,6 +139,7 @@ module klt_ingress
   logic quad_ready;
   logic beat_bad;
   logic malformed;
+  logic drop_frame;
   logic pass;
   logic frame_done;
   logic early_sof;
@@ -337,7 +338,7 @@ module klt_ingress
   // The two stages ahead of the head set the four cycles from push to head
   // that the test-frame and grant timing are built on.
   assign head_start = head.sof && head.exposure == '0;
-  assign head_blocked = head_valid && head_start && !(state == WAIT_SOF && granted);
+  assign head_blocked = head_valid && head_start && !granted;
   assign out_free = !out_valid || out.ready;
   assign en = out_free && !head_blocked;
 
@@ -421,17 +422,22 @@ module klt_ingress
   assign beat_bad = line_bad ||
       (!head_start && (index_bad || switch_bad || order_bad || room_bad || quad_bad));
   assign leave = en && head_valid;
+  assign early_sof = head_valid && head_start && (state == IN_FRAME) && !restart;
+
+  // Take an outside abort from the grant on. The granted SOF is still at the
+  // head in the cycle after the grant, and the beat that leaves in the abort
+  // cycle is dropped with the rest, so nothing of the frame follows the
+  // flush. A granted SOF that cannot leave then is dropped when it does.
+  assign drop_frame = seq.drop && (state == IN_FRAME || granted) && !early_sof;
 
   always_comb begin
     pass = 1'b0;
     malformed = 1'b0;
     if (leave && (state == IN_FRAME || (state == WAIT_SOF && head_start))) begin
       malformed = beat_bad;
-      pass = !beat_bad;
+      pass = !beat_bad && !drop_frame;
     end
   end
-
-  assign early_sof = head_valid && head_start && (state == IN_FRAME) && !restart;
 
   always_ff @(posedge clk) begin
     if (rst || restart) begin
@@ -441,7 +447,7 @@ module klt_ingress
     end else begin
       if (early_sof) begin
         state <= WAIT_SOF;
-      end else if (state == DROPPING && head_valid && head_start) begin
+      end else if (state == DROPPING && head_valid && head_start && !granted) begin
         state <= WAIT_SOF;
       end else if (malformed) begin
         state <= DROPPING;
@@ -458,10 +464,7 @@ module klt_ingress
         end
       end
 
-      // An outside abort wins over a beat that passes in the same cycle
-      if (seq.drop && state == IN_FRAME && !early_sof && !(pass && frame_done)) begin
-        state <= DROPPING;
-      end
+      if (drop_frame) state <= DROPPING;
     end
   end
 
@@ -533,9 +536,10 @@ module klt_ingress
     end
   end
 
-  // Drive the output register
+  // Drive the output register. An outside abort also empties it, because its
+  // beat can only belong to the aborted frame.
   always_ff @(posedge clk) begin
-    if (rst || restart) begin
+    if (rst || restart || seq.drop) begin
       out_valid <= 1'b0;
     end else if (out_free) begin
       out_valid <= pass;

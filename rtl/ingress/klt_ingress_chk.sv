@@ -69,10 +69,10 @@ module klt_ingress_chk
   assert property (@(posedge clk) s_axis_tready == !rst)
   else $error("s_axis_tready differs from reset");
 
-  // Output holds until taken
+  // Output holds until taken or dropped
   a_out_stable :
   assert property (@(posedge clk) disable iff (rst || restart)
-      out_valid && !out_ready && !restart |=> out_valid && $stable(
+      out_valid && !out_ready && !restart && !drop |=> out_valid && $stable(
       {out_sof, out_eol, out_exposure, out_data}
   ))
   else $error("ingress output changed before ready");
@@ -116,6 +116,9 @@ module klt_ingress_chk
   logic head_leave;
   logic head_early_sof;
   logic head_judged;
+  logic granted_q;
+  logic cancelled_q;
+  logic frame_drop;
   logic line_bad;
   logic index_bad;
   logic switch_bad;
@@ -132,7 +135,32 @@ module klt_ingress_chk
   assign head_start = head_sof && head_exposure == '0;
   assign head_leave = head_enable && head_valid;
   assign head_early_sof = head_valid && head_start && frame_active_q;
-  assign head_judged = head_leave && (head_start || frame_active_q) && !head_early_sof;
+  assign head_judged = head_leave && ((head_start && !cancelled_q) || frame_active_q) &&
+      !head_early_sof;
+
+  // Follow the grant of the SOF at the head. An outside drop takes the frame
+  // from its grant on, and a granted SOF that cannot leave in the drop cycle
+  // leaves later unjudged.
+  assign frame_drop = drop && (frame_active_q || granted_q) && !head_early_sof;
+
+  always_ff @(posedge clk) begin
+    if (rst || restart || test_start) begin
+      granted_q   <= 1'b0;
+      cancelled_q <= 1'b0;
+    end else begin
+      if (grant && sof_waiting) begin
+        granted_q <= 1'b1;
+      end else if (head_leave && head_start) begin
+        granted_q <= 1'b0;
+      end
+      if (head_leave && head_start) begin
+        cancelled_q <= 1'b0;
+      end else if (frame_drop && granted_q) begin
+        cancelled_q <= 1'b1;
+      end
+    end
+  end
+
   assign last = head_start ? last_of(exposures) : last_q;
   assign pixels_before = head_start ? '0 : line_pixels_q;
   assign lines_before = (head_start || head_exposure > last) ? '0 : frame_lines_q[head_exposure];
@@ -164,8 +192,8 @@ module klt_ingress_chk
   assign head_bad = line_bad || index_bad || switch_bad || sof_order_bad || second_sof_bad ||
       before_sof_bad || after_end_bad || room_bad || quad_bad;
   assign frame_bad = (head_judged && head_bad) || head_early_sof;
-  assign frame_complete = head_judged && !head_bad && head_eol && head_exposure == last &&
-      lines_before + 1'b1 == height;
+  assign frame_complete = head_judged && !head_bad && !frame_drop && head_eol &&
+      head_exposure == last && lines_before + 1'b1 == height;
 
   always_ff @(posedge clk) begin
     if (rst || restart) begin
@@ -204,9 +232,26 @@ module klt_ingress_chk
       end
 
       // An outside drop ends the frame without a fault
-      if (drop && frame_active_q) frame_active_q <= 1'b0;
+      if (frame_drop) frame_active_q <= 1'b0;
     end
   end
+
+  // No beat of a dropped frame reaches the output
+  logic dropped_q;
+
+  always_ff @(posedge clk) begin
+    if (rst || restart || test_start) begin
+      dropped_q <= 1'b0;
+    end else if (frame_drop) begin
+      dropped_q <= 1'b1;
+    end else if (head_judged && head_start && !head_bad) begin
+      dropped_q <= 1'b0;
+    end
+  end
+
+  a_drop_quiet :
+  assert property (@(posedge clk) disable iff (rst || restart) dropped_q |-> !out_valid)
+  else $error("beat of a dropped frame passed");
 
   // Abort and MALFORMED pulse together
   a_abort_fault :
@@ -490,6 +535,12 @@ module klt_ingress_chk
   cover property (@(posedge clk) disable iff (rst || restart)
       head_judged && !head_half && head_eol && pixels_before < width &&
       pixels_before + WIDTH_W'(2) != width);
+
+  // Outside drops at the grant and inside the frame
+  c_drop_granted :
+  cover property (@(posedge clk) disable iff (rst || restart) frame_drop && granted_q);
+  c_drop_in_frame :
+  cover property (@(posedge clk) disable iff (rst || restart) frame_drop && frame_active_q);
 
   // Beats past the last line wait for SOF and are dropped silently
   c_stray_beat :

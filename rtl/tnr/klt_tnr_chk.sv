@@ -188,6 +188,11 @@ module klt_tnr_chk
   assert property (@(posedge clk) disable iff (rst || flush) idle |-> uv_held == '0)
   else $error("idle with %0d chroma beats not out", uv_held);
 
+  // A flush wins over a start in the same cycle
+  a_flush_start :
+  assert property (@(posedge clk) disable iff (rst) flush |=> !filtered)
+  else $error("frame filtered after a flush in its start cycle");
+
   a_idle :
   assert property (@(posedge clk) disable iff (rst) idle |-> !y_out_valid && !uv_out_valid)
   else $error("output while idle");

@@ -74,14 +74,15 @@ module klt_tnr_fetch
   assign drop_all = flush || link.start;
 
   // Track the frame's reads. A new frame waits until no burst of an earlier
-  // one is outstanding.
+  // one is outstanding. A flush in the cycle of a start aborts that frame, so
+  // it never reads.
   always_ff @(posedge clk) begin
     if (rst) begin
       frame_on   <= 1'b0;
       frame_fail <= 1'b0;
       hold       <= 1'b0;
     end else if (link.start) begin
-      frame_on   <= link.use_ref;
+      frame_on   <= link.use_ref && !flush;
       frame_fail <= 1'b0;
       hold       <= 1'b1;
     end else begin

@@ -38,6 +38,8 @@ bind klt_tnr_fetch klt_tnr_fetch_chk #(
     .fifo_count (fifo_count),
     .pending    (pending),
     .outstanding(outstanding),
+    .start      (link.start),
+    .flush      (flush),
     .stop       (drop_all || bus_error || forget),
     .drop       (drop_all || bus_error),
     .forget     (forget),

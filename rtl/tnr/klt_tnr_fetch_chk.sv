@@ -40,6 +40,8 @@ module klt_tnr_fetch_chk
     input logic [                          1:0][$clog2(FIFO_DEPTH+1)-1:0] fifo_count,
     input logic [                          1:0][$clog2(FIFO_DEPTH+1)-1:0] pending,
     input logic [$clog2(MAX_OUTSTANDING+1)-1:0]                           outstanding,
+    input logic                                                           start,
+    input logic                                                           flush,
     input logic                                                           stop,
     input logic                                                           drop,
     input logic                                                           forget,
@@ -90,6 +92,24 @@ module klt_tnr_fetch_chk
   a_stop :
   assert property (@(posedge clk) disable iff (rst) stop |=> !arvalid || $past(arvalid))
   else $error("address presented after the frame's reads ended");
+
+  // No burst from a flush until a start without one, so a frame started in
+  // the cycle of a flush never reads
+  logic flushed;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      flushed <= 1'b0;
+    end else if (flush) begin
+      flushed <= 1'b1;
+    end else if (start) begin
+      flushed <= 1'b0;
+    end
+  end
+
+  a_flush_reads :
+  assert property (@(posedge clk) disable iff (rst) flushed |-> !issue)
+  else $error("burst granted for a frame that a flush ended");
 
   // Reset and ready levels
   a_reset_quiet :

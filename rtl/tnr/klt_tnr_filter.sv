@@ -178,14 +178,13 @@ module klt_tnr_filter
   assign y_ref.ready  = skid_in_ready[Y_REF] && !flush;
   assign uv_ref.ready = skid_in_ready[UV_REF] && !flush;
 
-  // Choose the frame's path at its grant
+  // Choose the frame's path at its start. A flush in that cycle aborts the
+  // frame, which then passes through.
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || flush) begin
       filtered <= 1'b0;
     end else if (start) begin
       filtered <= use_ref && cfg.enable;
-    end else if (flush) begin
-      filtered <= 1'b0;
     end
   end
 
@@ -218,7 +217,7 @@ module klt_tnr_filter
   assign tail_slot = en && tail_pending;
 
   always_ff @(posedge clk) begin
-    if (rst || (flush && !start)) begin
+    if (rst || flush) begin
       state        <= FEED_IDLE;
       tail_pending <= 1'b0;
       row          <= '0;

@@ -930,6 +930,82 @@ module tb_ingress;
     drain();
     check_counts("outside abort");
 
+    // Abort from outside in the cycle after the grant, in which the granted
+    // SOF leaves the head
+    $display("outside abort at the grant");
+    grant_enable  = 1'b0;
+    ready_percent = 100;
+    send_frame(GOOD);
+    repeat (10) @(posedge clk);
+    frames_before = seq.frame_count;
+    @(negedge clk);
+    if (!seq.sof_waiting || out.valid) begin
+      $error("abort at the grant: sof_waiting %b, out.valid %b before the grant", seq.sof_waiting,
+             out.valid);
+      errors++;
+    end
+    seq.grant = 1'b1;
+    @(negedge clk);
+    seq.grant = 1'b0;
+    if (!(u_dut.granted && u_dut.leave)) begin
+      $error("abort at the grant: granted SOF not leaving in the cycle after the grant");
+      errors++;
+    end
+    seq.drop = 1'b1;
+    @(negedge clk);
+    seq.drop = 1'b0;
+    model_discard();
+    repeat (20) @(posedge clk);
+    if (seq.frame_count != frames_before + 1 || !frame.idle) begin
+      $error("abort at the grant: frame count %0d, expected %0d, idle %b", seq.frame_count,
+             frames_before + 1, frame.idle);
+      errors++;
+    end
+    grant_enable = 1'b1;
+    send_frame(GOOD);
+    drain();
+    ready_percent = 70;
+    check_counts("outside abort at the grant");
+
+    // Abort from outside in a cycle in which a beat leaves the head, then
+    // with a beat held in the stalled output register
+    for (int stalled = 0; stalled < 2; stalled++) begin
+      string name;
+      name = stalled ? "outside abort with the output stalled" : "outside abort as a beat leaves";
+      $display("%s", name);
+      grant_enable  = 1'b0;
+      ready_percent = 100;
+      send_frame(GOOD);
+      repeat (10) @(posedge clk);
+      grant_enable = 1'b1;
+      repeat (40 + 17 * stalled) @(posedge clk);
+      if (stalled) begin
+        ready_percent = 0;
+        repeat (3) @(posedge clk);
+      end
+      @(negedge clk);
+      if (u_dut.state != u_dut.IN_FRAME || !out.valid || u_dut.leave == stalled[0] ||
+          out.ready != !stalled[0]) begin
+        $error("%s: state %0d, out.valid %b, out.ready %b, leave %b", name, u_dut.state, out.valid,
+               out.ready, u_dut.leave);
+        errors++;
+      end
+      seq.drop = 1'b1;
+      @(negedge clk);
+      seq.drop = 1'b0;
+      model_discard();
+      ready_percent = 100;
+      repeat (20) @(posedge clk);
+      if (!frame.idle || out.valid) begin
+        $error("%s: idle %b, out.valid %b after the abort", name, frame.idle, out.valid);
+        errors++;
+      end
+      send_frame(GOOD);
+      drain();
+      ready_percent = 70;
+      check_counts(name);
+    end
+
     // Load the frame counter
     $display("counter load");
     @(posedge clk);

@@ -256,6 +256,7 @@ module tb_tnr;
   bit filtered;
   bit started;
   bit reset_pass;
+  bit flush_start;
 
   logic [31:0] drive_state;
   logic [31:0] sink_state;
@@ -735,6 +736,55 @@ module tb_tnr;
       fail($sformatf("%s: fault bit %0d raised for %0d cycles", what, index, fault_count[index]));
   endfunction
 
+  // Start the frame with its reference in the cycle of a flush, as a frame
+  // abort in the cycle of the start does, then drive its beats. The frame
+  // must read nothing and pass through.
+  task automatic abort_at_start(int count);
+    frame_id++;
+    u_memory.tag = frame_id;
+    for (int index = 0; index < FAULT_W; index++) fault_count[index] = 0;
+    corrected = 0;
+    ref_done_count = 0;
+    ref_fail_seen = 1'b0;
+    y_seen = 0;
+    uv_seen = 0;
+    y_taken = 0;
+    filtered = 1'b0;
+    @(negedge clk);
+    $display("  frame %0d: start with a flush in cycle %0d", count, cycles);
+    started = 1'b1;
+    link.start = 1'b1;
+    link.use_ref = 1'b1;
+    link.y_base = frame_words[F_Y_BASE][AXI_ADDR_W-1:0];
+    link.uv_base = frame_words[F_UV_BASE][AXI_ADDR_W-1:0];
+    link.crc_y = frame_words[F_CRC_Y][31:0];
+    link.crc_uv = frame_words[F_CRC_UV][31:0];
+    link.y_rows_ok = HEIGHT_W'(height);
+    link.uv_rows_ok = HEIGHT_W'(height / 2);
+    frame.flush = 1'b1;
+    flush_at = cycles;
+    flushed_heads = '1;
+    @(negedge clk);
+    link.start  = 1'b0;
+    frame.flush = 1'b0;
+
+    // Check the frame passes through with no read
+    expect_frame(1'b1);
+    drive(0, y_beats);
+    wait_done(1'b0);
+    if (y_seen != y_beats || uv_seen != uv_beats)
+      fail($sformatf(
+           "start with a flush: %0d luma and %0d chroma beats out, expected %0d and %0d",
+           y_seen,
+           uv_seen,
+           y_beats,
+           uv_beats
+           ));
+    if (ref_done_count != 0) fail("start with a flush: ref_done");
+    check_faults("start with a flush", '0);
+    $display("  frame %0d: passed through after the start with a flush, cycle %0d", count, cycles);
+  endtask
+
   task automatic run_frame(int index, int count);
     int action;
     bit use_ref;
@@ -754,6 +804,7 @@ module tb_tnr;
     bus_burst = (action == BUS_FAULT) ? int'(frame_words[F_BUS_BURST]) : -1;
     if (flip_bit >= 0) bit_index = flip_bit;
     what = $sformatf("case %0d frame %0d", index, count);
+    if (flush_start && use_ref) abort_at_start(count);
     y_seen = 0;
     uv_seen = 0;
     y_taken = 0;
@@ -973,6 +1024,7 @@ module tb_tnr;
     if (!$value$plusargs("exokay=%d", exokay_percent)) exokay_percent = 5;
     if (!$value$plusargs("flip_bit=%d", flip_bit)) flip_bit = -1;
     reset_pass = $test$plusargs("reset_pass");
+    flush_start = $test$plusargs("flush_start");
     timing_checks = (ready_percent == 100);
     bus_fault = 0;
     bus_burst = -1;

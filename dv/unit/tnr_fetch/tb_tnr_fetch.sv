@@ -1452,6 +1452,72 @@ module tb_tnr_fetch;
     end
   endtask
 
+  // Start a frame with a reference in the cycle of a flush, as a frame abort in the cycle of the start gives it,
+  // with the engine idle and with bursts of an earlier frame outstanding. The streams are not taken, as in the
+  // block, where the filter is flushed too.
+  task automatic test_flush_start();
+    for (int variant = 0; variant < 6; variant++) begin
+      bit behind;
+      string label;
+      behind = (variant % 2 == 1);
+      label  = behind ? "start with a flush behind a frame's bursts" : "start with a flush";
+      load_case(draw(4));
+      clear_outcomes();
+      allowed_faults = '0;
+      set_traffic(behind ? 150 : 30, 30, 30, 70);
+      commit_case();
+
+      // Let the earlier frame issue the bursts of its first rows, then wait until no address is presented, so
+      // that every address after the start is the new frame's
+      if (behind) begin
+        int unsigned still;
+        expect_case(1'b0);
+        start_frame(1'b1, case_crc[Y], case_crc[UV], 1, 1);
+        still = 0;
+        while (u_memory.read_outstanding < 2 || still < 8) begin
+          @(posedge clk);
+          still = (arvalid === 1'b1) ? 0 : still + 1;
+        end
+      end
+      $display("%s, %0d bursts outstanding", label, u_memory.read_outstanding);
+      u_y_sink.ready_percent  = 0;
+      u_uv_sink.ready_percent = 0;
+      fork
+        start_frame(1'b1, case_crc[Y], case_crc[UV], plane_rows[Y], plane_rows[UV]);
+        begin
+          @(negedge clk);
+          flush = 1'b1;
+          @(negedge clk);
+          flush = 1'b0;
+        end
+      join
+
+      // Check that the aborted frame never reads and leaves the engine idle
+      reads_open   = 1'b0;
+      closed_cycle = cycle;
+      closed_by    = "flush in the start cycle";
+      u_y_sink.expect_nothing();
+      u_uv_sink.expect_nothing();
+      wait_drained(label);
+      wait_cycles(50);
+      if (busy !== 1'b0 || y_ref.valid !== 1'b0 || uv_ref.valid !== 1'b0)
+        error($sformatf(
+              "%s: busy %b, y_ref.valid %b, uv_ref.valid %b after the outstanding bursts",
+              label,
+              busy,
+              y_ref.valid,
+              uv_ref.valid
+              ));
+      if (ref_done_count != 0) error($sformatf("%s: ref_done %0d times", label, ref_done_count));
+      $display("  checked %0d cycles after the start", cycle - frame_start_cycle);
+
+      set_traffic(30, 30, 30, 70);
+      wait_cycles(20);
+      load_case(draw(4));
+      clean_frame({label, ", next frame"});
+    end
+  endtask
+
   // Single and double flips at every bit of a range of both FIFOs' codewords
   task automatic test_inject();
     int unsigned first_bit;
@@ -1670,6 +1736,7 @@ module tb_tnr_fetch;
       "order": test_order();
       "reset": test_reset();
       "flush": test_flush();
+      "flush_start": test_flush_start();
       "inject": test_inject();
       "full_rate": test_full_rate();
       "random": test_random();
