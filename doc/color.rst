@@ -18,7 +18,7 @@ port       type                function
 geom       geom_cfg_t          frame geometry (not used by the arithmetic)
 cfg        color_cfg_t         matrix, offsets, gamma enable, range
 frame      klt_frame_if.unit   flush and idle
-tbl        klt_tbl_if.slave    gamma table copy port, 1 lane, 9-bit address,
+tbl        klt_tbl_if.slave    gamma table copy port, 2 lanes, 8-bit address,
                                24-bit words
 in         klt_pix_if.snk      42-bit lanes: [13:0] R, [27:14] G, [41:28] B
 y_out      klt_pix_if.src      10-bit lanes, two lumas a beat, left in lane 0
@@ -74,18 +74,24 @@ words of 24 bits with 8 SECDED check bits:
 * odd word ``w`` holds ``L[2w + 1]`` in [11:0] and ``L[2w + 2]`` in [23:12].
 
 An even index ``i`` reads even word ``i >> 1`` and an odd index reads odd word
-``i >> 1``, so a single read gives both entries of the interpolation.
+``i >> 1``, so a single read gives both entries of the interpolation. Each
+bank is split by word parity into two RAMs of 256 words, so that a transfer
+can write two words of a bank in one cycle. A read takes one RAM of a copy.
 
-The register block writes the table through ``tbl``, one host word a transfer
-(``L[2w]`` in [11:0], ``L[2w + 1]`` in [23:12]). Word ``w`` is written into
-even word ``w`` of all six copies, and for ``w`` of 1 or more its low entry
-together with the high entry of the word transferred before it is written into
-odd word ``w - 1``. After word 511, the unit takes one more cycle with
-``tbl.ready`` low to write odd word 511 as ``{L[1023], L[1023]}``. The odd banks
-are therefore correct only after a copy that writes words 0 to 511 in
-ascending order with no other write between them, which is how the register
-block copies a table. A read through ``tbl`` returns even word ``w`` of the
-first copy (the R copy of pixel 0), decoded, two cycles after the transfer.
+The register block writes the table through ``tbl`` two host words a
+transfer, in ascending order. Transfer ``a`` carries word ``2a`` in lane 0 and
+word ``2a + 1`` in lane 1 (host word ``w`` holds ``L[2w]`` in [11:0] and
+``L[2w + 1]`` in [23:12]). Both are written into even words ``2a`` and
+``2a + 1`` of all six copies. Odd word ``2a`` is built from the high entry of
+lane 0 and the low entry of lane 1, and for ``a`` of 1 or more odd word
+``2a - 1`` from the low entry of lane 0 and the high entry of lane 1 of the
+transfer before it. After transfer 255 the unit takes one more cycle with
+``tbl.ready`` low to write odd word 511 as ``{L[1023], L[1023]}``. The odd
+banks are therefore correct only after a copy that writes transfers 0 to 255
+in ascending order with no other write between them, which is how the
+register block copies a table. A read through ``tbl`` returns even words
+``2a`` and ``2a + 1`` of the first copy (the R copy of pixel 0), decoded, in
+lanes 0 and 1 two cycles after the transfer.
 
 While ``tbl.table_ready`` is low the pair with ``sof`` is held at the unit
 input, whatever the gamma mode. The table port must only be driven while the
@@ -174,13 +180,14 @@ Errors
 
 Every stored word carries 8 SECDED check bits. A single-bit error is corrected
 and counted in ``fault.corrected`` (up to six gamma reads and one row-buffer
-read per cycle, plus a table read through ``tbl``, saturating at 15). A
+read per cycle, plus the two words of a table read through ``tbl``,
+saturating at 15). A
 double-bit error in a gamma word raises ``FLT_ECC_CONFIG`` and in the row
 buffer ``FLT_ECC_DATA``, each as a one-cycle pulse. Both outputs of
 ``fault`` come from flops, one cycle after the stage that read the word
 advances, so the decoders are kept out of the fault collector's paths. The word is used as received, and the recovery that follows
 flushes the frame. A double-bit error in a table read through ``tbl`` sets
-``tbl.rerror`` and raises ``FLT_ECC_CONFIG``.
+the ``tbl.rerror`` bit of its lane and raises ``FLT_ECC_CONFIG``.
 
 Fault injection
 ---------------
@@ -194,12 +201,12 @@ arming.
 target  store          codeword  word that takes the flip                  double flip raises
 ======  =============  ========  ========================================  ==================
 8       chroma row     30 bits   the next word written by an even row      ``FLT_ECC_DATA``
-10      gamma table    32 bits   the next ``tbl`` write, even word of the  ``FLT_ECC_CONFIG``
-                                 first copy only
+10      gamma table    32 bits   the next ``tbl`` write, lane 0 even word  ``FLT_ECC_CONFIG``
+                                 of the first copy only
 ======  =============  ========  ========================================  ==================
 
-A gamma write fills the even word of all six copies and an odd word of each,
-and only the even word of the R copy of pixel 0 is flipped. Table writes
+A gamma transfer fills two even words and two odd words of all six copies,
+and only the lane 0 even word of the R copy of pixel 0 is flipped. Table writes
 happen only in a commit, the pass after reset or a repair, so a request for
 target 10 waits for the next of these.
 
@@ -214,7 +221,8 @@ Verification
 ------------
 
 The unit testbench (``tb_color``) copies each frame's table through ``tbl``
-as the register block does, reads two words back, and compares every luma
+as the register block does, two words a transfer, reads two transfers back,
+and compares every luma
 and chroma beat, with its ``sof`` and ``eol``, against the reference model.
 The vectors come from ``dv/unit/color/gen_vectors.py``, which runs the model
 on ramps, noise, hard edges and a flat field at widths 64 and 96 and heights

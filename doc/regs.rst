@@ -48,8 +48,8 @@ set        content                            storage
 =========  =================================  ===============================
 working    written by the host, read back by  single-port RAM of 212 words of
            the host, the source of a commit   39 bits behind ``klt_ram_sp``
-backup     the latest committed set, written  single-port RAM of 212 words of
-           by the stage pass of a commit      39 bits behind ``klt_ram_sp``
+backup     the set of the latest commit,      single-port RAM of 212 words of
+           written by its stage pass          39 bits behind ``klt_ram_sp``
 reserve    a second copy of the latest        flops, so that a grant can copy
            committed set, written by the      every word in one cycle
            apply pass of a commit after
@@ -59,9 +59,11 @@ shadow     the set in force, decoded          flops, each word with its own
            continuously into ``cfg_out``      decoder
 =========  =================================  ===============================
 
-Outside a commit the backup and the reserve hold the same content. The shadow
-equals them too, except between the end of a commit and the next grant, when
-it still holds the previous set. The reserve and the shadow take their
+Outside a commit the backup and the reserve hold the same content. From the
+end of a stage pass to the end of its apply pass the backup holds the staged
+set and the reserve still the committed one (see `Staged set`_). The shadow
+equals the reserve, except between the end of a commit and the next grant,
+when it still holds the previous set. The reserve and the shadow take their
 encoded reset values in reset. The RAM contents are not reset: the hardware
 pass after reset writes both RAMs (see `Hardware pass after reset`_).
 
@@ -87,13 +89,13 @@ shading    8      273    30 bits   channel ``c``, word ``w`` of the channel:
 gamma      2      256    24 bits   bank ``w mod 2``, address ``w / 2``
 =========  =====  =====  ========  =============================================
 
-The shading bank numbers equal the lanes of ``shd_tbl``. Every bank (10,374
+The bank numbers equal the lanes of ``shd_tbl`` and ``gam_tbl``. Every bank (10,374
 bits for shading, 8,192 bits for gamma) is above the flop limit of the RAM
 wrapper, so each is a RAM.
 
 A pass over the active copy counts transfers. Each transfer writes one word
 into every lane, and the banks form groups of as many banks as there are
-lanes (one group of eight for shading, two groups of one for gamma). The
+lanes (one group of eight for shading and one of two for gamma). The
 group of a transfer is taken from the low bits of its count and the bank
 address from the remaining bits, so the number of banks and the number of
 lanes must both be powers of two. ``klt_regs_table`` stops elaboration with an
@@ -177,13 +179,14 @@ An access waits with ``pready`` low while its store is owned by a pass:
 * a configuration register access while the hardware pass writes the register
   RAMs (the first 212 cycles after reset);
 * a table access during the hardware pass after reset (``STATUS.INIT_BUSY``),
-  during a commit (for reads, because writes end in PSLVERR at once), and
-  during the repair pass of a recovery and the restore pass of a table backup;
+  during the stage and apply passes of a commit (for reads, because writes
+  end in PSLVERR at once), and during the repair pass of a recovery and the
+  restore pass of a table backup;
 * a write to ``CTRL`` with ``COMMIT`` or ``START`` set while ``INIT_BUSY`` is
   set.
 
-Direct registers never wait. The longest wait is one hardware pass or one
-commit (see `Commit`_), about 880 cycles.
+Direct registers never wait. The longest wait is the hardware pass, about 585
+cycles. A pass of a commit holds a table read for at most 300 cycles.
 
 A write that sets ``START`` or ``TEST`` without ``STOP`` before any commit has
 completed ends in PSLVERR, even when it also sets ``COMMIT``, and has no
@@ -252,10 +255,10 @@ write-back of the scrubber never lands on a word that a pass has written. A
 working word that the host writes after the scrubber read it is not written
 back.
 
-A commit, repair or restore that waits for the register sets (``BUSY`` with
-``commit_allow``, a repair request, or a pending table restore with
-``commit_allow``) is registered, and from the next cycle the scrubber reads no
-further slot. The scrubber finishes the step that it has begun, and the pass
+A pass that waits for the register sets (the stage pass of a pending commit,
+its apply pass with ``commit_allow``, a repair request, or a pending table
+restore with ``commit_allow``) is registered, and from the next cycle the
+scrubber reads no further slot. The scrubber finishes the step that it has begun, and the pass
 starts in the cycle after its write-back. A pass therefore starts at most 4
 cycles after its request, or 3 when no host access takes the working RAM in
 the write-back step, and ``klt_regs_chk`` asserts the bound of 4. The start is
@@ -266,11 +269,14 @@ meet timing.
 Commit
 ------
 
-Writing ``CTRL.COMMIT`` sets ``STATUS.BUSY``. The commit waits until the
+Writing ``CTRL.COMMIT`` sets ``STATUS.BUSY``. A commit runs two passes, and
+registers and both tables take part in each pass at once. The stage pass
+starts as soon as the register scrubber has finished its current step, with
+or without a frame in flight, because it reads only staging and writes only
+the backups, which the pipeline never reads. The apply pass waits until the
 sequencer allows it (no frame in flight and every pixel unit idle, see
-:doc:`safety`) and the register scrubber has finished its current step, and
-then runs two passes. Registers and both tables take part in each pass at
-once.
+:doc:`safety`), so the reserve and the active tables change only while the
+pipeline is idle.
 
 =======  ====================================================================
 pass     work
@@ -283,60 +289,75 @@ stage    Every working word is decoded and written, re-encoded, into the
 apply    Started only when the stage pass found no double-bit error in
          staging. Every backup word is decoded and written into the reserve,
          one a cycle. The table backups are decoded and written into the
-         active copies through ``klt_tbl_if``: shading as 273 transfers of 8
-         lanes, gamma as 512 transfers of one lane in ascending word order,
-         reading the two banks in turn.
+         active copies through ``klt_tbl_if``, all banks of a table in
+         parallel: shading as 273 transfers of 8 lanes, gamma as 256
+         transfers of 2 lanes in ascending word order.
 =======  ====================================================================
 
-Without host reads the stage pass takes about 276 cycles, set by the
-shading banks, and the apply pass 516, set by the single gamma lane. The
-register stage pass ends inside the shading stage pass unless the host reads
-configuration registers during it. A read acts in at most every fourth
-cycle, and each read that takes the working RAM from the pass costs the pass
-a cycle, so back-to-back reads stretch the register stage pass to about 283
-cycles, and the apply pass starts up to 11 cycles later. A commit therefore
-ends at most 810 cycles after it starts, as long as the units keep ``ready``
-high on their table ports while idle. The unit testbench measures these
-cycles from the ``COMMIT`` write to ``commit_done``:
+Without host reads each pass takes about 276 cycles, set by the shading
+banks. Host reads of configuration registers slow only the register part. A
+read acts in at most every fourth cycle, and each read that takes the working
+RAM from a pass costs the pass a cycle, so back-to-back reads stretch the
+register part to about 287 cycles. With the wait for the scrubber's step,
+each pass ends at most 300 cycles after it is requested, as long as the units
+keep ``ready`` high on their table ports while idle.
 
-==================================================================  ======
-commit                                                              cycles
-==================================================================  ======
-cancelled, repairing a locked working word, or falling back to      794
-staging in its apply pass
-clean, or with a host read in every fifth cycle of its stage pass   795
-with back-to-back host reads through its stage pass, in each of     805 to
-the four phases against the pass                                    806
-==================================================================  ======
+A commit that is pending at a frame end therefore holds the next frame for at
+most 300 cycles after ``commit_allow`` rises, provided its stage pass has
+ended by then. This is the case when ``COMMIT`` completes at least 300 cycles
+before ``commit_allow`` rises, for example when you commit after the grant of
+a frame. A commit written later adds the rest of its stage pass to the hold.
+With ``commit_allow`` high at the ``COMMIT`` write, a commit ends at most 600
+cycles after the write. The unit testbench measures these cycles:
 
-This leaves a margin of 4 cycles. The gamma apply pass cannot start earlier,
-because a staging error found late in the stage pass must still leave the
-whole old gamma table in force, and the register stage pass cannot go faster,
-because it shares the one port of the working RAM with host reads. At the end
-of the commit ``STATUS.COMMITTED`` is set, ``STATUS.COMMIT_FAILED`` is
-cleared, the sequencer gets ``commit_done`` and the shadow set is marked for
-loading at the next grant. At that grant all 212 shadow words take the
-reserve in one cycle. The safety manager also pulses ``ctl.grant`` at a test
-start, so a test frame is generated with the committed set. No commit can
-complete before the test frame's own grant, and that second pulse finds no
-new set and loads nothing. Tables need no step at the grant, because their
-active copies were written while the pipeline was idle and no frame can start
-before the grant.
+========================================================  ==================
+commit                                                    cycles
+========================================================  ==================
+``COMMIT`` to the end of the stage pass                   279 to 280
+``commit_allow`` to ``commit_done``, with one register,   279
+a gamma word or a shading word changed
+``commit_allow`` to ``commit_done``, with back-to-back    288 to 291
+host reads through the apply pass in each of the four
+phases against it
+``COMMIT`` to ``commit_done`` with ``commit_allow``       556 to 557
+high: clean, repairing a locked working word, falling
+back to staging in the apply pass, or with a host read
+in every fifth cycle of the stage pass
+as above, with back-to-back host reads through the stage  567 to 568
+pass in each of the four phases against it
+``COMMIT`` to ``commit_failed``                           492
+========================================================  ==================
+
+The apply pass cannot start before the stage pass has ended, because a
+staging error found late in the stage pass must still leave the whole old set
+in force. At the end of the commit ``STATUS.COMMITTED`` is set,
+``STATUS.COMMIT_FAILED`` is cleared, the sequencer gets ``commit_done`` and
+the shadow set is marked for loading at the next grant. At that grant all 212
+shadow words take the reserve in one cycle. The safety manager also pulses
+``ctl.grant`` at a test start, so a test frame is generated with the
+committed set. Such a grant may meet a stage pass, which leaves the reserve
+alone. No commit can complete before the test frame's own grant, and that
+second pulse finds no new set and loads nothing. Tables need no step at the
+grant, because their active copies were written while the pipeline was idle
+and no frame can start before the grant.
 
 A double-bit error in a staging word during the stage pass cancels the
 commit. The pass runs to its end, and then:
 
 * a restore walk writes every reserve word into the backup RAM, one a cycle
   (212 cycles), so the backup holds the latest committed set again;
-* the table backups are restored from the active copies, read through
-  ``klt_tbl_if`` (273 and 512 transfers in parallel);
 * ``STATUS.COMMIT_FAILED`` is set and ``commit_failed`` is pulsed; the
-  ``ECC_STAGING`` fault was raised when the word was read.
+  ``ECC_STAGING`` fault was raised when the word was read;
+* a restore pass is made pending for the table backups, which rewrites them
+  from the active copies (see `Scrubbing`_). It reads the units through
+  ``klt_tbl_if``, so it waits for ``commit_allow``, and it holds the next
+  grant until it ends (277 cycles measured).
 
-A cancelled commit ends at most 810 cycles after it starts. The shadow, the
-reserve and the active tables are never written by a cancelled commit, so the
-pipeline keeps the whole previous set. A backup word upset during the restore
-walk before the walk reaches it is rewritten without a report.
+A cancelled commit ends at most 600 cycles after the ``COMMIT`` write. The
+shadow, the reserve and the active tables are never written by a cancelled
+commit, so the pipeline keeps the whole previous set. A backup word upset
+during the restore walk before the walk reaches it is rewritten without a
+report.
 
 A locked working word (see `Lock`_) with a double-bit error does not cancel
 the commit. The stage pass takes the reserve word instead, writes it back
@@ -350,6 +371,46 @@ cannot change while ``BUSY`` is set, so this is the same content.
 once. A table backup word is found later by the scrubber and restored from
 the active copy. A working word upset during the apply pass is not used and
 is reported by the scrubber afterwards.
+
+Staged set
+~~~~~~~~~~
+
+From the end of a clean stage pass to the end of its apply pass, which can
+last a frame, the backups hold the staged set while the reserve and the
+active tables hold the committed set. The staged set equals the working
+registers and the table staging, because writes end in PSLVERR while
+``BUSY`` is set. Whatever happens in this time, the apply pass writes the
+whole staged set, or the commit keeps the whole committed set in force.
+
+=======================  ====================================================
+request                  outcome while a staged set waits
+=======================  ====================================================
+host read                served as at any other time, from the working RAM
+                         or the table staging, so it returns the staged value
+host write               ends in PSLVERR
+register scrubber        a backup word with a double-bit error is rewritten
+                         from the working word; a reserve word with one is
+                         not rewritten, because the apply pass rewrites every
+                         reserve word from the backup; a shadow word with one
+                         is rewritten from the reserve, and left to the next
+                         grant when the reserve word is bad too
+table scrubber           a backup word with a double-bit error is rewritten
+                         from its staging word, and no restore pass is made
+                         pending
+recovery repair          its walk follows the register scrubber's rules
+                         above, and it leaves the active tables alone; the
+                         apply pass, which follows once the sequencer allows
+                         it, rewrites them
+restore pass             does not start; the end of the apply pass drops a
+                         restore that was pending before the stage pass,
+                         because the stage pass rewrote both table backups
+grant                    the sequencer gives none while ``BUSY`` is set; a
+                         test start loads the committed set
+=======================  ====================================================
+
+The faults are reported as at any other time. After a cancelled commit the
+table backups hold part of the cancelled set until its restore pass ends, and
+a recovery repair in that time leaves the active tables alone as well.
 
 Lock
 ----
@@ -376,8 +437,9 @@ host that writes configuration registers back to back holds every slot to
 three cycles. The walked slot is held both as a number
 and as a one-hot vector, which selects the reserve and shadow words without a
 compare. The scrubber stops during the stage and apply passes of a commit,
-and a commit starts only between two of its steps. After a commit the walk
-starts again at slot 211, and after a repair or a cancelled commit at slot 0.
+and each pass starts only between two of its steps. After a commit pass the
+walk starts again at slot 211, and after a repair or a cancelled commit at
+slot 0.
 
 The table scrubber reads one address of every staging and backup bank of a
 table, and in the next cycle writes back each word that had a single-bit
@@ -403,9 +465,12 @@ working           written back corrected         ``ECC_STAGING``; a locked word
                                                  any other word stays until you
                                                  rewrite it
 backup            written back corrected         ``ECC_BACKUP``; rewritten from
-                                                 the reserve
+                                                 the reserve, or from the
+                                                 working word while a staged
+                                                 set waits
 reserve           written back corrected         ``ECC_BACKUP``; rewritten from
-                                                 the backup
+                                                 the backup, except while a
+                                                 staged set waits
 shadow            written back corrected         ``ECC_CONFIG`` (from the
                                                  shadow decoder); rewritten
                                                  from the reserve, or from the
@@ -415,15 +480,20 @@ table staging     written back corrected         ``ECC_STAGING``; stays until
                                                  you rewrite it
 table backup      written back corrected         ``ECC_BACKUP``; the backup of
                                                  that table is restored from its
-                                                 active copy by a restore pass
+                                                 active copy by a restore pass,
+                                                 or the word is rewritten from
+                                                 staging while a staged set
+                                                 waits
 ================  =============================  ===============================
 
 A working word with a double-bit error that is not locked raises
 ``ECC_STAGING`` each time the scrubber passes it, so the fault pair stays at
 fault until you rewrite the word or clear the bit from ``PAIR_MASK``.
 
-A restore pass is taken like a commit: it waits until the sequencer allows it
-and holds the next grant until it ends (at most 520 cycles). A word that the
+A restore pass is taken like an apply pass: it waits until the sequencer
+allows it and holds the next grant until it ends (at most 300 cycles). It
+restores both tables, and a pending restore never starts while a staged set
+waits (see `Staged set`_). A word that the
 unit reads back with ``rerror`` set cannot be restored. It is written into the
 backup with two check bits inverted, so it stays detectable, and
 ``ECC_CONFIG`` is raised.
@@ -464,9 +534,15 @@ APB table access and table scrubber    the APB access takes the RAM; the
                                        scrub step is dropped and repeated
 APB table access and a table pass      the access waits; writes during
                                        ``BUSY`` end in PSLVERR at once
-Recovery repair requested during a     the repair starts after the commit
-commit                                 ends
+Recovery repair requested during a     the repair starts after the stage
+stage pass                             pass, or after the restore walk of a
+                                       cancelled commit, and before the
+                                       apply pass
+Recovery repair requested during an    the repair starts after the commit
+apply pass                             ends
 Commit pending during a repair         the commit starts after the repair
+Grant and a stage pass or restore      the grant load is stored; neither
+walk                                   pass writes the reserve
 =====================================  ========================================
 
 Hardware pass after reset
@@ -478,8 +554,9 @@ and backup word of both tables is written with the reset contents (shading
 gain 0x1000, gamma entry *i* equal to 4 *i*, with check bits), 273 cycles for
 shading and 256 for gamma. Then the active copies are written from the
 backups by an apply pass. ``STATUS.INIT_BUSY`` is set and ``table_ready`` is
-low on both table ports until the pass ends, 875 cycles after reset as the
-unit testbench measures it. Configuration register accesses wait until the
+low on both table ports until the pass ends, about 585 cycles after reset (a
+table write issued just after reset waits 583 cycles in the unit
+testbench). Configuration register accesses wait until the
 register RAMs are written, so an access in the first cycle after reset
 completes about 213 cycles later. Table accesses and ``CTRL`` writes that set
 ``COMMIT`` or ``START`` wait until the whole pass ends, so an accepted write
@@ -494,14 +571,17 @@ whose decoder shows a double-bit error takes its reserve word. Then a repair
 walk visits every slot as the scrubber does, so a reserve word with a
 double-bit error is rewritten from the backup and the shadow word from it. At
 the same time the active tables are rewritten from the table backups by an
-apply pass, shading and gamma in parallel, without the staging fallback.
-``table_ready`` is low during the pass. The repair ends when both are done,
-at most 520 cycles after it starts without host accesses to the configuration
-registers, or after the end of a commit that was running when it was
-requested. Host accesses slow the repair walk as they slow the scrubber, to
-three cycles a slot under back-to-back writes, and the repair then takes up
-to 645 cycles (642 measured). The repair walk takes 424 cycles without
-traffic and ends inside the gamma pass. If a backup word has a double-bit
+apply pass, shading and gamma in parallel, without the staging fallback,
+unless the backups hold a staged set or part of a cancelled one (see `Staged
+set`_). ``table_ready`` is low during the pass. The repair ends when both are
+done, at most 435 cycles after it starts without host accesses to the
+configuration registers (430 measured). It starts after the commit pass that
+was running when it was requested (see `Where requests meet`_). Host
+accesses slow the repair walk as they slow the scrubber, to three cycles a
+slot under back-to-back writes, and the repair then takes up to 645 cycles
+(642 measured). The table pass takes about 276 cycles and ends inside the
+repair walk, which takes 424 cycles without traffic. If a backup word has a
+double-bit
 error during this pass (a second fault), ``ECC_BACKUP`` is raised and
 ``table_ready`` of that table stays low, so no frame uses the table until
 reset.
@@ -626,7 +706,7 @@ p*         APB4 slave (flat)                     host access, see the interface
                                                  registered
 cfg_out    cfg_t                                 decoded shadow set, registered
 shd_tbl    klt_tbl_if.master, 8 lanes, 30 bits   shading active tables
-gam_tbl    klt_tbl_if.master, 1 lane, 24 bits    gamma active table
+gam_tbl    klt_tbl_if.master, 2 lanes, 24 bits   gamma active table
 ctl        klt_ctl_if.regs                       to and from the safety manager
 fault      klt_fault_if.src                      ECC_CONFIG, ECC_STAGING,
                                                  ECC_BACKUP and corrected count
@@ -695,6 +775,12 @@ model of the sequencer and of both table units. It checks:
 * that a table write issued in the first cycles after reset to a word that the
   hardware pass fills late (gamma word 511) waits and then persists;
 * the reset contents of both active tables;
+* a commit written while a frame is in flight (``commit_allow`` low), with
+  one register, a gamma word or a shading word changed and with
+  back-to-back reads through its apply pass in each of the four phases: the
+  stage pass ends without ``commit_allow``, ``cfg_out``, the reserve and the
+  active tables stay unchanged until it rises, and the apply pass ends within
+  300 cycles of it;
 * a commit and the shadow load at the grant, with ``cfg_out`` unchanged until
   the grant, including the test pattern, the expected CRCs, random values
   in every HDR register and the reset compression curve in ``cfg_out.tone``;
@@ -705,7 +791,8 @@ model of the sequencer and of both table units. It checks:
   ``STOP`` not reaching it;
 * a commit with a double-bit error injected into a working register and into
   a table staging word: cancelled, the old set in force and read back from the
-  active tables;
+  active tables, and the table backups restored by the restore pass that
+  follows;
 * a backup word upset between the end of a commit and the grant, and a second
   commit cancelled before the grant: the shadow takes exactly the first
   committed set;
@@ -763,10 +850,10 @@ model of the sequencer and of both table units. It checks:
   ``inj_done``, and no ``inj`` request for kinds 2 and 3 or for targets 0 to 2;
 * reset in the middle of a commit, followed by an access;
 * scrub repair of single-bit and double-bit errors in every set;
-* the recovery repair of a shadow word and of the active tables, and a
-  repair under back-to-back configuration writes against the 645-cycle
-  bound;
-* the commit time against the 810-cycle bound;
+* the recovery repair of a shadow word and of the active tables against the
+  435-cycle bound, and a repair under back-to-back configuration writes
+  against the 645-cycle bound;
+* the commit time against the 600-cycle bound;
 * random register and gamma traffic with commits and grants against a model
   of the working, committed and shadow sets (``+random=N``).
 
@@ -802,10 +889,12 @@ regs_requests_meet   requests that meet in one cycle
                      step of a scrub that found a single-bit and a double-bit
                      error in the CCM shadow word, after which the shadow
                      holds the new set in full; a recovery repair requested
-                     in the stage pass and in the apply pass of a commit,
-                     which starts after the commit ends and rewrites the
-                     upset ``WDG_OPEN`` shadow word with the new committed
-                     value; ``COMMIT`` written during a repair, which sets
+                     in the stage pass of a commit, which runs before its
+                     apply pass and rewrites the upset ``WDG_OPEN`` shadow
+                     word with the old committed value, and one requested in
+                     the apply pass, which starts after the commit ends and
+                     rewrites it with the new one; ``COMMIT`` written during
+                     a repair, which sets
                      ``BUSY`` and starts its stage pass after the repair
                      ends; an ``INJ_CTRL`` write completing in the cycle of
                      the safety manager's acknowledge of a counter upset,
@@ -848,9 +937,11 @@ The formal harness ``formal/regs_atomic.sby`` proves, for a register file of
 four words with its working and backup RAMs and by k-induction at depth 4,
 that the shadow set changes only at a grant or a recovery repair, that a
 grant loads the whole reserve, and that only an apply pass writes the
-reserve. With the register block's rules that a grant never meets a pass and
+reserve, with grants allowed during a stage pass and a restore walk. With the
+register block's rules that a grant never meets an apply pass or a repair and
 that a pass starts only between scrub steps, the pipeline therefore sees
-either the whole old or the whole new set within a frame. The proof assumes that no word is upset,
+either the whole old or the whole new set within a frame. The proof assumes
+that no word is upset,
 because the SECDED proofs cover the codes. ``klt_regs_chk`` checks the same
 properties as concurrent SVA in every simulation, with upsets allowed where
 they are reported.

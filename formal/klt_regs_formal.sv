@@ -18,6 +18,7 @@ module klt_regs_formal
     input logic              grant_load,
     input logic              repair,
     input logic              scrub_enable,
+    input logic              staged,
     input logic              pass_waiting
 );
 
@@ -60,6 +61,7 @@ module klt_regs_formal
       .grant_load  (grant_load),
       .repair      (repair),
       .scrub_enable(scrub_enable),
+      .staged      (staged),
       .shadow      (shadow),
       .reserve_lock(reserve_lock),
       .ecc_config  (ecc_config),
@@ -88,8 +90,11 @@ module klt_regs_formal
     if (!host_ready) assume (!host_we && !host_re);
     if (pass_busy) begin
       assume (!host_we);
-      assume (!stage_start && !apply_start && !cancel && !grant_load);
+      assume (!stage_start && !apply_start && !cancel);
     end
+
+    // A grant may meet a stage pass or a restore walk, which leave the reserve alone
+    if (u_file.mode_q == 3'd3 || u_file.mode_q == 3'd5) assume (!grant_load);
     if (!quiet) assume (!stage_start && !apply_start && !cancel && !repair);
     assume (2'(stage_start) + 2'(apply_start) + 2'(cancel) + 2'(repair) <= 2'd1);
 

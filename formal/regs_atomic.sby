@@ -1,8 +1,9 @@
 # Shadow atomicity: the shadow set changes only at a grant, where it takes the whole
 # committed set, or at a recovery repair, and the committed set (reserve) is written only
-# by an apply pass. Four configuration words. Assumes no upsets (every decoder sees a
-# codeword; encoder and decoder agreement is the SECDED proofs' job) and the register
-# block's own gating of grants and passes. Unbounded proof by k-induction at depth 4.
+# by an apply pass. Four configuration words. Grants may come during a stage pass or a
+# restore walk. Assumes no upsets (every decoder sees a codeword; encoder and decoder
+# agreement is the SECDED proofs' job) and the register block's own gating of grants and
+# passes. Unbounded proof by k-induction at depth 4.
 [options]
 mode prove
 depth 4

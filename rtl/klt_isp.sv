@@ -130,8 +130,8 @@ module klt_isp
       .DATA_W(2 * SHD_GAIN_W)
   ) shd_tbl ();
   klt_tbl_if #(
-      .LANES (1),
-      .ADDR_W(9),
+      .LANES (2),
+      .ADDR_W(8),
       .DATA_W(2 * GAMMA_W)
   ) gam_tbl ();
 

@@ -46,6 +46,8 @@ module klt_regs
   logic commit_failed_q;
   logic locked_q;
   logic new_set_q;
+  logic staged_q;
+  logic tables_new_q;
   logic repair_pending_q;
   logic restore_pending_q;
   logic file_done_q, shd_done_q, gam_done_q;
@@ -53,6 +55,8 @@ module klt_regs
   logic commit_request;
   logic table_busy;
   logic all_done;
+  logic pass_start;
+  logic table_start;
 
   // Register sets
   logic file_we, file_re, file_ready, file_quiet;
@@ -166,33 +170,37 @@ module klt_regs
       CMT_BOOT: cmd_fill = 1'b1;
       CMT_INIT_FILL: cmd_apply = shd_done_q && gam_done_q && file_ready;
       CMT_IDLE: begin
-        // Start passes only between scrub steps of the register sets
+        // Start passes only between scrub steps of the register sets. The stage
+        // pass touches only staging and backups, so unlike the apply and restore
+        // passes it does not wait for an idle pipeline.
         if (file_quiet) begin
           if (repair_pending_q) begin
             file_repair = 1'b1;
-            cmd_apply   = 1'b1;
-          end else if (busy_q && ctl.commit_allow) begin
+            cmd_apply   = !tables_new_q;
+          end else if (busy_q && !staged_q) begin
             file_stage = 1'b1;
             cmd_stage  = 1'b1;
-          end else if (restore_pending_q && ctl.commit_allow) begin
+          end else if (staged_q && ctl.commit_allow) begin
+            file_apply = 1'b1;
+            cmd_apply  = 1'b1;
+          end else if (restore_pending_q && !staged_q && ctl.commit_allow) begin
             cmd_restore = 1'b1;
           end
         end
       end
       CMT_STAGE: begin
-        if (all_done && file_done_q) begin
-          if (file_failed || shd_failed || gam_failed) begin
-            file_cancel = 1'b1;
-            cmd_restore = 1'b1;
-          end else begin
-            file_apply = 1'b1;
-            cmd_apply  = 1'b1;
-          end
+        // Restore the register backup at once. The table backups wait for a
+        // restore pass, which reads the active copies and so needs an idle pipeline.
+        if (all_done && file_done_q && (file_failed || shd_failed || gam_failed)) begin
+          file_cancel = 1'b1;
         end
       end
       default: ;
     endcase
   end
+
+  assign table_start = cmd_fill || cmd_stage || cmd_apply || cmd_restore;
+  assign pass_start = table_start || file_stage || file_apply || file_cancel || file_repair;
 
   assign apply_fallback = state_q == CMT_STAGE || state_q == CMT_APPLY;
 
@@ -204,6 +212,8 @@ module klt_regs
       commit_failed_q <= 1'b0;
       locked_q <= 1'b0;
       new_set_q <= 1'b0;
+      staged_q <= 1'b0;
+      tables_new_q <= 1'b0;
       repair_pending_q <= 1'b0;
       restore_pending_q <= 1'b0;
       file_done_q <= 1'b0;
@@ -213,17 +223,17 @@ module klt_regs
     end else begin
       // Hold the register scrubber while a pass waits for it. The wait is
       // registered to keep commit_allow off the working RAM enables.
-      pass_waiting_q <= state_q == CMT_IDLE && !file_quiet &&
-          (repair_pending_q || ((busy_q || restore_pending_q) && ctl.commit_allow));
+      pass_waiting_q <= state_q == CMT_IDLE && !file_quiet && (repair_pending_q ||
+          (busy_q && !staged_q) || ((staged_q || restore_pending_q) && ctl.commit_allow));
 
-      // Latch pass ends
+      // Latch pass ends, counting the tables done for a pass that leaves them out
       if (file_done) file_done_q <= 1'b1;
       if (shd_done) shd_done_q <= 1'b1;
       if (gam_done) gam_done_q <= 1'b1;
-      if (cmd_fill || cmd_stage || cmd_apply || cmd_restore) begin
+      if (pass_start) begin
         file_done_q <= 1'b0;
-        shd_done_q  <= 1'b0;
-        gam_done_q  <= 1'b0;
+        shd_done_q  <= !table_start;
+        gam_done_q  <= !table_start;
       end
 
       // Take requests
@@ -242,22 +252,34 @@ module klt_regs
             repair_pending_q <= 1'b0;
           end else if (cmd_stage) begin
             state_q <= CMT_STAGE;
+            tables_new_q <= 1'b1;
+          end else if (file_apply) begin
+            state_q <= CMT_APPLY;
           end else if (cmd_restore) begin
             state_q <= CMT_RESTORE;
             restore_pending_q <= 1'b0;
           end
         end
         CMT_STAGE: begin
-          if (file_cancel) state_q <= CMT_CANCEL;
-          if (file_apply) state_q <= CMT_APPLY;
+          if (file_cancel) begin
+            state_q <= CMT_CANCEL;
+            restore_pending_q <= 1'b1;
+          end else if (all_done && file_done_q) begin
+            state_q  <= CMT_IDLE;
+            staged_q <= 1'b1;
+          end
         end
         CMT_APPLY: begin
+          // The stage pass rewrote both table backups, so a pending restore is void
           if (all_done) begin
             state_q <= CMT_IDLE;
             busy_q <= 1'b0;
             committed_q <= 1'b1;
             commit_failed_q <= 1'b0;
             new_set_q <= 1'b1;
+            staged_q <= 1'b0;
+            tables_new_q <= 1'b0;
+            restore_pending_q <= 1'b0;
             locked_q <= locked_q || reserve_lock;
           end
         end
@@ -268,16 +290,24 @@ module klt_regs
             commit_failed_q <= 1'b1;
           end
         end
-        CMT_REPAIR, CMT_RESTORE: begin
+        CMT_REPAIR: begin
           if (all_done) state_q <= CMT_IDLE;
+        end
+        CMT_RESTORE: begin
+          if (all_done) begin
+            state_q <= CMT_IDLE;
+            tables_new_q <= 1'b0;
+          end
         end
         default: state_q <= CMT_IDLE;
       endcase
     end
   end
 
-  // A grant during a pass keeps the old set; the sequencer never gives one
-  assign file_grant = ctl.grant && new_set_q && !file_busy;
+  // A grant during an apply or repair keeps the old set; the sequencer never
+  // gives one. A test start may come during a stage pass, which leaves the
+  // reserve alone.
+  assign file_grant = ctl.grant && new_set_q && state_q != CMT_APPLY && state_q != CMT_REPAIR;
   assign file_scrub = state_q != CMT_STAGE && state_q != CMT_APPLY && state_q != CMT_CANCEL;
   assign table_scrub = state_q == CMT_IDLE;
 
@@ -312,6 +342,7 @@ module klt_regs
       .grant_load  (file_grant),
       .repair      (file_repair),
       .scrub_enable(file_scrub),
+      .staged      (staged_q),
       .shadow      (shadow),
       .reserve_lock(reserve_lock),
       .ecc_config  (file_ecc_config),
@@ -348,6 +379,7 @@ module klt_regs
       .host_flip(shd_flip),
       .host_rdata(shd_rdata),
       .scrub_enable(table_scrub),
+      .staged(staged_q),
       .tbl(shd_tbl),
       .ecc_staging(shd_ecc_staging),
       .ecc_backup(shd_ecc_backup),
@@ -358,11 +390,11 @@ module klt_regs
 
   // Gamma tables
   klt_regs_table #(
-      .LANES     (1),
+      .LANES     (GAM_BANKS),
       .BANKS     (GAM_BANKS),
       .BANK_WORDS(GAM_BANK_WORDS),
       .DATA_W    (GAM_DATA_W),
-      .ADDR_W    (9),
+      .ADDR_W    (GAM_WORD_W),
       .RESET_RAMP(1'b1),
       .RESET_WORD('0)
   ) u_gamma (
@@ -384,6 +416,7 @@ module klt_regs
       .host_flip     (gam_flip),
       .host_rdata    (gam_rdata),
       .scrub_enable  (table_scrub),
+      .staged        (staged_q),
       .tbl           (gam_tbl),
       .ecc_staging   (gam_ecc_staging),
       .ecc_backup    (gam_ecc_backup),

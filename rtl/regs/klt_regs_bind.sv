@@ -11,7 +11,7 @@ bind klt_regs klt_regs_chk u_regs_chk (
     .pslverr(pslverr),
     .busy(busy_q),
     .config_write(file_we),
-    .pass_busy(file_busy),
+    .set_busy(u_file.mode_q == u_file.MODE_APPLY || u_file.mode_q == u_file.MODE_REPAIR),
     .grant_load(file_grant),
     .repair(file_repair),
     .shadow_repair(u_file.complete && u_file.sweeping && u_file.shad_dbl),
@@ -27,8 +27,8 @@ bind klt_regs klt_regs_chk u_regs_chk (
                        u_file.sweeping && u_file.step_q != 2'd0),
     .write_back_stalled(u_file.stall),
     .host_meets_pass(u_file.host_port && u_file.streaming),
-    .pass_waits_step(state_q == CMT_IDLE && !file_quiet &&
-                     (repair_pending_q || (busy_q && ctl.commit_allow))),
+    .pass_waits_step(state_q == CMT_IDLE && !file_quiet && (repair_pending_q ||
+                     (busy_q && !staged_q) || (staged_q && ctl.commit_allow))),
     .grant_meets_scrub(file_grant && u_file.complete && u_file.sweeping && u_file.shad_write),
     .repair_meets_scrub(u_file.mode_q == u_file.MODE_REPAIR && u_file.complete &&
                         (u_file.shad_corr || u_file.shad_dbl)),

@@ -14,7 +14,7 @@ module klt_regs_chk
     input logic pslverr,
     input logic busy,
     input logic config_write,
-    input logic pass_busy,
+    input logic set_busy,
     input logic grant_load,
     input logic repair,
     input logic shadow_repair,
@@ -98,7 +98,7 @@ module klt_regs_chk
   assert property (@(posedge clk) disable iff (rst) pass_waits_step |-> step_wait < 3'd4);
 
   // A grant never loads a half-copied set
-  assert property (@(posedge clk) disable iff (rst) grant_load |-> !pass_busy);
+  assert property (@(posedge clk) disable iff (rst) grant_load |-> !set_busy);
 
   // Table ports are driven only by a pass
   assert property (@(posedge clk) disable iff (rst) (shd_valid || gam_valid) |-> !table_idle);

@@ -32,6 +32,7 @@ module klt_regs_file
     input  logic                             grant_load,
     input  logic                             repair,
     input  logic                             scrub_enable,
+    input  logic                             staged,
     // Committed view
     output logic [     WORDS-1:0][REG_W-1:0] shadow,
     output logic                             reserve_lock,
@@ -382,11 +383,18 @@ module klt_regs_file
       MODE_IDLE, MODE_REPAIR: begin
         work_write = !host_hit_q && (work_corr_q || (work_dbl_q && lock_fix && !resv_dbl));
         work_code  = work_corr_q ? work_fix_q : resv_fix;
-        back_write = back_corr_q || (back_dbl_q && !resv_dbl);
-        back_code  = back_corr_q ? back_fix_q : resv_fix;
-        resv_write = resv_corr || (resv_dbl && !back_dbl_q);
+        // A staged backup holds the working set, not the reserve, until the
+        // apply pass, which rewrites every reserve word from it
+        if (staged) begin
+          back_write = back_corr_q || (back_dbl_q && !work_dbl_q);
+          back_code  = back_corr_q ? back_fix_q : work_fix_q;
+        end else begin
+          back_write = back_corr_q || (back_dbl_q && !resv_dbl);
+          back_code  = back_corr_q ? back_fix_q : resv_fix;
+        end
+        resv_write = resv_corr || (resv_dbl && !back_dbl_q && !staged);
         resv_next  = resv_corr ? resv_fix : back_fix_q;
-        shad_write = shad_corr || (shad_dbl && !(resv_dbl && back_dbl_q));
+        shad_write = shad_corr || (shad_dbl && !(resv_dbl && (back_dbl_q || staged)));
         if (!shad_corr) begin
           shad_next = resv_dbl ? back_fix_q : resv_fix;
           shad_next_data = resv_dbl ? back_data_q : resv_data;

@@ -35,6 +35,7 @@ module klt_regs_table
     output logic             [DATA_W-1:0] host_rdata,
     // Scrubber
     input  logic                          scrub_enable,
+    input  logic                          staged,
     // Active copy
            klt_tbl_if.master              tbl,
     // Errors
@@ -80,6 +81,7 @@ module klt_regs_table
   logic [BANKS-1:0][CODE_W-1:0] stg_wcode, bak_wcode, stg_rcode, bak_rcode;
   logic [BANKS-1:0][DATA_W-1:0] stg_wdata, bak_wdata, stg_rdata, bak_rdata;
   logic [BANKS-1:0] stg_corr, stg_dbl, bak_corr, bak_dbl;
+  logic [BANKS-1:0] bak_renew;
 
   // Scrubber state
   logic scrub_read_q;
@@ -210,8 +212,14 @@ module klt_regs_table
   assign scrub_fix = scrub_read_q && mode_q == MODE_IDLE && !host_req;
   assign scrub_addr_next = (scrub_addr_q == LAST_WORD) ? '0 : scrub_addr_q + 1'b1;
 
+  // While a staged table waits for its apply pass, the backup holds the staging
+  // content, so a bad backup word is rewritten from staging and not from the
+  // active copy
+  assign bak_renew = staged ? (bak_dbl & ~stg_dbl) : '0;
+
   // Read the next address in a step that has nothing to write back
-  assign scrub_chain = scrub_fix && scrub_enable && !cmd_any && !(|stg_corr) && !(|bak_corr);
+  assign scrub_chain = scrub_fix && scrub_enable && !cmd_any && !(|stg_corr) && !(|bak_corr) &&
+      !(|bak_renew);
 
   // Drive the bank ports
   always_comb begin
@@ -276,8 +284,9 @@ module klt_regs_table
           end else if (scrub_fix) begin
             stg_en[bank] = stg_corr[bank];
             stg_we[bank] = 1'b1;
-            bak_en[bank] = bak_corr[bank];
+            bak_en[bank] = bak_corr[bank] || bak_renew[bank];
             bak_we[bank] = 1'b1;
+            if (bak_renew[bank]) bak_wdata[bank] = stg_rdata[bank];
           end
         end
       endcase
@@ -476,7 +485,7 @@ module klt_regs_table
     if (scrub_fix) begin
       ecc_staging = |stg_dbl;
       ecc_backup  = |bak_dbl;
-      backup_bad  = |bak_dbl;
+      backup_bad  = |bak_dbl && !staged;
       for (int unsigned bank = 0; bank < BANKS; bank++) begin
         corrected += 5'(stg_corr[bank]) + 5'(bak_corr[bank]);
       end

@@ -5,7 +5,9 @@ module klt_regs_pnr
 #(
     localparam int unsigned TABLE_ADDR_W = 9,
     localparam int unsigned SHD_DATA_W   = 2 * SHD_GAIN_W,
-    localparam int unsigned GAM_DATA_W   = 2 * GAMMA_W
+    localparam int unsigned GAM_DATA_W   = 2 * GAMMA_W,
+    localparam int unsigned GAM_LANES    = 2,
+    localparam int unsigned GAM_ADDR_W   = 8
 ) (
     input  logic                                               clk,
     input  logic                                               rst,
@@ -32,12 +34,12 @@ module klt_regs_pnr
     output logic                                               gam_tbl_valid,
     input  logic                                               gam_tbl_ready,
     output logic                                               gam_tbl_we,
-    output logic            [TABLE_ADDR_W-1:0]                 gam_tbl_addr,
-    output logic            [  GAM_DATA_W-1:0]                 gam_tbl_wdata,
+    output logic            [  GAM_ADDR_W-1:0]                 gam_tbl_addr,
+    output logic            [   GAM_LANES-1:0][GAM_DATA_W-1:0] gam_tbl_wdata,
     output logic                                               gam_tbl_table_ready,
     input  logic                                               gam_tbl_rvalid,
-    input  logic            [  GAM_DATA_W-1:0]                 gam_tbl_rdata,
-    input  logic                                               gam_tbl_rerror,
+    input  logic            [   GAM_LANES-1:0][GAM_DATA_W-1:0] gam_tbl_rdata,
+    input  logic            [   GAM_LANES-1:0]                 gam_tbl_rerror,
            klt_ctl_if.regs                                     ctl,
            klt_fault_if.src                                    fault,
     output inj_req_t                                           inj,
@@ -50,8 +52,8 @@ module klt_regs_pnr
       .DATA_W(SHD_DATA_W)
   ) shd_tbl ();
   klt_tbl_if #(
-      .LANES (1),
-      .ADDR_W(TABLE_ADDR_W),
+      .LANES (GAM_LANES),
+      .ADDR_W(GAM_ADDR_W),
       .DATA_W(GAM_DATA_W)
   ) gam_tbl ();
 

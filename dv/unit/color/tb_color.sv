@@ -1,7 +1,8 @@
 // Colour unit testbench
 
 // Gamma macro of copy 0, by the path of the RAM wrapper's macro
-`define GAMMA_TILE(b, r) u_color.u_gamma.g_copy[0].b.g_macros.g_row[r].g_column[0].u_macro.mem
+`define GAMMA_TILE(
+    b, h) u_color.u_gamma.g_copy[0].g_half[h].b.g_macros.g_row[0].g_column[0].u_macro.mem
 
 module tb_color;
   import klt_pkg::*;
@@ -9,7 +10,7 @@ module tb_color;
   localparam int unsigned CLOCK_NS = 3;
   localparam int unsigned MAX_FRAMES = 16;
   localparam int unsigned MAX_INJ_BIT = 18;
-  localparam int unsigned GAMMA_ROW_WORDS = 256;
+  localparam int unsigned GAMMA_LANES = 2;
   localparam int unsigned GAMMA_FRAC_W = PIX_W - $clog2(GAMMA_ENTRIES);
 
   logic clk = 1'b0;
@@ -34,8 +35,8 @@ module tb_color;
   logic inj_done;
   klt_frame_if frame ();
   klt_tbl_if #(
-      .LANES (1),
-      .ADDR_W(9),
+      .LANES (GAMMA_LANES),
+      .ADDR_W(8),
       .DATA_W(2 * GAMMA_W)
   ) tbl ();
   klt_pix_if #(.LANE_W(3 * PIX_W)) pix_in ();
@@ -156,31 +157,43 @@ module tb_color;
     return ($urandom_range(99) < percent);
   endfunction
 
-  // Copy a table in ascending order, as the register block does, arming an
-  // injection just before the write of word inject_word when asked
+  // Host word of the table
+  function automatic logic [2*GAMMA_W-1:0] table_word(input frame_t info, input int word);
+    return {info.lut[2*word+1], info.lut[2*word]};
+  endfunction
+
+  // Copy a table in ascending order, two words a transfer, as the register
+  // block does, arming an injection just before the transfer of word
+  // inject_word when asked
   task automatic copy_table(input frame_t info, input int inject_word = -1, input int bit_index = 0,
                             input bit double_flip = 1'b0);
     @(negedge clk);
     tbl.table_ready = 1'b0;
-    for (int word = 0; word < GAMMA_WORDS; word++) begin
-      if (word == inject_word) u_injection.arm(INJ_GAM_ACTIVE, bit_index, double_flip);
+    for (int pair = 0; pair < GAMMA_WORDS / GAMMA_LANES; pair++) begin
+      if (inject_word >= 0 && pair == inject_word / GAMMA_LANES) begin
+        u_injection.arm(INJ_GAM_ACTIVE, bit_index, double_flip);
+      end
       tbl.valid = 1'b1;
       tbl.we = 1'b1;
-      tbl.addr = 9'(word);
-      tbl.wdata[0] = {info.lut[2*word+1], info.lut[2*word]};
+      tbl.addr = 8'(pair);
+      for (int lane = 0; lane < GAMMA_LANES; lane++) begin
+        tbl.wdata[lane] = table_word(info, GAMMA_LANES * pair + lane);
+      end
       do @(posedge clk); while (!tbl.ready);
       @(negedge clk);
     end
     tbl.valid = 1'b0;
     tbl.we = 1'b0;
 
-    // Read back two words and check the two-cycle latency
+    // Read back two pairs and check the two-cycle latency
     for (int probe = 0; probe < 2; probe++) begin
-      int word;
-      word = (probe == 0) ? 0 : $urandom_range(GAMMA_WORDS - 1);
-      if (word == inject_word) word = (word + 1) % GAMMA_WORDS;
+      int pair;
+      pair = (probe == 0) ? 0 : $urandom_range(GAMMA_WORDS / GAMMA_LANES - 1);
+      if (inject_word >= 0 && pair == inject_word / GAMMA_LANES) begin
+        pair = (pair + 1) % (GAMMA_WORDS / GAMMA_LANES);
+      end
       tbl.valid = 1'b1;
-      tbl.addr  = 9'(word);
+      tbl.addr  = 8'(pair);
       do @(posedge clk); while (!tbl.ready);
       @(negedge clk);
       tbl.valid = 1'b0;
@@ -189,9 +202,14 @@ module tb_color;
         errors_seen++;
       end
       @(negedge clk);
-      if (!tbl.rvalid || tbl.rdata[0] !== {info.lut[2*word+1], info.lut[2*word]} || tbl.rerror) begin
-        $error("table word %0d read back %h valid %b", word, tbl.rdata[0], tbl.rvalid);
-        errors_seen++;
+      for (int lane = 0; lane < GAMMA_LANES; lane++) begin
+        if (!tbl.rvalid || tbl.rdata[lane] !== table_word(
+                info, GAMMA_LANES * pair + lane
+            ) || tbl.rerror[lane]) begin
+          $error("table word %0d read back %h valid %b", GAMMA_LANES * pair + lane,
+                 tbl.rdata[lane], tbl.rvalid);
+          errors_seen++;
+        end
       end
     end
     tbl.table_ready = 1'b1;
@@ -271,32 +289,36 @@ module tb_color;
     end
   end
 
-  // Pick an even gamma word, other than 0, that the R value of pixel 0 reads
-  // in a frame with the unit matrix
+  // Pick a gamma word of lane 0, other than 0, that the R value of pixel 0
+  // reads from its even bank in a frame with the unit matrix
   function automatic int even_word_read(input frame_t info);
     int candidates[$];
     for (int index = 0; index < info.pairs.size(); index++) begin
       int unsigned entry;
       entry = int'(info.pairs[index][0][PIX_W-1:0]) >> GAMMA_FRAC_W;
-      if (entry % 2 == 0 && entry / 2 != 0) candidates.push_back(entry / 2);
+      if (entry % (2 * GAMMA_LANES) == 0 && entry != 0) candidates.push_back(entry / 2);
     end
     if (candidates.size() == 0) $fatal(1, "no even gamma word read by the frame");
     return candidates[$urandom_range(candidates.size()-1)];
   endfunction
 
-  // Read one table word back and check its error flag
+  // Read one table word back with its neighbour and check the error flags
   task automatic read_word(input frame_t info, input int word, input bit broken);
+    int lane;
+    lane = word % GAMMA_LANES;
     @(negedge clk);
     tbl.valid = 1'b1;
     tbl.we = 1'b0;
-    tbl.addr = 9'(word);
+    tbl.addr = 8'(word / GAMMA_LANES);
     do @(posedge clk); while (!tbl.ready);
     @(negedge clk);
     tbl.valid = 1'b0;
     @(negedge clk);
-    if (!tbl.rvalid || tbl.rerror !== broken ||
-        (!broken && tbl.rdata[0] !== {info.lut[2*word+1], info.lut[2*word]})) begin
-      $error("table word %0d read back %h valid %b error %b", word, tbl.rdata[0], tbl.rvalid,
+    if (!tbl.rvalid || tbl.rerror !== GAMMA_LANES'(broken) << lane ||
+        (!broken && tbl.rdata[lane] !== table_word(
+            info, word
+        ))) begin
+      $error("table word %0d read back %h valid %b error %b", word, tbl.rdata[lane], tbl.rvalid,
              tbl.rerror);
       errors_seen++;
     end
@@ -431,16 +453,15 @@ module tb_color;
     run_frame(frame_number);
   endtask
 
-  // Flip bits in the first gamma copy behind the RAM wrapper
-  // Flip bits of the gamma words of copy 0. Each bank is two rows of 256
-  // words, one macro a row.
+  // Flip bits of the gamma words of copy 0 behind the RAM wrapper. Each bank
+  // is split by word parity into two halves of 256 words, one macro each.
   task automatic flip_gamma(input int unsigned flips, input int unsigned words);
     for (int unsigned word = 0; word < words; word++) begin
       int unsigned first;
       int unsigned address;
       first   = $urandom_range(31);
-      address = word % GAMMA_ROW_WORDS;
-      if (word < GAMMA_ROW_WORDS) begin
+      address = word / 2;
+      if (word % 2 == 0) begin
         `GAMMA_TILE(u_even, 0) [address][first] ^= 1'b1;
         `GAMMA_TILE(u_odd, 0) [address][first] ^= 1'b1;
         if (flips == 2) `GAMMA_TILE(u_even, 0) [address][(first+1)%32] ^= 1'b1;

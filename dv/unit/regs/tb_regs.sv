@@ -10,8 +10,10 @@ module tb_regs;
   import klt_regs_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
-  localparam int unsigned COMMIT_LIMIT = 810;
-  localparam int unsigned REPAIR_LIMIT = 520;
+  localparam int unsigned COMMIT_LIMIT = 600;
+  localparam int unsigned RESTORE_LIMIT = 300;
+  localparam int unsigned ALLOW_LIMIT = 300;
+  localparam int unsigned REPAIR_LIMIT = 435;
   localparam int unsigned REPAIR_TRAFFIC_LIMIT = 645;
   localparam int unsigned SHD_WORDS = SHD_BANK_WORDS;
   localparam int unsigned SCRUB_LAP = 3 * CFG_WORDS + 8;
@@ -44,8 +46,8 @@ module tb_regs;
       .DATA_W(2 * SHD_GAIN_W)
   ) shd_tbl ();
   klt_tbl_if #(
-      .LANES (1),
-      .ADDR_W(9),
+      .LANES (GAM_BANKS),
+      .ADDR_W(GAM_WORD_W),
       .DATA_W(2 * GAMMA_W)
   ) gam_tbl ();
 
@@ -161,7 +163,8 @@ module tb_regs;
   logic [SHD_BANKS-1:0][2*SHD_GAIN_W-1:0] shd_active[SHD_WORDS];
   logic [2*GAMMA_W-1:0] gam_active[512];
   logic [1:0] shd_read_valid, gam_read_valid;
-  logic [1:0][8:0] shd_read_addr, gam_read_addr;
+  logic [1:0][8:0] shd_read_addr;
+  logic [1:0][GAM_WORD_W-1:0] gam_read_addr;
   int unsigned shd_writes = 0, gam_writes = 0;
   logic poison_gamma = 1'b0;
   int unsigned poison_word = 0;
@@ -185,7 +188,8 @@ module tb_regs;
     end
     if (gam_tbl.valid && gam_tbl.ready) begin
       if (gam_tbl.we) begin
-        gam_active[gam_tbl.addr] <= gam_tbl.wdata[0];
+        gam_active[2*gam_tbl.addr] <= gam_tbl.wdata[0];
+        gam_active[2*gam_tbl.addr+1] <= gam_tbl.wdata[1];
         gam_writes <= gam_writes + 1;
       end else begin
         gam_read_valid[0] <= 1'b1;
@@ -195,11 +199,13 @@ module tb_regs;
 
   always_comb begin
     shd_tbl.rvalid = shd_read_valid[1];
-    shd_tbl.rdata = shd_active[shd_read_addr[1]];
+    shd_tbl.rdata  = shd_active[shd_read_addr[1]];
     shd_tbl.rerror = '0;
     gam_tbl.rvalid = gam_read_valid[1];
-    gam_tbl.rdata[0] = gam_active[gam_read_addr[1]];
-    gam_tbl.rerror = (poison_gamma && gam_read_addr[1] == 9'(poison_word)) ? 1'b1 : 1'b0;
+    for (int lane = 0; lane < GAM_BANKS; lane++) begin
+      gam_tbl.rdata[lane]  = gam_active[2*gam_read_addr[1]+lane];
+      gam_tbl.rerror[lane] = poison_gamma && 2 * gam_read_addr[1] + lane == poison_word;
+    end
   end
 
   // Check a condition
@@ -275,6 +281,8 @@ module tb_regs;
   endtask
 
   // Commit and wait for its end; returns the cycles it took
+  int unsigned restore_cycles = 0;
+
   task automatic commit(output int unsigned cycles, input bit expect_pass = 1'b1);
     int unsigned start_cycle, done_before, failed_before;
     done_before   = commit_done_count;
@@ -288,6 +296,18 @@ module tb_regs;
     cycles = cycle - start_cycle;
     check(expect_pass ? commit_done_count > done_before : commit_failed_count > failed_before,
           expect_pass ? "commit did not complete" : "commit was not cancelled");
+
+    // Wait for the restore pass that rewrites the table backups after a cancel
+    if (!expect_pass) begin
+      start_cycle = cycle;
+      while (ctl.hold) begin
+        @(posedge clk);
+        if (cycle - start_cycle > 2000) $fatal(1, "restore after a cancel never ended");
+      end
+      restore_cycles = cycle - start_cycle;
+      check(restore_cycles <= RESTORE_LIMIT, $sformatf(
+            "restore after a cancel took %0d cycles", restore_cycles));
+    end
     @(posedge clk);
   endtask
 
@@ -840,21 +860,112 @@ module tb_regs;
 
   // Read a configuration register back to back, a read acting in every fourth
   // cycle, from the start to the end of a commit's stage pass
-  task automatic reads_through_stage(input logic [15:0] address, input logic [31:0] expected,
-                                     input int unsigned delay, output int unsigned count);
+  // Commit during a frame: the stage pass runs at once, and the apply pass
+  // waits for commit_allow. Reports the cycles from the COMMIT write to the
+  // end of the stage pass and from commit_allow to commit_done.
+  task automatic frame_end_commit(input int unsigned variant, output int unsigned stage_cycles,
+                                  output int unsigned allow_cycles, output int unsigned reads);
+    int unsigned start_cycle, done_mark;
+    logic [REG_CODE_W-1:0] reserve_before[CFG_WORDS];
+    logic [2*GAMMA_W-1:0] gamma_before;
+    logic [29:0] shading_before;
+    cfg_t cfg_before;
+    logic [23:0] gamma_value;
+    logic [29:0] shading_value;
+
+    gamma_value   = 24'(32'h0ABC_0123 + variant);
+    shading_value = 30'(32'h0123_0456 + variant);
+    write_ok(16'h0104, 32'(variant % 4));
+    if (variant == 1) write_ok(16'(GAM_BASE + 4 * 77), 32'(gamma_value));
+    if (variant == 2) write_ok(shd_offset(2, 300), 32'(shading_value));
+    gamma_before = gam_active[77];
+    shading_before = shd_active_word(2, 300);
+    cfg_before = cfg;
+    foreach (reserve_before[slot]) reserve_before[slot] = dut.u_file.reserve[slot];
+    done_mark = commit_done_count;
+    reads = 0;
+
+    // Stage while a frame is in flight
+    @(negedge clk);
+    commit_allow = 1'b0;
+    write_ok(ADDR_CTRL, 32'h4);
+    start_cycle = cycle;
+    while (!dut.staged_q) begin
+      @(posedge clk);
+      if (cycle - start_cycle > 2000) $fatal(1, "stage pass never ended");
+    end
+    stage_cycles = cycle - start_cycle;
+    wait_cycles(SCRUB_LAP);
+    check(commit_done_count == done_mark && dut.busy_q && ctl.hold,
+          "commit ended without commit_allow");
+    check(cfg == cfg_before && gam_active[77] == gamma_before && shd_active_word(2, 300
+          ) == shading_before, "set in force changed before the frame end");
+    foreach (reserve_before[slot]) begin
+      check(dut.u_file.reserve[slot] == reserve_before[slot],
+            "reserve changed before the frame end");
+    end
+
+    // Apply at the frame end, with back-to-back reads from variant 3 on
+    @(negedge clk);
+    commit_allow = 1'b1;
+    start_cycle  = cycle;
+    fork
+      while (commit_done_count == done_mark) begin
+        @(posedge clk);
+        if (cycle - start_cycle > 2000) $fatal(1, "apply pass never ended");
+      end
+      if (variant >= 3) begin
+        reads_through_pass(FILE_APPLY, 16'h0608, 32'h1111_2220, variant - 3, reads);
+      end
+    join
+    allow_cycles = cycle - start_cycle;
+    pulse_grant();
+    check(cfg.geom.bayer == bayer_e'(variant % 4) && sets_agree(), "set applied at the frame end");
+    if (variant == 1) check(gamma_is(77, gamma_value), "gamma word applied at the frame end");
+    if (variant == 2) begin
+      check(shd_active_word(2, 300) == shading_value, "shading word applied at the frame end");
+    end
+  endtask
+
+  task automatic frame_end_commit_test();
+    int unsigned stage_cycles, allow_cycles, reads, worst;
+    string names[7] = '{
+        "one register",
+        "a gamma word",
+        "a shading word",
+        "reads from cycle 0 of the apply pass",
+        "reads from cycle 1 of the apply pass",
+        "reads from cycle 2 of the apply pass",
+        "reads from cycle 3 of the apply pass"
+    };
+    $display("test: commit pending at a frame end");
+    worst = 0;
+    for (int unsigned variant = 0; variant < 7; variant++) begin
+      frame_end_commit(variant, stage_cycles, allow_cycles, reads);
+      $display(
+          "  %s: stage pass %0d cycles after COMMIT, %0d reads, apply %0d cycles after commit_allow",
+          names[variant], stage_cycles, reads, allow_cycles);
+      if (allow_cycles > worst) worst = allow_cycles;
+    end
+    check(worst <= ALLOW_LIMIT, $sformatf("commit held the frame end for %0d cycles", worst));
+  endtask
+
+  task automatic reads_through_pass(input logic [2:0] pass, input logic [15:0] address,
+                                    input logic [31:0] expected, input int unsigned delay,
+                                    output int unsigned count);
     int unsigned start_cycle;
     count = 0;
     start_cycle = cycle;
-    while (dut.u_file.mode_q != FILE_STAGE) begin
+    while (dut.u_file.mode_q != pass) begin
       @(negedge clk);
-      if (cycle - start_cycle > 2000) $fatal(1, "stage pass never started");
+      if (cycle - start_cycle > 2000) $fatal(1, "commit pass %0d never started", pass);
     end
     repeat (delay) @(negedge clk);
     psel = 1'b1;
     penable = 1'b0;
     pwrite = 1'b0;
     paddr = address;
-    while (dut.u_file.mode_q == FILE_STAGE) begin
+    while (dut.u_file.mode_q == pass) begin
       @(negedge clk);
       penable = 1'b1;
       #0.1;
@@ -1893,13 +2004,15 @@ module tb_regs;
   task automatic repair_commit_case(input logic [2:0] pass, input int unsigned old_set,
                                     input int unsigned new_set);
     int unsigned slot;
-    int unsigned start_cycle, done_cycle, repair_start, repair_end;
+    int unsigned start_cycle, done_cycle, repair_start, repair_end, staged_cycle;
     int unsigned done_mark, failed_mark, repair_mark;
     cfg_t mixed_cfg;
 
+    // A repair met by the stage pass runs before the apply pass and finds the
+    // old set in the reserve; one met by the apply pass runs after it
     slot = slot_of(16'h704);
     mixed_cfg = spec_cfg(old_set);
-    mixed_cfg.safety.wdg_open = spec_cfg(new_set).safety.wdg_open;
+    if (pass == FILE_APPLY) mixed_cfg.safety.wdg_open = spec_cfg(new_set).safety.wdg_open;
     write_set(new_set);
     done_mark   = commit_done_count;
     failed_mark = commit_failed_count;
@@ -1925,20 +2038,22 @@ module tb_regs;
     done_cycle = 0;
     repair_start = 0;
     repair_end = 0;
+    staged_cycle = 0;
     while (repair_end == 0) begin
       @(negedge clk);
       if (cycle - start_cycle > 4000) $fatal(1, "repair requested during a commit never ended");
       if (ctl.commit_done) done_cycle = cycle;
+      if (dut.staged_q && staged_cycle == 0) staged_cycle = cycle;
       if (dut.u_file.mode_q == FILE_REPAIR && repair_start == 0) repair_start = cycle;
       if (ctl.repair_done) repair_end = cycle;
     end
     wait_cycles(4);
-    $display("  commit ended at %0d, repair ran from %0d to %0d", done_cycle - start_cycle,
-             repair_start - start_cycle, repair_end - start_cycle);
-    check(
-        done_cycle != 0 && commit_done_count == done_mark + 1 && commit_failed_count == failed_mark,
-        "commit did not complete once");
-    check(repair_start > done_cycle, "repair started before the commit ended");
+    if (pass == FILE_APPLY) begin
+      check(repair_start > done_cycle, "repair started before the commit ended");
+    end else begin
+      check(done_cycle == 0 && staged_cycle != 0 && repair_start > staged_cycle,
+            "repair did not run between the stage and the apply pass");
+    end
     check(repair_done_count == repair_mark + 1, "repair did not end once");
     check(repair_end - repair_start <= REPAIR_LIMIT, $sformatf(
           "repair took %0d cycles", repair_end - repair_start));
@@ -1950,6 +2065,16 @@ module tb_regs;
     check(!fault.fault[FLT_ECC_CONFIG], "ECC_CONFIG still reported after the repair");
     check(new_faults() == FAULT_W'(1) << FLT_ECC_CONFIG, $sformatf(
           "faults %h from a double-bit shadow upset", new_faults()));
+    while (commit_done_count == done_mark) begin
+      @(negedge clk);
+      if (cycle - start_cycle > 4000) $fatal(1, "commit met by a repair never ended");
+      if (ctl.commit_done) done_cycle = cycle;
+    end
+    @(negedge clk);
+    $display("  commit ended at %0d, repair ran from %0d to %0d", done_cycle - start_cycle,
+             repair_start - start_cycle, repair_end - start_cycle);
+    check(commit_done_count == done_mark + 1 && commit_failed_count == failed_mark,
+          "commit did not complete once");
     pulse_grant();
     compare_cfg(cfg, spec_cfg(new_set), "new set after its grant");
     check(sets_agree(), "shadow, backup and reserve differ after the grant");
@@ -2483,7 +2608,8 @@ module tb_regs;
     flip_working(slot_ccm + 1, 39'h3);
     mark_faults();
     commit(cycles, 1'b0);
-    $display("  cancelled commit took %0d cycles", cycles);
+    $display("  cancelled commit took %0d cycles, and the restore pass after it %0d", cycles,
+             restore_cycles);
     check(cycles <= COMMIT_LIMIT, $sformatf("cancelled commit took %0d cycles", cycles));
     check(new_faults() [FLT_ECC_STAGING], "ECC_STAGING not raised");
     check(!new_faults() [FLT_ECC_CONFIG], "ECC_CONFIG raised");
@@ -2915,7 +3041,7 @@ module tb_regs;
       write_ok(16'h0104, 32'(delay));
       fork
         commit(cycles);
-        reads_through_stage(16'h0608, 32'h1111_2220, delay, reads_in_pass);
+        reads_through_pass(FILE_STAGE, 16'h0608, 32'h1111_2220, delay, reads_in_pass);
       join
       $display("  reads from cycle %0d of the stage pass: %0d reads, commit took %0d cycles",
                delay, reads_in_pass, cycles);
@@ -2925,6 +3051,8 @@ module tb_regs;
       check(cfg.geom.bayer == bayer_e'(delay) && sets_agree(),
             "set committed against back-to-back reads");
     end
+
+    frame_end_commit_test();
 
     // A corrected working word written back by the stage pass in the cycle of
     // a host read: the pass waits for the port and reads the next slot again
