@@ -13,7 +13,7 @@ module klt_tnr_fault_tb;
   localparam int unsigned CLEAR_LIMIT = 8000;
   localparam int unsigned RECOVERY_POLLS = 200;
   localparam int unsigned MAX_PATHS = 4;
-  localparam int unsigned MAX_SLOTS = 16;
+  localparam int unsigned MAX_SLOTS = 64;
   localparam int unsigned KIND_TIMEOUT = 3;
   localparam int unsigned RESET_CYCLES = 16;
   localparam int unsigned RELEASE_DELAY = 100;
@@ -277,11 +277,11 @@ module klt_tnr_fault_tb;
   // Records on the write channel, seen before their response reaches the
   // scoreboard
 
-  // Slot whose record chooses the path, by its reference bit
-  int path_slot = -1;
+  // Slots whose records choose the path, by their reference bit
+  bit path_slots[int];
 
-  // A fault bit that a record may or may not carry
-  int optional_slot = -1;
+  // Slots whose records may or may not carry a fault bit
+  bit optional_slots[int];
   logic [31:0] optional_faults = '0;
 
   function automatic void take_record(input record_t record);
@@ -289,8 +289,8 @@ module klt_tnr_fault_tb;
     logic [31:0] expected;
     slot = h.expected_slot(record.words[0]);
     if (slot < 0) return;
-    if (slot == path_slot) use_path(record.words[GEOMETRY_WORD][REF_USED_BIT] ? 1 : 0);
-    if (slot == optional_slot) begin
+    if (path_slots.exists(slot)) use_path(record.words[GEOMETRY_WORD][REF_USED_BIT] ? 1 : 0);
+    if (optional_slots.exists(slot)) begin
       expected = expected_word(slot, FAULTS_OFFSET);
       if (record.words[5] == (expected | optional_faults) && record.words[5] != expected) begin
         $display("record: frame %0d carries fault flags %h, raised after its grant",
@@ -499,8 +499,8 @@ module klt_tnr_fault_tb;
     h.mem.resp_latency = h.param("write_latency");
     $display("late write: %0d-cycle write responses and reads, %0d-cycle frame gaps",
              h.mem.resp_latency, h.sensor.frame_blank_cycles);
-    path_slot = 2;
-    optional_slot = 2;
+    path_slots[2] = 1;
+    optional_slots[2] = 1;
     optional_faults = 32'd1 << FLT_BUS_ERROR_BIT;
     h.bring_up(0);
     started = h.cycle;
@@ -527,6 +527,209 @@ module klt_tnr_fault_tb;
     if (h.mem.error_reads != 0)
       tb_error("a read took bytes whose write was answered with an error");
     finish_checks(32'(h.param("faults")), started, 1);
+  endtask
+
+  // ------------------------------------------------------------------
+  // A held SLVERR on the last Y row burst of frame n - 1, returned from the
+  // cycle before frame n's grant to 11 cycles after it, one step a cycle
+
+  localparam int unsigned READ_CYCLES = 4;
+  localparam int unsigned POLL_LEAD = 40;
+  localparam int unsigned POLL_LIMIT = 200;
+  localparam longint NONE = -64'sd1000000;
+
+  // FRAME_COUNT reads at the port, each with the cycle whose value it
+  // returns, the one before the cycle that completes it
+  longint unsigned count_cycle_q[$];
+  logic [31:0] count_value_q[$];
+  longint unsigned write_error_q[$];
+
+  always @(posedge h.clk) begin
+    if (h.psel === 1'b1 && h.penable === 1'b1 && h.pready === 1'b1 && h.pwrite === 1'b0 &&
+        h.paddr === REG_FRAME_COUNT) begin
+      count_cycle_q.push_back(h.cycle - 1);
+      count_value_q.push_back(h.prdata);
+    end
+    if (h.rst_n === 1'b1 && h.m_axi_bvalid === 1'b1 && h.m_axi_bready === 1'b1 &&
+        h.m_axi_bresp[1] === 1'b1)
+      write_error_q.push_back(h.cycle);
+  end
+
+  // Poll FRAME_COUNT across the SOF of one frame, starting at a phase of
+  // the read. The first cycle that shows the frame's count lies after the
+  // last read before it and at or before the first read that shows it, both
+  // given in cycles from the SOF.
+  task automatic grant_window(input int unsigned slot, input int unsigned phase,
+                              output longint after, output longint upto);
+    logic [31:0] value;
+    int first;
+    int unsigned polls;
+    longint offset;
+    wait (h.sensor.frames_sent == slot);
+    h.wait_cycles(h.sensor.frame_blank_cycles - POLL_LEAD + phase);
+    first = count_cycle_q.size();
+    polls = 0;
+    do begin
+      h.apb.read(REG_FRAME_COUNT, value);
+      polls++;
+      if (polls > POLL_LIMIT)
+        $fatal(1, "grant: frame %0d not granted in %0d reads", slot + 1, polls);
+    end while (value < slot + 1);
+
+    // Let the watch take the last read, completed at this edge
+    @(negedge h.clk);
+    after = NONE;
+    upto  = NONE;
+    for (int index = first; index < count_cycle_q.size(); index++) begin
+      offset = longint'(count_cycle_q[index]) - longint'(h.sof_cycle[slot]);
+      if (count_value_q[index] < slot + 1) after = offset;
+      else if (upto == NONE) upto = offset;
+    end
+    if (after == NONE) $fatal(1, "grant: frame %0d counted before the first read", slot + 1);
+  endtask
+
+  task automatic test_abort_at_start();
+    longint unsigned started;
+    longint unsigned release_cycle[$];
+    longint after;
+    longint upto;
+    longint lowest;
+    longint highest;
+    longint unsigned sof;
+    logic [31:0] status;
+    logic [31:0] geometry;
+    logic [39:0] address;
+    int unsigned frames;
+    int unsigned warm;
+    int unsigned steps;
+    int unsigned slot;
+    int unsigned count;
+    int unsigned aborted_steps;
+    int first_release;
+    int offset;
+    bit seen_abort;
+    frames  = h.param("frames");
+    warm    = h.param("warm");
+    steps   = h.param("steps");
+    first_release = h.param("first_release");
+    address = 40'(h.param("error_address"));
+    setup_bus();
+    optional_faults = 32'd1 << FLT_BUS_ERROR_BIT;
+    for (int unsigned step = 0; step < steps; step++) begin
+      path_slots[warm+2*step+1] = 1;
+      optional_slots[warm+2*step+1] = 1;
+    end
+    h.bring_up(0);
+
+    // Let the read quiet wait after reset end, so that no filtered frame
+    // waits for it and every SOF meets an idle pipeline
+    h.wait_until(h.reset_end_cycle + longint'(h.param("resp_limit")) + 16);
+    started = h.cycle;
+    fork
+      send_frames(0, frames - 1);
+      begin
+        // Place the grant from FRAME_COUNT reads in four phases
+        lowest  = NONE;
+        highest = -NONE;
+        for (int unsigned index = 1; index < warm; index++) begin
+          grant_window(index, (index - 1) % READ_CYCLES, after, upto);
+          $display("grant: frame %0d counted %0d to %0d cycles after its SOF", index + 1,
+                   after + 1, upto);
+          if (after > lowest) lowest = after;
+          if (upto < highest) highest = upto;
+        end
+        if (highest != lowest + 1)
+          $fatal(
+              1,
+              "grant: the warm-up frames leave %0d to %0d cycles from the SOF",
+              lowest + 1,
+              highest
+          );
+        $display("grant: FRAME_COUNT moves %0d cycles after the SOF, the grant a cycle earlier",
+                 highest);
+
+        // Each step answers frame n - 1's burst one cycle later
+        for (int unsigned step = 0; step < steps; step++) begin
+          slot = warm + 2 * step + 1;
+          wait (h.sof_count >= slot);
+          h.mem.inject_error(address, RESP_SLVERR);
+          h.mem.hold_address = address;
+          h.mem.hold_one = 1;
+          fork
+            begin
+              grant_window(slot, step % READ_CYCLES, after, upto);
+              if (!(after < highest && highest <= upto))
+                tb_error($sformatf(
+                         "grant: frame %0d counted %0d to %0d cycles after its SOF, not %0d",
+                         slot + 1,
+                         after + 1,
+                         upto,
+                         highest
+                         ));
+            end
+            begin
+              // Release at a negative edge, so that the response is shown
+              // in the next cycle
+              wait (h.sof_count >= slot + 1);
+              sof = h.sof_cycle[slot];
+              release_cycle.push_back(
+                  sof + longint'(highest) - 1 + longint'(first_release) + longint'(step));
+              do @(negedge h.clk); while (h.cycle + 1 < release_cycle[step]);
+              h.mem.hold_one = 0;
+              h.wait_until(release_cycle[step] + PAIR_LIMIT + 2);
+              if (write_error_q.size() != step + 1 || write_error_q[step] != release_cycle[step])
+                tb_error($sformatf(
+                         "step %0d: the error response was not taken in cycle %0d",
+                         step,
+                         release_cycle[step]
+                         ));
+              if (h.fault_p !== 1'b1)
+                tb_error($sformatf("step %0d: the fault pair is not at fault after the error", step
+                         ));
+            end
+          join
+        end
+      end
+    join
+    h.wait_records(frames, RECORD_LIMIT);
+    h.wait_pair_clear(CLEAR_LIMIT);
+
+    // An error from the cycle after the grant on must abort frame n, and
+    // no later error may leave it clean
+    aborted_steps = 0;
+    seen_abort = 0;
+    for (int unsigned step = 0; step < steps; step++) begin
+      count  = warm + 2 * step + 2;
+      offset = first_release + int'(step);
+      if (!h.records_seen.exists(count)) continue;
+      status   = h.records_seen[count].words[1];
+      geometry = h.records_seen[count].words[GEOMETRY_WORD];
+      $display(
+          "step %0d: error %0d cycles after the grant of frame %0d, which is %s", step, offset,
+          count,
+          status[REC_ABORTED] ? "aborted" : geometry[REF_USED_BIT] ? "clean with its reference" : "clean without a reference");
+      if (status[REC_ABORTED]) begin
+        aborted_steps++;
+        seen_abort = 1;
+        if (!status[REC_BUS_ERROR])
+          tb_error($sformatf("step %0d: frame %0d is aborted without the bus error", step, count));
+      end else begin
+        if (offset > 0 || seen_abort)
+          tb_error($sformatf("step %0d: frame %0d is not aborted by the bus error", step, count));
+        if (geometry[REF_USED_BIT])
+          tb_error($sformatf("step %0d: frame %0d is clean but used its reference", step, count));
+      end
+    end
+    $display("abort at start: %0d of %0d frames n aborted, pair raised %0d times", aborted_steps,
+             steps, h.rises_after(started));
+    if (!record_ref_used(frames)) tb_error($sformatf("frame %0d was not filtered", frames));
+    if (h.mem.error_q.size() != 0)
+      tb_error($sformatf("%0d injected errors never hit a burst", h.mem.error_q.size()));
+    h.check_faults_exactly(32'(h.param("faults")), "at the end");
+    h.clear_faults();
+    h.check_no_faults("after the clear");
+    h.check_bursts_complete("at the end");
+    check_reads_complete("at the end");
   endtask
 
   // Poll STATUS from the rise of the pair while the recovery may run
@@ -991,6 +1194,7 @@ module klt_tnr_fault_tb;
     case (h.test_name)
       "read_error": test_read_error();
       "late_write": test_late_write();
+      "abort_at_start": test_abort_at_start();
       "read_order": test_read_order();
       "reset_reads": test_reset_reads();
       "recovery_reads": test_recovery_reads();

@@ -391,6 +391,59 @@ def first_cycle_test(directory):
     write_params(directory, common_params(entry, len(raws), faults=0))
 
 
+# Write error at the start of a filtered frame: warm-up frames, then one step
+# for each release cycle from the cycle before the grant on, each step a
+# frame n - 1 with a held SLVERR on its last Y row burst and a frame n
+# filtered against it, then clean frames. The first release comes a cycle
+# before the grant because the port may take a cycle to pass the response
+# on, and the grant cycle must then still be covered.
+ABORT_WARM_FRAMES = 5
+ABORT_STEPS = 13
+ABORT_FIRST_RELEASE = -1
+ABORT_TAIL_FRAMES = 2
+ABORT_RESP_LIMIT = 6000
+ABORT_MARGIN = 300
+
+
+def abort_at_start_test(directory):
+    """Path 0: every frame n granted after the error, clean without a reference. Path 1: every frame n aborted.
+
+    The testbench takes the path of each step from the record of its frame
+    n, and the two paths differ only in frame n and in the reference bit of
+    the next step's frame n - 1.
+    """
+    entry = tnr_set()
+    entry["regs"][0x62C] = ABORT_RESP_LIMIT
+    campaign.write_sets(directory, [entry])
+    count = ABORT_WARM_FRAMES + 2 * ABORT_STEPS + ABORT_TAIL_FRAMES
+    raws = noisy_frames(entry, count)
+    campaign.write_frames(directory, raws)
+    bus_error = 1 << FLT_BUS_ERROR
+    errored = [ABORT_WARM_FRAMES + 2 * step for step in range(ABORT_STEPS)]
+    first = top.FIRST_FRAME_COUNT
+    known, clean = model(entry, raws, aborted={first + slot: bus_error for slot in errored})
+    waiting, _ = model(entry, raws, aborted={first + slot + later: bus_error for slot in errored for later in (0, 1)})
+    known_records = [fields_of(result) for result in known]
+    waiting_records = [fields_of(result) for result in waiting]
+    for slot in errored:
+        waiting_records[slot + 1]["ref_used"] = 1
+        if known[slot + 1]["ref_used"] or not known[slot + 2]["ref_used"] or waiting[slot + 2]["ref_used"]:
+            raise ValueError(f"the model's reference decisions after slot {slot} do not follow the two paths")
+    write_paths(directory, [(known, known_records), (waiting, waiting_records)])
+    write_grids(directory, [(0, clean, [known_records, waiting_records])])
+
+    # Every frame n - 1 has an even count, so all of them write set 0
+    cfg = decode(entry)
+    y_base, _ = dma.write_set(cfg["dma"], first + errored[0])
+    address = y_base + (HEIGHT - 1) * cfg["dma"]["y_stride"] + tnr.row_bytes(WIDTH, cfg["dma"]["format"]) - 1
+    print(f"  SLVERR held on the burst at {address:#x} in frames {', '.join(str(first + slot) for slot in errored)}",
+          flush=True)
+    write_params(directory, common_params(entry, count, resp_limit=ABORT_RESP_LIMIT, line_blank=MIN_LINE_BLANK,
+                                          frame_blank=FRAME_BLANK + ABORT_MARGIN, warm=ABORT_WARM_FRAMES,
+                                          steps=ABORT_STEPS, first_release=ABORT_FIRST_RELEASE, error_address=address,
+                                          faults=bus_error))
+
+
 # ----------------------------------------------------------------------
 # Injection into the noise filter's stores
 
@@ -478,6 +531,7 @@ def scenarios():
     tests["ref_crc_y"] = lambda d: ref_crc_test(d, False)
     tests["ref_crc_uv"] = lambda d: ref_crc_test(d, True)
     tests["first_cycle"] = first_cycle_test
+    tests["abort_at_start"] = abort_at_start_test
     return tests
 
 

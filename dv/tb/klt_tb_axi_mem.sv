@@ -121,6 +121,8 @@ module klt_tb_axi_mem
   int unsigned resp_latency = 1;
   int unsigned resp_jitter = 0;
   bit hold_b = 0;
+  bit hold_one = 0;
+  logic [39:0] hold_address = '0;
   bit keep_bytes = 1;
   error_t error_q[$];
 
@@ -353,6 +355,13 @@ module klt_tb_axi_mem
                           ),
                           burst: burst});
     end
+  endfunction
+
+  // Withhold the response at the head while hold_one is set and its burst
+  // covers hold_address. Every later response waits behind it.
+  function automatic bit head_withheld();
+    return hold_one && hold_address >= pending_q[0].burst.addr &&
+        hold_address < pending_q[0].burst.addr + 40'((pending_q[0].burst.len + 1) * BEAT_BYTES);
   endfunction
 
   // Note the answer on every stored beat of a burst
@@ -760,7 +769,8 @@ module klt_tb_axi_mem
 
     // Offer the next response in order
     if (rst_n) begin
-      if (pending_q.size() != 0 && ((bvalid && !bready) || (pending_q[0].due <= cycle && !hold_b))) begin
+      if (pending_q.size() != 0 && ((bvalid && !bready) ||
+          (pending_q[0].due <= cycle && !hold_b && !head_withheld()))) begin
         bvalid <= 1'b1;
         bresp  <= pending_q[0].burst.resp;
       end else begin

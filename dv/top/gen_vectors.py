@@ -49,16 +49,25 @@ WIDE_HEIGHT = 32
 WIDE_SHORT_LINE = 10
 SUSTAINED_FRAMES = 48
 
+# Frame sizes of the commit-every-frame runs. The widths never grow, so the
+# gap after a frame, taken from its own width, is the least blanking of
+# either frame at the boundary.
+COMMIT_SIZES = ((1008, 16),) * 4 + ((720, 16),) * 2 + ((656, 16),) * 2 + ((512, 16),) * 2 + ((512, 48),) * 2
+COMMIT_STATS = (48, 1, 0x3000)
+
 
 def register_set(width, height, bayer, p010=False, full_range=True, gamma=None, stats=None,
-                 bases=(Y_BASE, UV_BASE, STATS_BASE, META_BASE)):
+                 bases=(Y_BASE, UV_BASE, STATS_BASE, META_BASE), stride=None):
     """Register writes over reset and the gamma LUT of one configuration.
 
     stats is None for no statistics block, else (zone width, zone height,
-    clip level). bases gives the Y, UV, statistics and record bases.
+    clip level). bases gives the Y, UV, statistics and record bases. stride
+    sets both plane strides, which are otherwise the row bytes and a pad.
     """
     y_base, uv_base, stats_base, meta_base = bases
     row_bytes = 2 * width if p010 else width
+    if stride is None:
+        stride = row_bytes + STRIDE_PAD
     writes = curves.registers()
     writes.update(
         {
@@ -67,8 +76,8 @@ def register_set(width, height, bayer, p010=False, full_range=True, gamma=None, 
             0x430: (1 if gamma is not None else 0) | (2 if full_range else 0),
             0x600: y_base,
             0x608: uv_base,
-            0x610: row_bytes + STRIDE_PAD,
-            0x614: row_bytes + STRIDE_PAD,
+            0x610: stride,
+            0x614: stride,
             0x620: meta_base,
             0x628: 1 if p010 else 0,
         }
@@ -238,7 +247,50 @@ def scenarios():
         ],
         "frames": [frame(0, 0, ("short", WIDE_SHORT_LINE)), frame(1, 1), frame(1, 2)],
     }
+    tests["commit_every_frame"] = commit_every_frame(gamma_changes=False)
+    tests["commit_every_frame_gamma"] = commit_every_frame(gamma_changes=True)
     return tests
+
+
+def commit_every_frame(gamma_changes):
+    """One set a frame, each differing from the one before in one register.
+
+    The register is FRAME_SIZE where the size changes and else one of a
+    white-balance gain, the Bayer phase and COLOR_CTRL.FULL_RANGE in turn.
+    With gamma_changes the gamma table is on and each set also changes one
+    of its words.
+    """
+    widths = [width for width, _ in COMMIT_SIZES]
+    if widths != sorted(widths, reverse=True):
+        raise ValueError("the widths of a commit run must never grow")
+    stride = max(widths) + STRIDE_PAD
+    width, height = COMMIT_SIZES[0]
+    gamma = gamma_curve() if gamma_changes else None
+    sets = [register_set(width, height, cfa.RGGB, gamma=gamma, stats=COMMIT_STATS, stride=stride)]
+    for index in range(1, len(COMMIT_SIZES)):
+        writes = dict(sets[-1]["regs"])
+        width, height = COMMIT_SIZES[index]
+        if COMMIT_SIZES[index] != COMMIT_SIZES[index - 1]:
+            writes[0x100] = width | height << 16
+        elif index % 3 == 0:
+            offset = 0x210 + 4 * (index % 4)
+            writes[offset] = writes.get(offset, 0x1000) ^ 0x0300
+        elif index % 3 == 1:
+            writes[0x104] = (writes[0x104] + 1) % 4
+        else:
+            writes[0x430] ^= 2
+
+        # Change one entry of the gamma table, which is one word of the table
+        if gamma_changes:
+            gamma = sets[-1]["gamma"].copy()
+            entry = 300 + 61 * index
+            gamma[entry] ^= 0x20
+        sets.append({"regs": writes, "gamma": gamma})
+    return {
+        "sets": sets,
+        "frames": [frame(index, index) for index in range(len(sets))],
+        "changes": 2 if gamma_changes else 1,
+    }
 
 
 def full_rate_scenarios():
@@ -354,6 +406,15 @@ def write_expectation(directory, listing, slot, result, cfg, fields, aborted, bl
     )
 
 
+def register_lines(entry, offsets):
+    """(offset, value) of the register words and gamma words of one set."""
+    image = regs.image(entry["regs"])
+    lines = [(offset, image.get(offset, 0)) for offset in offsets]
+    if entry["gamma"] is not None:
+        lines += sorted(regs.gamma_words(entry["gamma"]).items())
+    return lines
+
+
 def write_test(directory, test):
     sets = test["sets"]
     full_rate = test.get("full_rate", False)
@@ -361,13 +422,18 @@ def write_test(directory, test):
     # Write every register that any set writes, so staging equals the model's image
     offsets = sorted(set().union(*(entry["regs"] for entry in sets)))
     for index, entry in enumerate(sets):
-        image = regs.image(entry["regs"])
         with open(os.path.join(directory, f"regs_{index}.txt"), "w") as out:
-            for offset in offsets:
-                out.write(f"{offset:04x} {image.get(offset, 0):08x}\n")
-            if entry["gamma"] is not None:
-                for offset, value in sorted(regs.gamma_words(entry["gamma"]).items()):
-                    out.write(f"{offset:04x} {value:08x}\n")
+            out.write("".join(f"{offset:04x} {value:08x}\n" for offset, value in register_lines(entry, offsets)))
+
+    # Words that differ from the set before, for a host that commits every frame
+    if "changes" in test:
+        for index in range(1, len(sets)):
+            before = set(register_lines(sets[index - 1], offsets))
+            changed = [line for line in register_lines(sets[index], offsets) if line not in before]
+            if len(changed) != test["changes"]:
+                raise RuntimeError(f"set {index} changes {len(changed)} words, not {test['changes']}")
+            with open(os.path.join(directory, f"changes_{index}.txt"), "w") as out:
+                out.write("".join(f"{offset:04x} {value:08x}\n" for offset, value in changed))
 
     # Input frames and model segments, a list of them for each START
     runs = []

@@ -11,6 +11,7 @@ module klt_top_tb;
   localparam int unsigned STATS_BYTES = 4096;
   localparam int unsigned EB_PAIRS = 1024;
   localparam int unsigned STATUS_LOCKED_BIT = 4;
+  localparam int unsigned STATUS_COMMIT_FAILED = 7;
   localparam int unsigned HDR_RECORD_LIMIT = 4_000_000;
 
 `ifdef KLT_TB_FULL_FRAME
@@ -515,6 +516,95 @@ module klt_top_tb;
     h.check_no_faults("after back-to-back frames with statistics");
   endtask
 
+  // Write the words of changes_N.txt, the ones in which set N differs from
+  // set N - 1
+  task automatic load_changes(input int unsigned set);
+    string file_name;
+    int file;
+    logic [15:0] addr;
+    logic [31:0] data;
+    file_name = $sformatf("%s/changes_%0d.txt", h.vector_directory, set);
+    file = $fopen(file_name, "r");
+    if (file == 0) $fatal(1, "cannot open %s", file_name);
+    while ($fscanf(
+        file, "%h %h\n", addr, data
+    ) == 2) begin
+      h.apb.write(addr, data);
+      $display("registers: %h written with %h for set %0d at cycle %0d", addr, data, set, h.cycle);
+    end
+    $fclose(file);
+  endtask
+
+  // A commit written after every grant, so that one is pending at every
+  // frame end, with 3 idle cycles after each line and the least frame gap
+  task automatic test_commit_every_frame();
+    int unsigned frames;
+    int unsigned widths[$];
+    int unsigned held_pairs;
+    int unsigned most_held;
+    longint unsigned waited;
+    longint unsigned longest_wait;
+    longint unsigned gap;
+    logic [31:0] status;
+    frames = h.scoreboard.slots;
+    h.set_bus_load();
+    h.bring_up(0);
+    h.sensor.line_blank = 3;
+    most_held = 0;
+    longest_wait = 0;
+    fork
+      for (int unsigned frame = 0; frame < frames; frame++) begin
+        // Leave exactly the least gap from the last beat to the next SOF. The
+        // sensor model idles one cycle fewer than the distance between them.
+        h.load_input(frame);
+        widths.push_back(h.sensor.width);
+        h.sensor.frame_blank_cycles = 10 * (h.sensor.width / 2 + 3) + 600 - 1;
+        h.frame_lines = h.sensor.height;
+        h.send(frame);
+      end
+      for (int unsigned frame = 0; frame < frames; frame++) begin
+        h.measure_grant(frame + 1, frame + 1, held_pairs, waited);
+        if (held_pairs > most_held) most_held = held_pairs;
+        if (waited > longest_wait) longest_wait = waited;
+
+        // The grant waits for the commit, so it must have ended cleanly
+        h.read_status(status);
+        if (status[STATUS_BUSY] || status[STATUS_COMMIT_FAILED])
+          tb_error($sformatf("commit: STATUS %h at the grant of frame %0d", status, frame + 1));
+        if (frame + 1 == frames) break;
+
+        // Change the next set and commit while this frame runs
+        load_changes(frame + 1);
+        h.apb.write(REG_CTRL, 32'd1 << CTRL_COMMIT);
+        h.read_status(status);
+        if (!status[STATUS_BUSY] || h.sensor.frames_sent != frame)
+          tb_error($sformatf(
+                   "commit: not pending during frame %0d (STATUS %h, %0d frames sent)",
+                   frame + 1,
+                   status,
+                   h.sensor.frames_sent
+                   ));
+        $display("commit: set %0d pending from cycle %0d, sensor in line %0d", frame + 1, h.cycle,
+                 h.sensor.current_line);
+      end
+    join
+    h.wait_records(frames, 100000);
+
+    // Check the stimulus against the least blanking
+    for (int unsigned frame = 0; frame + 1 < frames; frame++) begin
+      gap = h.sof_cycle[frame+1] - h.last_beat[frame];
+      if (gap != 10 * (widths[frame] / 2 + 3) + 600)
+        tb_error($sformatf("sensor: %0d cycles from frame %0d to the next SOF", gap, frame + 1));
+    end
+
+    $display("grant: at most %0d pairs held at a grant, longest wait %0d cycles", most_held,
+             longest_wait);
+    $display("figure: elastic buffer peak %0d of %0d pairs", h.eb_peak, EB_PAIRS);
+    if (h.safety.rises != 0) tb_error($sformatf("fault pair raised %0d times", h.safety.rises));
+    h.check_bursts_complete("after the last record");
+    h.check_no_faults("after a commit at every frame end");
+  endtask
+
   // Frames at the maximum width in 4,400-pixel line timing
   task automatic test_wide_frames();
     int unsigned frames;
@@ -920,6 +1010,7 @@ module klt_top_tb;
       "midline_stall": test_midline_stall();
       "stats_slverr": test_stats_slverr();
       "stats_back_to_back": test_stats_back_to_back();
+      "commit_every_frame": test_commit_every_frame();
       "wide_frames": test_wide_frames();
       "wide_short_line_commit": test_wide_short_line_commit();
       "full_rate": test_full_rate();
