@@ -518,6 +518,7 @@ module klt_tone_fault_tb;
     h.program_block(0);
     h.apb.write(REG_CTRL, (32'd1 << CTRL_START) | (32'd1 << CTRL_TEST));
     $display("control: START and TEST written at cycle %0d", h.cycle);
+    if (h.params.exists("start_delay")) start_in_test_frame(h.param("start_delay"));
     h.wait_records(1, RECORD_LIMIT);
     h.check_test_record(1'b0);
     if (record_grid_valid(1)) tb_error("the first test frame was mapped with a grid");
@@ -538,6 +539,95 @@ module klt_tone_fault_tb;
     h.check_no_faults("after the sensor frames");
     if (h.safety.rises != 0) tb_error("the fault pair rose");
     h.check_bursts_complete("at the end");
+  endtask
+
+  // Write START once the first test frame has run a set number of cycles
+  task automatic start_in_test_frame(input int unsigned delay);
+    logic [31:0] status;
+    h.wait_status(STATUS_TEST_RUNNING, 1'b1, 2000);
+    $display("control: test frame running at cycle %0d", h.cycle);
+    h.wait_cycles(delay);
+    h.read_status(status);
+    if (!status[STATUS_TEST_RUNNING] || h.scoreboard.records != 0)
+      tb_error($sformatf(
+               "STATUS %h, %0d records: START would miss the first test frame",
+               status,
+               h.scoreboard.records
+               ));
+    h.start();
+  endtask
+
+  // ------------------------------------------------------------------
+  // START written in a line of a live frame, and between frame pairs
+
+  task automatic send_and_start(input int unsigned index, input int unsigned line);
+    fork
+      h.send(index);
+      begin
+        wait (h.sof_count == index + 1 && h.beat_line == line);
+        $display("control: START in line %0d of frame %0d", line, index + 1);
+        h.start();
+      end
+    join
+  endtask
+
+  task automatic check_grid_of(input int unsigned count, input int unsigned named);
+    logic [31:0] status;
+    if (!h.records_seen.exists(count)) begin
+      tb_error($sformatf("frame %0d has no record", count));
+      return;
+    end
+    status = h.records_seen[count].words[1];
+    if (!status[klt_pkg::REC_GRID] || status[31:klt_pkg::REC_GRID_FRAME_LSB] != 24'(named))
+      tb_error($sformatf(
+               "frame %0d: status %h, mapped with %s instead of the grid of frame %0d",
+               count,
+               status,
+               status[klt_pkg::REC_GRID] ? $sformatf(
+                   "the grid of frame %0d", status[31:klt_pkg::REC_GRID_FRAME_LSB]
+               ) : "no grid",
+               named
+               ));
+    else $display("control: frame %0d mapped with the grid of frame %0d", count, named);
+  endtask
+
+  task automatic test_start_live();
+    string key;
+    h.set_bus_load();
+    h.sensor.line_blank = h.param("line_blank");
+    h.bring_up(0);
+    for (int unsigned index = 0; index < h.param("frames"); index++) begin
+      // Let the pass of the frame before become eligible, so that START drops it
+      if (index != 0 && h.params.exists($sformatf("start_before_%0d", index))) begin
+        h.wait_cycles(h.param("settle"));
+        $display("control: START between frames %0d and %0d", index, index + 1);
+        h.start();
+      end
+
+      key = $sformatf("start_line_%0d", index);
+      if (h.params.exists(key)) send_and_start(index, h.param(key));
+      else h.send(index);
+      h.wait_records(index + 1, RECORD_LIMIT);
+      if (index != 0 && h.params.exists($sformatf("start_line_%0d", index - 1)))
+        check_grid_of(index + 1, index);
+    end
+    finish_checks();
+  endtask
+
+  // ------------------------------------------------------------------
+  // Zone rows past the frame's last quad row
+
+  task automatic test_zone_grid();
+    logic [31:0] corrected_before;
+    h.set_bus_load();
+    h.sensor.line_blank = h.param("line_blank");
+    h.bring_up(0);
+    h.apb.read(REG_CORR_COUNT, corrected_before);
+    run_frames(0, h.param("frames") - 1);
+    check_corrections(corrected_before, h.param("frames"));
+    for (int unsigned count = 2; count <= h.param("frames"); count++)
+      check_grid_of(count, count - 1);
+    finish_checks();
   endtask
 
   // ------------------------------------------------------------------
@@ -681,6 +771,8 @@ module klt_tone_fault_tb;
       "downstream": test_downstream();
       "control": test_control();
       "kat": test_kat();
+      "start_live": test_start_live();
+      "zone_grid": test_zone_grid();
       "inject": begin
         if (h.param("bank") != 0) test_inject_bank();
         else test_inject_line_buffer();

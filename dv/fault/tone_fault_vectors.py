@@ -14,6 +14,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "gen"))
 
 from klt_model import cfa, dma, regs, testframe, top  # noqa: E402
 import campaign_vectors as campaign  # noqa: E402
+import gen_tone_vectors as tone_vectors  # noqa: E402
 import gen_vectors as top_vectors  # noqa: E402
 import vector_tests  # noqa: E402
 
@@ -81,10 +82,10 @@ def range_weights():
     return [max(1, int(round(255 * np.exp(-0.5 * (n / RANGE_SIGMA) ** 2)))) for n in range(17)]
 
 
-def tone_set(stats=True, pattern=None):
-    entry = top_vectors.register_set(WIDTH, HEIGHT, cfa.GRBG, gamma=top_vectors.gamma_curve(),
+def tone_set(stats=True, pattern=None, width=WIDTH, height=HEIGHT, strength=STRENGTH, zones=ZONES):
+    entry = top_vectors.register_set(width, height, cfa.GRBG, gamma=top_vectors.gamma_curve(),
                                      stats=(8, 2, 0x3000) if stats else None)
-    entry["regs"].update(regs.tone_writes(WIDTH, HEIGHT, strength=STRENGTH, alpha=ALPHA, zones=ZONES,
+    entry["regs"].update(regs.tone_writes(width, height, strength=strength, alpha=ALPHA, zones=zones,
                                           boost=LIMIT, cut=LIMIT, curve=tone_curve(), ranges=range_weights()))
     if pattern is not None:
         entry["regs"][campaign.TEST_FRAME] = pattern
@@ -258,8 +259,12 @@ def write_params(directory, params):
             out.write(f"{key} {int(value)}\n")
 
 
+def geometry(raw):
+    return {"width": raw.shape[1], "height": raw.shape[0]}
+
+
 def stream(entry, raws, first_count=1):
-    beats = [beat for raw in raws for beat in top_vectors.beats_of(raw, {"width": WIDTH, "height": HEIGHT}, None)]
+    beats = [beat for raw in raws for beat in top_vectors.beats_of(raw, geometry(raw), None)]
     return top.run([dict(campaign.segment_of(entry), beats=beats)], frame_count=first_count)
 
 
@@ -348,9 +353,13 @@ def control_test(directory):
                              "faults": (1 << FLT_MALFORMED) | (1 << FLT_PROGRESS)})
 
 
-def kat_test(directory):
-    """The test-frame sequence with tone mapping on at start-up, then two sensor frames."""
-    entry = tone_set(pattern=testframe.RAMP)
+def kat_test(directory, width=WIDTH, height=HEIGHT, strength=STRENGTH, start_line=None):
+    """The test-frame sequence with tone mapping on at start-up, then two sensor frames.
+
+    With start_line, START is written again while the generator sends that
+    line of the first test frame.
+    """
+    entry = tone_set(pattern=testframe.RAMP, width=width, height=height, strength=strength)
     pair = top.run([dict(campaign.segment_of(entry), test=True)])
     if len(pair) != 2:
         raise ValueError(f"the model sends {len(pair)} test frames with STRENGTH above 0")
@@ -361,7 +370,7 @@ def kat_test(directory):
     campaign.write_sets(directory, [entry])
     raws = images(entry, 2)
     campaign.write_frames(directory, raws)
-    beats = [beat for raw in raws for beat in top_vectors.beats_of(raw, {"width": WIDTH, "height": HEIGHT}, None)]
+    beats = [beat for raw in raws for beat in top_vectors.beats_of(raw, geometry(raw), None)]
     results = top.run([dict(campaign.segment_of(entry), test=True), {"beats": beats}])
     for result in results[:2]:
         print(f"  test frame {result['frame_count']}: CRC {result['crc_y']:08x} {result['crc_uv']:08x} "
@@ -370,7 +379,79 @@ def kat_test(directory):
     if results[1]["crc_y"] == top.remap(results[1], None)["crc_y"]:
         raise ValueError("the second test frame is the same with and without its grid")
     write_paths(directory, [(0, [results], [Slot() for _ in results])])
-    write_params(directory, {"frames": len(results), "test_frames": 2})
+    params = {"frames": len(results), "test_frames": 2}
+    if start_line is not None:
+        params["start_delay"] = start_line * (width // 2 + TEST_LINE_IDLE)
+        print(f"  START {params['start_delay']} cycles into the first test frame, in line {start_line}")
+    write_params(directory, params)
+
+
+# START written while a live frame is sent, by groups of frames with a START
+# between the groups that drops the eligible pass. Each group gives the line
+# of every frame in which START is written, or None. The frame after each of
+# them is mapped with its grid.
+START_SIZE = (112, 30)
+START_STRENGTH = 64
+START_GROUPS = ((4, 12, None), (1, None), (29, 20, None), (0, None))
+
+# Wait after a record before START, so that the frame's pass has surely ended
+SETTLE_CYCLES = 1000
+
+# Test frame lines: one beat a cycle, 16 idle cycles after each line
+TEST_LINE_IDLE = 16
+START_TEST_SIZE = (96, 20)
+START_TEST_STRENGTH = 128
+START_TEST_LINE = 6
+
+
+def start_live_test(directory):
+    """Groups of frames with START written in some of their lines, and START between the groups."""
+    width, height = START_SIZE
+    entry = tone_set(width=width, height=height, strength=START_STRENGTH)
+    campaign.write_sets(directory, [entry])
+    raws = images(entry, sum(len(group) for group in START_GROUPS))
+    campaign.write_frames(directory, raws)
+    starts, params, first = [], {}, 0
+    for group in START_GROUPS:
+        results = stream(entry, raws[first:first + len(group)], first_count=first + 1)
+        starts.append(results)
+        params[f"start_before_{first}"] = 1
+        for offset, line in enumerate(group):
+            if line is None:
+                continue
+            params[f"start_line_{first + offset}"] = line
+            after = results[offset + 1]
+            mapped, plain = after["crc_y"], top.remap(after, None)["crc_y"]
+            if mapped == plain:
+                raise ValueError(f"frame {after['frame_count']} is the same with and without its grid")
+            print(f"  START in line {line} of frame {first + offset + 1}, frame {after['frame_count']} mapped with "
+                  f"its grid: Y CRC {mapped:08x}, {plain:08x} without", flush=True)
+        first += len(group)
+    results = [result for start in starts for result in start]
+    write_paths(directory, [(0, starts, [Slot() for _ in results])])
+    params.update({"frames": len(raws), "line_blank": SHORT_LINE_BLANK, "settle": SETTLE_CYCLES, "faults": 0})
+    write_params(directory, params)
+
+
+# One zone column and 18 zone rows of 241 quads, so that every zone row past
+# the first gets no quad
+ZONE_GRID_SIZE = (128, 28)
+ZONE_GRID_ROWS = (18, 241)
+ZONE_GRID_STRENGTH = 128
+ZONE_GRID_FRAMES = 4
+
+
+def zone_grid_test(directory):
+    """Frames at strength 128 with zone rows past the frame, with CORR_COUNT read at the end."""
+    width, height = ZONE_GRID_SIZE
+    entry = tone_set(stats=False, width=width, height=height, strength=ZONE_GRID_STRENGTH, zones=(1, 1))
+    tone_vectors.zones_past_frame(entry, *ZONE_GRID_ROWS)
+    campaign.write_sets(directory, [entry])
+    raws = images(entry, ZONE_GRID_FRAMES)
+    campaign.write_frames(directory, raws)
+    results = stream(entry, raws)
+    write_paths(directory, [(0, [results], [Slot() for _ in results])])
+    write_params(directory, {"frames": len(raws), "line_blank": SHORT_LINE_BLANK, "corrections": 0, "faults": 0})
 
 
 # ----------------------------------------------------------------------
@@ -464,6 +545,9 @@ def scenarios():
         "downstream": downstream_test,
         "control": control_test,
         "kat": kat_test,
+        "start_live": start_live_test,
+        "start_test": lambda d: kat_test(d, *START_TEST_SIZE, START_TEST_STRENGTH, START_TEST_LINE),
+        "zone_grid_larger": zone_grid_test,
     }
 
 

@@ -130,6 +130,23 @@ def plain_set(width, height, bayer=cfa.RGGB, p010=False, stats=None, exposures=1
     return tone_set(entry, **tone)
 
 
+def zones_past_frame(entry, rows, zone_h):
+    """Give a tone setting zone rows of zone_h quads that run past the frame's last quad row.
+
+    The reciprocals of the inner and last-column areas follow the new
+    height. Those of the last row are left, because no quad reaches it.
+    """
+    cfg = regs.decode(regs.image(entry["regs"]))
+    tone, width = cfg["tone"], cfg["geom"]["width"]
+    rest_w = width // 2 - (tone["zone_cols"] - 1) * tone["zone_w"]
+    step_y = regs.tone_steps(zone_h, zone_h)[0]
+    entry["regs"][regs.TONE_ZONE_Y] = rows | zone_h << 8 | step_y << 16
+    for offset, area in zip(regs.TONE_RECIP[:2], (tone["zone_w"] * zone_h, rest_w * zone_h)):
+        mantissa, shift = regs.tone_recip(area)
+        entry["regs"][offset] = mantissa | shift << 16
+    return entry
+
+
 def zone_grid(cfg):
     """The fields whose change makes the grid not valid, clamped as the unit reads them."""
     tone, geom = cfg["tone"], cfg["geom"]
@@ -479,6 +496,18 @@ def scenarios():
                   test_request(2), stream(2, "hdr", "zone_plate")],
         "spoil": {2: {regs.EXPECT2[1]: 1}},
     }
+
+    # Zone rows past the frame's last quad row: one column of 18 rows of 241 quads, four columns of 10 rows
+    # of 8 quads, and at 112x30 eight columns of 18 rows of 4 quads, at strength 0 and at 128
+    for name, strength in (("zone_grid_larger", 0), ("zone_grid_larger_strength", 128)):
+        tests[name] = {
+            "sets": [zones_past_frame(plain_set(128, 28, strength=strength), 18, 241),
+                     zones_past_frame(plain_set(128, 28, strength=strength, zones=(4, 1)), 10, 8),
+                     zones_past_frame(plain_set(112, 30, strength=strength, zones=(8, 1)), 18, 4)],
+            "sends": [stream(0, "drawn", "window"), stream(0, "drawn", "static"), stream(0, "drawn", "edges"),
+                      stream(1, "drawn", "static"), stream(1, "drawn", "window"), stream(1, "drawn", "noise"),
+                      stream(2, "drawn", "window"), stream(2, "drawn", "fences"), stream(2, "drawn", "static")],
+        }
 
     # Strength 0 with every other tone field set: the release frames, bit for bit
     release = gen_vectors.scenarios()["minimum_blanking"]

@@ -207,12 +207,22 @@ def normalize(num, den):
     return np.clip((num * y + np.left_shift(1, s + 15)) >> (s + 16), -GAIN_LIMIT, GAIN_LIMIT)
 
 
+def last_built_row(quad_rows, cfg):
+    """Node row that holds the frame's last quad row, the last one that a pass builds."""
+    return min(settings(cfg)["zone_rows"] - 1, (quad_rows - 1) // max(int(cfg["zone_h"]), 1))
+
+
 def log_gains(lq, cfg, grid):
-    """Quad log gain lg in 1/4,096 stop, before strength (all 0 without a grid)."""
+    """Quad log gain lg in 1/4,096 stop, before strength (all 0 without a grid).
+
+    A zone grid that reaches below the frame leaves node rows that no pass
+    builds. They are read as copies of the last row built.
+    """
     lq = np.asarray(lq, dtype=np.int64)
     if grid is None:
         return np.zeros_like(lq)
     rows, cols, weights = spatial_weights(*lq.shape, cfg)
+    rows = np.minimum(rows, last_built_row(lq.shape[0], cfg))
     level = np.asarray(grid["level"], dtype=np.int64)[rows, cols]
     gain = np.asarray(grid["gain"], dtype=np.int64)[rows, cols]
     w = (weights * range_weight(np.abs(lq[None] - level), cfg["range"])) >> 12

@@ -20,8 +20,10 @@ faults. The list is empty when every record names a frame whose pass could
 have completed and no later pass certainly completed before the grant. A
 frame whose record has the aborted bit clear has completed its pass. An
 aborted frame may or may not have, and after a frame with ECC_DATA in its
-fault flags the grid may have been lost. A record never names a frame from
-before the last start, test sequence or zone-grid change.
+fault flags the grid may have been lost. A record never names a frame whose
+pass ended before the last start, test sequence or zone-grid change. A
+START written while a pass runs leaves that pass, so the frame after it is
+mapped with the grid of the frame in flight at the START.
 
     grids = top.lineage_grids(records, results)
     expected = top.remap(result, grids[count], named_frame)

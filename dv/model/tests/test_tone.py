@@ -239,4 +239,20 @@ checker.check(abs(float_grid["gain"][0, 0] * 4096 + 489) < 1, "float gain of the
 float_lg = tone_float.log_gains(lq_float, fcfg, float_grid)
 checker.check(abs(float_lg[3, 4] * 4096 + 5083) < 4, f"float lg of quad (3, 4): {float_lg[3, 4] * 4096:.2f}")
 
+# Zone rows past the frame: 4 x 10 zones of 16 x 8 quads over 64 x 14 quads, so that zone rows 2 to 9
+# get no quad and the quads of rows 12 and 13 interpolate towards node row 2
+print("zone rows past the frame")
+past = dict(regs.decode(regs.image(regs.tone_writes(128, 28, zones=(4, 1))))["tone"], zone_rows=10, zone_h=8,
+            step_y=4096)
+past_lq = rng.integers(100000, 250000, size=(14, 64))
+past_grid = tone.build(past_lq, past, None)
+node_rows = tone.spatial_weights(14, 64, past)[0]
+checker.check(tone.last_built_row(14, past) == 1 and node_rows.max() == 2, "node row 2 is looked up, row 1 built last")
+copied = {key: value.copy() for key, value in past_grid.items()}
+for key in copied:
+    copied[key][2:] = copied[key][1]
+checker.check(np.array_equal(tone.log_gains(past_lq, past, past_grid), tone.log_gains(past_lq, past, copied)),
+              "rows below the last one built are read as copies of it")
+checker.check(past_grid["level"][2, 0] != past_grid["level"][1, 0], "the pass's own row 2 differs from row 1")
+
 checker.finish()
