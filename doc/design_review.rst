@@ -168,13 +168,15 @@ Second review
        held; unbanked table passes took longer than the elastic buffer
        can hold.
      - high
-     - Staging and backup are banked, so both passes take at most 800
-       cycles (795 measured); at most about 810 pairs arrive meanwhile,
-       against 1,024. The suggested 600 cycles is not reached, because
-       the gamma copy writes 512 words through one lane after the
-       273-cycle check of the staging.
+     - Staging and backup are banked, and the stage pass runs as soon as
+       ``COMMIT`` is written, so only the apply pass holds the SOF: at
+       most 300 cycles (279 to 291 measured), with the gamma copy in 256
+       transfers of two lanes. At most about 300 pairs arrive meanwhile,
+       against 1,024.
      - ``safety_directed`` (pending commit after an aborted frame),
-       ``top_wide_short_line_commit`` (at full width, peak 800 pairs)
+       ``top_wide_short_line_commit`` (at full width, peak 285 pairs),
+       ``top_commit_every_frame`` (a commit at every frame end at the
+       minimum blanking)
 
 Third review
 ------------
@@ -337,8 +339,8 @@ the word.
        and the stage pass's repair of a locked working word, had no port
        cycle.
      - medium
-     - Both are stalls of their pass. The commit still ends within 800
-       cycles (795 measured).
+     - Both are stalls of their pass. Each pass still ends within 300
+       cycles (279 to 291 measured).
      - ``regs_directed`` (double-bit errors during the stage and apply
        passes, lock)
    * - 31

@@ -174,7 +174,9 @@ of two frames in a row must also be at least twice the memory's write
 response time plus 400 clocks apart (with the memory ready three cycles in
 four), because the DMA holds the descriptors of two frames and writes a
 4,096-byte block for each. With this blanking the
-pipeline drain and a pending commit fit in the elastic buffer at every width.
+pipeline drain and a pending commit fit in the elastic buffer at every width,
+when the ``COMMIT`` write completes at least 300 cycles before the last beat
+of the frame (see `Commit`_).
 Shorter blanking is allowed but may overflow the buffer.
 
 Staggered exposures
@@ -658,8 +660,9 @@ An access waits, with ``pready`` low, in these cases:
 * a configuration register access while the hardware pass after reset writes
   the register RAMs, which takes the first 212 cycles after reset;
 * a table access while the block owns the table RAMs: during the hardware
-  pass after reset (``STATUS.INIT_BUSY``), during a commit (reads only,
-  because writes end in PSLVERR at once), during the repair pass of a
+  pass after reset (``STATUS.INIT_BUSY``), during each of the two passes of
+  a commit, at most 300 cycles each (reads only, because writes end in
+  PSLVERR at once), during the repair pass of a
   recovery and during the restore pass of a table backup;
 * a write to ``CTRL`` that sets ``COMMIT`` or ``START`` while
   ``STATUS.INIT_BUSY`` is set, so no accepted write is ever overwritten by the
@@ -912,21 +915,24 @@ Commit
 
 Writing ``CTRL.COMMIT`` sets ``STATUS.BUSY``. From then until the commit ends,
 configuration and table writes end in PSLVERR, so the set that is committed
-is the staging content at the time of the ``COMMIT`` write. The commit is
-taken when the pipeline is idle at a frame boundary: at once if no frame is in
-flight, otherwise after the drain of the current frame. It copies the working
-registers and the table staging word by word through the SECDED decoder into
-the backup. A double-bit error in any staging word cancels the commit: the
-committed set stays in force, ``STATUS.COMMIT_FAILED`` and
-``IRQ_STATUS.COMMIT_FAILED`` are set and the ``ECC_STAGING`` fault is raised.
-After a clean pass the new tables are written into the active copies, and at
-the next grant the shadow registers take the new values in one cycle. The
-commit (both table passes) takes at most 810 cycles, because the gamma table
-reaches its unit through one lane of 512 words and may be written only after
-every staging word has passed its check. ``STATUS.COMMITTED`` and
+is the staging content at the time of the ``COMMIT`` write. The commit then
+runs two passes. The stage pass starts at once, also while a frame is in
+flight, and copies the working registers and the table staging word by word
+through the SECDED decoder into the backup. A double-bit error in any staging
+word cancels the commit: the committed set stays in force,
+``STATUS.COMMIT_FAILED`` and ``IRQ_STATUS.COMMIT_FAILED`` are set and the
+``ECC_STAGING`` fault is raised. After a clean stage pass the apply pass is
+taken when the pipeline is idle at a frame boundary: at once if no frame is
+in flight, otherwise after the drain of the current frame. It writes the new
+tables into the active copies and the committed set, and at the next grant
+the shadow registers take the new values in one cycle. Each pass takes at
+most 300 cycles. A commit whose ``COMMIT`` write completes at least 300
+cycles before the drain ends therefore holds the next frame for at most 300
+cycles after the drain, and with no frame in flight a commit ends at most
+600 cycles after the write. ``STATUS.COMMITTED`` and
 ``IRQ_STATUS.COMMIT_DONE`` are set at its end. Configuration register reads
-are served during a commit. Each one can hold up the register copy for a
-cycle or two, which stays inside this bound.
+are served during a commit. Each one can hold up the register part of a pass
+for a cycle, which stays inside these bounds.
 
 A word in the working set that takes a double-bit error cannot be read back
 correctly and must be rewritten by the host. A locked working register is
@@ -945,9 +951,10 @@ working register or table word          write is dropped, also when the
 APB read and a commit pass or the       the APB read takes the working RAM;
 scrubber on the working RAM             the pass or the scrubber waits
 APB write and commit copy               cannot meet: the write ends in PSLVERR
-Scrub and commit copy on one word       cannot meet: a commit starts only
-                                        between scrub steps, and the scrubber
-                                        pauses during a commit
+Scrub and commit copy on one word       cannot meet: a commit pass starts
+                                        only between scrub steps, and the
+                                        scrubber pauses during the stage and
+                                        apply passes
 Shadow load at a grant and scrub write  the shadow load is stored
 on one shadow word
 Host clear (W1C) and a new fault on     the bit stays set (the clear acts in
@@ -1012,8 +1019,9 @@ is found finds it itself, at the latest by its own end. The walk then starts
 again at slot 211 after a commit, and at slot 0 after a repair or a cancelled
 commit.
 
-The table scrubbers stop while a commit, a recovery repair or a restore pass
-of a table backup runs, and resume at the address where they stopped. Each
+The table scrubbers stop while a pass of a commit (its stage and apply passes
+count as two passes), a recovery repair or a restore pass of a table backup
+runs, and resume at the address where they stopped. Each
 such pass adds its length, from the cycle in which it starts to the cycle in
 which it ends, and 3 cycles to *L*.
 

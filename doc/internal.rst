@@ -34,7 +34,7 @@ klt_green       ``frame``, ``in`` (14-bit), ``out`` (28-bit lanes: [13:0]
                 sample, [27:14] green), ``fault``
 klt_cdiff       ``frame``, ``in`` (28-bit), ``out`` (42-bit lanes: [13:0] R,
                 [27:14] G, [41:28] B), ``fault``
-klt_color       ``frame``, ``tbl`` (klt_tbl_if.slave, 1 lane, 9-bit address,
+klt_color       ``frame``, ``tbl`` (klt_tbl_if.slave, 2 lanes, 8-bit address,
                 24-bit words), ``in`` (42-bit), ``y_out`` (10-bit lanes, two
                 lumas), ``uv_out`` (10-bit lanes, [0] Cb, [1] Cr), ``fault``
 klt_stats       ``frame``, ``in`` (klt_pix_if.mon on the 42-bit stream from
@@ -137,8 +137,8 @@ same word address in every lane. A transfer happens in a cycle with
 ``valid`` and ``ready`` high. Reads return ``rdata`` (decoded) with
 ``rvalid`` exactly two cycles after the transfer, with ``rerror`` set for a
 lane whose word had a double-bit error. The register block drives the port
-only while the unit is idle (during a commit, the hardware pass after reset
-and recovery). ``table_ready`` is high while the active copy holds a
+only while the unit is idle (during the apply pass of a commit, the
+hardware pass after reset and recovery). ``table_ready`` is high while the active copy holds a
 complete, committed table; while it is low the unit holds the first pair of a
 frame at its input.
 
@@ -146,8 +146,8 @@ Shading grid words are 30 bits (two 15-bit gains, the lower address in
 [14:0]). Lane ``2c + h`` holds channel ``c`` (R, Gr, Gb, B) words ``273h +
 a``: address ``a`` of lane ``2c`` is host word ``w = a`` and of lane
 ``2c + 1`` is ``w = 273 + a``, for ``w`` up to 544. Gamma words are 24 bits
-(two 12-bit entries, the lower entry in [11:0]); the single lane carries word
-``w = a`` for addresses 0 to 511 in ascending order during a copy.
+(two 12-bit entries, the lower entry in [11:0]); lane ``l`` carries word
+``w = 2a + l`` for addresses 0 to 255 in ascending order during a copy.
 
 Sequencer and ingress
 ---------------------
@@ -255,7 +255,8 @@ green     ``u_linebuf.g_slot[0..6].u_ram``         7      1920  36    fakeram7_2
 cdiff     ``u_linebuf1.g_slot[0..6].u_ram``        7      1920  64    fakeram7_128x64   15 x 1       105      100.0%
 cdiff     ``u_linebuf2.g_slot[0..2].u_ram``        3      1920  96    fakeram7_2048x39  1 x 3        9        76.9%
 color     ``u_row`` (chroma row)                   1      1920  30    fakeram7_2048x39  1 x 1        1        72.1%
-color     ``u_gamma.g_copy[0..5].u_even, u_odd``   12     512   32    fakeram7_256x32   2 x 1        24       100.0%
+color     ``u_gamma.g_copy[0..5].g_half[0..1]``    24     256   32    fakeram7_256x32   1 x 1        24       100.0%
+          ``.u_even, u_odd``
 tnr       ``u_filter.u_lines.g_slot[0..2].u_ram``  3      1920  48    fakeram7_128x64   15 x 1       45       75.0%
 tnr       ``u_filter.u_chroma.u_ram`` (chroma row) 1      1920  62    fakeram7_128x64   15 x 1       15       96.9%
 tnr       ``u_fetch.u_y, u_uv .u_fifo.u_ram``      2      512   288   fakeram7_256x32   2 x 9        36       100.0%

@@ -47,12 +47,18 @@ Targets
   multiplexers that synthesis draws from case statements without a default
   arm. The routed netlist is not checked in the cases that those defaults
   cover.
-* A commit takes up to 800 cycles (795 measured by ``regs_directed``), not
-  the 600 that the second review suggested, because the gamma LUT reaches
-  its unit through one lane of 512 words after the staging check. At full
-  width a line one pixel short followed at once by SOF, with a commit
-  pending, held at most 800 pairs in the 1,024-pair buffer
-  (``top_wide_short_line_commit``).
+* A commit holds the next frame for at most 300 cycles after the drain
+  only when its ``COMMIT`` write completes at least 300 cycles before the
+  frame's last beat, because its stage pass starts at the write. A commit
+  written later adds the rest of its stage pass, up to 600 cycles in all,
+  so a host that commits that late in every frame at the minimum blanking
+  can still build up a backlog in the elastic buffer. The interface
+  specification states this condition. A commit written after the grant,
+  as in ``top_commit_every_frame``, always meets it.
+* The rules of the window in which the backups hold a staged set and the
+  committed set the old one are documented for double faults (a backup and
+  its working word both bad, a shadow and its reserve word both bad) but
+  not tested, and no unit test starts a test sequence during a stage pass.
 
 * ``make check`` no longer misses the half-hour aim: a clean ``.ci/run``
   of commit ``d1e3e7c`` took 15 min 7 s (906 s) on 8 cores and 57 min 19 s (3,438 s)

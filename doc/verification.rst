@@ -762,8 +762,8 @@ of the earlier run. On this tree the tests pass again in ``make check``.
 ================================  ===============================================
 figure                            measured
 ================================  ===============================================
-elastic buffer peak, full-width   800 of 1,024 pairs (804 held behind the SOF at
-short line with a pending commit  the grant, from the ports)
+elastic buffer peak, full-width   285 of 1,024 pairs
+short line with a pending commit
 elastic buffer peak, six frames   312 of 1,024 pairs
 at minimum blanking with
 statistics

@@ -199,7 +199,8 @@ tree (see `doc/known_issues.rst`).
 | tone-mapped frames against the model | bit-exact over runs of six frames at full strength with one, two and three exposures, NV12 and P010, alpha 1, 8 and 16, on the tone and HDR scenes; zone grids from 64x16 with 4-quad zones to 32 x 18 zones at 3,840 pixels, with remainders and changes by commit; back-to-back 64x16 frames at the new minimum blanking with no idle cycles between lines; the two-frame test sequence; strength 0 giving the release frames; every record's grid checked against the swap rule | bit-exact | `make test` (`tone_top_*`, `tone_*`) |
 | tone grid lineage through faults | SLVERR on a plane's last burst with 1-, 300- and 1,000-cycle responses, downstream double-bit errors near a frame's end, a malformed frame, a forced timeout, stop and start: every record names a grid that the swap rule allows and every later frame is bit-exact | bit-exact | `make test` (`tone_fault_*`) |
 | quad log gains, fixed point against floating point | mean at most 0.349/256 stop and worst at most 1.733/256 stop over the HDR scenes, a window scene at the 4-stop limit and a static scene after 120 frames at alpha 1 | mean within 1/256, worst within 1/32 stop | `make precision` |
-| line one pixel short followed at once by SOF, 3840 wide, commit pending | only the malformed frame lost, elastic buffer peak 800 of 1,024 pairs | no overflow | `make test` (`top_wide_short_line_commit`) |
+| line one pixel short followed at once by SOF, 3840 wide, commit pending | only the malformed frame lost, elastic buffer peak 285 of 1,024 pairs | no overflow | `make test` (`top_wide_short_line_commit`) |
+| a commit at every frame end, minimum blanking, 1,008 to 512 pixels, with one register and with a gamma word changed per commit | no overflow, every grant 8 cycles after its SOF, every frame bit-exact, elastic buffer peak 45 of 1,024 pairs | no overflow | `make test` (`top_commit_every_frame`, `_gamma`) |
 | pixel pairs per clock | 1, with at most 2 bubble cycles a line in each unit and 41 cycles at the start of a frame in shading | 1 | `make test` (unit tests) |
 | fixed-point against floating-point demosaic, CPSNR | -0.001 dB on average, -0.009 dB worst image | within 0.1 dB | `make cpsnr` |
 | demosaic CPSNR on the synthetic set (average) | BI 18.99 dB, ECI 24.94 dB, this design 33.97 dB | none | `make cpsnr` |
@@ -210,7 +211,7 @@ tree (see `doc/known_issues.rst`).
 | SLVERR to fault pair | 3 cycles | 16 | `make test` (`top_fault_latency`) |
 | second SOF after a single fault bit-exact, no reset | a single and a double flip in each of the 34 injection targets (the DMA queues and ledger also with two frames held in the DMA, the stagger store banks with staggered frames, the tone grid banks with the grid lost after a double flip), an upset of each of the six exposure line counter copies, and a double flip in the Y, UV and statistics FIFOs of a frame that has left the pixel units, recovery without reset | bit-exact | `make test` (`campaign_inject_*`, `hdr_fault_*`, `record_fifo_double_*`) |
 | corrections counted once, in the owning frame's record | records add up to `CORR_COUNT`, each correction in the record that the interface specification names | exact | `make test` (`record_corrections`, `dma_ecc_split`) |
-| commit, both table passes | 795 cycles, 806 with back-to-back host reads (212 register slots) | none (elastic buffer budget) | `make test` (`regs_directed`) |
+| commit passes (212 register slots) | stage pass 279 to 280 cycles from `COMMIT`; apply pass 279 cycles from the idle pipeline, 288 to 291 with back-to-back host reads | none (elastic buffer budget) | `make test` (`regs_directed`) |
 | proofs | 17 of 17 pass in `make formal` beside other runs, among them the stagger store order, the input checker's stagger rules, the exposure counter copies, the tone grid's bank ownership and swap rule, the tone line buffer's order at 64-pixel lines, the noise filter fetch engine's read order and read beats and the noise filter line buffer's order by k-induction at 64-pixel lines; the DMA's bounded at the depths its document states | all pass | `make formal` |
 | mutants | 40 rows, all run on this tree, 39 drawn (3 of them in the merge unit, 3 in the tone unit and 3 in the noise filter unit) and one planted fault in the tone unit's gain path: 37 killed, 1 proved equivalent by eqy, 2 waived with reasons | all killed or proved equivalent, at most two waived | `make mutants` |
 | line and branch coverage of the RTL, the noise filter included | 99.7% of lines (3,468 of 3,479), 98.8% of branches (2,091 of 2,116), every cover point hit (288 of 288, counted per instance where a checker is bound several times, one FIFO instance excluded with its reason), over the 129 runs that `dv/coverage/left_out.txt` leaves (a list chosen on the release 1.2 tree, see the known issues); release 1.2: 99.8%, 98.8% and 250 of 250 over 84 runs | 90% | `make coverage` |
