@@ -171,6 +171,12 @@ follows them in the same cycle while both of them depend on ``unit_idle``,
 which would close a combinational loop. The delay is harmless, because no
 grant can follow either pulse within four cycles.
 
+Note that a counter upset of copy A in the cycle of a grant (see
+`Counters`_) is applied after ``frame_count`` has been taken, so the
+descriptor then carries that count with the upset bit flipped. The copies
+differ from the next cycle on, and the recovery that follows aborts the
+frame.
+
 When a frame's status record is pushed (normal end or abort), the entry also
 takes ``tone.grid_valid`` and ``tone.grid_frame`` of that cycle. The grid
 frame is stored as 0 when ``grid_valid`` is low. The DMA writes both into
@@ -492,13 +498,29 @@ clears every bit, and ``done`` clears the pair state only if the bit of
 ``done_tag`` is set. A frame in flight at the time of a fault can therefore
 never clear the pair.
 
+Because detections are registered once, a detection acts one cycle after the
+unit reports it. The cycles in which a grant and a detection meet are
+handled as follows:
+
+=====================================  ========================================
+grant                                  bit of the granted tag
+=====================================  ========================================
+in the cycle of the unit's report      cleared by the detection in the next
+                                       cycle
+in the cycle after the report, when    set, because the frame was granted
+the detection acts                     after the report
+=====================================  ========================================
+
+A ``done`` in the cycle in which a detection acts never clears the pair.
+
 A ``TEST_FRAME`` detection concerns the test frame alone. The DMA reports it
 when it checks the test frame's record, and by then the next sensor frame
 may have been granted. If ``TEST_FRAME`` is the only unmasked detection of
 the cycle, it clears only the bits of the tags that were granted as test
 frames (a second set of bits, written at every grant), so a sensor frame
 granted after the test frame still clears the pair and the failed test frame
-never does. A test frame granted in the cycle of the detection gets no bit.
+never does. A frame granted in the cycle in which such a detection acts
+gets its bit, a test frame included, by the rule above.
 
 Counters
 --------
@@ -544,14 +566,9 @@ watchdog         With ``WDG_CTRL`` set, a counter counts cycles since the last
                  window. A count that reaches ``WDG_CLOSE`` with no service in
                  that cycle raises ``WATCHDOG``. Either fault restarts the
                  count.
-progress         With ``PROGRESS`` not 0, a counter counts cycles of a frame in
-                 flight, up to its ``frame_end``, in which neither
-                 ``seq.line_count`` nor any exposure line counter changes.
-                 Reaching ``PROGRESS`` raises ``PROGRESS`` (recovery). The
-                 drain after ``frame_end`` is not timed. The lines that the
-                 longer exposures send ahead of the last one count as
-                 progress, so the limit need only cover the longest gap
-                 between two lines of any exposure.
+progress         With ``PROGRESS`` not 0, a frame in flight that makes no
+                 progress for ``PROGRESS`` cycles before its ``frame_end``
+                 raises ``PROGRESS`` (recovery). See `Progress timeout`_.
 injection        ``KIND`` 2 (counter upset) flips bit ``BIT`` of a stored
                  counter chosen by ``TARGET``: 0 frame copy A, 1 frame copy
                  B, 2 line copy A, 3 line copy B, 4 + e copy A and 7 + e
@@ -560,11 +577,46 @@ injection        ``KIND`` 2 (counter upset) flips bit ``BIT`` of a stored
                  refuses with PSLVERR
                  a counter upset whose ``BIT`` is at or past the width of its
                  copy, so every upset that arrives flips exactly one bit.
+                 The flip is applied to the value that the copy takes in
+                 that cycle, after a grant or line advance, so an upset that
+                 meets an advance is kept.
                  ``KIND`` 3 (forced timeout)
                  raises ``PROGRESS`` in the next cycle of a frame in flight
                  before its ``frame_end``, whatever the limit. ``ARM`` clears
                  when the injection has been applied.
 ===============  ==============================================================
+
+Progress timeout
+~~~~~~~~~~~~~~~~
+
+The progress counter restarts at each of these events of a frame in flight:
+
+* the grant of the frame;
+* a line end accepted at the sensor input (``input_line_end``, a beat with
+  ``tlast`` taken on ``s_axis``, of any exposure);
+* a change of ``seq.line_count`` (a line of the last exposure leaving the
+  elastic buffer);
+* a change of any exposure line counter of the merge unit.
+
+The counter is 0 in the cycle after an event and counts every cycle without
+one. ``PROGRESS`` is raised in the cycle in which the counter reaches the
+limit. Two events ``PROGRESS`` cycles apart therefore never fault, and two
+events ``PROGRESS`` + 1 cycles apart always do. Timing stops at
+``frame_end``, so the drain of the pipeline is not timed.
+
+Because line ends count as they enter the block, a hold in the pipeline
+(the shading unit's row gains at the first pair of a frame, or a filtered
+frame that waits for a reference row) does not lengthen the gap. The limit
+need only cover the longest gap between two line ends of any exposure at the
+sensor input. A stall of the sensor in the middle of a line longer than the
+limit still faults, because no line end arrives and the buffer output stops
+once it has passed the beats that came before. A pipeline that stops while
+the sensor keeps sending is found by the elastic buffer overflow instead.
+
+The ingress drops every sensor beat while a test sequence runs
+(``seq.test_running``), so line ends taken in that window do not count. A
+test frame makes progress through ``seq.line_count`` and the exposure
+counters alone.
 
 Injections of ``KIND`` 0 and 1 (bit flips) do not reach the safety manager.
 The register block applies them to its own staging words or sends them to
@@ -607,15 +659,18 @@ unit_idle       logic [PIPE_UNITS-1:0]             idle of every pixel unit and
                                                    the statistics unit
 unit_fault      logic [FAULT_UNITS-1:0][15:0]      fault pulses of every unit
 unit_corrected  logic [FAULT_UNITS-1:0][3:0]       corrected counts
+input_line_end  logic                              a beat with ``tlast`` taken
+                                                   at the sensor input
 fault_p,        logic                              fault pair
 fault_n
 irq             logic                              level interrupt
 ==============  =================================  ==============================
 
 The parameters ``PIPE_UNITS`` and ``FAULT_UNITS`` set the widths (10 and 12 in
-``klt_isp``, also the defaults). ``RECORDED_UNITS`` has one bit a unit of
-``unit_corrected`` and defaults to bits 6 and 8, the DMA and the statistics
-unit in ``klt_isp``. ``unit_idle`` carries the ``frame.idle`` of the pixel
+``klt_isp``, also the defaults). ``klt_isp`` drives ``input_line_end`` from
+its own ports (``s_axis_tvalid``, ``s_axis_tready`` and ``s_axis_tlast``).
+``RECORDED_UNITS`` has one bit a unit of ``unit_corrected`` and defaults to
+bits 6 and 8, the DMA and the statistics unit in ``klt_isp``. ``unit_idle`` carries the ``frame.idle`` of the pixel
 units from the ingress to the colour unit in bits 0 to 5, that of the
 statistics unit in bit 6, that of the merge unit in bit 7, that of the tone
 unit in bit 8 and that of the noise filter in bit 9. The merge unit reports
@@ -658,6 +713,14 @@ ingress, the DMA, the pixel units and the register block. It checks:
   failed;
 * a counter upset in each copy (by injection): detected, outvoted and cleared
   by the recovery, and the next frame with the right count;
+* an upset of each frame counter copy in the cycle of a grant whose advance
+  toggles the upset bit (bits 0 to 3), and of each line and exposure counter
+  copy in the cycle in which its counter moves (by one line, or back to 0):
+  the copies differ in exactly that bit, ``ARM`` clears, ``COUNTER`` and a
+  recovery follow, and the next frame has the right count;
+* an upset of copy A at a grant: the tone link has the count before the
+  flip, the descriptor the count with the bit flipped, and the bound checker
+  holds;
 * staggered frames of two and three exposures whose longer exposures run
   ahead of the last one for longer than the progress limit: the exposure
   counter copies follow the merge unit and no fault is raised, while a stall
@@ -668,6 +731,11 @@ ingress, the DMA, the pixel units and the register block. It checks:
   the merge unit's counters, and two clean frames after it;
 * the watchdog serviced inside, before and after its window, and the
   progress timeout by a stall in the middle of a frame and by injection;
+* line ends at the sensor input exactly ``PROGRESS`` cycles apart while the
+  buffer output is held for longer: no fault. One gap of ``PROGRESS`` + 1
+  cycles: ``PROGRESS`` in the cycle of the late line end. Sensor line ends
+  during a test frame: no progress, and the timeout ``PROGRESS`` + 1 cycles
+  after the grant;
 * a commit pending when a frame is aborted: ``commit_allow`` rises once the
   units are idle and the next SOF waits 810 cycles for the commit hold;
 * a counter upset armed for a target that holds no counter (10): no effect
@@ -694,6 +762,10 @@ ingress, the DMA, the pixel units and the register block. It checks:
 * a failed test frame that keeps the pair at fault while a sensor frame
   granted after it clears the pair, and a ``TEST_FRAME`` detection together
   with another fault, which clears every tag;
+* a grant in the cycle in which a detection acts (after a malformed abort,
+  after a fault between frames, and after a ``TEST_FRAME`` detection, for a
+  sensor and for a test frame): the granted frame's clean record clears the
+  pair. A grant in the cycle of the unit's report does not;
 * test frame requests: pending while a commit hold blocks them, a second
   request without effect, ``STOP`` cancelling the request, a request while
   stopped served as soon as ``START`` takes effect, ``desc_test`` on the test
@@ -727,7 +799,9 @@ ingress, the DMA, the pixel units and the register block. It checks:
 * the three reference bits at 0 in every record while the filter is off.
 
 Every test runs with the safety checker bound, and one run starts from a
-random state of every flop.
+random state of every flop. The grants at a detection, the upsets at an
+advance, the upsets of copy A at a grant and the progress gaps run alone, in
+tests of their own that select them with ``+case``.
 
 The formal harness ``formal/safety_recovery.sby`` proves by k-induction at
 depth 20 that, with a register block that answers a repair within 8 cycles,
@@ -740,9 +814,10 @@ that a test start never meets a grant, a frame in flight, a commit hold or a
 recovery, that a descriptor has ``desc_test`` set only after a test start and
 ``desc_test_second`` exactly on the second grant of a pair, that test starts
 and ends alternate, that the tone link's grant and frame count match the grant
-and the descriptor, that every frame end finds room for its record in the
-status queue, so no ``frame_done`` or ``test_end`` is lost, and that an upset
-of a line or exposure counter copy is seen in the next cycle.
+and the descriptor (with the upset bit flipped when copy A is upset at the
+grant), that every frame end finds room for its record in the status queue,
+so no ``frame_done`` or ``test_end`` is lost, and that an upset of any
+counter copy is seen in the next cycle.
 
 For the noise filter the checker asserts that ``start`` follows exactly one
 cycle after each grant, that ``use_ref`` comes only with ``start``, the
@@ -761,9 +836,9 @@ depth 20, for WDG_OPEN and WDG_CLOSE from 0 to 15 and over their full range.
 Both harnesses drive the safety manager through one shared environment,
 ``formal/klt_safety_hookup.sv``. It ties the commit reports, the interrupt
 controls and the corrected counts to 0, lets one unit report faults and
-leaves every other input free, the exposure line counters, the pair flag,
-the tone unit's grid in use, the noise filter's outcome and read error, the
-enable and the reference key fields included. Both proofs pass with the
+leaves every other input free, the exposure line counters, the sensor line
+ends, the pair flag, the tone unit's grid in use, the noise filter's outcome
+and read error, the enable and the reference key fields included. Both proofs pass with the
 reference decision in place (recovery 4 s, watchdog 3 s for both tasks,
 each run alone). Each
 harness sets the fault clear (never for the recovery proof, in every cycle

@@ -59,9 +59,11 @@ module klt_safety_hookup
   klt_tone_if tone ();
   klt_tnr_if tnr ();
 
-  // Leave the pair flag, the grid in use, the reference inputs and the
-  // committed fields of the reference key free in every cycle
+  // Leave the pair flag, the grid in use, the reference inputs, the line ends
+  // at the sensor input and the committed fields of the reference key free in
+  // every cycle
   (* anyseq *) logic test_pair;
+  (* anyseq *) logic input_line_end;
   (* anyseq *) logic grid_valid;
   (* anyseq *) logic [TONE_GRID_FRAME_W-1:0] grid_frame;
   (* anyseq *) logic ref_done;
@@ -142,6 +144,7 @@ module klt_safety_hookup
       .unit_idle     (unit_idle),
       .unit_fault    ({((FAULT_UNITS - 1) * FAULT_W)'(0), unit_fault}),
       .unit_corrected('0),
+      .input_line_end(input_line_end),
       .frame_done    (frame_done),
       .fault_p       (fault_p),
       .fault_n       (fault_n),

@@ -447,6 +447,7 @@ module klt_isp
       .unit_idle     (unit_idle),
       .unit_fault    (unit_fault),
       .unit_corrected(unit_corrected),
+      .input_line_end(s_axis_tvalid && s_axis_tready && s_axis_tlast),
       .frame_done    (frame_done),
       .fault_p       (fault_p),
       .fault_n       (fault_n),

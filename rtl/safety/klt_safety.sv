@@ -25,6 +25,7 @@ module klt_safety
     input  logic             [ PIPE_UNITS-1:0]              unit_idle,
     input  logic             [FAULT_UNITS-1:0][FAULT_W-1:0] unit_fault,
     input  logic             [FAULT_UNITS-1:0][ CORR_W-1:0] unit_corrected,
+    input  logic                                            input_line_end,
     output logic                                            frame_done,
     output logic                                            fault_p,
     output logic                                            fault_n,
@@ -109,6 +110,7 @@ module klt_safety
 
   // Redundant counters
   logic [31:0] frame_a_q, frame_b_q, frame_vote;
+  logic [31:0] frame_a_next, frame_b_next;
   logic [HEIGHT_W-1:0] line_prev_q, line_a_q, line_b_q, line_vote;
   logic [HEIGHT_W-1:0] line_a_next, line_b_next;
   logic line_moved;
@@ -121,6 +123,7 @@ module klt_safety
   // Progress and watchdog
   logic [23:0] progress_q;
   logic progress_timeout;
+  logic input_progress;
   logic [23:0] watchdog_q;
   logic watchdog_fault;
   logic forced_timeout;
@@ -434,26 +437,18 @@ module klt_safety
 
       // A frame granted after the last fault may clear the pair. A failed test
       // frame bars the test frames only, because the DMA checks its record when
-      // later frames may already have been granted.
+      // later frames may already have been granted. A grant in the cycle of a
+      // registered detection came after the report, so it gets its bit too.
       if (pair_detect) begin
         pair_p_q <= 1'b1;
         pair_n_q <= 1'b0;
-        if (pair_test_only) begin
-          clean_candidate_q <= clean_candidate_q & ~test_tag_q;
-          if (grant) begin
-            clean_candidate_q[tag_q+1'b1] <= !test_armed_q;
-          end
-        end else begin
-          clean_candidate_q <= '0;
-        end
-      end else begin
-        if (grant) begin
-          clean_candidate_q[tag_q+1'b1] <= 1'b1;
-        end
-        if (desc.done && !desc.done_aborted && clean_candidate_q[desc.done_tag]) begin
-          pair_p_q <= 1'b0;
-          pair_n_q <= 1'b1;
-        end
+        clean_candidate_q <= pair_test_only ? clean_candidate_q & ~test_tag_q : '0;
+      end else if (desc.done && !desc.done_aborted && clean_candidate_q[desc.done_tag]) begin
+        pair_p_q <= 1'b0;
+        pair_n_q <= 1'b1;
+      end
+      if (grant) begin
+        clean_candidate_q[tag_q+1'b1] <= 1'b1;
       end
     end
   end
@@ -467,6 +462,8 @@ module klt_safety
   always_comb begin
     frame_vote = (frame_a_q & frame_b_q) | (frame_a_q & seq.frame_count) |
         (frame_b_q & seq.frame_count);
+    frame_a_next = grant ? frame_a_q + 1'b1 : frame_a_q;
+    frame_b_next = grant ? frame_b_q + 1'b1 : frame_b_q;
     line_moved = seq.line_count != line_prev_q;
     line_a_next = line_a_q;
     line_b_next = line_b_q;
@@ -527,23 +524,22 @@ module klt_safety
         exposure_a_q <= exposure_vote;
         exposure_b_q <= exposure_vote;
       end else begin
-        if (grant) begin
-          frame_a_q <= frame_a_q + 1'b1;
-          frame_b_q <= frame_b_q + 1'b1;
-        end
-        line_a_q <= line_a_next;
-        line_b_q <= line_b_next;
+        // Step every copy, flipping an armed one after its advance
+        frame_a_q <= frame_a_next;
+        frame_b_q <= frame_b_next;
+        line_a_q  <= line_a_next;
+        line_b_q  <= line_b_next;
         if (counter_inject) begin
           case (ctl.inj_target)
-            8'd0: frame_a_q[ctl.inj_bit[4:0]] <= !frame_a_q[ctl.inj_bit[4:0]];
-            8'd1: frame_b_q[ctl.inj_bit[4:0]] <= !frame_b_q[ctl.inj_bit[4:0]];
+            8'd0: frame_a_q <= frame_a_next ^ (32'd1 << ctl.inj_bit[4:0]);
+            8'd1: frame_b_q <= frame_b_next ^ (32'd1 << ctl.inj_bit[4:0]);
             8'd2: line_a_q <= line_a_next ^ HEIGHT_W'(1 << ctl.inj_bit[3:0]);
             8'd3: line_b_q <= line_b_next ^ HEIGHT_W'(1 << ctl.inj_bit[3:0]);
             default: ;
           endcase
         end
 
-        // Step the exposure copies, flipping an armed one
+        // Step the exposure copies the same way
         for (int exposure = 0; exposure < MAX_EXPOSURES; exposure++) begin
           exposure_a_q[exposure] <= exposure_a_next[exposure];
           exposure_b_q[exposure] <= exposure_b_next[exposure];
@@ -568,12 +564,18 @@ module klt_safety
       ((ctl.wdg_service && watchdog_q < ctl.safety_cfg.wdg_open) ||
        (!ctl.wdg_service && watchdog_q >= ctl.safety_cfg.wdg_close));
 
+  // Count line ends at the sensor input as progress too, so that a pipeline
+  // hold does not add to the gap. The ingress drops the sensor beats of a test
+  // window, so those never count.
+  assign input_progress = input_line_end && !seq.test_running;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       progress_q <= '0;
       watchdog_q <= '0;
     end else begin
-      if (grant || progress_timeout || line_moved || |exposure_moved || !frame_active_q) begin
+      if (grant || progress_timeout || line_moved || |exposure_moved || input_progress ||
+          !frame_active_q) begin
         progress_q <= '0;
       end else if (progress_q != '1) begin
         progress_q <= progress_q + 1'b1;

@@ -41,6 +41,7 @@ bind klt_safety klt_safety_chk u_safety_chk (
     .pipe_corrected   (pipe_sum != '0),
     .counter_inject   (counter_inject),
     .inj_target       (ctl.inj_target),
+    .inj_bit          (ctl.inj_bit[4:0]),
     .forced_timeout   (forced_timeout),
     .exposure_progress(frame_active_q && !frame_ended_q && |exposure_moved && !line_moved),
     .counter_mismatch (counter_mismatch),

@@ -46,6 +46,7 @@ module klt_safety_chk
     input logic                    pipe_corrected,
     input logic                    counter_inject,
     input logic      [        7:0] inj_target,
+    input logic      [        4:0] inj_bit,
     input logic                    forced_timeout,
     input logic                    exposure_progress,
     input logic                    counter_mismatch,
@@ -117,11 +118,17 @@ module klt_safety_chk
       (test_start |-> !test_sequence_q) and (test_end |-> test_sequence_q))
   else $error("test start and end out of step");
 
-  // The tone unit sees every grant with the count the frame gets
+  // The tone unit sees every grant with the count the frame gets. An upset of
+  // copy A at the grant flips one bit of the descriptor's count after the tone
+  // unit has taken it.
+  logic [31:0] copy_a_upset;
+
+  assign copy_a_upset = counter_inject && inj_target == 8'd0 ? 32'd1 << inj_bit : '0;
+
   a_tone_grant :
   assert property (@(posedge clk) disable iff (rst)
       tone_grant == grant and (grant |=> desc_frame == $past(
-      tone_frame_count
+      tone_frame_count ^ copy_a_upset
   )))
   else $error("tone unit grant or frame count differs from the descriptor");
 
@@ -205,11 +212,10 @@ module klt_safety_chk
   c_exposure_progress :
   cover property (@(posedge clk) disable iff (rst) exposure_progress);
 
-  // An upset of a line or exposure counter copy is seen in the next cycle
+  // An upset of any counter copy is seen in the next cycle
   a_upset_caught :
   assert property (@(posedge clk) disable iff (rst)
-      counter_inject && inj_target >= 8'd2 && !recovering && !recovery_start |=>
-      counter_mismatch || recovery_start)
+      counter_inject && !recovering && !recovery_start |=> counter_mismatch || recovery_start)
   else $error("counter upset of target %0d not caught", $past(inj_target));
 
   // Watchdog serviced early, late and in its window

@@ -23,6 +23,7 @@ module klt_safety_pnr
     input  logic             [ PIPE_UNITS-1:0]              unit_idle,
     input  logic             [FAULT_UNITS-1:0][FAULT_W-1:0] unit_fault,
     input  logic             [FAULT_UNITS-1:0][ CORR_W-1:0] unit_corrected,
+    input  logic                                            input_line_end,
     output logic                                            fault_p,
     output logic                                            fault_n,
     output logic                                            irq
@@ -49,6 +50,7 @@ module klt_safety_pnr
       .unit_idle     (unit_idle),
       .unit_fault    (unit_fault),
       .unit_corrected(unit_corrected),
+      .input_line_end(input_line_end),
       .fault_p       (fault_p),
       .fault_n       (fault_n),
       .irq           (irq)

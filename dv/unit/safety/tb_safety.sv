@@ -53,6 +53,9 @@ module tb_safety;
   logic ref_fail = 1'b0;
   logic read_error = 1'b0;
 
+  // Line ends accepted at the sensor input
+  logic input_line_end = 1'b0;
+
   assign tnr.ref_done   = ref_done;
   assign tnr.ref_fail   = ref_fail;
   assign tnr.read_error = read_error;
@@ -77,6 +80,7 @@ module tb_safety;
       .unit_idle     (unit_idle),
       .unit_fault    (unit_fault),
       .unit_corrected(unit_corrected),
+      .input_line_end(input_line_end),
       .frame_done    (frame_done),
       .fault_p       (fault_p),
       .fault_n       (fault_n),
@@ -636,6 +640,398 @@ module tb_safety;
     check(!ctl.frame_active && !ctl.recovering, {label, ": frame still active or recovering"});
   endtask
 
+  // End the run on the count of failed checks
+  task automatic finish_run();
+    if (errors != 0) $fatal(1, "tb_safety: %0d checks failed", errors);
+    $display("PASS");
+    $finish;
+  endtask
+
+  // Clear every FAULT_STATUS bit
+  task automatic clear_fault_status();
+    @(negedge clk);
+    fault_clear = '1;
+    @(negedge clk);
+    fault_clear = '0;
+  endtask
+
+  // Report a fault from a unit in one cycle, with a malformed abort if asked,
+  // and offer the next SOF in the cycle after it, when the registered
+  // detection reaches the pair. With same_cycle the SOF comes with the report.
+  task automatic grant_at_report(input int unsigned unit, input int unsigned bit_index,
+                                 input bit abort, input bit same_cycle,
+                                 output logic [TAG_W-1:0] tag);
+    bit met;
+    @(negedge clk);
+    unit_fault[unit][bit_index] = 1'b1;
+    frame_abort = abort;
+    sof_waiting = same_cycle;
+    #0.1 met = dut.grant;
+    @(negedge clk);
+    unit_fault[unit] = '0;
+    frame_abort = 1'b0;
+    unit_idle = '1;
+    lines = '0;
+    sof_waiting = !same_cycle;
+    if (!same_cycle) #0.1 met = dut.grant && dut.pair_detect;
+    @(negedge clk);
+    sof_waiting = 1'b0;
+    tag = dut.tag_q;
+    check(met, "grant not in the intended cycle");
+  endtask
+
+  // Run the frame just granted to a clean record and answer it
+  task automatic answer_clean(input logic [TAG_W-1:0] tag, input string label);
+    run_lines();
+    end_frame();
+    wait_cycles(3);
+    check(last_status_tag == tag && !last_status_aborted, {label, ": record not clean"});
+    check(fault_p, {label, ": pair cleared before the record was answered"});
+    dma_done(tag, 1'b0);
+    wait_cycles(3);
+  endtask
+
+  // Meet a detection with a grant in each cycle of its way to the pair
+  task automatic case_pair_grant_at_detect();
+    bit granted;
+    logic [TAG_W-1:0] tag;
+    logic [TAG_W-1:0] next_tag;
+
+    $display("test: malformed abort and the next grant a cycle later");
+    offer_frame(granted);
+    tag = dut.tag_q;
+    @(negedge clk);
+    unit_idle = '0;
+    wait_cycles(100);
+    grant_at_report(0, FLT_MALFORMED, 1'b1, 1'b0, next_tag);
+    check(last_abort_tag == tag && last_status_tag == tag && last_status_aborted,
+          "no aborted record for the malformed frame");
+    dma_done(tag, 1'b1);
+    answer_clean(next_tag, "frame granted after the abort");
+    check(!fault_p && fault_n, "frame granted after the abort kept the pair");
+
+    $display("test: fault report between frames and the next grant a cycle later");
+    grant_at_report(3, FLT_BUS_TIMEOUT, 1'b0, 1'b0, tag);
+    answer_clean(tag, "frame granted after the report");
+    check(!fault_p && fault_n, "frame granted after the report kept the pair");
+
+    $display("test: failed test frame report and a sensor grant a cycle later");
+    grant_at_report(DMA_UNIT, FLT_TEST_FRAME, 1'b0, 1'b0, tag);
+    answer_clean(tag, "sensor frame after the test frame report");
+    check(!fault_p && fault_n, "sensor frame granted after the report kept the pair");
+
+    $display("test: failed test frame report and a test grant a cycle later");
+    pulse(test_request);
+    wait_cycles(3);
+    check(test_start_count == 1, "test frame not started");
+    grant_at_report(DMA_UNIT, FLT_TEST_FRAME, 1'b0, 1'b0, tag);
+    wait_cycles(2);
+    check(last_desc_test, "grant after the test start without desc_test");
+    answer_clean(tag, "test frame granted after the report");
+    test_running = 1'b0;
+    check(!fault_p && fault_n, "test frame granted after the report kept the pair");
+
+    $display("test: fault report in the cycle of a grant");
+    grant_at_report(3, FLT_BUS_TIMEOUT, 1'b0, 1'b1, tag);
+    answer_clean(tag, "frame granted with the report");
+    check(fault_p && !fault_n, "frame granted in the cycle of the report cleared the pair");
+    clean_frame();
+    wait_cycles(3);
+    check(!fault_p && fault_n, "pair not dropped after the next clean frame");
+  endtask
+
+  // Upset a frame counter copy in the cycle of a grant whose advance toggles
+  // the upset bit
+  task automatic frame_upset_at_grant(input int unsigned target, input int unsigned bit_index);
+    bit met;
+    logic [31:0] count_before;
+    logic [31:0] low_ones;
+    logic [TAG_W-1:0] tag;
+    int unsigned mark;
+
+    low_ones = (32'd1 << bit_index) - 1;
+    while ((primary_frames & low_ones) != low_ones) clean_frame();
+    count_before = primary_frames;
+    mark = repair_count;
+    $display("test: frame counter copy %s upset at bit %0d by the grant from count %0d",
+             target == 0 ? "A" : "B", bit_index, count_before);
+    @(negedge clk);
+    inj_arm = 1'b1;
+    inj_kind = 2'd2;
+    inj_target = 8'(target);
+    inj_bit = 8'(bit_index);
+    sof_waiting = 1'b1;
+    #0.1 met = dut.grant && dut.counter_inject;
+    @(negedge clk);
+    sof_waiting = 1'b0;
+    check(met, "upset not in the cycle of the grant");
+    check((dut.frame_a_q ^ dut.frame_b_q) == 32'd1 << bit_index, $sformatf(
+          "copies %h and %h after the upset", dut.frame_a_q, dut.frame_b_q));
+    check((target == 0 ? dut.frame_b_q : dut.frame_a_q) == count_before + 1, "advance lost");
+    tag = dut.tag_q;
+    wait_cycles(5);
+    check(repair_count == mark + 1 && ctl.fault_status[FLT_COUNTER] && !inj_arm,
+          "upset at a grant not detected");
+    check(last_abort_tag == tag && last_status_aborted, "no aborted record after the upset");
+    while (ctl.recovering) @(posedge clk);
+    check(
+        primary_frames == count_before + 1 && dut.frame_a_q == count_before + 1 &&
+          dut.frame_b_q == count_before + 1,
+        "counters not outvoted");
+    dma_done(tag, 1'b1);
+    clean_frame();
+    check(last_desc_frame == count_before + 2, $sformatf(
+          "frame count %0d after the upset, expected %0d", last_desc_frame, count_before + 2));
+    wait_cycles(3);
+    check(repair_count == mark + 1 && !fault_p, "mismatch repeated or pair kept");
+    clear_fault_status();
+  endtask
+
+  // Upset a line or exposure counter copy in the cycle in which its counter
+  // moves, by one line or back to 0
+  task automatic line_upset_at_advance(input int unsigned target, input int unsigned bit_index,
+                                       input int unsigned count_before, input bit to_zero);
+    bit granted;
+    bit met;
+    logic [TAG_W-1:0] tag;
+    logic [HEIGHT_W-1:0] copy_a;
+    logic [HEIGHT_W-1:0] copy_b;
+    int unsigned exposure;
+    int unsigned mark;
+
+    exposure = target < 4 ? 0 : (target - 4) % 3;
+    $display("test: %s upset at bit %0d as the counter moves from %0d to %0d",
+             target < 4 ? $sformatf("line counter copy %s", target == 2 ? "A" : "B") : $sformatf
+             ("exposure %0d counter copy %s", exposure, target < 7 ? "A" : "B"), bit_index,
+             count_before, to_zero ? 0 : count_before + 1);
+    mark = repair_count;
+    offer_frame(granted);
+    tag = dut.tag_q;
+    @(negedge clk);
+    unit_idle = '0;
+    lines = '0;
+    exposure_count = '0;
+    repeat (count_before) begin
+      repeat (LINE_CYCLES) @(negedge clk);
+      if (target < 4) lines = lines + 1'b1;
+      else exposure_count[exposure] = exposure_count[exposure] + 1'b1;
+    end
+    repeat (LINE_CYCLES) @(negedge clk);
+    inj_arm = 1'b1;
+    inj_kind = 2'd2;
+    inj_target = 8'(target);
+    inj_bit = 8'(bit_index);
+    if (target < 4) lines = to_zero ? '0 : lines + 1'b1;
+    else exposure_count[exposure] = to_zero ? '0 : exposure_count[exposure] + 1'b1;
+    #0.1 met = dut.counter_inject && (target < 4 ? dut.line_moved : dut.exposure_moved[exposure]);
+    @(negedge clk);
+    copy_a = target < 4 ? dut.line_a_q : dut.exposure_a_q[exposure];
+    copy_b = target < 4 ? dut.line_b_q : dut.exposure_b_q[exposure];
+    check(met, "upset not in the cycle of the advance");
+    check((copy_a ^ copy_b) == HEIGHT_W'(1) << bit_index, $sformatf(
+          "copies %h and %h after the upset", copy_a, copy_b));
+    wait_cycles(5);
+    check(repair_count == mark + 1 && ctl.fault_status[FLT_COUNTER] && !inj_arm,
+          "upset at an advance not detected");
+    check(last_abort_tag == tag && last_status_aborted, "no aborted record after the upset");
+    while (ctl.recovering) @(posedge clk);
+    @(negedge clk);
+    unit_idle = '1;
+    lines = '0;
+    dma_done(tag, 1'b1);
+    clean_frame();
+    clean_frame();
+    wait_cycles(3);
+    check(repair_count == mark + 1 && !fault_p, "mismatch repeated or pair kept");
+    clear_fault_status();
+  endtask
+
+  // Meet an upset of every counter copy with its advance
+  task automatic case_counter_upset_at_advance();
+    for (int unsigned target = 0; target < 2; target++) begin
+      for (int unsigned bit_index = 0; bit_index < 4; bit_index++) begin
+        frame_upset_at_grant(target, bit_index);
+      end
+    end
+    line_upset_at_advance(2, 0, 0, 1'b0);
+    line_upset_at_advance(2, 2, 3, 1'b0);
+    line_upset_at_advance(3, 1, 1, 1'b0);
+    line_upset_at_advance(3, 0, 5, 1'b1);
+    for (int unsigned target = 4; target < 10; target++) begin
+      line_upset_at_advance(target, target % 3, (1 << (target % 3)) - 1, 1'b0);
+    end
+  endtask
+
+  // Upset copy A at a grant: the tone unit has the count before the flip and
+  // the descriptor the count after it
+  task automatic case_tone_grant_upset();
+    int unsigned bits[4] = '{0, 1, 4, 31};
+    foreach (bits[index]) begin
+      bit met;
+      logic [31:0] count_before;
+      logic [31:0] tone_count;
+      logic [TAG_W-1:0] tag;
+      int unsigned mark;
+
+      clean_frame();
+      count_before = primary_frames;
+      mark = repair_count;
+      $display("test: copy A upset at bit %0d in the cycle of a grant from count %0d", bits[index],
+               count_before);
+      @(negedge clk);
+      inj_arm = 1'b1;
+      inj_kind = 2'd2;
+      inj_target = 8'd0;
+      inj_bit = 8'(bits[index]);
+      sof_waiting = 1'b1;
+      #0.1;
+      met = dut.grant && dut.counter_inject;
+      tone_count = tone.frame_count;
+      @(negedge clk);
+      sof_waiting = 1'b0;
+      tag = dut.tag_q;
+      wait_cycles(2);
+      check(met && tone_count == count_before + 1, $sformatf(
+            "tone count %0d at the grant, expected %0d", tone_count, count_before + 1));
+      check(last_desc_frame == (tone_count ^ (32'd1 << bits[index])), $sformatf(
+            "descriptor count %h, tone count %h", last_desc_frame, tone_count));
+      wait_cycles(3);
+      check(repair_count == mark + 1 && ctl.fault_status[FLT_COUNTER], "upset not detected");
+      while (ctl.recovering) @(posedge clk);
+      dma_done(tag, 1'b1);
+      clean_frame();
+      check(last_desc_frame == count_before + 2, "frame count after the upset");
+      wait_cycles(3);
+      check(!fault_p, "pair not dropped after the upset");
+      clear_fault_status();
+    end
+  endtask
+
+  // Drive a granted frame cycle by cycle: a line end at the sensor input at
+  // each step of input_at and a line out of the buffer at each step of
+  // output_at. Returns the first step with a progress timeout, or 0, and its
+  // distance in cycles from the grant.
+  task automatic drive_frame(input int unsigned input_at[$], input int unsigned output_at[$],
+                             input int unsigned steps, output int unsigned timeout_step,
+                             output int unsigned timeout_after);
+    int unsigned input_index = 0;
+    int unsigned output_index = 0;
+    timeout_step = 0;
+    timeout_after = 0;
+    unit_idle = '0;
+    lines = '0;
+    for (int unsigned step = 1; step <= steps; step++) begin
+      @(negedge clk);
+      input_line_end = input_index < input_at.size() && input_at[input_index] == step;
+      if (input_line_end) input_index++;
+      if (output_index < output_at.size() && output_at[output_index] == step) begin
+        lines = lines + 1'b1;
+        output_index++;
+      end
+      #0.1;
+      if (dut.progress_timeout && timeout_step == 0) begin
+        timeout_step  = step;
+        timeout_after = cycle - grant_cycle;
+      end
+      if (!dut.frame_active_q) break;
+    end
+    @(negedge clk);
+    input_line_end = 1'b0;
+  endtask
+
+  // Line ends at the input every `gap` cycles, with one gap of stall_gap
+  // after line 1, and the first pairs held in the pipeline until line 3 has
+  // arrived. Each later line leaves the buffer 20 cycles after its end.
+  task automatic held_frame_schedule(input int unsigned gap, input int unsigned stall_gap,
+                                     output int unsigned input_at[$],
+                                     output int unsigned output_at[$]);
+    int unsigned at;
+    input_at = {};
+    output_at = {};
+    at = 9;
+    for (int unsigned line = 0; line < LINES; line++) begin
+      input_at.push_back(at);
+      at += line == 1 ? stall_gap : gap;
+    end
+    for (int unsigned line = 0; line < LINES; line++) begin
+      output_at.push_back(line < 3 ? input_at[3] + 20 + line : input_at[line] + 20);
+    end
+  endtask
+
+  // Time line ends at the sensor input against the progress limit
+  task automatic case_progress_line_gap();
+    localparam int unsigned LIMIT = 200;
+    bit granted;
+    logic [TAG_W-1:0] tag;
+    int unsigned input_at[$];
+    int unsigned output_at[$];
+    int unsigned timeout_step;
+    int unsigned timeout_after;
+    int unsigned mark;
+
+    safety_cfg.progress_limit = 24'(LIMIT);
+    mark = repair_count;
+
+    $display("test: input lines %0d cycles apart with the pipeline held longer", LIMIT);
+    held_frame_schedule(LIMIT, LIMIT, input_at, output_at);
+    offer_frame(granted);
+    tag = dut.tag_q;
+    drive_frame(input_at, output_at, output_at[LINES-1] + 5, timeout_step, timeout_after);
+    check(timeout_step == 0, $sformatf("progress timeout at step %0d", timeout_step));
+    end_frame();
+    wait_cycles(3);
+    check(
+        repair_count == mark && last_status_tag == tag && !last_status_aborted &&
+            !ctl.fault_status[FLT_PROGRESS],
+        "frame with input lines within the limit aborted");
+    dma_done(tag, 1'b0);
+
+    $display("test: input lines with one gap of %0d cycles while the pipeline is held", LIMIT + 1);
+    held_frame_schedule(LIMIT, LIMIT + 1, input_at, output_at);
+    offer_frame(granted);
+    tag = dut.tag_q;
+    drive_frame(input_at, output_at, output_at[LINES-1] + 5, timeout_step, timeout_after);
+    $display("  timeout at step %0d, the late line end at step %0d", timeout_step, input_at[2]);
+    check(timeout_step == input_at[2], "timeout not at the end of the long gap");
+    wait_cycles(3);
+    check(
+        repair_count == mark + 1 && ctl.fault_status[FLT_PROGRESS] && last_status_tag == tag &&
+            last_status_aborted,
+        "stall not detected");
+    while (ctl.recovering) @(posedge clk);
+    @(negedge clk);
+    unit_idle = '1;
+    lines = '0;
+    dma_done(tag, 1'b1);
+    clear_fault_status();
+
+    $display("test: sensor line ends during a test frame");
+    pulse(test_request);
+    wait_cycles(3);
+    offer_frame(granted);
+    tag = dut.tag_q;
+    input_at = {};
+    for (int unsigned step = 50; step < 3 * LIMIT; step += 50) input_at.push_back(step);
+    output_at = {};
+    drive_frame(input_at, output_at, 3 * LIMIT, timeout_step, timeout_after);
+    $display("  timeout %0d cycles after the grant", timeout_after);
+    check(timeout_after == LIMIT + 1, "sensor line ends counted as progress of a test frame");
+    wait_cycles(3);
+    check(repair_count == mark + 2 && last_status_tag == tag && last_status_aborted,
+          "stalled test frame not aborted");
+    while (ctl.recovering) @(posedge clk);
+    @(negedge clk);
+    test_running = 1'b0;
+    unit_idle = '1;
+    lines = '0;
+    dma_done(tag, 1'b1);
+    clear_fault_status();
+    safety_cfg.progress_limit = '0;
+    clean_frame();
+    wait_cycles(3);
+    check(!fault_p, "pair not dropped after the progress cases");
+  endtask
+
   initial begin
     bit granted;
     int unsigned start_cycle;
@@ -643,6 +1039,7 @@ module tb_safety;
     logic [31:0] frames_before;
     logic [TAG_W-1:0] tag;
     int unsigned starts;
+    string case_name;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -661,6 +1058,20 @@ module tb_safety;
     #0.1 check(!fault_p && fault_n, "fault pair not clear in the first cycle after reset");
     check(!seq.run && !ctl.running, "running after reset");
     check(ctl.commit_allow, "commit not allowed while idle");
+
+    // Run one named case alone
+    if ($value$plusargs("case=%s", case_name)) begin
+      $display("tb_safety: case %s", case_name);
+      pulse(start);
+      case (case_name)
+        "pair_grant_at_detect": case_pair_grant_at_detect();
+        "counter_upset_at_advance": case_counter_upset_at_advance();
+        "tone_grant_upset": case_tone_grant_upset();
+        "progress_line_gap": case_progress_line_gap();
+        default: check(1'b0, {"unknown case ", case_name});
+      endcase
+      finish_run();
+    end
 
     // Stopped: no grant
     $display("test: stopped state");
@@ -2003,9 +2414,7 @@ module tb_safety;
     check(last_desc_frame == 32'd1, "frame count after reset");
     ref_frame(1'b1, "second frame after a reset");
 
-    if (errors != 0) $fatal(1, "tb_safety: %0d checks failed", errors);
-    $display("PASS");
-    $finish;
+    finish_run();
   end
 
 endmodule
