@@ -24,6 +24,7 @@ import vector_tests  # noqa: E402
 FLT_ECC_DATA = 2
 FLT_ECC_CONFIG = 3
 FLT_ECC_STAGING = 4
+FLT_COUNTER = 9
 
 # Cycles from the completing cycle of an APB write of a working register or
 # staging word to the scrubber's report, when the write is the only access to
@@ -693,6 +694,87 @@ def tnr_scenarios():
 
 
 # ----------------------------------------------------------------------
+# Frame counter upsets at a grant
+
+# Each round starts from a reset and takes upsets at the grants that move the
+# count from 1 to 2, 3 to 4 and 7 to 8. A calibration run of four frames
+# comes first, in which the testbench times the grant from the ports. The
+# register block passes an INJ_CTRL write to the safety manager in the cycle
+# after it completes, so a write that completes one cycle before a grant
+# meets that grant's advance, and one that completes in the grant cycle
+# follows it.
+UPSET_COUNTS = (2, 4, 8)
+MEETS_GRANT = -1
+AT_GRANT = 0
+CALIBRATION_FRAMES = 4
+SOF_IDLE = 100
+TONE_STRENGTH = 128
+
+
+def counter_round(target, bits, offset, counts=UPSET_COUNTS):
+    return [(count, target, bit, offset) for count, bit in zip(counts, bits)]
+
+
+def counter_grant_test(directory, rounds, strength=0):
+    """Counter upsets written to complete at a grant, each aborting the granted frame.
+
+    rounds lists per round the upsets (count, target, bit, offset), where
+    offset is the write's completing cycle less the grant cycle. A round ends
+    with the frame after its last upset.
+    """
+    entry, _ = campaign_sets()
+    entry = dict(entry, regs=dict(entry["regs"]))
+    if strength:
+        entry["regs"].update(regs.tone_writes(WIDTH, HEIGHT, strength=strength))
+    write_sets(directory, [entry])
+    longest = max(max(count for count, _, _, _ in upsets) + 1 for upsets in rounds)
+    beats = write_frames(directory, [dark_corner(top_vectors.raw_frame(entry, index)[0])
+                                     for index in range(max(longest, CALIBRATION_FRAMES))])
+
+    results = []
+    overrides = {}
+    params = {"rounds": len(rounds), "calibration": CALIBRATION_FRAMES, "sof_idle": SOF_IDLE,
+              "blanking": 10 * (WIDTH // 2 + 3) + 600}
+    runs = [(CALIBRATION_FRAMES, [])] + [(max(count for count, _, _, _ in upsets) + 1, upsets)
+                                         for upsets in rounds]
+    for number, (frames, upsets) in enumerate(runs):
+        counts = {count for count, _, _, _ in upsets}
+        segment = dict(segment_of(entry), beats=[beat for frame in beats[:frames] for beat in frame])
+        run = top.run([segment], flushed=counts)
+        first = sum(len(done) for done in results)
+        for count in counts:
+            overrides[first + count - 1] = {"aborted": True, "status": dma.ST_ABORTED | dma.ST_RECOVERY,
+                                            "faults": 1 << FLT_COUNTER}
+        results.append(run)
+        if number:
+            params.update({f"frames_{number - 1}": frames, f"upsets_{number - 1}": len(upsets)})
+            for index, (count, target, bit, offset) in enumerate(upsets):
+                params.update({f"count_{number - 1}_{index}": count, f"target_{number - 1}_{index}": target,
+                               f"bit_{number - 1}_{index}": bit, f"offset_{number - 1}_{index}": offset})
+                print(f"  round {number - 1}: copy {'AB'[target]} bit {bit} at the grant of frame {count}, "
+                      f"write offset {offset}", flush=True)
+
+    # The upset aborts its frame as the frame starts, so no pass of it can
+    # complete and the model's grids hold exactly
+    flat = [result for run in results for result in run]
+    write_results(directory, flat, [decode(entry)] * len(flat), overrides)
+    write_params(directory, params)
+
+
+def counter_scenarios():
+    tests = {}
+    # Every bit on every count, then a short round of writes that complete in
+    # the grant cycle; the scoreboard holds 64 frames
+    rounds = [counter_round(target, bits, MEETS_GRANT) for target in (1, 0)
+              for bits in ((0, 1, 3), (1, 3, 0), (3, 0, 1))]
+    rounds.append(counter_round(1, (0,), AT_GRANT, (2,)) + counter_round(0, (1,), AT_GRANT, (4,)))
+    tests["counter_upset_at_grant"] = lambda d: counter_grant_test(d, rounds)
+    tone_rounds = [counter_round(0, (0, 3, 5), MEETS_GRANT), counter_round(0, (1, 0, 3), AT_GRANT)]
+    tests["counter_a_at_grant_tone"] = lambda d: counter_grant_test(d, tone_rounds, TONE_STRENGTH)
+    return tests
+
+
+# ----------------------------------------------------------------------
 # Latency table from the test logs
 
 LATENCY_LINE = re.compile(
@@ -743,7 +825,8 @@ def main():
     args = parser.parse_args()
     if args.summary:
         return summary(args.outdir)
-    tests = dict(kat_scenarios(), **campaign_scenarios(), **tone_scenarios(), **tnr_scenarios())
+    tests = dict(kat_scenarios(), **campaign_scenarios(), **counter_scenarios(), **tone_scenarios(),
+                 **tnr_scenarios())
     return vector_tests.write_tests(tests, args.outdir, args.only)
 
 

@@ -12,7 +12,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "model"))
 sys.path.insert(0, os.path.join(HERE, "..", "top"))
 sys.path.insert(0, os.path.join(HERE, "..", "gen"))
 
-from klt_model import cfa, dma, regs, top  # noqa: E402
+from klt_model import cfa, dma, ingress, regs, top  # noqa: E402
 import gen_vectors as top_vectors  # noqa: E402
 import vector_tests  # noqa: E402
 
@@ -20,6 +20,7 @@ import vector_tests  # noqa: E402
 FLT_ECC_DATA = 1 << 2
 FLT_ECC_CONFIG = 1 << 3
 FLT_ECC_STAGING = 1 << 4
+FLT_PROGRESS = 1 << 8
 FLT_COUNTER = 1 << 9
 
 # The model has no ECC, so the corrections of a single upset follow the green
@@ -31,12 +32,120 @@ FLT_COUNTER = 1 << 9
 SINGLE_UPSET_READS = 4
 
 LOCK_OFFSET = 0x718
+PROGRESS_OFFSET = 0x70C
+
+# Stream files keep the sensor model's line blanking
+LINE_BLANK = 8
+STREAM_IDLE = 1 << 31
+
+# Malformations of the last line, by the code that the testbench prints: a
+# last beat of lane 0 only with tlast, tlast missing on the last beat, and
+# the last line left out
+SHORT_LAST_BEAT = 1
+NO_LAST_TLAST = 2
+LINE_MISSING = 3
+
+# Progress limits with the line blanking that leaves each a margin over the
+# line period (W/2 + blanking): (width, limit, margin)
+GAP_SWEEP = ((64, 200, 6), (160, 740, 10), (320, 600, 20), (640, 1000, 40))
 
 
-def frame(set_index, image, recovery=0, faults=0, corrected=0):
-    """One input frame; recovery gives the fault bits that abort it."""
+def least_blanking(width):
+    """Least frame blanking of the interface specification."""
+    return 10 * (width // 2 + 3) + 600
+
+
+def frame(set_index, image, recovery=0, faults=0, corrected=0, malformation=0, grid_choice=False):
+    """One input frame; recovery gives the fault bits that abort it.
+
+    With grid_choice the record may also name the grid of the frame before.
+    """
     return {"set": set_index, "image": image, "recovery": recovery, "faults": faults,
-            "corrected": corrected}
+            "corrected": corrected, "malformation": malformation, "grid_choice": grid_choice}
+
+
+def malformed_beats(beats, geom, malformation):
+    """The beats of a frame with one of the malformations above."""
+    width, height = geom["width"], geom["height"]
+    if malformation == SHORT_LAST_BEAT:
+        return ingress.short_line(beats, height - 1, width)
+    if malformation == NO_LAST_TLAST:
+        beats = list(beats)
+        last = beats[-1]
+        beats[-1] = ingress.Beat(last.pixel0, last.pixel1, last.keep, last.sof, False)
+        return beats
+    if malformation == LINE_MISSING:
+        return ingress.truncate(beats, height - 1, width)
+    raise ValueError(f"unknown malformation {malformation}")
+
+
+def write_stream(path, beats):
+    """Beat words with the line blanking after every line but the last one sent."""
+    words = []
+    for index, beat in enumerate(beats):
+        words.append(beat.pixel0 | beat.pixel1 << 12 | int(beat.sof) << 24 | int(beat.last) << 25
+                     | int(beat.keep == ingress.KEEP_LANE0) << 26 | beat.dest << 27)
+        if beat.last and index != len(beats) - 1:
+            words.append(STREAM_IDLE | LINE_BLANK)
+    with open(path, "w") as out:
+        out.write("".join(f"{word:08x}\n" for word in words))
+
+
+def pair_scenario():
+    """Malformed frames whose aborting detection meets the next frame's grant.
+
+    Each case sends frame n with a malformation, frame n + 1 after the given
+    blanking and frame n + 2 once frame n + 1 is recorded. A frame that lacks
+    only its last tlast may finish its tone pass before the SOF that aborts
+    it, so the next frame may be mapped with that frame's grid.
+    """
+    sizes = ((64, 16), (160, 24), (96, 16), (128, 20))
+    sets = [top_vectors.register_set(width, height, cfa.RGGB, gamma=top_vectors.gamma_curve())
+            for width, height in sizes]
+    cases = [(SHORT_LAST_BEAT, 0, 0), (SHORT_LAST_BEAT, 1, 0),
+             (NO_LAST_TLAST, 2, least_blanking(96)), (NO_LAST_TLAST, 3, least_blanking(128)),
+             (LINE_MISSING, 0, LINE_BLANK), (LINE_MISSING, 2, 200), (LINE_MISSING, 1, least_blanking(160))]
+    frames = [frame(0, 0)]
+    params = {"cases": len(cases), "line_blank": LINE_BLANK}
+    for number, (malformation, set_index, blanking) in enumerate(cases):
+        params.update({f"kind_{number}": malformation, f"set_{number}": set_index,
+                       f"blanking_{number}": blanking, f"first_{number}": len(frames),
+                       f"least_{number}": least_blanking(sizes[set_index][0])})
+        frames += [frame(set_index, 3 * number + 1, malformation=malformation),
+                   frame(set_index, 3 * number + 2, grid_choice=malformation == NO_LAST_TLAST),
+                   frame(set_index, 3 * number + 3)]
+    return {"sets": sets, "frames": frames, "params": params}
+
+
+def progress_set(width, limit):
+    entry = top_vectors.register_set(width, 16, cfa.RGGB, gamma=top_vectors.gamma_curve())
+    entry["regs"][PROGRESS_OFFSET] = limit
+    return entry
+
+
+def progress_scenarios():
+    """Lines that come within the progress limit, and a stall past it."""
+    tests = {}
+    tests["progress_line_gap"] = {
+        "sets": [progress_set(160, 740)],
+        "frames": [frame(0, 0), frame(0, 1)],
+        "params": {"clean": 2, "set_0": 0, "set_1": 0, "limit_0": 740, "line_blank_0": 640, "stall": 0},
+    }
+
+    # The last set also takes a mid-line stall just past its limit
+    params = {"clean": len(GAP_SWEEP)}
+    for index, (width, limit, margin) in enumerate(GAP_SWEEP):
+        params.update({f"set_{index}": index, f"limit_{index}": limit,
+                       f"line_blank_{index}": limit - margin - width // 2})
+    last = len(GAP_SWEEP) - 1
+    params.update({"stall": GAP_SWEEP[last][1] + 10, "stall_line": 6})
+    tests["progress_gap_sweep"] = {
+        "sets": [progress_set(width, limit) for width, limit, _ in GAP_SWEEP],
+        "frames": [frame(index, index) for index in range(len(GAP_SWEEP))]
+        + [frame(last, 0, recovery=FLT_PROGRESS), frame(last, 1)],
+        "params": params,
+    }
+    return tests
 
 
 def other_gamma():
@@ -110,6 +219,9 @@ def scenarios():
         "sets": [plain],
         "frames": [frame(0, 0), frame(0, 1, corrected=SINGLE_UPSET_READS), frame(0, 2)],
     }
+
+    tests["pair_grant_at_detect"] = pair_scenario()
+    tests.update(progress_scenarios())
     return tests
 
 
@@ -146,6 +258,9 @@ def write_test(directory, test):
             with open(os.path.join(directory, f"frame_{index}.hex"), "w") as out:
                 out.write("".join(f"{value:03x}\n" for value in raw.reshape(-1)))
             beats = top_vectors.beats_of(raw, geom, None)
+            if item["malformation"]:
+                beats = malformed_beats(beats, geom, item["malformation"])
+                write_stream(os.path.join(directory, f"stream_{index}.hex"), beats)
             if segments and segments[-1]["set"] == item["set"]:
                 segments[-1]["beats"].extend(beats)
             else:
@@ -163,21 +278,34 @@ def write_test(directory, test):
         raise RuntimeError(f"model granted {len(results)} frames for {len(test['frames'])} sent")
 
     # Expected records and planes; the model has no ECC, so faults come from the test plan
+    choices = []
     with open(os.path.join(directory, "expect.txt"), "w") as listing:
         for slot, (item, result) in enumerate(zip(test["frames"], results)):
             cfg = regs.decode(regs.image(sets[item["set"]]["regs"]))
             geom = cfg["geom"]
             fields = dict(result["record_fields"])
             fields.setdefault("crc_stats", 0)
-            aborted = bool(item["recovery"])
+            aborted = bool(item["recovery"]) or result["aborted"]
             fields["faults"] |= item["faults"] | item["recovery"]
             fields["corrected"] = item["corrected"]
-            if aborted:
+            if item["recovery"]:
                 fields["status"] = (fields["status"] & ~0x7F) | dma.ST_ABORTED | dma.ST_RECOVERY
             top_vectors.write_expectation(directory, listing, slot, result, cfg, fields, aborted)
-            state = "aborted by recovery" if aborted else "good"
+            if item["grid_choice"]:
+                grid = dma.grid_status(True, result["frame_count"] - 1)
+                choices.append(f"{slot} 2 {fields['status'] & ~0x7F:08x} {grid:08x}\n")
+            state = "aborted by recovery" if item["recovery"] else "aborted" if aborted else "good"
             print(f"  frame {result['frame_count']}: {geom['width']}x{geom['height']} {state}, "
                   f"faults {fields['faults']:#x}, corrected {fields['corrected']}")
+
+    if choices:
+        with open(os.path.join(directory, "grids.txt"), "w") as out:
+            out.write("".join(choices))
+
+    # Test parameters for the testbench
+    if test.get("params"):
+        with open(os.path.join(directory, "params.txt"), "w") as out:
+            out.write("".join(f"{key} {int(value)}\n" for key, value in test["params"].items()))
 
 
 def main():

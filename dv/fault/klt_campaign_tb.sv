@@ -13,6 +13,7 @@ module klt_campaign_tb;
   localparam int unsigned CORRECTED_OFFSET = 16;
   localparam int unsigned FAULTS_OFFSET = 20;
   localparam int unsigned FLT_ECC_DATA_BIT = 2;
+  localparam int unsigned FLT_COUNTER_BIT = 9;
   localparam int unsigned RECORD_BEATS = 2;
 
   // DMA figures of the DMA specification: the AW slice holds two granted
@@ -61,10 +62,26 @@ module klt_campaign_tb;
   int unsigned scrubbed_frame = 0;
   int unsigned test_fault_count = 0;
 
+  // An upset of copy A at a grant may reach the aborted frame's descriptor,
+  // whose record then carries the count with the upset bit flipped, at the
+  // record slot of that count. Move the expectation there.
+  int flipped_slot = -1;
+  logic [31:0] flipped_count = '0;
+
   function automatic void take_record(input record_t record);
     int slot;
     logic [31:0] expected_bytes[$];
     logic [31:0] expected_faults;
+    if (flipped_slot >= 0 && record.words[0] == flipped_count) begin
+      $display("record: frame %0d recorded with count %0d, the upset bit flipped",
+               h.scoreboard.slot_count[flipped_slot], flipped_count);
+      h.scoreboard.slot_meta[flipped_slot] = h.scoreboard.slot_meta[flipped_slot] +
+          40'(flipped_count % 16 * RECORD_BYTES) -
+          40'(h.scoreboard.slot_count[flipped_slot] % 16 * RECORD_BYTES);
+      h.scoreboard.slot_count[flipped_slot] = flipped_count;
+      h.patch_record(flipped_slot, 0, flipped_count);
+      flipped_slot = -1;
+    end
     slot = h.expected_slot(record.words[0]);
     if (slot < 0) return;
 
@@ -963,6 +980,154 @@ module klt_campaign_tb;
   endtask
 
   // ------------------------------------------------------------------
+  // Frame counter upsets at a grant
+
+  // The grant is timed from the ports. With the pipeline idle a frame is
+  // granted a fixed number of cycles after its SOF, and the grant shows as
+  // FRAME_COUNT moving in the next cycle. A direct register read returns the
+  // value of the cycle before its completing cycle, so each read bounds the
+  // first cycle that shows the new count. Back-to-back reads come four cycles
+  // apart, and four frames polled in each phase fix that cycle.
+  localparam int unsigned READ_PERIOD = 4;
+  int count_shown_low = 0;
+  int count_shown_high = 1 << 20;
+  longint unsigned write_cycles = 0;
+
+  task automatic poll_count_step(input logic [31:0] count, input longint unsigned sof,
+                                 input int unsigned phase);
+    logic [31:0] value;
+    h.wait_cycles(phase % READ_PERIOD);
+    forever begin
+      h.apb.read(REG_FRAME_COUNT, value);
+      if (value >= count) break;
+      if (int'(h.cycle - sof) > count_shown_low) count_shown_low = int'(h.cycle - sof);
+      if (h.cycle - sof > RECORD_LIMIT) $fatal(1, "frame %0d was never granted", count);
+    end
+    if (int'(h.cycle - sof) - 1 < count_shown_high) count_shown_high = int'(h.cycle - sof) - 1;
+    $display("grant: FRAME_COUNT shows %0d from %0d to %0d cycles after the SOF", count,
+             count_shown_low, count_shown_high);
+    if (count_shown_low > count_shown_high)
+      tb_error("grant: the grant does not come at a fixed delay from the SOF");
+  endtask
+
+  // Send a frame and either time its grant or complete a counter upset
+  // write at its grant. Called right after a clock edge, so the SOF is
+  // sampled at the next edge and the write can be started before it.
+  task automatic send_timed(input int unsigned frame, input logic [31:0] count,
+                            input int unsigned phase, input bit upset, input int unsigned target,
+                            input int unsigned flip_bit, input int offset);
+    int unsigned sofs;
+    longint unsigned sof;
+    longint unsigned complete;
+    sofs = h.sof_count;
+    sof  = h.cycle + 1;
+    if (upset && count_shown_low != count_shown_high)
+      $fatal(
+          1,
+          "grant: not timed, FRAME_COUNT shows the new count %0d to %0d cycles after the SOF",
+          count_shown_low,
+          count_shown_high
+      );
+    fork
+      h.send(frame);
+      begin
+        if (!upset) begin
+          wait (h.sof_count == sofs + 1);
+          poll_count_step(count, sof, phase);
+        end else begin
+          // Complete the write 'offset' cycles after the grant
+          complete = sof + longint'(count_shown_low - 1 + offset);
+          while (h.cycle + write_cycles < complete) @(posedge h.clk);
+          h.arm_injection(KIND_COUNTER, target, flip_bit);
+          $display(
+              "inject: copy %s bit %0d, write completed at cycle %0d, %0d after the SOF of frame %0d and %0d after its grant",
+              target == 0 ? "A" : "B", flip_bit, h.cycle, h.cycle - sof, count, offset);
+          if (h.cycle != complete)
+            tb_error($sformatf("inject: write completed at cycle %0d, not %0d", h.cycle, complete));
+        end
+      end
+    join
+    if (h.sof_cycle[sofs] != sof)
+      tb_error($sformatf("sensor: SOF at cycle %0d, not %0d", h.sof_cycle[sofs], sof));
+  endtask
+
+  task automatic test_counter_at_grant();
+    logic [31:0] inj;
+    int unsigned slot;
+    int unsigned upset;
+    int unsigned calibration;
+    int unsigned count;
+    int unsigned target;
+    int unsigned flip_bit;
+    int offset;
+    bit after_upset;
+    bit due;
+    h.set_bus_load();
+    h.sensor.frame_blank_cycles = h.param("blanking");
+    calibration = h.param("calibration");
+
+    // Time a write and the grant, in frames polled in every phase
+    h.bring_up(0);
+    @(posedge h.clk);
+    write_cycles = h.cycle;
+    h.apb.write(REG_IRQ_ENABLE, 32'h1F);
+    write_cycles = h.cycle - write_cycles;
+    $display("apb: a direct register write completes %0d cycles after it is started", write_cycles);
+    for (int frame = 0; frame < int'(calibration); frame++) begin
+      if (frame != 0) h.wait_cycles(h.param("sof_idle"));
+      send_timed(frame, frame + 1, frame, 0, 0, 0, 0);
+      h.wait_records(frame + 1, RECORD_LIMIT);
+    end
+    slot = calibration;
+
+    for (int round = 0; round < h.param("rounds"); round++) begin
+      $display("campaign: round %0d from reset at cycle %0d", round, h.cycle);
+      h.bring_up(0);
+      upset = 0;
+      after_upset = 0;
+      for (int frame = 0; frame < h.param($sformatf("frames_%0d", round)); frame++) begin
+        count = frame + 1;
+        if (frame != 0) h.wait_cycles(h.param("sof_idle"));
+        // Upset this frame's grant, or time the grant once more
+        due = 0;
+        if (upset < h.param($sformatf("upsets_%0d", round)))
+          due = count == h.param($sformatf("count_%0d_%0d", round, upset));
+        if (due) begin
+          target   = h.param($sformatf("target_%0d_%0d", round, upset));
+          flip_bit = h.param($sformatf("bit_%0d_%0d", round, upset));
+          if (target == 0) begin
+            flipped_slot  = slot;
+            flipped_count = count ^ (32'd1 << flip_bit);
+          end
+          offset = h.param($sformatf("offset_%0d_%0d", round, upset));
+          send_timed(frame, count, 0, 1, target, flip_bit, offset);
+
+          // The upset aborts the granted frame and starts a recovery
+          h.wait_records(slot + 1, RECORD_LIMIT);
+          h.apb.read(REG_INJ_CTRL, inj);
+          if (inj[0]) tb_error($sformatf("INJ_CTRL %h: the upset was never applied", inj));
+          h.check_status_bit(REC_RECOVERY, 1'b1);
+          h.check_faults_exactly(32'd1 << FLT_COUNTER_BIT, $sformatf(
+                                 "after the upset at frame %0d", count));
+          if (h.fault_p !== 1'b1) tb_error("the fault pair is not at fault after the upset");
+          h.wait_status(STATUS_RECOVERING, 1'b0, 2000);
+          h.clear_faults();
+          flipped_slot = -1;
+          upset++;
+          after_upset = 1;
+        end else begin
+          send_timed(frame, count, frame, 0, 0, 0, 0);
+          h.wait_records(slot + 1, RECORD_LIMIT);
+          if (after_upset) h.wait_pair_clear(2000);
+          h.check_no_faults($sformatf("after frame %0d", count));
+          after_upset = 0;
+        end
+        slot++;
+      end
+    end
+  endtask
+
+  // ------------------------------------------------------------------
 
   initial begin
     h.watch_writes = 1;
@@ -985,6 +1150,7 @@ module klt_campaign_tb;
         "kat_streaming": test_kat_streaming();
         "kat_pattern": test_kat_pattern();
         "kat_request_rules": test_kat_request_rules();
+        "counter_upset_at_grant", "counter_a_at_grant_tone": test_counter_at_grant();
         default: $fatal(1, "unknown test %s", h.test_name);
       endcase
     end

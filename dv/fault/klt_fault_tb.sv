@@ -5,9 +5,11 @@
 module klt_fault_tb;
   import klt_tb_pkg::*;
 
+  localparam int unsigned FLT_MALFORMED_BIT = 1;
   localparam int unsigned FLT_ECC_DATA_BIT = 2;
   localparam int unsigned FLT_ECC_CONFIG_BIT = 3;
   localparam int unsigned FLT_ECC_STAGING_BIT = 4;
+  localparam int unsigned FLT_PROGRESS_BIT = 8;
   localparam int unsigned FLT_COUNTER_BIT = 9;
   localparam int unsigned FLT_ECC_BACKUP_BIT = 10;
   localparam int unsigned STATUS_LOCKED = 4;
@@ -18,6 +20,8 @@ module klt_fault_tb;
   localparam int unsigned CFG_WORDS = klt_regs_pkg::CFG_WORDS;
   localparam int unsigned REG_CODE_W = 39;
   localparam int unsigned PAIR_LIMIT = 16;
+  localparam int unsigned PAIR_RETURN = 2;
+  localparam int unsigned RECORD_WAIT = 400000;
 
   // The register scrubber finds a working word by 425 cycles after it is
   // stored when nothing else accesses the RAM, and by 637 under the most APB
@@ -515,6 +519,180 @@ module klt_fault_tb;
     if (h.safety.rises != 0) tb_error("the fault pair rose for a corrected error");
   endtask
 
+  // Fault pair against the grant of a frame after a malformed one
+  task automatic poll_granted(input logic [31:0] count, output logic pair_before,
+                              output longint unsigned last_read);
+    logic [31:0] value;
+    longint unsigned started;
+    started = h.cycle;
+    pair_before = h.fault_p;
+    last_read = h.cycle;
+    forever begin
+      h.apb.read(REG_FRAME_COUNT, value);
+      if (value >= count) return;
+      pair_before = h.fault_p;
+      last_read   = h.cycle;
+      if (h.cycle - started > RECORD_WAIT) $fatal(1, "frame %0d was never granted", count);
+    end
+  endtask
+
+  // Note the last fall of the pair and the last write response taken.
+  // Sample between edges, clear of the edge that moves them.
+  longint unsigned pair_fall = 0;
+  longint unsigned response_taken = 0;
+  logic pair_sampled = 1'b1;
+
+  always @(negedge h.clk) begin
+    if (h.rst_n === 1'b1 && pair_sampled === 1'b1 && h.fault_p === 1'b0) pair_fall = h.cycle;
+    pair_sampled = h.fault_p;
+    if (h.m_axi_bvalid === 1'b1 && h.m_axi_bready === 1'b1) response_taken = h.cycle;
+  end
+
+  // Malformed frame n, found at its last beat or at the SOF of frame n + 1,
+  // then frame n + 1 clean and frame n + 2 sent once its record is in
+  task automatic test_pair_grant_at_detect();
+    string kinds[4] = '{
+        "",
+        "last beat of lane 0 with tlast",
+        "tlast missing on the last beat",
+        "one line short"
+    };
+    int unsigned first;
+    int unsigned set;
+    int unsigned current;
+    int unsigned kind;
+    longint unsigned case_start;
+    longint unsigned recorded;
+    longint unsigned last_read;
+    logic pair_before;
+    h.set_bus_load();
+    h.load_params("params.txt");
+    h.sensor.line_blank = h.param("line_blank");
+    h.bring_up(0);
+    current = 0;
+    h.send(0);
+    h.wait_records(1, RECORD_WAIT);
+
+    for (int number = 0; number < h.param("cases"); number++) begin
+      first = h.param($sformatf("first_%0d", number));
+      set   = h.param($sformatf("set_%0d", number));
+      kind  = h.param($sformatf("kind_%0d", number));
+      if (set != current) begin
+        h.load_registers(set);
+        h.commit();
+        current = set;
+      end
+      h.check_no_faults($sformatf("before case %0d", number));
+      h.sensor.frame_blank_cycles = h.param($sformatf("least_%0d", number));
+      case_start = h.cycle;
+      $display("case %0d: frame %0d %s, next SOF after %0d idle cycles, at cycle %0d", number,
+               first + 1, kinds[kind], h.param($sformatf("blanking_%0d", number)), h.cycle);
+
+      // Send frame n from its stream and frame n + 1 after the case's blanking
+      h.sensor.send_stream($sformatf("%s/stream_%0d.hex", h.vector_directory, first));
+      h.sensor.idle(h.param($sformatf("blanking_%0d", number)));
+      h.send(first + 1);
+      h.wait_records(first + 2, RECORD_WAIT);
+      recorded = response_taken;
+      if (h.rises_after(case_start) != 1)
+        tb_error($sformatf(
+                 "case %0d: the fault pair rose %0d times", number, h.rises_after(case_start)));
+
+      // The record of frame n + 1 returns the pair to no fault, before frame
+      // n + 2 is granted
+      fork
+        h.send(first + 2);
+        poll_granted(first + 3, pair_before, last_read);
+      join
+      if (pair_before !== 1'b0)
+        tb_error($sformatf(
+                 "case %0d: fault pair still at fault at cycle %0d, before the grant of frame %0d and %0d cycles after the record of frame %0d was answered",
+                 number,
+                 last_read,
+                 first + 3,
+                 last_read - recorded,
+                 first + 2
+                 ));
+      else if (pair_fall < recorded)
+        tb_error($sformatf(
+                 "case %0d: fault pair at no fault from cycle %0d, before the record of frame %0d was answered",
+                 number,
+                 pair_fall,
+                 first + 2
+                 ));
+      else if (pair_fall > recorded + PAIR_RETURN)
+        tb_error($sformatf(
+                 "case %0d: fault pair at no fault %0d cycles after the record of frame %0d was answered, limit %0d",
+                 number,
+                 pair_fall - recorded,
+                 first + 2,
+                 PAIR_RETURN
+                 ));
+      else
+        $display(
+            "case %0d: fault pair at no fault %0d cycles after the record of frame %0d was answered",
+            number,
+            pair_fall - recorded,
+            first + 2
+        );
+      h.wait_records(first + 3, RECORD_WAIT);
+      h.wait_pair(1'b0, 2000);
+      h.check_faults_exactly(32'd1 << FLT_MALFORMED_BIT, $sformatf("after case %0d", number));
+      h.clear_faults();
+    end
+    h.check_no_faults("after the last case");
+  endtask
+
+  // Lines within the progress limit, then a stall past it if the vectors
+  // give one
+  task automatic test_progress_gap();
+    int unsigned set;
+    int unsigned current;
+    int unsigned frames;
+    int unsigned blank;
+    h.set_bus_load();
+    h.load_params("params.txt");
+    frames = h.param("clean");
+    h.bring_up(0);
+    current = 0;
+    for (int frame = 0; frame < int'(frames); frame++) begin
+      set = h.param($sformatf("set_%0d", frame));
+      if (set != current) begin
+        h.load_registers(set);
+        h.commit();
+        current = set;
+      end
+      blank = h.param($sformatf("line_blank_%0d", set));
+      h.sensor.line_blank = blank;
+      h.load_input(frame);
+      $display("progress: %0dx%0d frame, limit %0d, line period %0d, so %0d cycles of margin",
+               h.sensor.width, h.sensor.height, h.param($sformatf("limit_%0d", set)),
+               h.sensor.width / 2 + blank, h.param($sformatf("limit_%0d", set)
+               ) - int'(h.sensor.width / 2 + blank));
+      h.send(frame);
+      h.wait_records(frame + 1, RECORD_WAIT);
+      h.check_no_faults($sformatf("after frame %0d", frame + 1));
+    end
+    if (h.safety.rises != 0) tb_error($sformatf("the fault pair rose %0d times", h.safety.rises));
+    if (h.param("stall") == 0) return;
+
+    // A mid-line stall past the limit must still end in a recovery
+    h.sensor.stall_line   = h.param("stall_line");
+    h.sensor.stall_cycles = h.param("stall");
+    $display("progress: stall of %0d cycles in line %0d, limit %0d", h.param("stall"), h.param(
+             "stall_line"), h.param($sformatf("limit_%0d", current)));
+    h.send(frames);
+    h.wait_records(frames + 1, RECORD_WAIT);
+    h.check_status_bit(REC_RECOVERY, 1'b1);
+    h.check_faults_exactly(32'd1 << FLT_PROGRESS_BIT, "after the stall");
+    h.wait_status(STATUS_RECOVERING, 1'b0, 2000);
+    h.clear_faults();
+    h.send(frames + 1);
+    h.wait_records(frames + 2, RECORD_WAIT);
+    h.wait_pair_clear(2000);
+    h.check_no_faults("after the frame behind the stall");
+  endtask
+
   initial begin
     h.begin_test();
     case (h.test_name)
@@ -525,6 +703,8 @@ module klt_fault_tb;
       "locked_double": test_locked_double();
       "backup_double": test_backup_double();
       "linebuf_single": test_linebuf_single();
+      "pair_grant_at_detect": test_pair_grant_at_detect();
+      "progress_line_gap", "progress_gap_sweep": test_progress_gap();
       default: $fatal(1, "unknown test %s", h.test_name);
     endcase
     h.end_test();
