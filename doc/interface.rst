@@ -1176,6 +1176,12 @@ ends it, and no second frame is sent after it. A ``START`` written before
 such a ``STOP`` has taken effect cancels the stop, and the sequence goes on. Sensor beats are
 dropped until the sequence has ended, as for a single test frame.
 
+A ``START`` written while a frame is in flight, in a test sequence or not,
+leaves that frame's tone pass alone. The frame is mapped to its end with the
+grid it was granted, and the next frame is mapped with the grid that its pass
+built (record word 0x04 bit 7 set, its frame count in bits [31:8]). The grid
+in use before the ``START`` maps no later frame.
+
 Fault injection
 ~~~~~~~~~~~~~~~
 
@@ -1251,7 +1257,7 @@ merges with the word reads it again, so a single flip there is corrected and
 counted at each of those reads. The next word written into a tone line-buffer RAM is the next pair of its row parity
 that the tone unit stores, and into a tone grid bank the next node that the
 tone unit builds into it. A node is read twice in every frame that its bank
-maps while the grid is valid (see :doc:`tone`), so a single flip there is
+maps while the grid is valid and its zones tile the frame (see :doc:`tone`), so a single flip there is
 counted at each of those reads, and a double flip in the bank in use also
 makes the grid not valid. Because the bins carry parity and not SECDED, a single flip
 there is found and not corrected, and it raises ``ECC_DATA`` as a double
@@ -1305,6 +1311,14 @@ bit    name             cause
 13     READ_ORDER       ``rlast`` on the wrong beat, or an R beat with no
                         read outstanding
 =====  ===============  =====================================================
+
+Frame progress is the grant, a line end accepted on ``s_axis`` (a beat with
+``tlast``, of any exposure, outside a test sequence), a line of the last
+exposure leaving the elastic buffer or a line of any exposure entering the
+merge unit. ``PROGRESS`` is raised when two of these events of a frame, from
+its grant to its last line, are more than ``PROGRESS`` cycles apart, so a
+limit no shorter than the longest gap between two line ends at the sensor
+input never faults a frame that the sensor sends without a stall.
 
 Single-bit errors are corrected and counted in ``CORR_COUNT`` and in one
 frame's record (see `Corrections and errors in the record`_). They raise no

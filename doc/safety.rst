@@ -188,8 +188,9 @@ Elastic buffer budget
 A commit that is pending when a frame ends or is aborted starts as soon as
 the pixel units are idle, and the next SOF waits in the elastic buffer until
 it ends. After an abort the units are idle one cycle after the flush, so the
-SOF is held for at most 810 cycles of commit plus a few cycles of hand-over.
-Input arrives at one pair per cycle at most, so at most about 810 pairs enter
+SOF is held for at most 300 cycles of apply pass, or 600 when the commit's
+stage pass is still running, plus a few cycles of hand-over. Input arrives
+at one pair per cycle at most, so at most about 600 pairs enter
 the 1,024-pair buffer while the SOF is held, and the buffer does not
 overflow at any width. A held SOF after a normal frame end waits in addition
 for the pipeline drain, which the minimum vertical blanking of the interface
@@ -392,7 +393,10 @@ record pushed as aborted:
 * ``desc.bus_error`` with the tag of frame n-1 (the tag of frame n less one)
   while frame n is in flight, if frame n was started with ``use_ref``. This
   holds from the cycle of ``start`` on, so an error in that cycle aborts the
-  frame too.
+  frame too. In that cycle the frame's SOF is still at the head of the
+  elastic buffer. The ingress drops it with the rest of the frame, and the
+  noise filter takes the flush over the start, so the aborted frame neither
+  enters the pixel units nor reads its reference.
 
 In the second case frame n waits for reference rows that the DMA will never
 count, so it is ended at once rather than by the progress timeout. An error
@@ -444,10 +448,12 @@ In the cycle after the report the manager:
 ``STATUS.RECOVERING`` stays high until the register block signals
 ``repair_done``. Recovery-class faults reported meanwhile are recorded in
 ``FAULT_STATUS`` but do not start a second recovery. The repair takes at most
-520 cycles without host accesses and 645 under back-to-back host writes, and
-a commit running at the request may delay its start by at most 810 cycles,
-so recovery returns to run within 1,465 cycles, plus the wait for the first
-SOF that arrives at the ingress after the restart. With a stop
+435 cycles without host accesses and 645 under back-to-back host writes, and
+a commit pass running at the request may delay its start by at most 520
+cycles (a stage pass and the restore walk of a cancelled commit), so
+recovery returns to run within 1,165 cycles, plus the wait for the first SOF
+that arrives at the ingress after the restart. The bound checker and the
+unit testbench hold the looser bound of 1,465 cycles. With a stop
 pending, recovery ends in stopped.
 
 Fault collector
@@ -565,7 +571,12 @@ watchdog         With ``WDG_CTRL`` set, a counter counts cycles since the last
                  from ``WDG_OPEN`` to ``WDG_CLOSE``, both included, is in the
                  window. A count that reaches ``WDG_CLOSE`` with no service in
                  that cycle raises ``WATCHDOG``. Either fault restarts the
-                 count.
+                 count. The count is 0 in the first cycle with the watchdog
+                 enabled and in the cycle after a service or a fault. A
+                 service d cycles after the previous one is early for d ≤
+                 ``WDG_OPEN`` and in the window for ``WDG_OPEN`` < d ≤
+                 ``WDG_CLOSE`` + 1. Without a service, ``WATCHDOG`` is raised
+                 ``WDG_CLOSE`` + 1 cycles after the last one.
 progress         With ``PROGRESS`` not 0, a frame in flight that makes no
                  progress for ``PROGRESS`` cycles before its ``frame_end``
                  raises ``PROGRESS`` (recovery). See `Progress timeout`_.

@@ -348,7 +348,9 @@ finishes every burst taken before or during the wait inside it. The engine
 enters the wait after reset too, without a fault, because bursts issued
 before the reset may still be answered, and counts from the last cycle of
 the reset, in which ``rready`` is low. A frame granted with a reference
-while the engine waits starts its reads after the wait.
+while the engine waits starts its reads after the wait. The wait counts
+against ``RESP_LIMIT`` of the set in use, so a commit changes it from the
+next grant, also during a wait.
 
 **End of a frame's reads.** An error response, an overdue read, a protocol
 fault and a flush each end the current frame's reads: from the cycle after

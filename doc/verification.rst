@@ -1998,6 +1998,78 @@ The proof ``tnr_fetch`` (see `Formal proofs`_) covers the fetch engine's
 read order and its R beats, and ``tnr_lines`` the order of the filter's
 line buffer at 64-pixel lines.
 
+Frame control tests
+-------------------
+
+These tests send cases where a host write, an abort, a detection or an
+upset meets a grant or a frame's start, and cases at the edge of the
+progress limit and the minimum blanking. Each top-level test is written
+from the interface specification and checks records, fault bits and the
+pair against the model. Each unit test drives the same meeting at the
+unit's ports.
+
+``top_commit_every_frame`` (``top.tests``)
+    Twelve frames from 1,008 down to 512 pixels wide, 16 lines and 48 for
+    the last two, with 3 idle cycles after each line and exactly ``10 (W/2
+    + 3) + 600`` clocks between frames, statistics on and 300-cycle write
+    responses. After each grant the host changes one configuration
+    register and writes ``COMMIT``, so a commit is pending at every frame
+    end. No fault may be raised, and every frame must be bit-exact with
+    the set committed during the frame before it. ``_gamma`` also changes
+    one gamma word with each commit.
+``tnr_fault_abort_at_start`` (``tnr_fault.tests``)
+    With the noise filter and ``ALTERNATE`` on, the write response of
+    frame n-1's last Y row burst is held and returned as SLVERR, one step
+    a cycle from the cycle before frame n's grant to 11 cycles after it.
+    Frames n-1 and n must be aborted with the bus error bit (frame n may
+    instead be clean without reference when the error comes before its
+    grant), no checker may fire, and the frames that follow must be
+    granted and bit-exact.
+``fault_pair_grant_at_detect`` (``fault.tests``)
+    Seven malformed frames (a last beat of lane 0 only with ``tlast``
+    followed at once by SOF, ``tlast`` missing on the last beat, and a
+    frame one line short at several blankings, 64 to 160 pixels and 16 to
+    24 lines), each followed by a clean frame. The pair must return to no
+    fault two cycles after that frame's record response.
+``fault_progress_line_gap``, ``fault_progress_gap_sweep`` (``fault.tests``)
+    A 160x16 frame with ``PROGRESS`` at 740 and line ends 720 cycles apart
+    must end clean and bit-exact. Widths of 64 to 640 with limits of 200
+    to 1,000 and line periods 6 to 40 cycles under the limit must not
+    fault, and a mid-line stall 10 cycles longer than the limit must still
+    raise ``PROGRESS`` and a recovery.
+``campaign_counter_upset_at_grant`` (``campaign.tests``)
+    Upsets of each frame counter copy in bits 0, 1 and 3, timed from the
+    ports to meet the grants that move the count from 1 to 2, 3 to 4 and
+    7 to 8. Each must raise ``COUNTER`` and a recovery and clear ``ARM``,
+    and the later frames must be bit-exact.
+``campaign_counter_a_at_grant_tone`` (``campaign.tests``)
+    Copy A upsets at a grant with tone strength 128 and statistics on must
+    raise ``COUNTER`` and a recovery with every bound checker holding.
+``tone_fault_start_live``, ``tone_fault_start_test`` (``tone_fault.tests``)
+    ``START`` written in lines 4, 12, 20 and 29 of live 112x30 frames at
+    strength 64, and in lines 0 and 1 as controls. The next frame must be
+    mapped with the grid of the frame that the ``START`` met and be
+    bit-exact, and a ``START`` between frames must drop the waiting pass.
+    In the second test, ``START`` in line 6 of the first frame of a test
+    pair (96x20, strength 128) must leave the second frame mapped with the
+    first one's grid, matching ``EXPECT_*2`` with no ``TEST_FRAME``.
+``tone_top_zone_grid_larger`` (``_b``, ``_x``, ``_strength``) and ``tone_fault_zone_grid_larger``
+    Zone grids whose rows run past the frame (1 x 18 zones of 241 quad
+    rows, 4 x 10 of 8, 8 x 18 of 4) at strength 0 and 128, from random
+    and unknown RAM contents. Every frame must be clean and bit-exact,
+    with no fault and no correction in the records or ``CORR_COUNT``.
+Unit tests
+    ``ingress_checks`` drops a frame in the cycle after its grant, as a
+    beat leaves and with the output stalled. ``tnr_fetch_flush_start`` and
+    ``tnr_flush_start`` give a start and a flush in one cycle, idle and
+    behind outstanding bursts. ``safety_pair_grant_at_detect``,
+    ``safety_counter_upset_at_advance``, ``safety_tone_grant_upset`` and
+    ``safety_progress_line_gap`` drive the safety manager's four cases.
+    ``tone_grid_start_during``, ``tone_grid_below`` and
+    ``tone_grid_below_rand_init`` give a start inside a frame and grids
+    below the frame to the tone grid store. ``regs_directed`` measures the
+    commit passes of the register block (see :doc:`regs`).
+
 Mutants
 -------
 
