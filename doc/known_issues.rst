@@ -341,3 +341,24 @@ Weaknesses
   3840 x 4 and fetch frames of up to 40 rows, arm every injection before a
   frame starts, and check the arbiter's choice only as the first burst of
   a frame.
+* While the sensor keeps sending, its line ends restart the progress count,
+  so a pipeline that stops inside a frame is found by ``EB_OVERFLOW`` once
+  the elastic buffer fills, not by ``PROGRESS``. The progress tests run
+  line periods 6 to 40 cycles under the limit and a stall 10 cycles past
+  it.
+* No top-level test writes ``START`` in the cycle right after a grant or
+  during a frame that is then aborted, and the model has no notion of a
+  ``START`` inside a frame. It gives the expected frames of the
+  ``START`` tests because their outcome is the same as with no ``START``.
+* The gains of a zone grid that reaches below the frame, with zones of 4
+  quads or more, are checked against the model at two top-level grids and
+  two unit configurations. A pass whose zone row ends before the row above
+  is built, which only zones under 4 quads can bring, is discarded, and the
+  model cannot predict when, so no test compares such frames.
+* The ingress drop of a granted SOF that cannot leave the buffer head in
+  the abort cycle happens only when the output is stalled, which the block
+  never does at that point. The ingress proof reaches it, and only the unit
+  testbench drives it.
+* The top-level tests of a meeting with a grant place the grant one cycle
+  before ``FRAME_COUNT`` first reads the new count, calibrated over four
+  read phases, because the grant itself is not seen at the ports.

@@ -125,35 +125,53 @@ the DMA's issued burst ledger and the parity of the histogram bins, after
 one more fix described below. The sixth is the run on release 1.1 (commit
 557dad7), which adds the HDR merge unit, the larger register set, the
 histogram RAM bank and the ledger's SECDED, after three fixes described
-below. The seventh is the run on this tree, which adds the local tone
-mapping unit, after the changes to it described below.
+below. The seventh is the run on release 1.2 (commit 0efc0c7), which adds
+the local tone mapping unit, after the changes to it described below. The
+eighth is the run on this tree, which adds the noise filter with the read
+port.
 
-===================================  ==================  ================  =================  =================  =================  =================  =================
-figure                               first run           statistics added  before the macros  macros             release 1.0        release 1.1        this tree
-===================================  ==================  ================  =================  =================  =================  =================  =================
-cells                                401,582             519,306           519,086            398,826            431,647            390,695            491,792
-registers                            85,801              115,101           115,195            75,723             77,225             72,972             92,822
-area                                 323,342 um2         368,532 um2       368,534 um2        210,078 um2        214,835 um2        \-                 344,670 um2
-worst setup slack (ideal clock)      -361.5 ps           -141.7 ps         +78.5 ps           +39.3 ps           +67.2 ps           +15.4 ps           +31.5 ps
-total negative slack (ideal clock)   -280,464 ps         -660.8 ps         0 ps               0 ps               0 ps               0 ps               0 ps
-worst setup slack (layout estimate)  -231 ps             +3 ps             +5 ps              +14 ps             +57 ps             +7 ps              +14 ps
-failing endpoints                    4,061 in 13 groups  12 in 6 groups    none               none               none               none               none
-run time                             92 to 114 s         94 s (2 threads)  74 s (4 threads)   115 s (8 threads)  280 s (8 threads)  242 s (8 threads)  147 s (8 threads)
-===================================  ==================  ================  =================  =================  =================  =================  =================
+===================================  ==================  ================  =================  =================  =================  =================  =================  =================
+figure                               first run           statistics added  before the macros  macros             release 1.0        release 1.1        this tree  this tree
+===================================  ==================  ================  =================  =================  =================  =================  =================  =================
+cells                                401,582             519,306           519,086            398,826            431,647            390,695            491,792  542,126
+registers                            85,801              115,101           115,195            75,723             77,225             72,972             92,822  100,629
+area                                 323,342 um2         368,532 um2       368,534 um2        210,078 um2        214,835 um2        \-                 344,670 um2  384,899 um2
+worst setup slack (ideal clock)      -361.5 ps           -141.7 ps         +78.5 ps           +39.3 ps           +67.2 ps           +15.4 ps           +31.5 ps  -54.0 ps
+total negative slack (ideal clock)   -280,464 ps         -660.8 ps         0 ps               0 ps               0 ps               0 ps               0 ps  -77.2 ps
+worst setup slack (layout estimate)  -231 ps             +3 ps             +5 ps              +14 ps             +57 ps             +7 ps              +14 ps  +39 ps
+failing endpoints                    4,061 in 13 groups  12 in 6 groups    none               none               none               none               none  3 in 2 groups
+run time                             92 to 114 s         94 s (2 threads)  74 s (4 threads)   115 s (8 threads)  280 s (8 threads)  242 s (8 threads)  147 s (8 threads)  81 s (6 threads)
+===================================  ==================  ================  =================  =================  =================  =================  =================  =================
 
-The run on this tree meets the clock. Its worst endpoint is in the DMA,
+The run on this tree misses the clock by 54.0 ps at 3 endpoints, all in
+the tone unit's gain weighting, from the reciprocal of the weight sum
+(``r5_inverse``) into the two halves of its refining product (``r6_middle``
+and ``r6_low``), a path that this tree did not change. The layout estimate
+gives +39 ps, and the tone unit laid out alone meets the clock with
++137.2 ps at WC (see Routed results). No output port is reached from an
+input port without a register. Synthesis took 81 s with six threads, beside
+a layout run. Two earlier runs on this tree missed too: the first by 130 ps
+on the fetch engine's next-row base behind the late burst grant, which the
+RTL now advances a cycle after the grant, and the second by 133.3 ps on 47
+endpoints of the statistics unit's histogram counting bank and by 57.2 ps on
+2 endpoints of the merge unit, neither of which this tree changed (+2 and
++3 ps by the layout estimate). Each run puts its worst endpoints in a
+different unit whose RTL did not change between the runs. The misses are
+listed in :doc:`known_issues`.
+
+The run on release 1.2 met the clock. Its worst endpoint was in the DMA,
 from the response head of the issued burst ledger (``b_code``) through its
 SECDED decoder into the correction count of a record slot
 (``placed_fixed``), at +31.5 ps. The worst endpoint of the tone unit
-(+67.6 ps) is in its gain weighting, where the reciprocal of the weight sum
-is refined by one multiply (``r3_mantissa`` into ``r4_estimate``). The
-worst path by the layout estimate (+14 ps) runs from a shadow word of the
+(+67.6 ps) was in its gain weighting, where the reciprocal of the weight sum
+was refined by one multiply (``r3_mantissa`` into ``r4_estimate``). The
+worst path by the layout estimate (+14 ps) ran from a shadow word of the
 register block (``shadow``) to the shadow double-error flags
-(``shadow_dbl_q``), as in release 1.1. No output port is reached from an
+(``shadow_dbl_q``), as in release 1.1. No output port was reached from an
 input port without a register. Synthesis took 147 s with eight threads, on
 a machine shared with a layout run and a continuous-integration run.
 
-The first three runs on this tree missed by 323.8 ps, 43.6 ps and
+The first three runs on the tree of release 1.2 missed by 323.8 ps, 43.6 ps and
 215.9 ps, the worst slack of each run, all in the tone unit. The RTL of the
 tone unit was then changed in four places, which Zone sums, Builder and
 Banks and arbitration in Local tone mapping describe:
@@ -395,7 +413,7 @@ total      438,428  77,093     495
 
 On release 1.1 the statistics unit takes 68,534 cells, 13,950 registers and
 17 macros, and the register block 97,163 cells, 15,619 registers and 176
-macros. On this tree the register block, with the 51 tone slots and the
+macros. On release 1.2 the register block, with the 51 tone slots and the
 second set of expected test-frame CRCs (189 slots), takes 126,497 cells,
 20,818 registers and 176 macros (``make size U=regs``).
 
@@ -509,46 +527,44 @@ Routed results
 --------------
 
 These figures come from ``make pnr`` on this tree, on which every unit was
-laid out from its final RTL in two runs:
-``PNR_UNITS="regs tone shading safety ingress dma" make pnr`` and
-``PNR_UNITS="hdr stats cdiff frontend green color" make pnr``. Both ran
-with four threads a unit at low priority, on a machine shared with a
-continuous-integration run, so their run times are longer than those of a
-unit alone. Slacks are in picoseconds against the 3.0 ns clock, setup at WC
-and hold at BC. Cells count logic cells and RAM macros, and the macro
-column counts the RAM macros alone. The run time is that of the layout,
-without the equivalence check.
+laid out from its final RTL in three runs side by side:
+``PNR_UNITS="regs tone shading ingress dma hdr" make pnr``,
+``PNR_UNITS="stats cdiff frontend green color tnr" make pnr`` and
+``PNR_UNITS=safety make pnr``. Each ran with four threads a unit at low
+priority, on a machine shared with a synthesis run and simulations, so their
+run times are longer than those of a unit alone. Slacks are in picoseconds
+against the 3.0 ns clock, setup at WC and hold at BC. Cells count logic
+cells and RAM macros, and the macro column counts the RAM macros alone. The
+run time is that of the layout, without the equivalence check.
 
 ========  =======  ======  ========  =======  ===  ========  ===========  ========
 unit      cells    macros  setup WC  hold BC  DRC  unrouted  equivalence  run time
 ========  =======  ======  ========  =======  ===  ========  ===========  ========
-ingress   7,067    6       +656.7    +14.7    0    0         proved       42 s
-hdr       18,858   32      +166.2    +25.8    0    0         proved       107 s
-frontend  19,497   75      +414.1    +23.1    0    0         proved       110 s
-shading   37,089   80      +313.6    +23.5    0    0         proved       103 s
-tone      81,803   40      +149.2    +18.5    0    0         proved       231 s
-green     15,574   7       +494.2    +29.0    0    0         proved       78 s
-cdiff     57,211   114     +275.8    +22.8    0    0         proved       221 s
-color     26,038   25      +556.0    +16.7    0    0         proved       111 s
-stats     76,660   17      +269.5    +12.2    0    0         proved       166 s
-dma       65,286   12      +534.7    +14.2    0    0         proved       154 s
-regs      185,879  176     +321.0    +1.3     0    0         proved       338 s
-safety    5,210    0       +636.5    +8.2     0    0         proved       44 s
+ingress   6,907    6       +704.8    +14.4    0    0         proved       39 s
+hdr       18,858   32      +166.2    +25.8    0    0         proved       74 s
+frontend  19,497   75      +414.1    +23.1    0    0         proved       79 s
+shading   37,089   80      +313.6    +23.5    0    0         proved       70 s
+tone      82,157   40      +137.2    +22.6    0    0         proved       196 s
+green     15,574   7       +494.2    +29.0    0    0         proved       64 s
+cdiff     57,211   114     +275.8    +22.8    0    0         proved       128 s
+color     26,539   25      +521.4    +15.5    0    0         proved       75 s
+tnr       37,281   96      +431.1    +15.1    0    0         proved       88 s
+stats     76,660   17      +269.5    +12.2    0    0         proved       138 s
+dma       66,426   12      +379.5    +14.2    0    0         proved       129 s
+regs      200,816  168     +539.5    +7.5     0    0         proved       337 s
+safety    6,975    0       +195.7    +9.8     0    0         proved       44 s
 ========  =======  ======  ========  =======  ===  ========  ===========  ========
 
-All twelve units pass. The tone unit has the least setup slack (+149.2 ps),
-although its synthesis alone had estimated the clock met with 1 ps to
-spare. The register block has the least hold slack (+1.3 ps). The
-equivalence proofs took 3 s (ingress and safety manager) to 112 s (register
-block).
+All thirteen units pass. The tone unit has the least setup slack
+(+137.2 ps), and the register block the least hold slack (+7.5 ps). The
+colour unit's gamma copies now sit in 24 macros of 256 words in place of 12
+arrays of two, with the same macro count, and the register block has 168
+macros against 176 on release 1.2.
 
-The register block has 185,879 cells, against 327,262 before its sets moved
-into RAM, and the statistics unit 76,660, against 137,690 on release 1.0,
-before its histogram moved into a RAM bank (see Statistics unit size).
-
-Release 1.1 (commit 557dad7) was laid out in full too. Its worst setup
-slack was +166.2 ps (merge unit) and its worst hold slack +4.6 ps (safety
-manager), and every unit passed. Every unit of release 1.0 passed as well.
+Release 1.2 (commit 0efc0c7) was laid out in full too. Its worst setup
+slack was +149.2 ps (tone unit) and its worst hold slack +1.3 ps (register
+block), and every unit passed. Every unit of releases 1.1 and 1.0 passed as
+well.
 
 Paths from an input port to an output port
 ------------------------------------------
@@ -556,13 +572,13 @@ Paths from an input port to an output port
 Every unit but the register block has paths from an input port to an output
 port that pass no register. The summary of ``make pnr`` lists them, and the
 pairs of each unit are in ``6_unit.rpt``. The figures below come from the
-two runs of Routed results, and the slacks are the worst over the pairs of
+three runs of Routed results, and the slacks are the worst over the pairs of
 the unit.
 
 ========  ==========  ======  ========  =======  ==============================================
 unit      port pairs  groups  setup WC  hold BC  inputs and outputs
 ========  ==========  ======  ========  =======  ==============================================
-ingress   15          7       +656.7    +41.8    ``inj``, ``out_ready``, ``frame.flush`` and
+ingress   15          7       +704.8    +40.6    ``inj``, ``out_ready``, ``frame.flush`` and
                                                  ``seq`` controls to ``inj_done``, ``rst`` to
                                                  ``s_axis_tready``
 hdr       13          4       +166.2    +77.9    ``cfg``, ``inj``, ``frame.flush`` and
@@ -571,7 +587,7 @@ frontend  10          2       +414.1    +92.2    ``inj``, ``out_ready`` to ``inj
 shading   15          7       +400.4    +46.4    ``inj``, ``rst`` and the table handshake to
                                                  ``inj_done``, ``rst`` and ``tbl_table_ready``
                                                  to ``tbl_ready``
-tone      1,440       20      +149.2    +57.4    ``cfg``, ``geom``, ``rst``, ``seq_start``,
+tone      1,414       17      +137.2    +65.2    ``cfg``, ``geom``, ``rst``,
                                                  ``seq_test_start`` and ``seq_test_end`` to
                                                  ``frame.idle``, ``seq_grid_valid`` and
                                                  ``seq_grid_frame``, ``inj`` and ``out_ready``
@@ -580,16 +596,22 @@ green     12          4       +582.3    +48.9    ``inj``, ``out_ready`` to ``inj
                                                  ``rst`` to ``in_ready`` and ``out_valid``
 cdiff     11          3       +275.8    +77.9    ``inj`` to ``inj_done``, ``rst`` to
                                                  ``in_ready`` and ``out_valid``
-color     13          5       +598.1    +65.4    ``inj``, the table handshake and both
+color     13          5       +521.4    +57.3    ``inj``, the table handshake and both
                                                  ``out_ready`` to ``inj_done``
 stats     38          4       +269.5    +48.9    ``cfg``, ``geom``, ``inj`` and ``frame.flush``
                                                  to ``inj_done``
-dma       16          5       +534.7    +72.0    ``inj`` and ``stats.rd_error`` to
+dma       104         9       +403.7    +61.7    ``inj`` and ``stats.rd_error`` to
                                                  ``inj_done``, ``desc.desc_valid`` and
                                                  ``desc.status_tag`` to ``desc.status_ready``,
-                                                 ``rst`` to ``m_axi_bready``
+                                                 ``rst`` to ``m_axi_bready``,
+                                                 ``desc.desc_valid`` to the reference CRCs
+                                                 and answered-row counts of ``tnr``
+tnr       20          7       +431.1    +37.0    ``inj`` and both ``out_ready`` to
+                                                 ``inj_done``, ``frame.flush`` to both
+                                                 ``in_ready``, ``rst`` to ``m_axi_arvalid``
+                                                 and ``m_axi_rready``
 regs      0           0       \-        \-
-safety    187         47      +636.5    +8.2     unit idle flags, ``ctl.hold``,
+safety    1,529       72      +195.7    +9.8     unit idle flags, ``ctl.hold``,
                                                  ``desc.desc_ready``, ``seq`` and descriptor
                                                  errors to the grant, commit, abort, flush,
                                                  drop, frame-done and test outputs
@@ -599,7 +621,12 @@ safety    187         47      +636.5    +8.2     unit idle flags, ``ctl.hold``,
                                                  ``ctl.inj_done``, ``seq`` test status to
                                                  ``ctl``, the frame counter to
                                                  ``seq.count_value``, ``rst`` to ``fault_p``
-                                                 and ``fault_n``
+                                                 and ``fault_n``, and the noise filter's
+                                                 configuration (``dma_cfg``, ``geom``,
+                                                 ``tnr_enable``) and ``tnr.read_error`` to
+                                                 the abort, flush, drop, frame-done and
+                                                 test-end outputs, ``tnr.use_ref`` and the
+                                                 reference bases
 ========  ==========  ======  ========  =======  ==============================================
 
 Each kind has a reason in the design:
@@ -616,10 +643,14 @@ Each kind has a reason in the design:
   cycle in which an engine starts on ``tbl_table_ready``, so that the host
   and an engine never share a cycle at the single-port lane RAMs.
 * The DMA takes a new descriptor status only when its slot is free, which it
-  decides from ``desc.desc_valid`` and the status tag in the same cycle.
-* The tone unit discards its grids in the cycle of a start, a test start
-  or a test end from the safety manager (``seq_start``, ``seq_test_start``
-  and ``seq_test_end``), and in the cycle in which the zone grid changes. A
+  decides from ``desc.desc_valid`` and the status tag in the same cycle. It
+  switches the answered-row counts and the kept plane CRCs that the noise
+  filter reads to the new frame in the cycle of the descriptor take.
+* The noise filter refuses its inputs in the cycle of a flush, and holds
+  ``m_axi_arvalid`` and ``m_axi_rready`` low while ``rst`` is asserted.
+* The tone unit discards its grids in the cycle of a test start or a test
+  end from the safety manager (``seq_test_start`` and ``seq_test_end``),
+  and in the cycle in which the zone grid changes. A
   change is found by comparing the zone counts and sizes of ``cfg`` and the
   frame size of ``geom`` with their values of the cycle before, outside
   reset, so ``rst`` takes part as well. The grid of a grant is reported in
@@ -632,8 +663,8 @@ Each kind has a reason in the design:
   which the unit idle flags and the descriptor status allow it, and gives
   the grant to the tone unit in the same cycle as to the sequencer
   (``tone.grant``). It passes the start command of the register block on
-  to the tone unit unregistered (``tone.start``), so that the grids are
-  discarded in the cycle of the start. It votes the frame count of three
+  to the tone unit unregistered (``tone.start``), so that an eligible pass
+  is dropped in the cycle of the start. It votes the frame count of three
   counters of which one is the input, and passes the test status from the
   sequencer to the register block. The fault pair shows a fault while
   ``rst`` is asserted. The test start and end reach the tone unit through
@@ -645,7 +676,8 @@ In the whole block, ``rst`` comes from the register of the reset
 synchronizer and the other ports of a unit connect to its neighbours, so
 each such path is timed whole, with the logic on both sides, by ``make
 synth``, which finds no path from an input port of the block to an output
-port. In the layout of a unit such a path is timed against both port
+port apart from the asynchronous assertion of ``rst_n``, which is not timed
+(see Constraints). In the layout of a unit such a path is timed against both port
 budgets at once. The register block, whose APB and control outputs come
 from flops, has none.
 
@@ -660,8 +692,8 @@ testbenches run:
 * ``klt_gate_reset_tb`` holds ``rst_n`` low for 16 cycles with every input
   idle and checks, in each of the 8 cycles after release, that the control
   outputs ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``,
-  ``s_axis_tready``, ``pready``, ``pslverr``, ``irq``, ``fault_p`` and
-  ``fault_n`` are known.
+  ``m_axi_arvalid``, ``m_axi_rready``, ``s_axis_tready``, ``pready``,
+  ``pslverr``, ``irq``, ``fault_p`` and ``fault_n`` are known.
 * The top-level test ``top_frames_nv12`` with the top-level testbench and
   vectors from the reference model.
 
@@ -674,24 +706,25 @@ be taken from the ports instead, because the pairs that leave the buffer
 for the front end are not visible at them.
 
 ``make gatesim`` on the netlist of the synthesis run on this tree (see
-Measured results) passed both testbenches. The times are those of the
-simulator with two threads, on a machine shared with a layout run and a
-continuous-integration run:
+Measured results, whose 54.0 ps miss does not bear on a run without cell
+delays) passed both testbenches. The times are those of the simulator with
+two threads, on a machine shared with simulations:
 
 ================================  ===================================================
 testbench                         result
 ================================  ===================================================
-``klt_gate_reset_tb``             pass in 3 s, every control output known in the
+``klt_gate_reset_tb``             pass in 1 s, every control output known in the
                                   8 cycles after release, and already at the end
                                   of the 16 reset cycles
-``top_frames_nv12``               pass in 48 s, 4 records good and none aborted, 138
-                                  bursts with at most 15 outstanding, 17,873 cycles,
+``top_frames_nv12``               pass in 51 s, 4 records good and none aborted, 138
+                                  bursts with at most 15 outstanding, 16,700 cycles,
                                   no check failed
 ================================  ===================================================
 
 On release 1.0 the same run passed both, ``top_frames_nv12`` in 38 s with
-at most 14 bursts outstanding and 17,364 cycles, and on release 1.1
-(commit 557dad7) it passed both as well.
+at most 14 bursts outstanding and 17,364 cycles, and on releases 1.1
+(commit 557dad7) and 1.2 (commit 0efc0c7, 17,873 cycles) it passed both as
+well.
 
 The simulator runs the netlist without cell delays, so this shows the
 function of the netlist and says nothing about its timing.
