@@ -5,8 +5,8 @@ Each line names a test that is marked ``known`` in its list, a target that
 is not met, or a weakness found while building and checking the block, with
 the reason. Every feature of the requirements' three releases is built, and
 so are the first three features of the later work: the staggered HDR merge,
-local tone mapping and temporal noise reduction. The closure checks of the
-noise filter (see `Features not yet built`_) are still to be run.
+local tone mapping and temporal noise reduction. The noise filter does not
+yet close as a release (see `Features not yet built`_).
 
 Tests marked known
 ------------------
@@ -31,13 +31,24 @@ Targets
   of the walked slot in registers loaded a cycle ahead, was not proved
   equal to the earlier text (the check gave no answer in 20 minutes). The
   register, fault, first-commit and gate-level tests pass on it.
-* Place and route passed for all twelve units of the release 1.2 tree (``make pnr``),
-  as it did for the eleven units of release 1.1, with every net routed, no
-  DRC violation, positive slack at both corners and each routed netlist
-  proved equal to its RTL. The register block's hold slack at BC is the
-  smallest, +1.3 ps. Every unit but the register block keeps paths from an
-  input port to an output port, each kind with its reason in the timing
-  document.
+* Place and route passed for all thirteen units of this tree (``make
+  pnr``), as it did for the twelve units of release 1.2 and the eleven of
+  release 1.1, with every net routed, no DRC violation, positive slack at
+  both corners and each routed netlist proved equal to its RTL. The
+  register block's hold slack at BC is the smallest, +7.5 ps. Every unit
+  but the register block keeps paths from an input port to an output port,
+  each kind with its reason in the timing document.
+* ``make synth`` misses the 3.0 ns clock on this tree. Its best run, the
+  third, missed by 54.0 ps at 3 endpoints of the tone unit's gain weighting
+  (``r5_inverse`` into ``r6_middle`` and ``r6_low``), with +39 ps by the
+  layout estimate. The first run missed by 130 ps on the fetch engine's
+  next-row base, which the RTL now advances a cycle after the burst grant,
+  and the second by 133.3 ps on 47 endpoints of the statistics unit's
+  histogram counting bank and by 57.2 ps on 2 endpoints of the merge unit
+  (+2 and +3 ps by the layout estimate). The second and third runs put
+  their worst endpoints in units whose RTL did not change between them, and
+  every unit laid out alone meets the clock (the tone unit with +137.2 ps
+  at WC). The failing paths have not been changed in the RTL.
 * The layout is made unit by unit, so a path that crosses two units (for
   example the gamma word from the register block into the macros of the
   colour unit) is timed whole only in ``make synth``, and in each unit's
@@ -97,23 +108,13 @@ Targets
 Features not yet built
 ----------------------
 
-* The noise filter is wired in, specified and tested at the top level, but
-  the checks that close it as a release have not been run on this tree: the
-  full-rate runs with the filter on (``make perf``), synthesis of the whole
-  block with the read port (``make synth``), the layout of the noise filter
-  unit and of the units it changed (``make pnr``), its size (``make size
-  U=tnr``) and the gate-level run (``make gatesim``). The timing of the
-  fetch engine's registered read port and of the DMA's answered-row counts,
-  which the DMA selects in the cycle of a descriptor take, is not measured
-  in a layout. Two runs of ``make synth`` were made on this tree. The first
-  missed the clock by 130 ps on the fetch engine's next-row base behind the
-  late burst grant, which the RTL now advances a cycle after the grant. The
-  second, on the fixed tree, missed it by 133.3 ps on 47 endpoints of the
-  statistics unit's histogram counting bank and by 57.2 ps on 2 endpoints
-  of the merge unit, neither of which this work changed (+2 and +3 ps by the
-  layout estimate). No path from an R or AR input is among the worst
-  endpoints of either run. Those misses are left to the closure of the
-  release.
+* The noise filter is wired in, specified and tested at the top level, and
+  every unit of this tree, the noise filter among them, is laid out with
+  positive slack at both corners and passes the gate-level run. The
+  release is not closed, because ``make synth`` misses the clock (see
+  `Targets`_), no full-rate run sends frames with the filter on (``make
+  perf`` has runs without it only), and the sizes of ``make size`` were not
+  taken on this tree.
 * The second-camera contexts are not built.
 * The RGB-IR 4x4 CFA support is not built.
 * The dewarp for fisheye lenses is not built.
@@ -322,9 +323,6 @@ Weaknesses
   in a fault run that combines tone mapping and the filter.
 * ``tnr_lines`` assumes that a frame starts only while the filter is idle,
   which is the sequencer's contract.
-* The gate-level reset test now ties the read inputs and checks
-  ``m_axi_arvalid`` and ``m_axi_rready`` after reset, but it has not been
-  run on a netlist of this tree.
 * Synthesis warns that the weight lookup's upper entry index of the noise
   filter could pass the end of its 17-entry table. The index is at most 16
   by construction (``x >> 4`` of an 8-bit ``x``, plus one).
@@ -335,8 +333,8 @@ Weaknesses
   targets.
 * The register block's size without timing grew from 126,687 to 155,818
   cells with the 23 new slots, most of it in the mapping of its SECDED
-  decoders, in a synthesis of the block alone; the whole block has not been
-  synthesized on this tree.
+  decoders, in a synthesis of the block alone before the commit's stage
+  pass moved ahead of the frame end.
 * The noise filter unit tests run frames of 64 and 128 pixels, one of
   3840 x 4 and fetch frames of up to 40 rows, arm every injection before a
   frame starts, and check the arbiter's choice only as the first burst of

@@ -25,9 +25,11 @@ and in 57 min 19 s (3,438 s) on two cores.
 
 This tree adds the third feature of the later work, temporal noise
 reduction, built, wired in between the colour unit and the DMA, specified
-and tested at the top level. Its closure checks (the full-rate runs with the
-filter on, synthesis and layout, the gate-level run) have not been run on
-this tree, so it is not a release. The weaknesses that remain, and what is
+and tested at the top level. Every unit of this tree is laid out with
+positive slack at both corners, each routed netlist is proved equal to its
+RTL, and the netlist of the whole block passes the gate-level run. It is not
+a release, because synthesis of the whole block misses the clock by 54.0 ps
+and no full-rate run sends frames with the filter on. The weaknesses that remain, and what is
 not yet built, are in `doc/known_issues.rst`. None of them is a known data
 corruption, hang or record that describes a damaged frame as good.
 
@@ -111,7 +113,8 @@ corruption, hang or record that describes a damaged frame as good.
   beats, taken from a SECDED ledger of the issued bursts.
 * Registers: APB4 with registered read data, response and control
   outputs; working and backup sets in SECDED single-port RAM, reserve and
-  shadow sets in flops, an all-or-nothing commit at a frame boundary, table
+  shadow sets in flops, an all-or-nothing commit whose stage pass runs at
+  once and whose apply pass waits for a frame boundary, table
   staging and backup copies in RAM banks, continuous scrubbing with repair
   from the other copy, and a lock that acts once committed.
 * Temporal noise reduction between the colour unit and the DMA: the DMA
@@ -184,10 +187,11 @@ budget of each side. The whole block is timed in `make synth` (see
 
 Each figure names the make target that measured it. The targets are the
 requirements' figures and those of the architecture's feature sections. The
-rows of `make perf`, `make precision`, `make synth`, `make pnr`, `make size`
-and `make gatesim` were measured on the trees of release 1.2 and 1.1 named
-above, before the noise filter was wired in, and have not been run on this
-tree (see `doc/known_issues.rst`).
+rows of `make perf`, `make precision` and `make size` were measured on the
+trees of release 1.2 and 1.1 named above, before the noise filter was wired
+in, and have not been run on this tree (see `doc/known_issues.rst`). The
+rows of `make synth`, `make pnr` and `make gatesim` were measured on this
+tree.
 
 | figure | measured | target | make target |
 |---|---|---|---|
@@ -219,9 +223,9 @@ tree (see `doc/known_issues.rst`).
 | register block size, synthesized alone without timing | 126,497 cells and 20,818 registers with 176 RAM macros (189 register slots with the tone registers), against 97,163 cells with the 138 slots of release 1.1 and 249,183 cells before its sets moved into RAM | none | `make size U=regs` |
 | tone unit size, synthesized alone without timing | 72,951 cells, 14,825 registers and 40 RAM macros | none | `make size U=tone` |
 | statistics unit size, synthesized alone without timing | 68,534 cells, 13,950 registers and 17 RAM macros, against 141,653 cells with two histogram banks of flops | none | `make size U=stats` |
-| worst setup slack, slow corner, 3.0 ns | +31.5 ps (+14 ps by the layout estimate), 491,792 cells, no port-to-port path; release 1.1: +15.4 ps, 390,695 cells | no negative slack | `make synth` |
-| routed units, setup at WC and hold at BC, 3.0 ns | all twelve units of this tree, the tone and merge units among them, in two runs: every net routed, no DRC violation, positive slack at both corners (worst +149.2 ps setup in the tone unit, +1.3 ps hold in the register block) and each routed netlist proved equal to its RTL; release 1.1: all eleven units passed (worst +166.2 ps setup, +4.6 ps hold) | all pass | `make pnr` |
-| gate-level top-level test and reset from X | pass on this tree and on release 1.1, every control output known in reset and after it | pass | `make gatesim` |
+| worst setup slack, slow corner, 3.0 ns | -54.0 ps at 3 endpoints of the tone unit's gain weighting (+39 ps by the layout estimate), 542,126 cells, no port-to-port path apart from the asynchronous assertion of `rst_n`; two earlier runs on this tree missed by 130 ps and 133.3 ps (see `doc/known_issues.rst`); release 1.2: +31.5 ps, 491,792 cells; release 1.1: +15.4 ps, 390,695 cells | no negative slack | `make synth` |
+| routed units, setup at WC and hold at BC, 3.0 ns | all thirteen units of this tree, the noise filter among them, in three runs: every net routed, no DRC violation, positive slack at both corners (worst +137.2 ps setup in the tone unit, +7.5 ps hold in the register block) and each routed netlist proved equal to its RTL; release 1.2: all twelve units passed (worst +149.2 ps setup, +1.3 ps hold); release 1.1: all eleven (worst +166.2 ps, +4.6 ps) | all pass | `make pnr` |
+| gate-level top-level test and reset from X | pass on this tree and on releases 1.2 and 1.1, every control output known in reset and after it | pass | `make gatesim` |
 
 The stages of `make check` in the runs above, each timed in a subshell of
 its own (wall and processor time in seconds, the processor time being user
