@@ -396,38 +396,39 @@ g_exposures[e].c_exposures      ``klt_isp_chk``       frame granted with E = e, 
 Results
 -------
 
-On this tree, with the noise filter in the block, ``make coverage`` run
-alone on 8 cores (``COV_OUT=build/cov_check``) ran the 129 tests that
-``dv/coverage/left_out.txt`` does not name, on 23 models, in 1,270 s, and
+On this tree, with the noise filter in the block, the coverage stage of a
+clean ``.ci/run`` on 8 cores ran the 153 tests that
+``dv/coverage/left_out.txt`` does not name, on 23 models, in 1,459 s, and
 every one passed. The list was chosen on the release 1.2 tree and not again
-(see :doc:`known_issues`), so the 45 tests added since then all run.
+(see :doc:`known_issues`), so the 69 tests added since then all run.
 
 =========  ===============  ========  ===============  ==========
 unit       lines            line %    branches         branch %
 =========  ===============  ========  ===============  ==========
 cdiff      220 of 220       100.0     177 of 178       99.4
-color      127 of 127       100.0     71 of 72         98.6
+color      130 of 130       100.0     71 of 72         98.6
 common     651 of 651       100.0     183 of 184       99.5
-dma        324 of 325       99.7      297 of 300       99.0
+dma        324 of 325       99.7      293 of 296       99.0
 frontend   104 of 104       100.0     72 of 72         100.0
 green      132 of 132       100.0     78 of 78         100.0
 hdr        96 of 96         100.0     88 of 90         97.8
 ingress    162 of 165       98.2      124 of 124       100.0
-regs       516 of 517       99.8      244 of 248       98.4
-safety     101 of 103       98.1      101 of 106       95.3
+regs       525 of 525       100.0     249 of 254       98.0
+safety     108 of 110       98.2      100 of 104       96.2
 shading    132 of 132       100.0     106 of 106       100.0
 stats      173 of 173       100.0     108 of 110       98.2
-tnr        198 of 202       98.0      163 of 164       99.4
-tone       532 of 532       100.0     279 of 284       98.2
-total      3468 of 3479     99.7      2091 of 2116     98.8
+tnr        196 of 200       98.0      163 of 164       99.4
+tone       541 of 541       100.0     284 of 286       99.3
+total      3494 of 3504     99.7      2096 of 2118     99.0
 =========  ===============  ========  ===============  ==========
 
-All 288 cover points were hit, among them the injection points of targets
+All 290 cover points were hit, among them the injection points of targets
 30 to 33, the DMA's alternation into each set and its counts held by an
 error, the safety manager's reference outcomes (used, and none for each
 reason), the aborts by a read error and by the reference frame's write
-error, and the noise filter's points. One tone branch that the release 1.2
-run reached was missed here, which a left-out test may reach.
+error, and the noise filter's points. Whether a left-out test would reach
+one of the missed branches is not known, because the list was not chosen
+again.
 
 The figures below were measured by ``make coverage`` inside clean
 ``.ci/run`` runs of release 1.2 (commit ``d1e3e7c``), on two cores and on 8,

@@ -82,23 +82,21 @@ Targets
   coverage model is built without optimization, the whole design is no
   longer built a further time for the list of points, and the full-size
   tone frame moved to ``make full``.
-* ``make check`` misses the half-hour aim on this tree. A clean ``.ci/run``
-  of commit ``41e5920`` with an empty HOME passed every stage in 39 min
-  13 s on 8 cores (2,353 s for ``make check``, 18,013 s of processor time,
-  against 906 s and 6,883 s for release 1.2). Wall and processor seconds by
-  stage: generate 103 and 116, lint 624 and 140, test 1,007 and 5,338, elab
-  6 and 2, formal 1,164 and 2,948, cpsnr 34 and 10, mutants 369 and 639,
-  coverage 2,249 and 8,819. The coverage stage runs 129 tests instead of 84
-  (see the next entry), and the test and coverage stages took about three
-  times the processor time of release 1.2 for about 50 more tests, which
-  is more than the new tests explain and has not been traced yet. At that
-  processor time a machine with two cores would need well over the
-  120-minute limit of continuous integration. This is the first attempt at
-  the figure on this tree. Choosing the coverage list again and finding the
-  cause of the slower runs are the next steps.
+* ``make check`` was not run on two cores on this tree. A clean
+  ``.ci/run`` with an empty HOME passed every stage in 25 min 27 s on 8
+  cores (1,527 s for ``make check``, 11,606 s of processor time, against
+  906 s and 6,883 s for release 1.2), inside the half-hour aim there. Wall
+  and processor seconds by stage: generate 68 and 70, lint 318 and 77, test
+  512 and 2,711, elab 5 and 1, formal 611 and 1,599, cpsnr 20 and 5,
+  mutants 170 and 287, coverage 1,459 and 6,856. The processor time of
+  the coverage stage, 6,856 s for 153 tests against 3,409 s for 84 on
+  release 1.2, is the largest part. At that processor time a machine with
+  two cores would take well over the half hour. An earlier run on this
+  tree, before the frame control mends, took 39 min 13 s and 18,013 s of
+  processor time.
 * The tests that the coverage runs leave out were chosen on the tree of
-  release 1.2. This tree changed the RTL and added 45 tests, which run in
-  the coverage runs until the list is chosen again (129 of 388 tests run).
+  release 1.2. This tree changed the RTL and added 69 tests, which run in
+  the coverage runs until the list is chosen again (153 of 412 tests run).
   A run of every test (``COV_ALL=1 make coverage``) was started on this
   tree and stopped after its first 20 runs, because it would not have
   finished in the time of this work, so the choice was not made again and
