@@ -111,8 +111,7 @@ Features not yet built
   positive slack at both corners and passes the gate-level run. The
   release is not closed, because ``make synth`` misses the clock (see
   `Targets`_), no full-rate run sends frames with the filter on (``make
-  perf`` has runs without it only), and the sizes of ``make size`` were not
-  taken on this tree.
+  perf`` has runs without it only).
 * The second-camera contexts are not built.
 * The RGB-IR 4x4 CFA support is not built.
 * The dewarp for fisheye lenses is not built.
@@ -329,10 +328,9 @@ Weaknesses
   largest luma motion of its 2x2 block and the edge's chroma moves with a
   luma step that the 3x3 sum sees only partly. These are figures, not
   targets.
-* The register block's size without timing grew from 126,687 to 155,818
-  cells with the 23 new slots, most of it in the mapping of its SECDED
-  decoders, in a synthesis of the block alone before the commit's stage
-  pass moved ahead of the frame end.
+* The register block's size without timing grew from 126,497 to 156,325
+  cells with the 23 new slots and the two-lane gamma copy, most of it in
+  the mapping of its SECDED decoders (``make size U=regs``).
 * The noise filter unit tests run frames of 64 and 128 pixels, one of
   3840 x 4 and fetch frames of up to 40 rows, arm every injection before a
   frame starts, and check the arbiter's choice only as the first burst of

@@ -415,10 +415,17 @@ On release 1.1 the statistics unit takes 68,534 cells, 13,950 registers and
 17 macros, and the register block 97,163 cells, 15,619 registers and 176
 macros. On release 1.2 the register block, with the 51 tone slots and the
 second set of expected test-frame CRCs (189 slots), takes 126,497 cells,
-20,818 registers and 176 macros (``make size U=regs``).
+20,818 registers and 176 macros (``make size U=regs``). On this tree, with
+the 23 slots of the noise filter (212 slots) and the two-lane gamma copy, it
+takes 156,325 cells, 23,141 registers and 168 macros.
 
-The tone unit on this tree takes 72,951 cells, 14,825 registers and 40
-macros (``make size U=tone``). Its largest modules:
+The noise filter on this tree takes 29,855 cells, 5,085 registers and 96
+macros (``make size U=tnr``), the largest part in its two reference FIFOs
+(``klt_fifo_pair``, 10,363 cells and 2,696 registers).
+
+The tone unit on release 1.2 took 72,951 cells, 14,825 registers and 40
+macros, and on this tree 73,172 cells, 14,836 registers and 40 macros
+(``make size U=tone``). Its largest modules on release 1.2:
 
 ===================  =========  ======  =========  ======
 module               instances  cells   registers  macros

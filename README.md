@@ -187,11 +187,11 @@ budget of each side. The whole block is timed in `make synth` (see
 
 Each figure names the make target that measured it. The targets are the
 requirements' figures and those of the architecture's feature sections. The
-rows of `make perf`, `make precision` and `make size` were measured on the
-trees of release 1.2 and 1.1 named above, before the noise filter was wired
-in, and have not been run on this tree (see `doc/known_issues.rst`). The
-rows of `make synth`, `make pnr` and `make gatesim` were measured on this
-tree.
+rows of `make perf` and `make precision` were measured on the trees of
+release 1.2 and 1.1 named above, before the noise filter was wired in, and
+have not been run on this tree (see `doc/known_issues.rst`). The rows of
+`make synth`, `make pnr`, `make size` and `make gatesim` were measured on
+this tree.
 
 | figure | measured | target | make target |
 |---|---|---|---|
@@ -220,9 +220,10 @@ tree.
 | mutants | 40 rows, all run on this tree, 39 drawn (3 of them in the merge unit, 3 in the tone unit and 3 in the noise filter unit) and one planted fault in the tone unit's gain path: 37 killed, 1 proved equivalent by eqy, 2 waived with reasons | all killed or proved equivalent, at most two waived | `make mutants` |
 | line and branch coverage of the RTL, the noise filter included | 99.7% of lines (3,494 of 3,504), 99.0% of branches (2,096 of 2,118), every cover point hit (290 of 290, counted per instance where a checker is bound several times, one FIFO instance excluded with its reason), over the 153 runs that `dv/coverage/left_out.txt` leaves (a list chosen on the release 1.2 tree, see the known issues); release 1.2: 99.8%, 98.8% and 250 of 250 over 84 runs | 90% | `make coverage` |
 | continuous-integration run on a clean clone with an empty HOME | 25 min 27 s on 8 cores (`make check` 1,527 s, 11,606 s of processor time), every stage passed, not run on two cores; release 1.2: 15 min 7 s (906 s) on 8 cores, 57 min 19 s (3,438 s) pinned to two cores; per stage below | 30 min (aim) | `.ci/run` (`make check`) |
-| register block size, synthesized alone without timing | 126,497 cells and 20,818 registers with 176 RAM macros (189 register slots with the tone registers), against 97,163 cells with the 138 slots of release 1.1 and 249,183 cells before its sets moved into RAM | none | `make size U=regs` |
-| tone unit size, synthesized alone without timing | 72,951 cells, 14,825 registers and 40 RAM macros | none | `make size U=tone` |
-| statistics unit size, synthesized alone without timing | 68,534 cells, 13,950 registers and 17 RAM macros, against 141,653 cells with two histogram banks of flops | none | `make size U=stats` |
+| register block size, synthesized alone without timing | 156,325 cells and 23,141 registers with 168 RAM macros (212 register slots with the noise filter's); release 1.2: 126,497 cells with 176 macros (189 slots); release 1.1: 97,163 cells (138 slots); 249,183 cells before its sets moved into RAM | none | `make size U=regs` |
+| noise filter size, synthesized alone without timing | 29,855 cells, 5,085 registers and 96 RAM macros | none | `make size U=tnr` |
+| tone unit size, synthesized alone without timing | 73,172 cells, 14,836 registers and 40 RAM macros; release 1.2: 72,951 cells | none | `make size U=tone` |
+| statistics unit size, synthesized alone without timing | 68,534 cells, 13,950 registers and 17 RAM macros on this tree and release 1.2, against 141,653 cells with two histogram banks of flops | none | `make size U=stats` |
 | worst setup slack, slow corner, 3.0 ns | -54.0 ps at 3 endpoints of the tone unit's gain weighting (+39 ps by the layout estimate), 542,126 cells, no port-to-port path apart from the asynchronous assertion of `rst_n`; two earlier runs on this tree missed by 130 ps and 133.3 ps (see `doc/known_issues.rst`); release 1.2: +31.5 ps, 491,792 cells; release 1.1: +15.4 ps, 390,695 cells | no negative slack | `make synth` |
 | routed units, setup at WC and hold at BC, 3.0 ns | all thirteen units of this tree, the noise filter among them, in three runs: every net routed, no DRC violation, positive slack at both corners (worst +137.2 ps setup in the tone unit, +7.5 ps hold in the register block) and each routed netlist proved equal to its RTL; release 1.2: all twelve units passed (worst +149.2 ps setup, +1.3 ps hold); release 1.1: all eleven (worst +166.2 ps, +4.6 ps) | all pass | `make pnr` |
 | gate-level top-level test and reset from X | pass on this tree and on releases 1.2 and 1.1, every control output known in reset and after it | pass | `make gatesim` |
