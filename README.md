@@ -187,19 +187,18 @@ budget of each side. The whole block is timed in `make synth` (see
 
 Each figure names the make target that measured it. The targets are the
 requirements' figures and those of the architecture's feature sections. The
-rows of `make perf` and `make precision` were measured on the trees of
-release 1.2 and 1.1 named above, before the noise filter was wired in, and
-have not been run on this tree (see `doc/known_issues.rst`). The rows of
-`make synth`, `make pnr`, `make size` and `make gatesim` were measured on
-this tree.
+rows of `make perf`, `make precision`, `make synth`, `make pnr`, `make
+size` and `make gatesim` were measured on this tree, where the noise filter
+is in the block with its enable clear in the full-rate runs, which send no
+frame with the filter on (see `doc/known_issues.rst`).
 
 | figure | measured | target | make target |
 |---|---|---|---|
 | unit, model, top-level, HDR, tone, noise filter, fault, campaign, review and record tests | 441 of 442 pass; `top_sustained_minimum_blanking` fails as listed, below the specification's minimum blanking; `tone_top_most_zones` runs in `make full` | all pass | `make test` |
 | staggered HDR frames against the model | bit-exact with two and three exposures at 64 and 3,840 pixels, at offsets of one line, mid-range and the store's limit, with the blend band and clipped areas; each HDR malformation flagged with exactly one aborted record and the next frame bit-exact; 8 random seeds of 6 to 10 frames with random malformations | bit-exact | `make test` (`top_hdr_*`, `hdr_fault_*`) |
 | full rate, 3840x2160 in 4400x2250 timing, AWREADY and WREADY low on 25% of cycles, BRESP 300 cycles after the last beat, statistics on, a commit between the frames | no input overflow and record CRCs equal to the model's, in P010 and in NV12; elastic buffer peak 45 of 1,024 pairs, Y FIFO 26 and UV FIFO 26 of 256 words (P010), 16 of 16 bursts outstanding | no input overflow | `make perf` |
-| full rate with staggered HDR, every 3840x2160 exposure in the same line timing, two exposures 32 lines apart and three 7 and 14 lines apart, memory load, statistics and commit as above | no input overflow and record CRCs equal to the model's, with two and with three exposures; elastic buffer peak 45 of 1,024 pairs, Y FIFO 26 and UV FIFO 26 of 256 words (two exposures), 16 of 16 bursts outstanding | no input overflow | `make perf` |
-| full rate with tone mapping at full strength, 32 x 18 zones of 60 x 60 quads, one, two and three 3840x2160 exposures in the line timing above, memory load, statistics and commit as above | no input overflow and record CRCs equal to the model's with one, two and three exposures, the second frame mapped with the first one's grid (log gains from -2.0 to +2.5 stops); elastic buffer peak 45 of 1,024 pairs, Y FIFO 27 and UV FIFO 26 of 256 words (one exposure), 16 of 16 bursts outstanding | no input overflow | `make perf` |
+| full rate with staggered HDR, every 3840x2160 exposure in the same line timing, two exposures 32 lines apart and three 7 and 14 lines apart, memory load, statistics and commit as above | no input overflow and record CRCs equal to the model's, with two and with three exposures; elastic buffer peak 45 of 1,024 pairs, Y FIFO 27 and UV FIFO 25 of 256 words (two exposures), 16 of 16 bursts outstanding | no input overflow | `make perf` |
+| full rate with tone mapping at full strength, 32 x 18 zones of 60 x 60 quads, one, two and three 3840x2160 exposures in the line timing above, memory load, statistics and commit as above | no input overflow and record CRCs equal to the model's with one, two and three exposures, the second frame mapped with the first one's grid (log gains from -2.0 to +2.5 stops); elastic buffer peak 45 of 1,024 pairs, Y FIFO 26 and UV FIFO 25 of 256 words (one exposure), 16 of 16 bursts outstanding | no input overflow | `make perf` |
 | tone-mapped frames against the model | bit-exact over runs of six frames at full strength with one, two and three exposures, NV12 and P010, alpha 1, 8 and 16, on the tone and HDR scenes; zone grids from 64x16 with 4-quad zones to 32 x 18 zones at 3,840 pixels, with remainders and changes by commit; back-to-back 64x16 frames at the new minimum blanking with no idle cycles between lines; the two-frame test sequence; strength 0 giving the release frames; every record's grid checked against the swap rule | bit-exact | `make test` (`tone_top_*`, `tone_*`) |
 | tone grid lineage through faults | SLVERR on a plane's last burst with 1-, 300- and 1,000-cycle responses, downstream double-bit errors near a frame's end, a malformed frame, a forced timeout, stop and start: every record names a grid that the swap rule allows and every later frame is bit-exact | bit-exact | `make test` (`tone_fault_*`) |
 | quad log gains, fixed point against floating point | mean at most 0.349/256 stop and worst at most 1.733/256 stop over the HDR scenes, a window scene at the 4-stop limit and a static scene after 120 frames at alpha 1 | mean within 1/256, worst within 1/32 stop | `make precision` |
