@@ -1179,8 +1179,20 @@ dropped until the sequence has ended, as for a single test frame.
 A ``START`` written while a frame is in flight, in a test sequence or not,
 leaves that frame's tone pass alone. The frame is mapped to its end with the
 grid it was granted, and the next frame is mapped with the grid that its pass
-built (record word 0x04 bit 7 set, its frame count in bits [31:8]). The grid
-in use before the ``START`` maps no later frame.
+built (record word 0x04 bit 7 set, its frame count in bits [31:8]). This
+holds while the pass is still being built and after it is complete, while
+the frame drains from the units behind the tone unit, up to the frame's end.
+A ``START`` written while a test sequence runs (from the start of its first
+frame to the end of its last), between its two frames included, leaves the first frame's pass alone in the same way, so the
+second frame is mapped with that grid. The grid in use before the ``START``
+maps no later frame.
+
+A ``START`` written while no frame is in flight (``STATUS.FRAME_ACTIVE``
+reads 0) and no test sequence runs discards the grid that the last frame
+built, so the next frame is mapped with gain 1.0 (record word 0x04 bit 7
+clear) and builds a new grid, as the first frame after the first ``START``
+does. A frame granted in the cycle in which the ``START`` takes effect is
+not yet in flight.
 
 Fault injection
 ~~~~~~~~~~~~~~~

@@ -162,6 +162,10 @@ signal            behaviour
                   plus one), valid with ``grant``
 ``start``         ``ctl.start``, one cycle when the register block accepts
                   ``START``
+``in_flight``     high while a frame is in flight (from the cycle after its
+                  grant to its end) or a test sequence runs (from the
+                  cycle after ``seq.test_start`` to the cycle of
+                  ``seq.test_end``)
 ``test_start``    ``seq.test_start`` delayed by one cycle
 ``test_end``      ``seq.test_end`` delayed by one cycle
 ================  ============================================================

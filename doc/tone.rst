@@ -46,8 +46,10 @@ inj_done   out    one-cycle pulse when a requested flip is written
 ``klt_tone_if`` carries, from the safety manager, ``grant`` (one cycle, at
 every grant of a sensor or test frame) with ``frame_count`` (the count of
 the frame granted), ``start`` (one cycle when ``CTRL.START`` is accepted),
-``test_start`` and ``test_end`` (one cycle each at the start and at the end
-of a test-frame sequence). It carries back ``grid_valid`` and
+``in_flight`` (high while a frame is in flight, from the cycle after its
+grant to its end, or a test-frame sequence runs), ``test_start`` and
+``test_end`` (one cycle each at the start and at the end of a test-frame
+sequence). It carries back ``grid_valid`` and
 ``grid_frame`` (bits [23:0] of the frame count of the frame whose pass
 built the grid that maps the current frame). These are fixed from the
 cycle after a grant to the next grant, and the safety manager copies them
@@ -365,10 +367,13 @@ The swap follows the unit's own pass in stream order:
   ``ZC``, ``ZR``, ``ZW`` and ``ZH`` as the unit uses them (after the rules
   for 0 and for large values), and the unit compares it with the one it saw
   last, so a commit that changes it takes effect at the grant that loads it;
-* ``start`` discards an eligible pass and makes the grid not valid at the
-  next grant. It leaves the pass in flight alone, so the frame in flight is
-  mapped to its end with the grid it was granted, and its pass becomes
-  eligible at its end and swaps in at that next grant;
+* ``start`` makes the grid not valid at the next grant. While a frame is
+  in flight or a test sequence runs (``in_flight`` high) it leaves the
+  pass of that frame or sequence alone, whether the pass is still being
+  built or already eligible, so the frame in flight is mapped to its end
+  with the grid it was granted and its pass swaps in at that next grant.
+  With ``in_flight`` low it also discards an eligible pass, so the next
+  frame is mapped with gain 1.0;
 * a double-bit error in a node of the bank in use raises ``ECC_DATA`` and
   makes the grid not valid. The recovery that follows discards the pass
   in flight.
@@ -534,8 +539,9 @@ drops an eligible pass that no grant took, because its bank is about to be
 written again. ``test_start``, ``test_end``, a zone-grid change, a
 double-bit error and a zone row that is ready while the builder is still
 busy also spoil a pass in flight, so that it never becomes eligible. A
-``start`` drops an eligible pass at once and otherwise only sets a flag, and
-the next grant clears the grid in use before it swaps in an eligible pass.
+``start`` with ``in_flight`` low drops an eligible pass at once. Every
+``start`` sets a flag, and the next grant clears the grid in use before it
+swaps in an eligible pass.
 
 The node-row cache loads a row below the last one that the grid's pass
 built from that last row instead. The row is kept with the grid at the swap
