@@ -14,6 +14,7 @@ module klt_tone_grid_formal
     input logic                      grant,
     input logic     [          31:0] frame_count,
     input logic                      start,
+    input logic                      in_flight,
     input logic                      test_start,
     input logic                      test_end,
     input logic                      frame_start,
@@ -77,6 +78,7 @@ module klt_tone_grid_formal
   assign seq.grant = grant;
   assign seq.frame_count = frame_count;
   assign seq.start = start;
+  assign seq.in_flight = in_flight;
   assign seq.test_start = test_start;
   assign seq.test_end = test_end;
 
@@ -118,9 +120,9 @@ module klt_tone_grid_formal
   assign bank_read = {u_dut.g_bank[1].bank_read, u_dut.g_bank[0].bank_read};
   assign written_last = bank_write != '0 && u_dut.store_addr == last_node(zone_pick);
 
-  // Frame in flight: a grant, then one frame start, then its statistics
+  // Frame in the unit: a grant, then one frame start, then its statistics
   logic granted;
-  logic in_flight;
+  logic in_frame;
   logic stat_take;
   logic stat_last;
   logic pass_begin;
@@ -137,15 +139,15 @@ module klt_tone_grid_formal
 
   always_ff @(posedge clk) begin
     if (rst || flush) begin
-      granted   <= 1'b0;
-      in_flight <= 1'b0;
-      stat_col  <= '0;
-      stat_row  <= '0;
+      granted  <= 1'b0;
+      in_frame <= 1'b0;
+      stat_col <= '0;
+      stat_row <= '0;
     end else begin
       if (grant) granted <= 1'b1;
       if (pass_begin) begin
-        granted   <= 1'b0;
-        in_flight <= 1'b1;
+        granted  <= 1'b0;
+        in_frame <= 1'b1;
       end
       if (stat_take) begin
         if (stat_col == PAIR_W'(QUAD_COLS - 1)) begin
@@ -154,7 +156,7 @@ module klt_tone_grid_formal
         end else begin
           stat_col <= stat_col + 1'b1;
         end
-        if (stat_last) in_flight <= 1'b0;
+        if (stat_last) in_frame <= 1'b0;
       end
     end
     pick_q <= zone_pick;
@@ -197,7 +199,7 @@ module klt_tone_grid_formal
       assert (u_dut.u_zones.add_valid == take_q);
       if (take_q) assert (u_dut.u_zones.add_last == last_q);
       assert (stat_col < PAIR_W'(QUAD_COLS) && stat_row < (HEIGHT_W - 1)'(QUAD_ROWS));
-      if (!in_flight) assert (stat_col == '0 && stat_row == '0);
+      if (!in_frame) assert (stat_col == '0 && stat_row == '0);
     end
   end
 
@@ -206,10 +208,10 @@ module klt_tone_grid_formal
   // zone grid held over a frame
   always_comb begin
     if (!rst) begin
-      if (grant) assume (!in_flight && !busy && !frame_start);
-      if (frame_start) assume (granted && !in_flight);
-      if (stat_valid) assume (in_flight);
-      if (in_flight || building || busy_q) assume (zone_pick == pick_q);
+      if (grant) assume (!in_frame && !busy && !frame_start);
+      if (frame_start) assume (granted && !in_frame);
+      if (stat_valid) assume (in_frame);
+      if (in_frame || building || busy_q) assume (zone_pick == pick_q);
     end
   end
 
@@ -229,7 +231,7 @@ module klt_tone_grid_formal
   logic complete;
 
   assign spoil = test_start || test_end || zone_change;
-  assign discard = start || spoil;
+  assign discard = (start && !in_flight) || spoil;
 
   // Take the grid fault from the decoder, because the module reports it on
   // uncorrectable one cycle after the grid goes invalid
@@ -302,13 +304,13 @@ module klt_tone_grid_formal
   // properties inductive and are checked like them.
   always_comb begin
     if (!rst) begin
-      assert (!(in_flight && building));
-      if (granted) assert (!in_flight && !building);
-      if (u_dut.pass_active && u_dut.pass_clean) assert (in_flight || building);
-      if (in_flight || building) begin
+      assert (!(in_frame && building));
+      if (granted) assert (!in_frame && !building);
+      if (u_dut.pass_active && u_dut.pass_clean) assert (in_frame || building);
+      if (in_frame || building) begin
         assert (u_dut.pass_active);
         assert (!eligible_ref);
-        assert (busy || in_flight);
+        assert (busy || in_frame);
         assert (u_dut.pass_bank == pass_bank_ref);
         assert (pass_bank_ref != use_ref);
         assert (u_dut.pass_clean == pass_ref);
@@ -331,7 +333,7 @@ module klt_tone_grid_formal
       if (u_dut.u_build.b_state != 3'd0 && u_dut.u_build.b_last)
         assert ({u_dut.u_build.b_row, u_dut.u_build.b_col} == last_node(zone_pick));
       if (u_dut.store_valid && u_dut.store_last) assert (u_dut.store_addr == last_node(zone_pick));
-      if (in_flight) begin
+      if (in_frame) begin
         if (u_dut.u_zones.add_valid && u_dut.u_zones.add_done)
           assert (u_dut.u_zones.add_row < u_dut.u_zones.zone_row);
         if (u_dut.u_zones.row_ready) assert (u_dut.u_zones.ready_row < u_dut.u_zones.zone_row);
@@ -390,11 +392,23 @@ module klt_tone_grid_formal
     end
   end
 
-  // Reach swaps into both banks, the reads, a spoiled pass, a grid fault and a
-  // pass that a start did not spoil
+  // Note an eligible pass that a start with a frame in flight left alone
+  logic start_kept;
+
+  always_ff @(posedge clk) begin
+    if (rst || grant) start_kept <= 1'b0;
+    else if (start && in_flight && eligible_ref) start_kept <= 1'b1;
+  end
+
+  // Reach swaps into both banks, the reads, a spoiled pass, a grid fault, a
+  // pass that a start did not spoil, a start on an eligible pass with a frame
+  // in flight and without, and the swap of a pass kept that way
   always_comb begin
     if (!rst) begin
       cover (swap_ref && start_seen);
+      cover (start && eligible_ref && in_flight);
+      cover (start && eligible_ref && !in_flight);
+      cover (swap_ref && start_kept);
       cover (swap_ref && eligible_bank_ref);
       cover (swap_ref && !eligible_bank_ref);
       cover (swap_ref && zone_pick);

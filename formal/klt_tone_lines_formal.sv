@@ -47,6 +47,7 @@ module klt_tone_lines_formal
   assign seq.grant = 1'b0;
   assign seq.frame_count = '0;
   assign seq.start = 1'b0;
+  assign seq.in_flight = 1'b0;
   assign seq.test_start = 1'b0;
   assign seq.test_end = 1'b0;
 

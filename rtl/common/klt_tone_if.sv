@@ -7,6 +7,7 @@ interface klt_tone_if;
   logic                         grant;
   logic [                 31:0] frame_count;
   logic                         start;
+  logic                         in_flight;
   logic                         test_start;
   logic                         test_end;
 
@@ -18,6 +19,7 @@ interface klt_tone_if;
       output grant,
       output frame_count,
       output start,
+      output in_flight,
       output test_start,
       output test_end,
       input grid_valid,
@@ -27,6 +29,7 @@ interface klt_tone_if;
       input grant,
       input frame_count,
       input start,
+      input in_flight,
       input test_start,
       input test_end,
       output grid_valid,

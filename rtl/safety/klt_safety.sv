@@ -593,9 +593,9 @@ module klt_safety
   // Lock and high injection bits are the register block's
   assign unused_inputs = ^{ctl.safety_cfg.lock, ctl.inj_bit[7:5]};
 
-  // Tell the tone unit of grants, starts and test sequences. The test events
-  // are registered because the tone unit's idle follows them in the same
-  // cycle, and both of them depend on the idle inputs here.
+  // Tell the tone unit of grants, starts, frames in flight and test
+  // sequences. The test events are registered because the tone unit's idle
+  // follows them in the same cycle, and both depend on the idle inputs here.
   logic tone_test_start_q;
   logic tone_test_end_q;
 
@@ -612,6 +612,7 @@ module klt_safety
   assign tone.grant = grant;
   assign tone.frame_count = frame_a_q + 1'b1;
   assign tone.start = ctl.start;
+  assign tone.in_flight = frame_active_q || test_sequence_q;
   assign tone.test_start = tone_test_start_q;
   assign tone.test_end = tone_test_end_q;
 

@@ -30,6 +30,7 @@ bind klt_safety klt_safety_chk u_safety_chk (
     .desc_frame       (desc.desc_frame),
     .tone_grant       (tone.grant),
     .tone_frame_count (tone.frame_count),
+    .tone_in_flight   (tone.in_flight),
     .end_frame        (end_frame),
     .status_push      (status_push),
     .run_state        (run_q),

@@ -35,6 +35,7 @@ module klt_safety_chk
     input logic      [       31:0] desc_frame,
     input logic                    tone_grant,
     input logic      [       31:0] tone_frame_count,
+    input logic                    tone_in_flight,
     input logic                    end_frame,
     input logic                    status_push,
     input logic      [        1:0] run_state,
@@ -131,6 +132,32 @@ module klt_safety_chk
       tone_frame_count ^ copy_a_upset
   )))
   else $error("tone unit grant or frame count differs from the descriptor");
+
+  // The tone unit sees a frame in flight from the cycle after its grant to its
+  // end, and a test sequence from the cycle after its start to its end
+  logic frame_flight_q;
+
+  always_ff @(posedge clk) begin
+    if (rst || end_frame) frame_flight_q <= 1'b0;
+    else if (grant) frame_flight_q <= 1'b1;
+  end
+
+  a_tone_in_flight :
+  assert property (@(posedge clk) disable iff (rst)
+      tone_in_flight == (frame_flight_q || test_sequence_q))
+  else
+    $error(
+        "tone unit in flight %0d, frame %0d, test sequence %0d",
+        $sampled(
+            tone_in_flight
+        ),
+        $sampled(
+            frame_flight_q
+        ),
+        $sampled(
+            test_sequence_q
+        )
+    );
 
   // One frame at a time, never during a recovery, and never during a commit
   // hold unless the hold came after a test start

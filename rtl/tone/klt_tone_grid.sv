@@ -395,12 +395,14 @@ module klt_tone_grid
   logic                         swap;
   logic                         grant_seen;
 
-  // A start leaves the pass in flight and the grid that maps its frame alone,
-  // and drops the grid in use at the next grant. The pass in flight can then
-  // swap in at that grant. Test edges and a zone-grid change act at once.
+  // A start drops the grid in use at the next grant. While a frame or test
+  // sequence is in flight it leaves that pass alone, also once the pass is
+  // eligible and the frame still drains behind the unit, so the pass swaps in
+  // at that grant. With nothing in flight it discards an eligible pass at
+  // once. Test edges and a zone-grid change act at once.
   assign spoil      = seq.test_start || seq.test_end || zone_change;
   assign build_cut  = row_ready && build_busy;
-  assign discard    = seq.start || spoil;
+  assign discard    = (seq.start && !seq.in_flight) || spoil;
   assign drop       = seq.grant && (seq.start || start_seen);
   assign pass_start = en && frame_start;
   assign pass_done  = store_valid && store_last;

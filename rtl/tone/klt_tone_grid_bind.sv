@@ -8,6 +8,7 @@ bind klt_tone_grid klt_tone_grid_chk u_grid_chk (
     .frame_start    (frame_start),
     .grant          (seq.grant),
     .start          (seq.start),
+    .in_flight      (seq.in_flight),
     .test_start     (seq.test_start),
     .test_end       (seq.test_end),
     .zone_change    (zone_change),

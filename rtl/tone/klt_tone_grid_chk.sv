@@ -8,6 +8,7 @@ module klt_tone_grid_chk (
     input logic        frame_start,
     input logic        grant,
     input logic        start,
+    input logic        in_flight,
     input logic        test_start,
     input logic        test_end,
     input logic        zone_change,
@@ -101,8 +102,9 @@ module klt_tone_grid_chk (
     );
 
   // Follow the swap rule: a pass from its first pair, spoiled by a flush, a
-  // test edge, a zone-grid change or a grid fault. A start drops an eligible
-  // pass at once and the grid in use at the next grant.
+  // test edge, a zone-grid change or a grid fault. A start drops the grid in
+  // use at the next grant, and an eligible pass at once only with nothing in
+  // flight.
   logic spoil;
   logic discard;
   logic start_seen;
@@ -113,7 +115,7 @@ module klt_tone_grid_chk (
   logic swap_due;
 
   assign spoil    = test_start || test_end || zone_change;
-  assign discard  = start || spoil;
+  assign discard  = (start && !in_flight) || spoil;
   assign swap_due = grant && rule_eligible && !discard;
 
   always_ff @(posedge clk) begin
@@ -432,6 +434,12 @@ module klt_tone_grid_chk (
 
   c_invalid_start :
   cover property (@(posedge clk) disable iff (rst) start && (grid_valid || eligible));
+
+  c_start_eligible_kept :
+  cover property (@(posedge clk) disable iff (rst) start && eligible && in_flight);
+
+  c_start_eligible_dropped :
+  cover property (@(posedge clk) disable iff (rst) start && eligible && !in_flight);
 
   c_invalid_zone_change :
   cover property (@(posedge clk) disable iff (rst) zone_change && (grid_valid || eligible));

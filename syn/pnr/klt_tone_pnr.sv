@@ -11,6 +11,7 @@ module klt_tone_pnr
     input  logic                                                seq_grant,
     input  logic             [                 31:0]            seq_frame_count,
     input  logic                                                seq_start,
+    input  logic                                                seq_in_flight,
     input  logic                                                seq_test_start,
     input  logic                                                seq_test_end,
     output logic                                                seq_grid_valid,
@@ -37,6 +38,7 @@ module klt_tone_pnr
   assign seq.grant = seq_grant;
   assign seq.frame_count = seq_frame_count;
   assign seq.start = seq_start;
+  assign seq.in_flight = seq_in_flight;
   assign seq.test_start = seq_test_start;
   assign seq.test_end = seq_test_end;
   assign seq_grid_valid = seq.grid_valid;
