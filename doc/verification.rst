@@ -2062,6 +2062,22 @@ unit's ports.
     In the second test, ``START`` in line 6 of the first frame of a test
     pair (96x20, strength 128) must leave the second frame mapped with the
     first one's grid, matching ``EXPECT_*2`` with no ``TEST_FRAME``.
+``tone_fault_start_drain_live``, ``tone_fault_start_drain_test`` (``tone_fault.tests``)
+    ``START`` written 0, 100, 215, 235, 397, 476, 589, 780 and 300 cycles
+    after the last beat of live 112x28 frames at strength 247 with one
+    zone of 56 x 14 quads and 3,000 idle cycles between frames. Such a
+    frame ends about 811 cycles after its last beat, so these ``START``
+    writes span the tone pass being built, the pass complete and the drain
+    behind the tone unit. Before and after each write, ``FRAME_ACTIVE``
+    must read 1, ``FRAME_COUNT`` must give that frame and its record must
+    not yet be written, or the test fails. The next frame must be mapped
+    with the grid of that frame and be bit-exact. ``START`` written at once
+    when ``FRAME_ACTIVE`` reads 0 after a frame, and 1,000 cycles later,
+    must leave the next frame mapped with gain 1.0. In the second test,
+    ``START`` written about 190 cycles after the last line of the first
+    frame of a test pair (80x24, strength 192), while that frame is in
+    flight, must leave both test records good, the second mapped with the
+    first one's grid, with no ``TEST_FRAME`` and no rise of the pair.
 ``tone_top_zone_grid_larger`` (``_b``, ``_x``, ``_strength``) and ``tone_fault_zone_grid_larger``
     Zone grids whose rows run past the frame (1 x 18 zones of 241 quad
     rows, 4 x 10 of 8, 8 x 18 of 4) at strength 0 and 128, from random

@@ -524,7 +524,7 @@ module klt_tone_fault_tb;
     if (record_grid_valid(1)) tb_error("the first test frame was mapped with a grid");
     h.wait_records(2, RECORD_LIMIT);
     h.check_test_record(1'b0);
-    if (!record_grid_valid(2)) tb_error("the second test frame was mapped with no grid");
+    check_grid_of(2, 1);
     h.check_no_faults("after the test frames");
     h.check_dropped(0);
     for (int unsigned index = 0; index < h.param("frames") - h.param("test_frames"); index++) begin
@@ -543,18 +543,15 @@ module klt_tone_fault_tb;
 
   // Write START once the first test frame has run a set number of cycles
   task automatic start_in_test_frame(input int unsigned delay);
-    logic [31:0] status;
+    longint unsigned running;
     h.wait_status(STATUS_TEST_RUNNING, 1'b1, 2000);
-    $display("control: test frame running at cycle %0d", h.cycle);
-    h.wait_cycles(delay);
-    h.read_status(status);
-    if (!status[STATUS_TEST_RUNNING] || h.scoreboard.records != 0)
-      tb_error($sformatf(
-               "STATUS %h, %0d records: START would miss the first test frame",
-               status,
-               h.scoreboard.records
-               ));
+    running = h.cycle;
+    $display("control: test frame running at cycle %0d", running);
+    h.wait_until(running + longint'(delay) - START_LEAD);
+    check_in_flight(1, 1'b0);
     h.start();
+    $display("control: START %0d cycles after TEST_RUNNING read 1", h.cycle - running);
+    check_in_flight(1, 1'b1);
   endtask
 
   // ------------------------------------------------------------------
@@ -610,6 +607,151 @@ module klt_tone_fault_tb;
       h.wait_records(index + 1, RECORD_LIMIT);
       if (index != 0 && h.params.exists($sformatf("start_line_%0d", index - 1)))
         check_grid_of(index + 1, index);
+    end
+    finish_checks();
+  endtask
+
+  // ------------------------------------------------------------------
+  // START while a live frame drains behind the tone unit, and START with no
+  // frame in flight
+
+  // Cycles from the FRAME_COUNT and STATUS reads before a START write to
+  // the end of that write
+  localparam int unsigned START_LEAD = 11;
+  localparam int unsigned END_POLLS = 2000;
+
+  // Check that the frame with this count is the last granted, still active
+  // and not yet recorded. FRAME_COUNT is read on the far side of STATUS
+  // from the START, so that no grant can fall between the reads and it.
+  task automatic check_in_flight(input int unsigned count, input bit after);
+    logic [31:0] status;
+    logic [31:0] granted;
+    if (!after) h.apb.read(REG_FRAME_COUNT, granted);
+    h.read_status(status);
+    if (after) h.apb.read(REG_FRAME_COUNT, granted);
+    if (!status[STATUS_FRAME_ACTIVE] || granted != count || h.records_seen.exists(count))
+      tb_error($sformatf(
+               "%s START: STATUS %h, FRAME_COUNT %0d, frame %0d %s, so START misses that frame in flight",
+               after ? "after" : "before",
+               status,
+               granted,
+               count,
+               h.records_seen.exists(
+                   count
+               ) ? "recorded" : "not recorded"
+               ));
+  endtask
+
+  // Check that no frame is in flight and the next one is not yet granted
+  task automatic check_idle(input int unsigned count, input string when);
+    logic [31:0] status;
+    logic [31:0] granted;
+    h.read_status(status);
+    h.apb.read(REG_FRAME_COUNT, granted);
+    if (status[STATUS_FRAME_ACTIVE] || status[STATUS_TEST_RUNNING] || granted != count)
+      tb_error($sformatf(
+               "%s START: STATUS %h, FRAME_COUNT %0d, so a frame is in flight or frame %0d granted",
+               when,
+               status,
+               granted,
+               count + 1
+               ));
+  endtask
+
+  task automatic wait_frame_end(output longint unsigned ended);
+    logic [31:0] status;
+    int unsigned polls;
+    polls = 0;
+    do begin
+      h.read_status(status);
+      polls++;
+      if (polls > END_POLLS) begin
+        tb_error($sformatf("STATUS %h: frame still active after %0d reads", status, END_POLLS));
+        break;
+      end
+    end while (status[STATUS_FRAME_ACTIVE]);
+    ended = h.cycle;
+  endtask
+
+  // Send a frame and write START a set number of cycles after its last
+  // beat, which is known from its SOF because the sensor sends a beat every
+  // cycle of a line
+  task automatic send_and_start_drain(input int unsigned index, input int unsigned delay);
+    longint unsigned last;
+    longint unsigned started;
+    longint unsigned ended;
+    fork
+      h.send(index);
+      begin
+        wait (h.sof_count == index + 1);
+        last = h.sof_cycle[index] + longint'(h.sensor.height * (h.sensor.width / 2) +
+                                             (h.sensor.height - 1) * h.sensor.line_blank) - 1;
+        h.wait_until(last + longint'(delay) - START_LEAD);
+        check_in_flight(index + 1, 1'b0);
+        h.start();
+        started = h.cycle;
+        check_in_flight(index + 1, 1'b1);
+        wait_frame_end(ended);
+        $display(
+            "control: START %0d cycles after the last beat of frame %0d, which ended %0d cycles after it",
+            started - last, index + 1, ended - last);
+      end
+    join
+    if (!h.last_beat.exists(index) || h.last_beat[index] != last)
+      tb_error($sformatf("frame %0d: last beat not at cycle %0d as its SOF gives", index + 1, last
+               ));
+  endtask
+
+  // Send a frame and write START a set number of cycles after its end
+  task automatic send_and_start_idle(input int unsigned index, input int unsigned delay);
+    int unsigned sent;
+    longint unsigned ended;
+    sent = h.sensor.frames_sent;
+    fork
+      h.send(index);
+      begin
+        wait (h.sensor.frames_sent == sent + 1);
+        wait_frame_end(ended);
+
+        // Take the read that found the frame ended as the check before a START at once
+        if (delay != 0) begin
+          h.wait_cycles(delay);
+          check_idle(index + 1, "before");
+        end
+        h.start();
+        $display("control: START with no frame in flight, %0d cycles after the end of frame %0d",
+                 h.cycle - ended, index + 1);
+        check_idle(index + 1, "after");
+      end
+    join
+  endtask
+
+  task automatic test_start_drain_live();
+    string delay_key;
+    string idle_key;
+    h.set_bus_load();
+    h.sensor.line_blank = h.param("line_blank");
+    h.sensor.frame_blank_cycles = h.param("frame_blank");
+    h.frame_lines = h.param("height");
+    h.bring_up(0);
+    for (int unsigned index = 0; index < h.param("frames"); index++) begin
+      delay_key = $sformatf("start_delay_%0d", index);
+      idle_key  = $sformatf("start_idle_%0d", index);
+      if (h.params.exists(delay_key)) send_and_start_drain(index, h.param(delay_key));
+      else if (h.params.exists(idle_key)) send_and_start_idle(index, h.param(idle_key));
+      else h.send(index);
+      h.wait_records(index + 1, RECORD_LIMIT);
+
+      // Check the grid of the frame after each START
+      if (index == 0) continue;
+      if (h.params.exists($sformatf("start_delay_%0d", index - 1))) check_grid_of(index + 1, index);
+      else if (!h.params.exists($sformatf("start_idle_%0d", index - 1))) continue;
+      else if (record_grid_valid(index + 1))
+        tb_error($sformatf(
+                 "frame %0d, the first after a START with no frame in flight, was mapped with a grid",
+                 index + 1
+                 ));
+      else $display("control: frame %0d mapped with gain 1.0", index + 1);
     end
     finish_checks();
   endtask
@@ -772,6 +914,7 @@ module klt_tone_fault_tb;
       "control": test_control();
       "kat": test_kat();
       "start_live": test_start_live();
+      "start_drain_live": test_start_drain_live();
       "zone_grid": test_zone_grid();
       "inject": begin
         if (h.param("bank") != 0) test_inject_bank();

@@ -353,11 +353,13 @@ def control_test(directory):
                              "faults": (1 << FLT_MALFORMED) | (1 << FLT_PROGRESS)})
 
 
-def kat_test(directory, width=WIDTH, height=HEIGHT, strength=STRENGTH, start_line=None):
+def kat_test(directory, width=WIDTH, height=HEIGHT, strength=STRENGTH, start_line=None, start_after_last=None):
     """The test-frame sequence with tone mapping on at start-up, then two sensor frames.
 
     With start_line, START is written again while the generator sends that
-    line of the first test frame.
+    line of the first test frame. With start_after_last, it is written that
+    many cycles after the end of the first test frame's last line, while the
+    frame drains.
     """
     entry = tone_set(pattern=testframe.RAMP, width=width, height=height, strength=strength)
     pair = top.run([dict(campaign.segment_of(entry), test=True)])
@@ -383,6 +385,10 @@ def kat_test(directory, width=WIDTH, height=HEIGHT, strength=STRENGTH, start_lin
     if start_line is not None:
         params["start_delay"] = start_line * (width // 2 + TEST_LINE_IDLE)
         print(f"  START {params['start_delay']} cycles into the first test frame, in line {start_line}")
+    if start_after_last is not None:
+        params["start_delay"] = height * (width // 2 + TEST_LINE_IDLE) - TEST_LINE_IDLE + start_after_last
+        print(f"  START {params['start_delay']} cycles into the first test frame, {start_after_last} after "
+              f"its last line", flush=True)
     write_params(directory, params)
 
 
@@ -431,6 +437,69 @@ def start_live_test(directory):
     write_paths(directory, [(0, starts, [Slot() for _ in results])])
     params.update({"frames": len(raws), "line_blank": SHORT_LINE_BLANK, "settle": SETTLE_CYCLES, "faults": 0})
     write_params(directory, params)
+
+
+# START written while a live frame drains, a set number of cycles after its
+# last beat, by groups of frames. Between the groups START is written with
+# no frame in flight, at once when FRAME_ACTIVE reads 0 and 1,000 cycles
+# later, and the first frame of the next group is mapped with gain 1.0.
+DRAIN_SIZE = (112, 28)
+DRAIN_STRENGTH = 247
+DRAIN_FRAME_BLANK = 3000
+DRAIN_GROUPS = ((0, 100, 215, 235, 397, 476, 589, 780, None), (300, None), (None, None))
+DRAIN_IDLE_WAITS = (0, 1000)
+
+# Frame end seen at this timing, in cycles after the last beat; the
+# testbench checks every START against FRAME_ACTIVE and FRAME_COUNT
+DRAIN_END = 811
+
+
+def start_drain_live_test(directory):
+    """START after the last beat of a frame until its end, and START with nothing in flight."""
+    width, height = DRAIN_SIZE
+    entry = tone_set(width=width, height=height, strength=DRAIN_STRENGTH, zones=(1, 1))
+    campaign.write_sets(directory, [entry])
+    raws = images(entry, sum(len(group) for group in DRAIN_GROUPS))
+    campaign.write_frames(directory, raws)
+    starts, params, first = [], {}, 0
+    for number, group in enumerate(DRAIN_GROUPS):
+        results = stream(entry, raws[first:first + len(group)], first_count=first + 1)
+        starts.append(results)
+
+        # Check that the grid dropped by an idle START would change the next frame
+        if number > 0:
+            begin = first - len(DRAIN_GROUPS[number - 1])
+            kept = stream(entry, raws[begin:first + 1], first_count=begin + 1)[-1]["crc_y"]
+            plain = results[0]["crc_y"]
+            if kept == plain:
+                raise ValueError(f"frame {first + 1} is the same with and without the grid of frame {first}")
+            print(f"  START {DRAIN_IDLE_WAITS[number - 1]} cycles after the end of frame {first}, frame {first + 1} "
+                  f"mapped with gain 1.0: Y CRC {plain:08x}, {kept:08x} with the grid of frame {first}", flush=True)
+            params[f"start_idle_{first - 1}"] = DRAIN_IDLE_WAITS[number - 1]
+        for offset, delay in enumerate(group):
+            if delay is None:
+                continue
+            if delay >= DRAIN_END:
+                raise ValueError(f"START {delay} cycles after the last beat comes after the frame's end")
+            params[f"start_delay_{first + offset}"] = delay
+            after = results[offset + 1]
+            mapped, plain = after["crc_y"], top.remap(after, None)["crc_y"]
+            if mapped == plain:
+                raise ValueError(f"frame {after['frame_count']} is the same with and without its grid")
+            print(f"  START {delay} cycles after the last beat of frame {first + offset + 1}, frame "
+                  f"{after['frame_count']} mapped with its grid: Y CRC {mapped:08x}, {plain:08x} without", flush=True)
+        first += len(group)
+    results = [result for start in starts for result in start]
+    write_paths(directory, [(0, starts, [Slot() for _ in results])])
+    params.update({"frames": len(raws), "height": height, "line_blank": SHORT_LINE_BLANK,
+                   "frame_blank": DRAIN_FRAME_BLANK, "faults": 0})
+    write_params(directory, params)
+
+
+# START in the drain of the first frame of a test pair
+DRAIN_TEST_SIZE = (80, 24)
+DRAIN_TEST_STRENGTH = 192
+DRAIN_TEST_AFTER_LAST = 190
 
 
 # One zone column and 18 zone rows of 241 quads, so that every zone row past
@@ -548,6 +617,9 @@ def scenarios():
         "start_live": start_live_test,
         "start_test": lambda d: kat_test(d, *START_TEST_SIZE, START_TEST_STRENGTH, START_TEST_LINE),
         "zone_grid_larger": zone_grid_test,
+        "start_drain_live": start_drain_live_test,
+        "start_drain_test": lambda d: kat_test(d, *DRAIN_TEST_SIZE, DRAIN_TEST_STRENGTH,
+                                               start_after_last=DRAIN_TEST_AFTER_LAST),
     }
 
 
