@@ -374,6 +374,35 @@ module tb_safety;
     end
   end
 
+  // Frame and test sequence in flight as the tone unit must see them: a frame
+  // from the cycle after its grant to its end (record or abort), a test
+  // sequence from the cycle after its start to the cycle of its end
+  logic frame_flight = 1'b0;
+  logic test_flight = 1'b0;
+  int unsigned flight_between_count = 0;
+  int unsigned start_at_grant_count = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      frame_flight <= 1'b0;
+      test_flight  <= 1'b0;
+    end else begin
+      if (frame_done || desc.abort) frame_flight <= 1'b0;
+      else if (seq.grant) frame_flight <= 1'b1;
+      if (seq.test_start) test_flight <= 1'b1;
+      else if (seq.test_end) test_flight <= 1'b0;
+
+      if (tone.in_flight !== (frame_flight || test_flight)) begin
+        errors++;
+        $error("tone in flight %b with frame %b and test sequence %b at cycle %0d", tone.in_flight,
+               frame_flight, test_flight, cycle);
+      end
+      if (tone.in_flight && test_flight && !frame_flight)
+        flight_between_count <= flight_between_count + 1;
+      if (seq.grant && ctl.start) start_at_grant_count <= start_at_grant_count + 1;
+    end
+  end
+
   // Pair monitor: dual rail never equal out of reset
   always @(posedge clk) begin
     if (!rst && fault_p == fault_n) begin
@@ -1104,9 +1133,11 @@ module tb_safety;
     check(desc_count == 1 && last_desc_tag == 4'd1 && last_desc_frame == 32'd1, $sformatf(
           "descriptor tag %0d frame %0d", last_desc_tag, last_desc_frame));
     check(ctl.frame_active && !ctl.commit_allow, "frame not in flight");
+    check(tone.in_flight, "tone unit not told of the frame in flight");
     run_lines(0, 3);
     end_frame();
     wait_cycles(3);
+    check(!tone.in_flight, "tone unit told of a frame in flight after its end");
     check(
         status_count == 1 && last_status_tag == 4'd1 && !last_status_aborted &&
           last_status_corrected == 32'd3,
@@ -1830,6 +1861,10 @@ module tb_safety;
       check(test_end_count == end_mark, "test_end after the first frame of a pair");
       check(!ctl.commit_allow, "commit allowed between the frames of a pair");
       dma_done(first_tag, 1'b0);
+      mark = flight_between_count;
+      wait_cycles(2);
+      check(!ctl.frame_active && tone.in_flight && flight_between_count > mark,
+            "tone unit not told of the test sequence between the frames of a pair");
 
       // Request a test while the pair runs, and hold a commit before the second grant
       pulse(test_request);
@@ -2389,6 +2424,36 @@ module tb_safety;
     fault_clear = 16'hFFFF;
     @(negedge clk);
     fault_clear = '0;
+
+    // START in the cycle of a grant: the frame granted is not yet in flight
+    $display("test: START in the cycle of a grant");
+    begin
+      bit met;
+      int unsigned starts_at_grant;
+      starts_at_grant = start_at_grant_count;
+      mark = status_count;
+      @(negedge clk);
+      while (!dut.grant_ready) @(negedge clk);
+      sof_waiting = 1'b1;
+      start = 1'b1;
+      #0.1 met = dut.grant && tone.start && !tone.in_flight;
+      @(negedge clk);
+      sof_waiting = 1'b0;
+      start = 1'b0;
+      check(met, "no grant with the START, or the frame granted seen in flight");
+      check(tone.in_flight && seq.run, "frame granted with a START not in flight a cycle later");
+      tag = dut.tag_q;
+      run_lines();
+      check(tone.in_flight, "frame granted with a START not in flight at its last line");
+      end_frame();
+      wait_cycles(3);
+      check(
+          !tone.in_flight && status_count == mark + 1 && last_status_tag == tag &&
+                !last_status_aborted,
+          "frame granted with a START: record or in flight after it");
+      check(start_at_grant_count == starts_at_grant + 1, "START at a grant not counted");
+      dma_done(tag, 1'b0);
+    end
 
     // Reset in the middle of a frame, then start again
     $display("test: reset during a frame");

@@ -77,6 +77,8 @@ module tb_tone;
   int seen_faults;
   int seen_corrected;
   int seen_errors;
+  bit start_in_flight;
+  int starts_kept;
 
   initial begin
     clk = 1'b0;
@@ -125,9 +127,11 @@ module tb_tone;
     signal = 1'b0;
   endtask
 
+  // Flush the unit, which ends the frame in flight
   task automatic pulse_flush();
     @(negedge clk);
-    frame.flush = 1'b1;
+    frame.flush   = 1'b1;
+    seq.in_flight = 1'b0;
     @(negedge clk);
     frame.flush = 1'b0;
   endtask
@@ -139,6 +143,7 @@ module tb_tone;
     seq.grant = 1'b1;
     @(negedge clk);
     seq.grant = 1'b0;
+    seq.in_flight = 1'b1;
     frame_counts[count] = granted;
     granted++;
     @(negedge clk);
@@ -192,6 +197,19 @@ module tb_tone;
         u_stream.expect_frame();
         u_stream.drive(0, pairs);
         wait_idle();
+
+        // Write START once the pass is eligible and the frame still drains
+        // behind the unit. The next frame must still be mapped with its grid.
+        if (start_in_flight && count + 1 < int'(frame_list[0]) &&
+            (int'(frame_list[2+count]) & 'hFF) == count) begin
+          if (u_dut.u_grid.eligible !== 1'b1) begin
+            $error("frame %0d: pass not eligible at its end", count);
+            errors++;
+          end
+          $display("  frame %0d: START with the frame in flight", count);
+          pulse(seq.start);
+          starts_kept++;
+        end
       end
       FLUSH: begin
         $display("  frame %0d: flush in mid-frame", count);
@@ -245,6 +263,7 @@ module tb_tone;
       end
       default: $fatal(1, "bad frame action %0d", action);
     endcase
+    seq.in_flight = 1'b0;
   endtask
 
   // Start the grid afresh, then run every frame of the case
@@ -281,6 +300,8 @@ module tb_tone;
     seen_faults = 0;
     seen_corrected = 0;
     seen_errors = 0;
+    start_in_flight = 1'b0;
+    starts_kept = 0;
     u_injection.clear();
     u_stream.ready_percent = 75;
     u_stream.gap_percent   = 15;
@@ -293,6 +314,7 @@ module tb_tone;
     seq.grant = 1'b0;
     seq.frame_count = '0;
     seq.start = 1'b0;
+    seq.in_flight = 1'b0;
     seq.test_start = 1'b0;
     seq.test_end = 1'b0;
     in.valid = 1'b0;
@@ -341,13 +363,20 @@ module tb_tone;
       errors++;
     end
     wait_idle();
+    seq.in_flight = 1'b0;
     for (int count = 1; count < int'(frame_list[0]); count++) run_frame(1, count);
 
-    // Heavy backpressure
-    $display("heavy backpressure");
+    // Heavy backpressure, with a START after each frame's pass
+    $display("heavy backpressure, START with each frame in flight");
     u_stream.ready_percent = 30;
-    u_stream.gap_percent   = 5;
+    u_stream.gap_percent = 5;
+    start_in_flight = 1'b1;
     run_case(2);
+    start_in_flight = 1'b0;
+    if (starts_kept == 0) begin
+      $error("no START met an eligible pass with the frame in flight");
+      errors++;
+    end
 
     if (u_dut.fault.fault != '0) begin
       $error("fault still raised at the end");
