@@ -7,8 +7,9 @@ safety controller what happened. It holds the run-state sequencer, the frame
 abort and recovery control, the fault collector with the fault pair and the
 interrupt, the descriptor and status queues to the DMA, and the redundant
 frame, line and exposure line counters. It also tells the tone unit of every
-grant, start and test sequence and records which tone grid mapped each frame,
-and it decides for every frame whether the noise filter reads a reference.
+grant, start and test sequence and whether a frame or test sequence is in
+flight. It records which tone grid mapped each frame, and it decides for
+every frame whether the noise filter reads a reference.
 The host sees it through the direct registers of :doc:`interface`. Its
 configuration (masks and limits) comes from the committed safety registers
 over ``klt_ctl_if``.
@@ -762,8 +763,12 @@ ingress, the DMA, the pixel units and the register block. It checks:
 * ``ctl.grant`` at every grant and test start, and ``commit_allow`` low from
   a test start to the last grant of its sequence;
 * the tone link in every cycle: ``grant`` and ``start`` as they happen,
-  ``frame_count`` equal to the count the ingress counter takes, and the test
-  events one cycle late;
+  ``frame_count`` equal to the count the ingress counter takes, the test
+  events one cycle late, and ``in_flight`` from the cycle after each grant to
+  the frame's record or abort and over each test sequence. The directed
+  checks look at ``in_flight`` during a frame and after its end, between the
+  two frames of a test pair, and at a grant that meets a ``START``, where it
+  is low;
 * a test frame pair: both grants marked as test frames and only the second
   as the second, the second granted through a commit hold, no test end after
   the first record and one after the second, a request during the pair
@@ -830,9 +835,10 @@ recovery, that a descriptor has ``desc_test`` set only after a test start and
 ``desc_test_second`` exactly on the second grant of a pair, that test starts
 and ends alternate, that the tone link's grant and frame count match the grant
 and the descriptor (with the upset bit flipped when copy A is upset at the
-grant), that every frame end finds room for its record in the status queue,
-so no ``frame_done`` or ``test_end`` is lost, and that an upset of any
-counter copy is seen in the next cycle.
+grant), that the tone link's ``in_flight`` follows the grants, frame ends,
+test starts and test ends in every cycle, that every frame end finds room for
+its record in the status queue, so no ``frame_done`` or ``test_end`` is lost,
+and that an upset of any counter copy is seen in the next cycle.
 
 For the noise filter the checker asserts that ``start`` follows exactly one
 cycle after each grant, that ``use_ref`` comes only with ``start``, the
