@@ -108,7 +108,9 @@ class Scenario:
         self.flips = {0: None, 1: None}
         self.armed = None
         self.start_seen = False
+        self.sequence = False
         self.during = None
+        self.drain = None
         self.write_config(cfg)
 
     def write_config(self, cfg):
@@ -126,20 +128,48 @@ class Scenario:
         self.write_config(cfg)
 
     def event(self, name):
+        """An event between frames, after the end of the last one."""
         self.out.write(f"E {name}\n")
+        if name == "start":
+            self.start(in_flight=self.sequence)
+            return
+        self.sequence = name == "test_start"
         self.valid = False
         self.eligible = None
+
+    def start(self, in_flight):
+        self.start_seen = True
+        if not in_flight:
+            self.eligible = None
 
     def event_during(self, name, row):
         """An event at the start of quad row row of the next frame, or in its last build past the frame."""
         self.out.write(f"W {name} {row}\n")
         self.during = (name, row)
 
+    def event_drain(self, name, cycles):
+        """An event that many cycles after the pass of the next frame, before that frame ends."""
+        if name != "start":
+            raise ValueError("only a start is modelled in the drain window")
+        self.out.write(f"D {name} {cycles}\n")
+        self.drain = cycles
+
     def inject(self, bank, double, bit=5):
         self.out.write(f"I {FIRST_TARGET + bank} {int(double)} {bit}\n")
         self.armed = (bank, double)
 
-    def grant(self):
+    def grant(self, start=None):
+        """A grant, with a start in its own cycle (0) or in the cycle after it (1)."""
+        if start not in (None, 0, 1):
+            raise ValueError("a start is modelled only in the grant cycle and the cycle after it")
+        if start is not None:
+            self.out.write(f"S {start}\n")
+
+        # The frame granted with the start is not yet in flight
+        if start == 0:
+            if self.sequence:
+                raise ValueError("a start at a grant inside a test sequence")
+            self.start(in_flight=False)
         self.count += 1
         if self.start_seen:
             self.valid = False
@@ -155,6 +185,8 @@ class Scenario:
             self.key = key
         shown = self.grid_frame if self.valid else 0
         self.out.write(f"G {self.count} {int(self.valid)} {shown}\n")
+        if start == 1:
+            self.start(in_flight=True)
 
     def frame(self, seed, offset, gx, gy, noise, flush_row=-1, lead=40, gap=None, rows=None, cut=False):
         """One frame; cut says that a zone row comes before the previous one is built."""
@@ -167,6 +199,7 @@ class Scenario:
         lq = quad_levels(quad_rows, quad_cols, seed, offset, gx, gy, noise)
         grid = self.grid if self.valid else None
         during, self.during = self.during, None
+        drain, self.drain = self.drain, None
         spoiled = during is not None and during[0] != "start"
         if during is not None:
             if 0 <= flush_row <= during[1]:
@@ -177,6 +210,8 @@ class Scenario:
         # A double flip in the bank in use is found in this frame, which recovery ends
         flip = self.flips[self.use_bank] if self.valid else None
         broken = flip == "double"
+        if drain is not None and (broken or flush_row >= 0 or cut):
+            raise ValueError("a drain event in a frame whose pass is discarded")
         corrected = 2 if flip == "single" and flush_row < 0 else 0
 
         if not broken:
@@ -208,8 +243,14 @@ class Scenario:
             self.eligible = None
         else:
             self.eligible = (built, self.count & 0xFFFFFF, next_bank)
+
+        # Events inside the frame and its drain come while it is in flight
         if during is not None and during[0] == "start":
-            self.start_seen = True
+            self.start(in_flight=True)
+        elif during is not None:
+            self.sequence = during[0] == "test_start"
+        if drain is not None:
+            self.start(in_flight=True)
 
     def lookups(self, lq, grid, flush_row, rows):
         quad_rows, quad_cols = lq.shape

@@ -10,6 +10,7 @@ module tb_tone_grid;
   localparam int unsigned SETTLE_LIMIT = 20000;
   localparam int unsigned LOG_LIMIT = 20;
   localparam int unsigned BUILD_FLUSH_DELAY = 30;
+  localparam int unsigned FRAME_TAIL = 16;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -44,6 +45,11 @@ module tb_tone_grid;
   logic [CORR_W-1:0] corrected;
   logic uncorrectable;
   klt_tone_if link ();
+
+  // In flight from the cycle after a grant to the frame end, and through a test sequence
+  logic frame_active;
+  logic sequence_active;
+  assign link.in_flight = frame_active || sequence_active;
 
   klt_tone_grid u_dut (
       .clk          (clk),
@@ -331,6 +337,8 @@ module tb_tone_grid;
   int unsigned corrected_before;
   logic window_open;
   longint unsigned build_worst;
+  logic granted_valid;
+  logic [TONE_GRID_FRAME_W-1:0] granted_frame;
 
   task automatic close_window();
     if (window_open) begin
@@ -352,16 +360,25 @@ module tb_tone_grid;
     window_open = 1'b0;
   endtask
 
+  // Start armed for the next grant, in its cycle (0) or the cycle after (1)
+  int grant_start;
+
   task automatic grant(input int unsigned count, input int want_valid, input int want_frame);
     close_window();
     idle_path();
     link.grant = 1'b1;
     link.frame_count = count;
+    link.start = grant_start == 0;
     @(negedge clk);
     link.grant = 1'b0;
+    link.start = grant_start == 1;
+    frame_active = 1'b1;
     cfg = pending_cfg;
     geom = pending_geom;
     @(negedge clk);
+    link.start = 1'b0;
+    if (grant_start >= 0) $display("[%0d] start in grant cycle %0d", cycle, grant_start);
+    grant_start = -1;
     if (link.grid_valid !== 1'(want_valid) || link.grid_frame !== TONE_GRID_FRAME_W'(want_frame))
       fail($sformatf(
            "grant %0d: grid (%b, %0d), expected (%0d, %0d)",
@@ -373,15 +390,23 @@ module tb_tone_grid;
            ));
     $display("[%0d] grant %0d, grid valid %b of frame %0d", cycle, count, link.grid_valid,
              link.grid_frame);
-    window_open = 1'b1;
+    granted_valid = link.grid_valid;
+    granted_frame = link.grid_frame;
+    window_open   = 1'b1;
   endtask
 
   task automatic pulse(input string name);
     idle_path();
     case (name)
       "start": link.start = 1'b1;
-      "test_start": link.test_start = 1'b1;
-      "test_end": link.test_end = 1'b1;
+      "test_start": begin
+        link.test_start = 1'b1;
+        sequence_active = 1'b1;
+      end
+      "test_end": begin
+        link.test_end   = 1'b1;
+        sequence_active = 1'b0;
+      end
       default: $fatal(1, "unknown event %s", name);
     endcase
     @(negedge clk);
@@ -399,6 +424,10 @@ module tb_tone_grid;
   // Event for the next frame, at the start of a quad row or in the last build
   string during_name;
   int during_row;
+
+  // Event for the next frame, some cycles after its pass and before its end
+  string drain_name;
+  int drain_cycles;
 
   // Read the Q, B and X lines of a frame
   task automatic read_frame(input int handle);
@@ -529,8 +558,27 @@ module tb_tone_grid;
     $display(
         "[%0d] frame done: %0d nodes built, %0d lookups checked%s, last row built in %0d cycles",
         cycle, writes_seen, answers_checked, aborted ? " (aborted)" : "", took);
-    during_row  = -1;
-    writes_free = 1'b0;
+
+    // Drain the frame behind the unit, then end it
+    if (!aborted && drain_cycles >= 0) begin
+      repeat (drain_cycles) @(negedge clk);
+      pulse(drain_name);
+      $display("[%0d] %s %0d cycles after the pass", cycle, drain_name, drain_cycles);
+    end
+    if (!aborted) repeat (FRAME_TAIL) @(negedge clk);
+    frame_active = 1'b0;
+    if (link.grid_valid !== granted_valid || link.grid_frame !== granted_frame)
+      fail($sformatf(
+           "frame end: grid (%b, %0d), granted (%b, %0d)",
+           link.grid_valid,
+           link.grid_frame,
+           granted_valid,
+           granted_frame
+           ));
+    $display("[%0d] frame end", cycle);
+    during_row   = -1;
+    drain_cycles = -1;
+    writes_free  = 1'b0;
   endtask
 
   initial begin
@@ -550,7 +598,11 @@ module tb_tone_grid;
     window_open = 1'b0;
     build_worst = 0;
     during_row = -1;
+    drain_cycles = -1;
+    grant_start = -1;
     writes_free = 1'b0;
+    frame_active = 1'b0;
+    sequence_active = 1'b0;
     cfg = '0;
     cfg.strength = 9'd256;
     geom = '0;
@@ -608,6 +660,8 @@ module tb_tone_grid;
           grant(count, want_valid, want_frame);
         end
         "W": void'($fscanf(handle, "%s %d", during_name, during_row));
+        "D": void'($fscanf(handle, "%s %d", drain_name, drain_cycles));
+        "S": void'($fscanf(handle, "%d", grant_start));
         "U": writes_free = 1'b1;
         "F": run_frame(handle);
         default: $fatal(1, "bad line kind %s", kind);
