@@ -430,6 +430,87 @@ def start_during(folder):
     print("start_during: starts inside frames and their last builds, test edges inside frames")
 
 
+def start_in_flight(folder):
+    cfg = make_cfg(64, 16, 8, 2, 4, 4, alpha=10)
+    run = Scenario(folder / "start_in_flight.txt", cfg)
+    seeds = iter(range(160, 200))
+
+    def frame(**options):
+        seed = next(seeds)
+        run.frame(seed=seed, offset=1000 * (seed % 7), gx=8000, gy=3000, noise=20000, **options)
+
+    for _ in range(2):
+        run.grant()
+        frame()
+
+    # Start after the pass is complete, while the frame drains
+    run.grant()
+    run.event_drain("start", 0)
+    frame()
+    run.grant()
+    run.event_drain("start", 12)
+    frame()
+
+    # Start after the frame has ended
+    run.grant()
+    frame()
+    run.event("start")
+    run.grant()
+    frame()
+    run.grant()
+    frame()
+
+    # Start in the cycle of a grant, then in the cycle after one
+    run.grant(start=0)
+    frame()
+    run.grant()
+    frame()
+    run.grant(start=1)
+    frame()
+    run.grant()
+    frame()
+
+    # Start in the cycle after a grant whose frame is then flushed
+    run.grant(start=1)
+    frame(flush_row=4)
+    run.grant()
+    frame()
+    run.grant()
+    frame()
+
+    # Start between the two frames of a test sequence, and in the drain of the first
+    run.event("test_start")
+    run.grant()
+    frame()
+    run.event("start")
+    run.grant()
+    frame()
+    run.event("test_end")
+    run.grant()
+    frame()
+    run.event("test_start")
+    run.grant()
+    run.event_drain("start", 5)
+    frame()
+    run.grant()
+    frame()
+    run.event("test_end")
+    run.grant()
+    frame()
+
+    # Start while the pass is built, inside the frame and in its last build
+    run.grant()
+    run.event_during("start", 5)
+    frame()
+    run.grant()
+    run.event_during("start", 8)
+    frame()
+    run.grant()
+    frame()
+    run.close()
+    print("start_in_flight: starts in the drain, after the end, at a grant and between test frames")
+
+
 def below(folder):
     cfg = make_cfg(64, 32, 8, 18, 4, 4, alpha=9)
     run = Scenario(folder / "below.txt", cfg)
@@ -468,6 +549,7 @@ def main():
     clamp(folder)
     full(folder)
     start_during(folder)
+    start_in_flight(folder)
     below(folder)
 
 
