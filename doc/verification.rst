@@ -2092,8 +2092,18 @@ Unit tests
     ``safety_progress_line_gap`` drive the safety manager's four cases.
     ``tone_grid_start_during``, ``tone_grid_below`` and
     ``tone_grid_below_rand_init`` give a start inside a frame and grids
-    below the frame to the tone grid store. ``regs_directed`` measures the
-    commit passes of the register block (see :doc:`regs`).
+    below the frame to the tone grid store. The tone grid testbench holds
+    ``in_flight`` high from the cycle after each grant to the frame's end,
+    at least 16 cycles after the pass unless the frame is aborted, and
+    through a test sequence. At the frame's end the grid outputs must still
+    hold their values of the grant. ``tone_grid_start_in_flight`` and
+    ``tone_grid_start_in_flight_rand_init`` give a start after the pass is
+    complete while the frame drains, after the frame's end, in the cycle
+    of a grant and in the cycle after one, and between the two frames of a
+    test sequence. The next frame must be mapped with the pass's grid when
+    ``in_flight`` was high and with no grid when it was low.
+    ``regs_directed`` measures the commit passes of the register block
+    (see :doc:`regs`).
 
 Mutants
 -------
