@@ -360,6 +360,11 @@ g_exposures[e].c_exposures      ``klt_isp_chk``       frame granted with E = e, 
                                                       valid                                     tone_fault_control, top_abort_early
 ``c_invalid_start``             klt_tone_grid_chk     ``START`` with a valid grid or an         tone_top_zones
                                                       eligible pass
+``c_start_eligible_kept``       klt_tone_grid_chk     ``START`` on an eligible pass while a      tone_fault_start_drain_live
+                                                      frame or test sequence is in flight,
+                                                      which keeps the pass
+``c_start_eligible_dropped``    klt_tone_grid_chk     ``START`` on an eligible pass with         tone_fault_start_drain_live
+                                                      nothing in flight, which discards it
 ``c_invalid_zone_change``       klt_tone_grid_chk     zone grid change with a valid grid or an  tone_top_zones
                                                       eligible pass
 ``c_invalid_test_start``        klt_tone_grid_chk     test sequence start with a valid grid or  tone_grid_events

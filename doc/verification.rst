@@ -2220,8 +2220,12 @@ tone_grid          cache loads and the builder's reads of     k-induction at dep
                    bank (the one its pass took at its         selection cut, grants only to
                    start), and the banks swap only at a       an idle module between frames
                    grant after an eligible pass               (assumed); cover of both
-                                                              swaps, a spoiled pass and a
-                                                              grid fault at 8x8 frames
+                                                              swaps, a spoiled pass, a
+                                                              grid fault, a ``start`` on
+                                                              an eligible pass with
+                                                              ``in_flight`` high and low
+                                                              and the swap of a pass so
+                                                              kept, at 8x4 frames
 tone_lines         each line-buffer RAM is accessed by the    k-induction at depth 4, 64-     855 s
                    beat at its stage in that beat's column,   pixel lines, heights 2 to 30,
                    no word is read before the row above has   one symbolic address a RAM,
@@ -2281,10 +2285,11 @@ The jobs ``tone_grid`` and ``tone_lines`` cover the two stores of the tone
 unit. ``tone_grid`` runs the grid module with its bank RAMs and node
 selection cut, so read data, corrections, double-bit errors and the rows of
 a lookup are free. Its harness keeps a reference of the swap rule: a pass
-starts at the first pair of a frame, is spoiled by a flush, ``start``,
-``test_start``, ``test_end``, a zone-grid change or a double-bit error in a
-read of the bank in use, and becomes eligible at the write of the node of
-the frame's last zone row and column. The harness assumes the contract that
+starts at the first pair of a frame, is spoiled by a flush, ``test_start``,
+``test_end``, a zone-grid change or a double-bit error in a read of the bank
+in use, and becomes eligible at the write of the node of the frame's last
+zone row and column. A ``start`` with ``in_flight`` low discards an eligible
+pass, and ``in_flight`` is left free. The harness assumes the contract that
 the block keeps: grants come only while the module is idle, each frame start
 follows its own grant, statistics come in quad order at up to one a cycle,
 and the zone grid changes only between frames. It leaves out the node data,
