@@ -523,8 +523,9 @@ and the extra drain held.
        the first builds a grid, the second is mapped with it and checked
        against its own expected CRCs, and the grid is made not valid at the
        end of the sequence.
-     - ``tone_fault_kat``, ``tone_top_test_sequence``, and the planted
-       gain-path fault M43 of ``make mutants``
+     - ``tone_fault_kat``, ``tone_top_test_sequence``,
+       ``tone_fault_start_drain_test`` (``START`` while the first frame
+       drains), and the planted gain-path fault M43 of ``make mutants``
 
 Review of temporal noise reduction
 ----------------------------------

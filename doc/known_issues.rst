@@ -340,10 +340,27 @@ Weaknesses
   the elastic buffer fills, not by ``PROGRESS``. The progress tests run
   line periods 6 to 40 cycles under the limit and a stall 10 cycles past
   it.
-* No top-level test writes ``START`` in the cycle right after a grant or
-  during a frame that is then aborted, and the model has no notion of a
-  ``START`` inside a frame. It gives the expected frames of the
-  ``START`` tests because their outcome is the same as with no ``START``.
+* No top-level test writes ``START`` in the cycle of a grant or the cycle
+  right after it, between the two frames of a test sequence, or during a
+  frame that is then aborted, and the model has no notion of a ``START``
+  inside a frame. It gives the expected frames of the ``START`` tests
+  because their outcome is the same as with no ``START``. The tone grid
+  unit tests (``tone_grid_start_in_flight``) write ``START`` in the grant
+  cycle, in the cycle after it, between the frames of a test sequence and
+  0 to 12 cycles after a pass has become eligible, with the frame end at
+  least 16 cycles after the pass. They do not write it in the grant cycle
+  of a test sequence's second frame, in the cycle of the pass's last node
+  write or in the cycle in which ``in_flight`` falls.
+* The safety manager's ``in_flight`` flag to the tone unit is checked in
+  simulation only (``a_tone_in_flight`` and ``safety_directed``). No safety
+  proof covers it, and the tone grid proof leaves it free, which holds for
+  every timing of the flag but does not use the manager's own.
+* ``tone_fault_start_drain_live`` times its ``START`` writes from the last
+  beat of a frame, with the last at 780 cycles where the frame ends 811 to
+  814 cycles after it under that seed's memory load. The bench checks
+  ``FRAME_ACTIVE`` and the record before and after each write, so a change
+  of the drain time makes the test fail rather than pass without reaching
+  the window.
 * The gains of a zone grid that reaches below the frame, with zones of 4
   quads or more, are checked against the model at two top-level grids and
   two unit configurations. A pass whose zone row ends before the row above
