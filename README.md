@@ -200,7 +200,7 @@ frame with the filter on (see `doc/known_issues.rst`).
 | full rate with staggered HDR, every 3840x2160 exposure in the same line timing, two exposures 32 lines apart and three 7 and 14 lines apart, memory load, statistics and commit as above | no input overflow and record CRCs equal to the model's, with two and with three exposures; elastic buffer peak 45 of 1,024 pairs, Y FIFO 27 and UV FIFO 25 of 256 words (two exposures), 16 of 16 bursts outstanding | no input overflow | `make perf` |
 | full rate with tone mapping at full strength, 32 x 18 zones of 60 x 60 quads, one, two and three 3840x2160 exposures in the line timing above, memory load, statistics and commit as above | no input overflow and record CRCs equal to the model's with one, two and three exposures, the second frame mapped with the first one's grid (log gains from -2.0 to +2.5 stops); elastic buffer peak 45 of 1,024 pairs, Y FIFO 26 and UV FIFO 25 of 256 words (one exposure), 16 of 16 bursts outstanding | no input overflow | `make perf` |
 | tone-mapped frames against the model | bit-exact over runs of six frames at full strength with one, two and three exposures, NV12 and P010, alpha 1, 8 and 16, on the tone and HDR scenes; zone grids from 64x16 with 4-quad zones to 32 x 18 zones at 3,840 pixels, with remainders and changes by commit; back-to-back 64x16 frames at the new minimum blanking with no idle cycles between lines; the two-frame test sequence; strength 0 giving the release frames; every record's grid checked against the swap rule | bit-exact | `make test` (`tone_top_*`, `tone_*`) |
-| tone grid lineage through faults | SLVERR on a plane's last burst with 1-, 300- and 1,000-cycle responses, downstream double-bit errors near a frame's end, a malformed frame, a forced timeout, stop and start: every record names a grid that the swap rule allows and every later frame is bit-exact | bit-exact | `make test` (`tone_fault_*`) |
+| tone grid lineage through faults | SLVERR on a plane's last burst with 1-, 300- and 1,000-cycle responses, downstream double-bit errors near a frame's end, a malformed frame, a forced timeout, stop and start, `START` written from a frame's last beat to its end while it drains, with nothing in flight, and in the drain of a test pair's first frame: every record names a grid that the swap rule allows and every later frame is bit-exact | bit-exact | `make test` (`tone_fault_*`) |
 | quad log gains, fixed point against floating point | mean at most 0.349/256 stop and worst at most 1.733/256 stop over the HDR scenes, a window scene at the 4-stop limit and a static scene after 120 frames at alpha 1 | mean within 1/256, worst within 1/32 stop | `make precision` |
 | line one pixel short followed at once by SOF, 3840 wide, commit pending | only the malformed frame lost, elastic buffer peak 285 of 1,024 pairs | no overflow | `make test` (`top_wide_short_line_commit`) |
 | a commit at every frame end, minimum blanking, 1,008 to 512 pixels, with one register and with a gamma word changed per commit | no overflow, every grant 8 cycles after its SOF, every frame bit-exact, elastic buffer peak 45 of 1,024 pairs | no overflow | `make test` (`top_commit_every_frame`, `_gamma`) |
