@@ -34,21 +34,27 @@ Targets
 * Place and route passed for all thirteen units of this tree (``make
   pnr``), as it did for the twelve units of release 1.2 and the eleven of
   release 1.1, with every net routed, no DRC violation, positive slack at
-  both corners and each routed netlist proved equal to its RTL. The
-  register block's hold slack at BC is the smallest, +7.5 ps. Every unit
+  both corners and each routed netlist proved equal to its RTL. The tone
+  unit and the safety manager were laid out on this tree, and the other
+  eleven units on their design files of commit ``92c6ba4``, which this
+  tree has not changed. The safety manager's hold slack at BC is the
+  smallest, +7.0 ps. Every unit
   but the register block keeps paths from an input port to an output port,
   each kind with its reason in the timing document.
-* ``make synth`` misses the 3.0 ns clock on this tree. Its best run, the
-  third, missed by 54.0 ps at 3 endpoints of the tone unit's gain weighting
-  (``r5_inverse`` into ``r6_middle`` and ``r6_low``), with +39 ps by the
-  layout estimate. The first run missed by 130 ps on the fetch engine's
-  next-row base, which the RTL now advances a cycle after the burst grant,
-  and the second by 133.3 ps on 47 endpoints of the statistics unit's
-  histogram counting bank and by 57.2 ps on 2 endpoints of the merge unit
-  (+2 and +3 ps by the layout estimate). The second and third runs put
-  their worst endpoints in units whose RTL did not change between them, and
-  every unit laid out alone meets the clock (the tone unit with +137.2 ps
-  at WC). The failing paths have not been changed in the RTL.
+* ``make synth`` misses the 3.0 ns clock on this tree by 19.7 ps at 1
+  endpoint of the tone unit's gain weighting (``r5_inverse`` into
+  ``r6_middle``), with +5 ps by the layout estimate. A second run with
+  another thread count gave the same netlist. The run before the tone unit
+  was told whether a frame is in flight missed by 54.0 ps at 3 endpoints of
+  the same path (``r6_middle`` and ``r6_low``, +39 ps by the layout
+  estimate). Earlier runs missed by 130 ps on the fetch engine's next-row
+  base, which the RTL now advances a cycle after the burst grant, and by
+  133.3 ps on 47 endpoints of the statistics unit's histogram counting bank
+  and by 57.2 ps on 2 endpoints of the merge unit (+2 and +3 ps by the
+  layout estimate). These runs put their worst endpoints in units whose RTL
+  did not change between them, and every unit laid out alone meets the
+  clock (the tone unit with +189.1 ps at WC). The failing paths have not
+  been changed in the RTL.
 * The layout is made unit by unit, so a path that crosses two units (for
   example the gamma word from the register block into the macros of the
   colour unit) is timed whole only in ``make synth``, and in each unit's

@@ -128,36 +128,39 @@ histogram RAM bank and the ledger's SECDED, after three fixes described
 below. The seventh is the run on release 1.2 (commit 0efc0c7), which adds
 the local tone mapping unit, after the changes to it described below. The
 eighth is the run on this tree, which adds the noise filter with the read
-port.
+port and tells the tone unit whether a frame is in flight.
 
 ===================================  ==================  ================  =================  =================  =================  =================  =================  =================
-figure                               first run           statistics added  before the macros  macros             release 1.0        release 1.1        this tree  this tree
+figure                               first run           statistics added  before the macros  macros             release 1.0        release 1.1        release 1.2  this tree
 ===================================  ==================  ================  =================  =================  =================  =================  =================  =================
-cells                                401,582             519,306           519,086            398,826            431,647            390,695            491,792  542,126
-registers                            85,801              115,101           115,195            75,723             77,225             72,972             92,822  100,629
-area                                 323,342 um2         368,532 um2       368,534 um2        210,078 um2        214,835 um2        \-                 344,670 um2  384,899 um2
-worst setup slack (ideal clock)      -361.5 ps           -141.7 ps         +78.5 ps           +39.3 ps           +67.2 ps           +15.4 ps           +31.5 ps  -54.0 ps
-total negative slack (ideal clock)   -280,464 ps         -660.8 ps         0 ps               0 ps               0 ps               0 ps               0 ps  -77.2 ps
-worst setup slack (layout estimate)  -231 ps             +3 ps             +5 ps              +14 ps             +57 ps             +7 ps              +14 ps  +39 ps
-failing endpoints                    4,061 in 13 groups  12 in 6 groups    none               none               none               none               none  3 in 2 groups
-run time                             92 to 114 s         94 s (2 threads)  74 s (4 threads)   115 s (8 threads)  280 s (8 threads)  242 s (8 threads)  147 s (8 threads)  81 s (6 threads)
+cells                                401,582             519,306           519,086            398,826            431,647            390,695            491,792  536,386
+registers                            85,801              115,101           115,195            75,723             77,225             72,972             92,822  100,627
+area                                 323,342 um2         368,532 um2       368,534 um2        210,078 um2        214,835 um2        \-                 344,670 um2  384,669 um2
+worst setup slack (ideal clock)      -361.5 ps           -141.7 ps         +78.5 ps           +39.3 ps           +67.2 ps           +15.4 ps           +31.5 ps  -19.7 ps
+total negative slack (ideal clock)   -280,464 ps         -660.8 ps         0 ps               0 ps               0 ps               0 ps               0 ps  -19.7 ps
+worst setup slack (layout estimate)  -231 ps             +3 ps             +5 ps              +14 ps             +57 ps             +7 ps              +14 ps  +5 ps
+failing endpoints                    4,061 in 13 groups  12 in 6 groups    none               none               none               none               none  1 in 1 group
+run time                             92 to 114 s         94 s (2 threads)  74 s (4 threads)   115 s (8 threads)  280 s (8 threads)  242 s (8 threads)  147 s (8 threads)  148 s (2 threads)
 ===================================  ==================  ================  =================  =================  =================  =================  =================  =================
 
-The run on this tree misses the clock by 54.0 ps at 3 endpoints, all in
-the tone unit's gain weighting, from the reciprocal of the weight sum
-(``r5_inverse``) into the two halves of its refining product (``r6_middle``
-and ``r6_low``), a path that this tree did not change. The layout estimate
-gives +39 ps, and the tone unit laid out alone meets the clock with
-+137.2 ps at WC (see Routed results). No output port is reached from an
-input port without a register. Synthesis took 81 s with six threads, beside
-a layout run. Two earlier runs on this tree missed too: the first by 130 ps
-on the fetch engine's next-row base behind the late burst grant, which the
-RTL now advances a cycle after the grant, and the second by 133.3 ps on 47
-endpoints of the statistics unit's histogram counting bank and by 57.2 ps on
-2 endpoints of the merge unit, neither of which this tree changed (+2 and
-+3 ps by the layout estimate). Each run puts its worst endpoints in a
-different unit whose RTL did not change between the runs. The misses are
-listed in :doc:`known_issues`.
+The run on this tree misses the clock by 19.7 ps at 1 endpoint in the
+tone unit's gain weighting, from the reciprocal of the weight sum
+(``r5_inverse``) into the middle half of its refining product
+(``r6_middle``), a path that this tree did not change. The layout estimate
+gives +5 ps, and the tone unit laid out alone meets the clock with
++189.1 ps at WC (see Routed results). No output port is reached from an
+input port without a register. Synthesis took 148 s with two threads, and
+a second run with five threads gave the same netlist in 99 s. The last run
+before the tone unit was told whether a frame is in flight missed by
+54.0 ps at 3 endpoints of the same path (``r6_middle`` and ``r6_low``,
++39 ps by the layout estimate). Two earlier runs missed too: the first by
+130 ps on the fetch engine's next-row base behind the late burst grant,
+which the RTL now advances a cycle after the grant, and the second by
+133.3 ps on 47 endpoints of the statistics unit's histogram counting bank
+and by 57.2 ps on 2 endpoints of the merge unit, neither of which changed
+(+2 and +3 ps by the layout estimate). Each run puts its worst endpoints in
+a unit whose RTL did not change between the runs. The misses are listed in
+:doc:`known_issues`.
 
 The run on release 1.2 met the clock. Its worst endpoint was in the DMA,
 from the response head of the issued burst ledger (``b_code``) through its
@@ -533,13 +536,17 @@ synthesis of the whole block.
 Routed results
 --------------
 
-These figures come from ``make pnr`` on this tree, on which every unit was
-laid out from its final RTL in three runs side by side:
-``PNR_UNITS="regs tone shading ingress dma hdr" make pnr``,
+These figures come from ``make pnr`` on this tree. The tone unit and the
+safety manager were laid out again after the tone unit was told whether a
+frame is in flight, in two runs side by side (``PNR_UNITS=tone make pnr``
+with three threads and ``PNR_UNITS=safety make pnr`` with two). The other
+eleven units keep the layout of their design files at commit ``92c6ba4``,
+which this tree has not changed. They were laid out in three runs side by
+side, ``PNR_UNITS="regs tone shading ingress dma hdr" make pnr``,
 ``PNR_UNITS="stats cdiff frontend green color tnr" make pnr`` and
-``PNR_UNITS=safety make pnr``. Each ran with four threads a unit at low
-priority, on a machine shared with a synthesis run and simulations, so their
-run times are longer than those of a unit alone. Slacks are in picoseconds
+``PNR_UNITS=safety make pnr``, with four threads a unit at low priority on a
+machine shared with a synthesis run and simulations, so their run times are
+longer than those of a unit alone. Slacks are in picoseconds
 against the 3.0 ns clock, setup at WC and hold at BC. Cells count logic
 cells and RAM macros, and the macro column counts the RAM macros alone. The
 run time is that of the layout, without the equivalence check.
@@ -551,7 +558,7 @@ ingress   6,907    6       +704.8    +14.4    0    0         proved       39 s
 hdr       18,858   32      +166.2    +25.8    0    0         proved       74 s
 frontend  19,497   75      +414.1    +23.1    0    0         proved       79 s
 shading   37,089   80      +313.6    +23.5    0    0         proved       70 s
-tone      82,157   40      +137.2    +22.6    0    0         proved       196 s
+tone      82,617   40      +189.1    +17.1    0    0         proved       205 s
 green     15,574   7       +494.2    +29.0    0    0         proved       64 s
 cdiff     57,211   114     +275.8    +22.8    0    0         proved       128 s
 color     26,539   25      +521.4    +15.5    0    0         proved       75 s
@@ -559,11 +566,14 @@ tnr       37,281   96      +431.1    +15.1    0    0         proved       88 s
 stats     76,660   17      +269.5    +12.2    0    0         proved       138 s
 dma       66,426   12      +379.5    +14.2    0    0         proved       129 s
 regs      200,816  168     +539.5    +7.5     0    0         proved       337 s
-safety    6,975    0       +195.7    +9.8     0    0         proved       44 s
+safety    6,989    0       +213.6    +7.0     0    0         proved       42 s
 ========  =======  ======  ========  =======  ===  ========  ===========  ========
 
-All thirteen units pass. The tone unit has the least setup slack
-(+137.2 ps), and the register block the least hold slack (+7.5 ps). The
+All thirteen units pass. The merge unit has the least setup slack
+(+166.2 ps), and the safety manager the least hold slack (+7.0 ps, from
+``seq.test_dropped`` to ``ctl.test_dropped``). Before the tone unit was
+told whether a frame is in flight, the tone unit had +137.2 ps and the
+safety manager +195.7 ps and +9.8 ps. The
 colour unit's gamma copies now sit in 24 macros of 256 words in place of 12
 arrays of two, with the same macro count, and the register block has 168
 macros against 176 on release 1.2.
@@ -579,7 +589,7 @@ Paths from an input port to an output port
 Every unit but the register block has paths from an input port to an output
 port that pass no register. The summary of ``make pnr`` lists them, and the
 pairs of each unit are in ``6_unit.rpt``. The figures below come from the
-three runs of Routed results, and the slacks are the worst over the pairs of
+runs of Routed results, and the slacks are the worst over the pairs of
 the unit.
 
 ========  ==========  ======  ========  =======  ==============================================
@@ -594,7 +604,7 @@ frontend  10          2       +414.1    +92.2    ``inj``, ``out_ready`` to ``inj
 shading   15          7       +400.4    +46.4    ``inj``, ``rst`` and the table handshake to
                                                  ``inj_done``, ``rst`` and ``tbl_table_ready``
                                                  to ``tbl_ready``
-tone      1,414       17      +137.2    +65.2    ``cfg``, ``geom``, ``rst``,
+tone      1,414       17      +225.0    +52.9    ``cfg``, ``geom``, ``rst``,
                                                  ``seq_test_start`` and ``seq_test_end`` to
                                                  ``frame.idle``, ``seq_grid_valid`` and
                                                  ``seq_grid_frame``, ``inj`` and ``out_ready``
@@ -618,7 +628,7 @@ tnr       20          7       +431.1    +37.0    ``inj`` and both ``out_ready`` 
                                                  ``in_ready``, ``rst`` to ``m_axi_arvalid``
                                                  and ``m_axi_rready``
 regs      0           0       \-        \-
-safety    1,529       72      +195.7    +9.8     unit idle flags, ``ctl.hold``,
+safety    1,529       72      +213.6    +7.0     unit idle flags, ``ctl.hold``,
                                                  ``desc.desc_ready``, ``seq`` and descriptor
                                                  errors to the grant, commit, abort, flush,
                                                  drop, frame-done and test outputs
@@ -713,17 +723,17 @@ be taken from the ports instead, because the pairs that leave the buffer
 for the front end are not visible at them.
 
 ``make gatesim`` on the netlist of the synthesis run on this tree (see
-Measured results, whose 54.0 ps miss does not bear on a run without cell
+Measured results, whose 19.7 ps miss does not bear on a run without cell
 delays) passed both testbenches. The times are those of the simulator with
-two threads, on a machine shared with simulations:
+five threads:
 
 ================================  ===================================================
 testbench                         result
 ================================  ===================================================
-``klt_gate_reset_tb``             pass in 1 s, every control output known in the
+``klt_gate_reset_tb``             pass in 2 s, every control output known in the
                                   8 cycles after release, and already at the end
                                   of the 16 reset cycles
-``top_frames_nv12``               pass in 51 s, 4 records good and none aborted, 138
+``top_frames_nv12``               pass in 40 s, 4 records good and none aborted, 138
                                   bursts with at most 15 outstanding, 16,700 cycles,
                                   no check failed
 ================================  ===================================================
