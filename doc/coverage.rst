@@ -402,10 +402,10 @@ Results
 -------
 
 On this tree, with the noise filter in the block, the coverage stage of a
-clean ``.ci/run`` on 8 cores ran the 153 tests that
-``dv/coverage/left_out.txt`` does not name, on 23 models, in 1,459 s, and
+clean ``.ci/run`` on 8 cores ran the 157 tests that
+``dv/coverage/left_out.txt`` does not name, on 23 models, in 1,603 s, and
 every one passed. The list was chosen on the release 1.2 tree and not again
-(see :doc:`known_issues`), so the 69 tests added since then all run.
+(see :doc:`known_issues`), so the 73 tests added since then all run.
 
 =========  ===============  ========  ===============  ==========
 unit       lines            line %    branches         branch %
@@ -427,7 +427,7 @@ tone       541 of 541       100.0     284 of 286       99.3
 total      3494 of 3504     99.7      2096 of 2118     99.0
 =========  ===============  ========  ===============  ==========
 
-All 290 cover points were hit, among them the injection points of targets
+All 292 cover points were hit, among them the injection points of targets
 30 to 33, the DMA's alternation into each set and its counts held by an
 error, the safety manager's reference outcomes (used, and none for each
 reason), the aborts by a read error and by the reference frame's write

@@ -89,20 +89,20 @@ Targets
   longer built a further time for the list of points, and the full-size
   tone frame moved to ``make full``.
 * ``make check`` was not run on two cores on this tree. A clean
-  ``.ci/run`` with an empty HOME passed every stage in 25 min 27 s on 8
-  cores (1,527 s for ``make check``, 11,606 s of processor time, against
+  ``.ci/run`` with an empty HOME passed every stage in 27 min 47 s on 8
+  cores (1,667 s for ``make check``, 12,710 s of processor time, against
   906 s and 6,883 s for release 1.2), inside the half-hour aim there. Wall
-  and processor seconds by stage: generate 68 and 70, lint 318 and 77, test
-  512 and 2,711, elab 5 and 1, formal 611 and 1,599, cpsnr 20 and 5,
-  mutants 170 and 287, coverage 1,459 and 6,856. The processor time of
-  the coverage stage, 6,856 s for 153 tests against 3,409 s for 84 on
+  and processor seconds by stage: generate 64 and 65, lint 346 and 82, test
+  583 and 3,097, elab 5 and 1, formal 677 and 1,703, cpsnr 23 and 6,
+  mutants 168 and 304, coverage 1,603 and 7,453. The processor time of
+  the coverage stage, 7,453 s for 157 tests against 3,409 s for 84 on
   release 1.2, is the largest part. At that processor time a machine with
   two cores would take well over the half hour. An earlier run on this
   tree, before the frame control mends, took 39 min 13 s and 18,013 s of
   processor time.
 * The tests that the coverage runs leave out were chosen on the tree of
-  release 1.2. This tree changed the RTL and added 69 tests, which run in
-  the coverage runs until the list is chosen again (153 of 412 tests run).
+  release 1.2. This tree changed the RTL and added 73 tests, which run in
+  the coverage runs until the list is chosen again (157 of 416 tests run).
   A run of every test (``COV_ALL=1 make coverage``) was started on this
   tree and stopped after its first 20 runs, because it would not have
   finished in the time of this work, so the choice was not made again and

@@ -427,7 +427,7 @@ macros (``make size U=tnr``), the largest part in its two reference FIFOs
 (``klt_fifo_pair``, 10,363 cells and 2,696 registers).
 
 The tone unit on release 1.2 took 72,951 cells, 14,825 registers and 40
-macros, and on this tree 73,172 cells, 14,836 registers and 40 macros
+macros, and on this tree 73,331 cells, 14,836 registers and 40 macros
 (``make size U=tone``). Its largest modules on release 1.2:
 
 ===================  =========  ======  =========  ======

@@ -161,7 +161,7 @@ in `tools/` (see `tools/README.rst`).
 
 | command | what it does |
 |---|---|
-| `make check` | the continuous-integration set: `lint`, `test`, `elab`, `formal`, `cpsnr`, `mutants` and `coverage`, side by side (`scripts/check.sh`); `.ci/run` runs this. On a clean clone of this tree with an empty HOME, `.ci/run` took 25 min 27 s on 8 cores (1,527 s for `make check`), inside the half-hour aim; it was not run on two cores (see `doc/known_issues.rst`); release 1.2 took 15 min 7 s on 8 cores and 57 min 19 s pinned to two cores; the stage table is below |
+| `make check` | the continuous-integration set: `lint`, `test`, `elab`, `formal`, `cpsnr`, `mutants` and `coverage`, side by side (`scripts/check.sh`); `.ci/run` runs this. On a clean clone of this tree with an empty HOME, `.ci/run` took 27 min 47 s on 8 cores (1,667 s for `make check`), inside the half-hour aim; it was not run on two cores (see `doc/known_issues.rst`); release 1.2 took 15 min 7 s on 8 cores and 57 min 19 s pinned to two cores; the stage table is below |
 | `make full` | the tests of full-size frames, outside CI (`dv/lists/*.full`): `tone_top_most_zones`, 3840x144 and 3840x2160 tone frames with 32 x 18 zones (329 s on 8 cores) |
 | `make lint` | Verilator `-Wall` and slang on the shipped design, waivers with reasons in `rtl/lint_waivers.vlt`, and a Verible format check of every tracked SystemVerilog file |
 | `make test` | every unit and top-level test of `dv/lists/*.tests` in the simulator, assertions on; `make test T=regex` runs a subset |
@@ -190,11 +190,15 @@ requirements' figures and those of the architecture's feature sections. The
 rows of `make perf`, `make precision`, `make synth`, `make pnr`, `make
 size` and `make gatesim` were measured on this tree, where the noise filter
 is in the block with its enable clear in the full-rate runs, which send no
-frame with the filter on (see `doc/known_issues.rst`).
+frame with the filter on (see `doc/known_issues.rst`). The layouts of the
+eleven units other than the tone unit and the safety manager, and the sizes
+of the register block, the noise filter and the statistics unit, were
+measured on their design files at commit `92c6ba4`, which this tree has not
+changed.
 
 | figure | measured | target | make target |
 |---|---|---|---|
-| unit, model, top-level, HDR, tone, noise filter, fault, campaign, review and record tests | 441 of 442 pass; `top_sustained_minimum_blanking` fails as listed, below the specification's minimum blanking; `tone_top_most_zones` runs in `make full` | all pass | `make test` |
+| unit, model, top-level, HDR, tone, noise filter, fault, campaign, review and record tests | 445 of 446 pass; `top_sustained_minimum_blanking` fails as listed, below the specification's minimum blanking; `tone_top_most_zones` runs in `make full` | all pass | `make test` |
 | staggered HDR frames against the model | bit-exact with two and three exposures at 64 and 3,840 pixels, at offsets of one line, mid-range and the store's limit, with the blend band and clipped areas; each HDR malformation flagged with exactly one aborted record and the next frame bit-exact; 8 random seeds of 6 to 10 frames with random malformations | bit-exact | `make test` (`top_hdr_*`, `hdr_fault_*`) |
 | full rate, 3840x2160 in 4400x2250 timing, AWREADY and WREADY low on 25% of cycles, BRESP 300 cycles after the last beat, statistics on, a commit between the frames | no input overflow and record CRCs equal to the model's, in P010 and in NV12; elastic buffer peak 45 of 1,024 pairs, Y FIFO 26 and UV FIFO 26 of 256 words (P010), 16 of 16 bursts outstanding | no input overflow | `make perf` |
 | full rate with staggered HDR, every 3840x2160 exposure in the same line timing, two exposures 32 lines apart and three 7 and 14 lines apart, memory load, statistics and commit as above | no input overflow and record CRCs equal to the model's, with two and with three exposures; elastic buffer peak 45 of 1,024 pairs, Y FIFO 27 and UV FIFO 25 of 256 words (two exposures), 16 of 16 bursts outstanding | no input overflow | `make perf` |
@@ -217,11 +221,11 @@ frame with the filter on (see `doc/known_issues.rst`).
 | commit passes (212 register slots) | stage pass 279 to 280 cycles from `COMMIT`; apply pass 279 cycles from the idle pipeline, 288 to 291 with back-to-back host reads | none (elastic buffer budget) | `make test` (`regs_directed`) |
 | proofs | 17 of 17 pass in `make formal` beside other runs, among them the stagger store order, the input checker's stagger rules, the exposure counter copies, the tone grid's bank ownership and swap rule, the tone line buffer's order at 64-pixel lines, the noise filter fetch engine's read order and read beats and the noise filter line buffer's order by k-induction at 64-pixel lines; the DMA's bounded at the depths its document states | all pass | `make formal` |
 | mutants | 40 rows, all run on this tree, 39 drawn (3 of them in the merge unit, 3 in the tone unit and 3 in the noise filter unit) and one planted fault in the tone unit's gain path: 37 killed, 1 proved equivalent by eqy, 2 waived with reasons | all killed or proved equivalent, at most two waived | `make mutants` |
-| line and branch coverage of the RTL, the noise filter included | 99.7% of lines (3,494 of 3,504), 99.0% of branches (2,096 of 2,118), every cover point hit (290 of 290, counted per instance where a checker is bound several times, one FIFO instance excluded with its reason), over the 153 runs that `dv/coverage/left_out.txt` leaves (a list chosen on the release 1.2 tree, see the known issues); release 1.2: 99.8%, 98.8% and 250 of 250 over 84 runs | 90% | `make coverage` |
-| continuous-integration run on a clean clone with an empty HOME | 25 min 27 s on 8 cores (`make check` 1,527 s, 11,606 s of processor time), every stage passed, not run on two cores; release 1.2: 15 min 7 s (906 s) on 8 cores, 57 min 19 s (3,438 s) pinned to two cores; per stage below | 30 min (aim) | `.ci/run` (`make check`) |
+| line and branch coverage of the RTL, the noise filter included | 99.7% of lines (3,494 of 3,504), 99.0% of branches (2,096 of 2,118), every cover point hit (292 of 292, counted per instance where a checker is bound several times, one FIFO instance excluded with its reason), over the 157 runs that `dv/coverage/left_out.txt` leaves (a list chosen on the release 1.2 tree, see the known issues); release 1.2: 99.8%, 98.8% and 250 of 250 over 84 runs | 90% | `make coverage` |
+| continuous-integration run on a clean clone with an empty HOME | 27 min 47 s on 8 cores (`make check` 1,667 s, 12,710 s of processor time), every stage passed, not run on two cores; release 1.2: 15 min 7 s (906 s) on 8 cores, 57 min 19 s (3,438 s) pinned to two cores; per stage below | 30 min (aim) | `.ci/run` (`make check`) |
 | register block size, synthesized alone without timing | 156,325 cells and 23,141 registers with 168 RAM macros (212 register slots with the noise filter's); release 1.2: 126,497 cells with 176 macros (189 slots); release 1.1: 97,163 cells (138 slots); 249,183 cells before its sets moved into RAM | none | `make size U=regs` |
 | noise filter size, synthesized alone without timing | 29,855 cells, 5,085 registers and 96 RAM macros | none | `make size U=tnr` |
-| tone unit size, synthesized alone without timing | 73,172 cells, 14,836 registers and 40 RAM macros; release 1.2: 72,951 cells | none | `make size U=tone` |
+| tone unit size, synthesized alone without timing | 73,331 cells, 14,836 registers and 40 RAM macros; release 1.2: 72,951 cells | none | `make size U=tone` |
 | statistics unit size, synthesized alone without timing | 68,534 cells, 13,950 registers and 17 RAM macros on this tree and release 1.2, against 141,653 cells with two histogram banks of flops | none | `make size U=stats` |
 | worst setup slack, slow corner, 3.0 ns | -19.7 ps at 1 endpoint of the tone unit's gain weighting (+5 ps by the layout estimate), 536,386 cells, no port-to-port path apart from the asynchronous assertion of `rst_n`; the run before the tone unit was told whether a frame is in flight missed by 54.0 ps at 3 endpoints of the same path, and two earlier runs by 130 ps and 133.3 ps (see `doc/known_issues.rst`); release 1.2: +31.5 ps, 491,792 cells; release 1.1: +15.4 ps, 390,695 cells | no negative slack | `make synth` |
 | routed units, setup at WC and hold at BC, 3.0 ns | all thirteen units of this tree, the noise filter among them: every net routed, no DRC violation, positive slack at both corners (worst +166.2 ps setup in the merge unit, +7.0 ps hold in the safety manager) and each routed netlist proved equal to its RTL; the tone unit (+189.1 ps, +17.1 ps) and the safety manager (+213.6 ps, +7.0 ps) laid out on this tree, the other eleven on their unchanged design files of commit `92c6ba4`; release 1.2: all twelve units passed (worst +149.2 ps setup, +1.3 ps hold); release 1.1: all eleven (worst +166.2 ps, +4.6 ps) | all pass | `make pnr` |
@@ -233,15 +237,15 @@ and system time):
 
 | stage | this tree, 8 cores, wall | this tree, 8 cores, CPU | release 1.2, 8 cores, wall | release 1.2, 8 cores, CPU | release 1.2, two cores, wall | release 1.2, two cores, CPU |
 |---|---|---|---|---|---|---|
-| generate | 68 | 70 | 40 | 44 | 161 | 44 |
-| lint | 318 | 77 | 253 | 63 | 360 | 63 |
-| test | 512 | 2,711 | 406 | 1,711 | 1,674 | 1,663 |
+| generate | 64 | 65 | 40 | 44 | 161 | 44 |
+| lint | 346 | 82 | 253 | 63 | 360 | 63 |
+| test | 583 | 3,097 | 406 | 1,711 | 1,674 | 1,663 |
 | elab | 5 | 1 | 1 | 1 | 5 | 1 |
-| formal | 611 | 1,599 | 534 | 1,682 | 1,859 | 1,571 |
-| cpsnr | 20 | 5 | 16 | 4 | 31 | 6 |
-| mutants | 170 | 287 | 167 | 270 | 191 | 255 |
-| coverage | 1,459 | 6,856 | 866 | 3,107 | 3,277 | 3,030 |
-| `make check` | 1,527 | 11,606 | 906 | 6,883 | 3,438 | 6,632 |
+| formal | 677 | 1,703 | 534 | 1,682 | 1,859 | 1,571 |
+| cpsnr | 23 | 6 | 16 | 4 | 31 | 6 |
+| mutants | 168 | 304 | 167 | 270 | 191 | 255 |
+| coverage | 1,603 | 7,453 | 866 | 3,107 | 3,277 | 3,030 |
+| `make check` | 1,667 | 12,710 | 906 | 6,883 | 3,438 | 6,632 |
 
 ## Layout
 
