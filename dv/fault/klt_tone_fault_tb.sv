@@ -659,17 +659,7 @@ module klt_tone_fault_tb;
   endtask
 
   task automatic wait_frame_end(output longint unsigned ended);
-    logic [31:0] status;
-    int unsigned polls;
-    polls = 0;
-    do begin
-      h.read_status(status);
-      polls++;
-      if (polls > END_POLLS) begin
-        tb_error($sformatf("STATUS %h: frame still active after %0d reads", status, END_POLLS));
-        break;
-      end
-    end while (status[STATUS_FRAME_ACTIVE]);
+    h.wait_status(STATUS_FRAME_ACTIVE, 1'b0, END_POLLS);
     ended = h.cycle;
   endtask
 

@@ -410,6 +410,15 @@ START_TEST_STRENGTH = 128
 START_TEST_LINE = 6
 
 
+def show_grid_effect(after, what):
+    """Refuse a frame whose output does not depend on its grid, and print both CRCs."""
+    mapped, plain = after["crc_y"], top.remap(after, None)["crc_y"]
+    if mapped == plain:
+        raise ValueError(f"frame {after['frame_count']} is the same with and without its grid")
+    print(f"  {what}, frame {after['frame_count']} mapped with its grid: Y CRC {mapped:08x}, {plain:08x} without",
+          flush=True)
+
+
 def start_live_test(directory):
     """Groups of frames with START written in some of their lines, and START between the groups."""
     width, height = START_SIZE
@@ -426,12 +435,7 @@ def start_live_test(directory):
             if line is None:
                 continue
             params[f"start_line_{first + offset}"] = line
-            after = results[offset + 1]
-            mapped, plain = after["crc_y"], top.remap(after, None)["crc_y"]
-            if mapped == plain:
-                raise ValueError(f"frame {after['frame_count']} is the same with and without its grid")
-            print(f"  START in line {line} of frame {first + offset + 1}, frame {after['frame_count']} mapped with "
-                  f"its grid: Y CRC {mapped:08x}, {plain:08x} without", flush=True)
+            show_grid_effect(results[offset + 1], f"START in line {line} of frame {first + offset + 1}")
         first += len(group)
     results = [result for start in starts for result in start]
     write_paths(directory, [(0, starts, [Slot() for _ in results])])
@@ -482,12 +486,8 @@ def start_drain_live_test(directory):
             if delay >= DRAIN_END:
                 raise ValueError(f"START {delay} cycles after the last beat comes after the frame's end")
             params[f"start_delay_{first + offset}"] = delay
-            after = results[offset + 1]
-            mapped, plain = after["crc_y"], top.remap(after, None)["crc_y"]
-            if mapped == plain:
-                raise ValueError(f"frame {after['frame_count']} is the same with and without its grid")
-            print(f"  START {delay} cycles after the last beat of frame {first + offset + 1}, frame "
-                  f"{after['frame_count']} mapped with its grid: Y CRC {mapped:08x}, {plain:08x} without", flush=True)
+            show_grid_effect(results[offset + 1],
+                             f"START {delay} cycles after the last beat of frame {first + offset + 1}")
         first += len(group)
     results = [result for start in starts for result in start]
     write_paths(directory, [(0, starts, [Slot() for _ in results])])
