@@ -2101,7 +2101,13 @@ Unit tests
     complete while the frame drains, after the frame's end, in the cycle
     of a grant and in the cycle after one, and between the two frames of a
     test sequence. The next frame must be mapped with the pass's grid when
-    ``in_flight`` was high and with no grid when it was low.
+    ``in_flight`` was high and with no grid when it was low. The tone unit
+    testbench (``tone_vectors``) raises ``in_flight`` from the cycle after
+    each grant to the frame's end and, under its heaviest backpressure,
+    writes ``START`` after each frame whose pass has become eligible, with
+    the next frame's expected grid unchanged. ``safety_directed`` checks
+    ``in_flight`` during a frame, between the two frames of a test pair and
+    at a ``START`` in the cycle of a grant.
     ``regs_directed`` measures the commit passes of the register block
     (see :doc:`regs`).
 
