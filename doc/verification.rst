@@ -1108,9 +1108,9 @@ and short synthesis runs, and its load average reached 68. The run times in
 the tables are those of each run under that load.
 
 ``make perf`` on this tree, with the noise filter in the block and its
-enable clear, passed all seven runs in 1,091 s with ``PERF_JOBS=4`` on 8
-cores, of which the vectors took 291 s. Every run kept the elastic buffer
-at 45 of 1,024 pairs and 16 of 16 bursts outstanding, every record CRC
+enable clear, passed all seven runs side by side on 8 cores in 840 s after
+285 s of vectors. Every run kept the elastic buffer at 45 of 1,024 pairs
+and reached 16 of 16 bursts outstanding (15 in NV12), every record CRC
 equalled the model's, and the plane FIFO peaks were within one word of
 the tables (Y 26 and UV 26 words in P010, Y 27 and UV 25 with two
 exposures, Y 26 and UV 25 with tone mapping and one exposure). No run
