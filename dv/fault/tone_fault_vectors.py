@@ -472,8 +472,7 @@ def start_drain_live_test(directory):
 
         # Check that the grid dropped by an idle START would change the next frame
         if number > 0:
-            begin = first - len(DRAIN_GROUPS[number - 1])
-            kept = stream(entry, raws[begin:first + 1], first_count=begin + 1)[-1]["crc_y"]
+            kept = top.remap(results[0], starts[-2][-1]["planes"]["tone_built"], first)["crc_y"]
             plain = results[0]["crc_y"]
             if kept == plain:
                 raise ValueError(f"frame {first + 1} is the same with and without the grid of frame {first}")
