@@ -148,9 +148,9 @@ stage      work
            row parity
 2          black level of the four quad samples of exposures 0 and 1 and of
            the beat, clip flags
-3          quad levels, ratio products
-4          rounding and clamp of ``v[1]`` and ``v[2]``, threshold compares
-           and ``level - low``
+3          quad levels, ratio partial products
+4          sum, rounding and clamp of ``v[1]`` and ``v[2]``, threshold
+           compares and ``level - low``
 5          slope products
 6          weights, difference of step 0
 7 to 9     step 0: partial products, rounded sum, clip bound
@@ -173,10 +173,15 @@ every line of the last exposure ends with ``eol``.
 
 The stagger store needs at most one access per bank in a cycle. For each
 value that it computes, a data path stage holds at most one multiply of up
-to 12 x 17 bits, two adds, or the two partial products of a blend. These
-split the 21 x 14-bit blend product into the difference times the low 7 and
-times the high 6 weight bits, and the next stage adds them to the rounding
-half and the longer input in one sum.
+to 12 x 17 bits, two adds, or the partial products of a split multiply.
+Two multiplies are split so that no carry chain runs their whole width
+behind the fan-out of the late operand:
+
+* The ratio product is formed as the low and the high 6 bits of ``b[e]``
+  times ``ratio[e]``, and the next stage adds the two and the rounding half.
+* The 21 x 14-bit blend product is formed as the low 10 and the high 11 bits
+  of the difference times the low 7 and the high 6 weight bits, and the next
+  stage adds the four to the rounding half and the longer input in one sum.
 
 Frame control and line counters
 -------------------------------

@@ -14,10 +14,14 @@ module klt_hdr_blend
 );
 
   localparam int unsigned DELTA_W = LIN_W + 1;
+  localparam int unsigned DELTA_LOW_W = 10;
+  localparam int unsigned DELTA_HIGH_W = DELTA_W - DELTA_LOW_W;
   localparam int unsigned LOW_W = 7;
   localparam int unsigned HIGH_W = HDR_WEIGHT_FRAC + 1 - LOW_W;
-  localparam int unsigned PART_LOW_W = DELTA_W + LOW_W + 1;
-  localparam int unsigned PART_HIGH_W = DELTA_W + HIGH_W + 1;
+  localparam int unsigned LOW_LOW_W = DELTA_LOW_W + LOW_W;
+  localparam int unsigned LOW_HIGH_W = DELTA_LOW_W + HIGH_W;
+  localparam int unsigned HIGH_LOW_W = DELTA_HIGH_W + LOW_W;
+  localparam int unsigned HIGH_HIGH_W = DELTA_HIGH_W + HIGH_W;
   localparam int unsigned SUM_W = LIN_W + HDR_WEIGHT_FRAC;
   localparam logic [HDR_WEIGHT_FRAC-1:0] HALF = 1 << (HDR_WEIGHT_FRAC - 1);
 
@@ -26,8 +30,10 @@ module klt_hdr_blend
   logic [LIN_W-1:0] delta_bound;
   logic delta_clip;
 
-  logic signed [PART_LOW_W-1:0] part_low;
-  logic signed [PART_HIGH_W-1:0] part_high;
+  logic [LOW_LOW_W-1:0] part_low_low;
+  logic [LOW_HIGH_W-1:0] part_low_high;
+  logic signed [HIGH_LOW_W-1:0] part_high_low;
+  logic signed [HIGH_HIGH_W-1:0] part_high_high;
   logic [LIN_W-1:0] part_longer;
   logic [LIN_W-1:0] part_bound;
   logic part_clip;
@@ -47,25 +53,33 @@ module klt_hdr_blend
     end
   end
 
-  // Weight it by the low and high weight bits apart, because the full
-  // 21 x 14 product does not fit one stage at the clock. The weight arrives
-  // one stage after the samples.
+  // Weight it in four partial products, the low 10 and high 11 difference
+  // bits times the low 7 and high 6 weight bits. The carry chain of one full
+  // product row would not fit the stage behind the fan-out of the weight.
+  // The weight arrives one stage after the samples.
   always_ff @(posedge clk) begin
+    logic [DELTA_LOW_W-1:0] delta_low;
+    logic signed [DELTA_HIGH_W-1:0] delta_high;
     if (en) begin
-      part_low    <= delta * $signed({1'b0, weight[LOW_W-1:0]});
-      part_high   <= delta * $signed({1'b0, weight[HDR_WEIGHT_FRAC:LOW_W]});
+      delta_low  = delta[DELTA_LOW_W-1:0];
+      delta_high = delta[DELTA_W-1:DELTA_LOW_W];
+      part_low_low <= LOW_LOW_W'(delta_low) * LOW_LOW_W'(weight[LOW_W-1:0]);
+      part_low_high <= LOW_HIGH_W'(delta_low) * LOW_HIGH_W'(weight[HDR_WEIGHT_FRAC:LOW_W]);
+      part_high_low <= delta_high * $signed({1'b0, weight[LOW_W-1:0]});
+      part_high_high <= delta_high * $signed({1'b0, weight[HDR_WEIGHT_FRAC:LOW_W]});
       part_longer <= delta_longer;
-      part_bound  <= delta_bound;
-      part_clip   <= delta_clip;
+      part_bound <= delta_bound;
+      part_clip <= delta_clip;
     end
   end
 
-  // Add the halves, the rounding half and the longer input in one sum. With
-  // the longer input placed above the fraction bits, the upper bits of the
-  // sum are the rounded and shifted product plus the longer input. That
+  // Add the four parts, the rounding half and the longer input in one sum.
+  // With the longer input placed above the fraction bits, the upper bits of
+  // the sum are the rounded and shifted product plus the longer input. That
   // result always lies between the two inputs, and the bits above it are
   // dropped without a clamp.
-  assign total = {part_longer, HALF} + SUM_W'(part_low) + (SUM_W'(part_high) << LOW_W);
+  assign total = {part_longer, HALF} + SUM_W'(part_low_low) + (SUM_W'(part_low_high) << LOW_W)
+      + (SUM_W'(part_high_low) << DELTA_LOW_W) + (SUM_W'(part_high_high) << (DELTA_LOW_W + LOW_W));
 
   always_ff @(posedge clk) begin
     if (en) begin

@@ -13,6 +13,8 @@ module klt_hdr_merge
 );
 
   localparam int unsigned RATIO_PRODUCT_W = RAW_W + HDR_RATIO_W + 1;
+  localparam int unsigned SAMPLE_HALF_W = RAW_W / 2;
+  localparam int unsigned RATIO_PART_W = SAMPLE_HALF_W + HDR_RATIO_W;
   localparam int unsigned SLOPE_PRODUCT_W = RAW_W + HDR_SLOPE_W;
   localparam int unsigned WEIGHT_W = HDR_WEIGHT_FRAC + 1;
   localparam logic [WEIGHT_W-1:0] WEIGHT_ONE = WEIGHT_W'(1) << HDR_WEIGHT_FRAC;
@@ -35,7 +37,8 @@ module klt_hdr_merge
 
   // Quad level and ratio products
   logic [HDR_STEPS-1:0][RAW_W-1:0] level;
-  logic [HDR_STEPS-1:0][1:0][RATIO_PRODUCT_W-1:0] ratio_product;
+  logic [HDR_STEPS-1:0][1:0][RATIO_PART_W-1:0] ratio_low;
+  logic [HDR_STEPS-1:0][1:0][RATIO_PART_W-1:0] ratio_high;
   raw_pair_t level_own0;
   logic [1:0] level_clip0;
   logic [1:0] level_clip1;
@@ -111,15 +114,23 @@ module klt_hdr_merge
     end
   end
 
-  // Find the quad levels and scale the shorter exposures
+  // Find the quad levels and scale the shorter exposures, each sample in
+  // two halves, so that no carry chain runs the whole product width
   always_ff @(posedge clk) begin
+    raw_pair_t shorter[HDR_STEPS];
     if (en) begin
       for (int step = 0; step < HDR_STEPS; step++) begin
         level[step] <= largest(quad[step]);
       end
-      for (int lane = 0; lane < 2; lane++) begin
-        ratio_product[0][lane] <= RATIO_PRODUCT_W'(own1[lane]) * RATIO_PRODUCT_W'(cfg.ratio[0]);
-        ratio_product[1][lane] <= RATIO_PRODUCT_W'(own2[lane]) * RATIO_PRODUCT_W'(cfg.ratio[1]);
+      shorter[0] = own1;
+      shorter[1] = own2;
+      for (int step = 0; step < HDR_STEPS; step++) begin
+        for (int lane = 0; lane < 2; lane++) begin
+          ratio_low[step][lane] <= RATIO_PART_W'(shorter[step][lane][SAMPLE_HALF_W-1:0])
+              * RATIO_PART_W'(cfg.ratio[step]);
+          ratio_high[step][lane] <= RATIO_PART_W'(shorter[step][lane][RAW_W-1:SAMPLE_HALF_W])
+              * RATIO_PART_W'(cfg.ratio[step]);
+        end
       end
       level_own0  <= own0;
       level_clip0 <= clip0;
@@ -131,8 +142,9 @@ module klt_hdr_merge
   always_comb begin
     for (int step = 0; step < HDR_STEPS; step++) begin
       for (int lane = 0; lane < 2; lane++) begin
-        rounded[step][lane] = (ratio_product[step][lane] + (RATIO_PRODUCT_W'(1) << (HDR_RATIO_FRAC - 1)))
-            >> HDR_RATIO_FRAC;
+        rounded[step][lane] = (RATIO_PRODUCT_W'(ratio_low[step][lane])
+            + (RATIO_PRODUCT_W'(ratio_high[step][lane]) << SAMPLE_HALF_W)
+            + (RATIO_PRODUCT_W'(1) << (HDR_RATIO_FRAC - 1))) >> HDR_RATIO_FRAC;
       end
     end
   end
