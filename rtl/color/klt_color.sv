@@ -23,7 +23,8 @@ module klt_color
   localparam int unsigned SKID_W = 2 + LANES * IN_W;
   localparam int unsigned PRODUCT_W = CCM_W + PIX_W + 1;
   localparam int unsigned SPLIT = PIX_W / 2;
-  localparam int unsigned PARTIAL_W = CCM_W + (PIX_W - SPLIT) + 1;
+  localparam int unsigned COEF_SPLIT = CCM_W / 2;
+  localparam int unsigned PARTIAL_W = COEF_SPLIT + (PIX_W - SPLIT);
   localparam int unsigned ACC_W = 32;
   localparam int unsigned YCC_COEF_W = 16;
   localparam int unsigned YCC_PRODUCT_W = YCC_COEF_W + GAMMA_W + 1;
@@ -142,24 +143,31 @@ module klt_color
   end
 
   // Matrix partial products
-  // Split each product at the middle of the pixel, so this stage carries two
-  // narrow multiplies and the next stage joins them with one add.
-  logic signed [LANES-1:0][CHANNELS-1:0][CHANNELS-1:0][PARTIAL_W-1:0] low2;
-  logic signed [LANES-1:0][CHANNELS-1:0][CHANNELS-1:0][PARTIAL_W-1:0] high2;
+  // Split each product at the middle of the pixel and of the coefficient,
+  // so this stage carries four narrow multiplies with short carry chains and
+  // the next stage joins them in one sum.
+  logic [LANES-1:0][CHANNELS-1:0][CHANNELS-1:0][PARTIAL_W-1:0] low_low2;
+  logic [LANES-1:0][CHANNELS-1:0][CHANNELS-1:0][PARTIAL_W-1:0] low_high2;
+  logic signed [LANES-1:0][CHANNELS-1:0][CHANNELS-1:0][PARTIAL_W-1:0] high_low2;
+  logic signed [LANES-1:0][CHANNELS-1:0][CHANNELS-1:0][PARTIAL_W-1:0] high_high2;
 
   always_ff @(posedge clk) begin
     if (step) begin
       for (int lane = 0; lane < LANES; lane++) begin
         for (int row = 0; row < CHANNELS; row++) begin
           for (int column = 0; column < CHANNELS; column++) begin
-            logic signed [CCM_W-1:0] coefficient;
-            logic signed [PIX_W-SPLIT:0] low_part;
-            logic signed [PIX_W-SPLIT:0] high_part;
-            coefficient = cfg.ccm[CHANNELS*row+column];
-            low_part = (PIX_W - SPLIT + 1)'(skid_rgb[lane][column][SPLIT-1:0]);
-            high_part = (PIX_W - SPLIT + 1)'(skid_rgb[lane][column][PIX_W-1:SPLIT]);
-            low2[lane][row][column]  <= coefficient * low_part;
-            high2[lane][row][column] <= coefficient * high_part;
+            logic [COEF_SPLIT-1:0] coefficient_low;
+            logic signed [CCM_W-COEF_SPLIT-1:0] coefficient_high;
+            logic [SPLIT-1:0] low_part;
+            logic [PIX_W-SPLIT-1:0] high_part;
+            coefficient_low = cfg.ccm[CHANNELS*row+column][COEF_SPLIT-1:0];
+            coefficient_high = cfg.ccm[CHANNELS*row+column][CCM_W-1:COEF_SPLIT];
+            low_part = skid_rgb[lane][column][SPLIT-1:0];
+            high_part = skid_rgb[lane][column][PIX_W-1:SPLIT];
+            low_low2[lane][row][column]   <= PARTIAL_W'(coefficient_low) * PARTIAL_W'(low_part);
+            low_high2[lane][row][column]  <= PARTIAL_W'(coefficient_low) * PARTIAL_W'(high_part);
+            high_low2[lane][row][column]  <= coefficient_high * $signed({1'b0, low_part});
+            high_high2[lane][row][column] <= coefficient_high * $signed({1'b0, high_part});
           end
         end
       end
@@ -174,8 +182,11 @@ module klt_color
       for (int lane = 0; lane < LANES; lane++) begin
         for (int row = 0; row < CHANNELS; row++) begin
           for (int column = 0; column < CHANNELS; column++) begin
-            product3[lane][row][column] <= (PRODUCT_W'($signed(high2[lane][row][column])) <<<
-                                            SPLIT) + PRODUCT_W'($signed(low2[lane][row][column]));
+            product3[lane][row][column] <=
+                (PRODUCT_W'($signed(high_high2[lane][row][column])) <<< (COEF_SPLIT + SPLIT)) +
+                (PRODUCT_W'($signed(high_low2[lane][row][column])) <<< COEF_SPLIT) +
+                (PRODUCT_W'(low_high2[lane][row][column]) << SPLIT) +
+                PRODUCT_W'(low_low2[lane][row][column]);
           end
         end
       end
