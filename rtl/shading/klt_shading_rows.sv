@@ -28,6 +28,8 @@ module klt_shading_rows
   localparam logic [4:0] LAST_CELL = 5'd31;
   localparam int unsigned FRAC_W = 16;
   localparam int unsigned PRODUCT_W = SHD_GAIN_W + 2 + FRAC_W;
+  localparam int unsigned OY_HALF_W = OFFSET_W / 2;
+  localparam int unsigned FRACTION_PART_W = OY_HALF_W + FRAC_W;
 
   typedef logic [SHD_GAIN_W-1:0] gain_t;
 
@@ -71,6 +73,8 @@ module klt_shading_rows
   logic signed [PRODUCT_W-1:0] product[2];
   gain_t [1:0][SHD_GRID-1:0] store[2];
   logic signed [SHD_GAIN_W:0] paired_difference[2];
+  logic [FRACTION_PART_W-1:0] fraction_low;
+  logic [FRACTION_PART_W-1:0] fraction_high;
   logic [2*FRAC_W-1:0] fraction_product;
 
   // Step the row position by two rows
@@ -123,13 +127,23 @@ module klt_shading_rows
     end
   end
 
-  assign fraction_product = {4'b0, oy} * step_y;
-
+  // Form the row fraction from two partial products of the offset halves,
+  // registered in the setup cycle and added in the first read cycle. The
+  // multiply stage reads it only after the grid read latency.
   always_ff @(posedge clk) begin
     if (setup) begin
-      fy <= (fraction_product[2*FRAC_W-1:FRAC_W] != '0) ? '1 : fraction_product[FRAC_W-1:0];
+      fraction_low <= FRACTION_PART_W'(oy[OY_HALF_W-1:0]) * FRACTION_PART_W'(step_y);
+      fraction_high <= FRACTION_PART_W'(oy[OFFSET_W-1:OY_HALF_W]) * FRACTION_PART_W'(step_y);
       top_word <= WORD_ADDR_W'(({5'b0, gy, 5'b0} + {10'b0, gy}) >> 1);
       bottom_word <= WORD_ADDR_W'(({5'b0, gy, 5'b0} + {10'b0, gy} + 15'd33) >> 1);
+    end
+  end
+
+  assign fraction_product = (2 * FRAC_W)'(fraction_low) + ((2 * FRAC_W)'(fraction_high) << OY_HALF_W);
+
+  always_ff @(posedge clk) begin
+    if (reading && index == '0) begin
+      fy <= (fraction_product[2*FRAC_W-1:FRAC_W] != '0) ? '1 : fraction_product[FRAC_W-1:0];
     end
   end
 
