@@ -274,16 +274,24 @@ module klt_shading
     end
   end
 
-  // Fetch row gains, their difference and the column fraction
+  // Fetch row gains, their difference and the column fraction. The gains of
+  // both row parities are picked by column first and by parity last, so that
+  // the parity drives only the final select of each gain bit.
   always_ff @(posedge clk) begin
     logic [OFFSET_W+FRAC_W-1:0] fraction;
+    gain_t [1:0] left_of;
+    gain_t [1:0] right_of;
     gain_t left;
     gain_t right;
     if (en) begin
       for (int lane = 0; lane < 2; lane++) begin
         fraction = s1_ox[lane] * cfg.step_x;
-        left = row_gains[row_odd[0]][lane][s1_gx[lane]];
-        right = row_gains[row_odd[0]][lane][{1'b0, s1_gx[lane]}+1'b1];
+        for (int parity = 0; parity < 2; parity++) begin
+          left_of[parity]  = row_gains[parity][lane][s1_gx[lane]];
+          right_of[parity] = row_gains[parity][lane][{1'b0, s1_gx[lane]}+1'b1];
+        end
+        left  = left_of[row_odd[0]];
+        right = right_of[row_odd[0]];
         s2_fx[lane] <= (fraction[OFFSET_W+FRAC_W-1:FRAC_W] != '0) ? '1 : fraction[FRAC_W-1:0];
         s2_left[lane] <= left;
         s2_difference[lane] <= $signed({1'b0, right}) - $signed({1'b0, left});
