@@ -82,7 +82,7 @@ module klt_shading
   // Pixel stages
   logic [6:0] valid;
   flags_t [6:0] flags;
-  logic [7:0] row_odd;
+  logic [2:0] row_odd;
   logic [6:0][1:0][LIN_W-1:0] pixel;
   logic [1:0][GX_W-1:0] s1_gx;
   logic [1:0][OFFSET_W-1:0] s1_ox;
@@ -92,6 +92,7 @@ module klt_shading
   logic signed [MIX_W-1:0] s3_mix[2];
   gain_t [1:0] s3_left;
   gain_t [1:0] s4_shade;
+  logic [1:0][WB_GAIN_W-1:0] s4_wb_gain;
   logic [1:0][SHD_GAIN_W+WB_GAIN_W-1:0] s5_gain;
   logic [1:0][GAIN_W-1:0] s6_gain;
   logic [1:0][PART_W-1:0] s7_low;
@@ -265,7 +266,7 @@ module klt_shading
       for (int stage = 1; stage < 7; stage++) begin
         flags[stage] <= flags[stage-1];
       end
-      for (int stage = 1; stage < 8; stage++) begin
+      for (int stage = 1; stage < 3; stage++) begin
         row_odd[stage] <= row_odd[stage-1];
       end
       for (int stage = 1; stage < 7; stage++) begin
@@ -321,11 +322,21 @@ module klt_shading
     end
   end
 
+  // Pick the white-balance gain of the site a stage ahead, so that the
+  // committed gains and their select stay off the multiply
+  always_ff @(posedge clk) begin
+    if (en) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        s4_wb_gain[lane] <= cfg.wb_gain[cfa_at(geom.bayer, row_odd[2], lane[0])];
+      end
+    end
+  end
+
   // Combine with the white-balance gain of the site
   always_ff @(posedge clk) begin
     if (en) begin
       for (int lane = 0; lane < 2; lane++) begin
-        s5_gain[lane] <= s4_shade[lane] * cfg.wb_gain[cfa_at(geom.bayer, row_odd[3], lane[0])];
+        s5_gain[lane] <= s4_shade[lane] * s4_wb_gain[lane];
       end
     end
   end
