@@ -21,6 +21,8 @@ module klt_shading
   localparam int unsigned OFFSET_W = 12;
   localparam int unsigned GX_W = 5;
   localparam int unsigned FRAC_W = 16;
+  localparam int unsigned OFFSET_HALF_W = OFFSET_W / 2;
+  localparam int unsigned FRACTION_PART_W = OFFSET_HALF_W + FRAC_W;
   localparam int unsigned GAIN_W = 16;
   localparam int unsigned MIX_W = SHD_GAIN_W + 2 + FRAC_W;
   localparam int unsigned HALF_W = LIN_W / 2;
@@ -59,12 +61,9 @@ module klt_shading
   logic [PAIR_W-1:0] column;
   logic [PAIR_W-1:0] last_column;
   logic [HEIGHT_W-1:0] row;
-  logic [GX_W-1:0] gx;
-  logic [OFFSET_W-1:0] ox;
-  logic [OFFSET_W:0] ox_odd;
-  logic [OFFSET_W:0] ox_pair;
-  logic [1:0][GX_W-1:0] take_gx;
-  logic [1:0][OFFSET_W-1:0] take_ox;
+  logic [1:0][GX_W-1:0] gx;
+  logic [1:0][OFFSET_W-1:0] ox;
+  logic [1:0][OFFSET_W:0] ox_pair;
 
   // Row-gain engines
   logic [1:0] engine_start;
@@ -85,7 +84,8 @@ module klt_shading
   logic [2:0] row_odd;
   logic [6:0][1:0][LIN_W-1:0] pixel;
   logic [1:0][GX_W-1:0] s1_gx;
-  logic [1:0][OFFSET_W-1:0] s1_ox;
+  logic [1:0][FRACTION_PART_W-1:0] s1_fraction_low;
+  logic [1:0][FRACTION_PART_W-1:0] s1_fraction_high;
   logic [1:0][FRAC_W-1:0] s2_fx;
   gain_t [1:0] s2_left;
   logic signed [SHD_GAIN_W:0] s2_difference[2];
@@ -153,20 +153,11 @@ module klt_shading
     end
   end
 
-  // Count columns, rows and grid cells
-  assign ox_odd  = {1'b0, ox} + (OFFSET_W + 1)'(1);
-  assign ox_pair = {1'b0, ox} + (OFFSET_W + 1)'(2);
-
-  always_comb begin
-    take_gx[0] = gx;
-    take_ox[0] = ox;
-    if (ox_odd >= {5'b0, cfg.cell_w} && gx != LAST_CELL) begin
-      take_gx[1] = gx + 1'b1;
-      take_ox[1] = OFFSET_W'(ox_odd - {5'b0, cfg.cell_w});
-    end else begin
-      take_gx[1] = gx;
-      take_ox[1] = OFFSET_W'(ox_odd);
-    end
+  // Count columns, rows and grid cells. Each lane counts its own cell and
+  // offset, so that the column fraction multiplies start from flops. Lane 1
+  // starts a row at offset 1 of cell 0, which needs a cell width of 2 or more.
+  for (genvar lane = 0; lane < 2; lane++) begin : g_pair_step
+    assign ox_pair[lane] = {1'b0, ox[lane]} + (OFFSET_W + 1)'(2);
   end
 
   always_ff @(posedge clk) begin
@@ -176,14 +167,14 @@ module klt_shading
       column  <= '0;
       row     <= '0;
       gx      <= '0;
-      ox      <= '0;
+      ox      <= {OFFSET_W'(1), OFFSET_W'(0)};
     end else begin
       if (engine_start[0]) started <= 1'b1;
       if (take) begin
         if (column == last_column) begin
           column <= '0;
           gx <= '0;
-          ox <= '0;
+          ox <= {OFFSET_W'(1), OFFSET_W'(0)};
           row <= row + 1'b1;
           if (row + 1'b1 == geom.height) begin
             state   <= IDLE;
@@ -191,11 +182,13 @@ module klt_shading
           end
         end else begin
           column <= column + 1'b1;
-          if (ox_pair >= {5'b0, cfg.cell_w} && gx != LAST_CELL) begin
-            gx <= gx + 1'b1;
-            ox <= OFFSET_W'(ox_pair - {5'b0, cfg.cell_w});
-          end else begin
-            ox <= OFFSET_W'(ox_pair);
+          for (int lane = 0; lane < 2; lane++) begin
+            if (ox_pair[lane] >= {5'b0, cfg.cell_w} && gx[lane] != LAST_CELL) begin
+              gx[lane] <= gx[lane] + 1'b1;
+              ox[lane] <= OFFSET_W'(ox_pair[lane] - {5'b0, cfg.cell_w});
+            end else begin
+              ox[lane] <= OFFSET_W'(ox_pair[lane]);
+            end
           end
         end
         if (state == IDLE) begin
@@ -261,8 +254,7 @@ module klt_shading
       flags[0].last <= (column == last_column) && (row + 1'b1 == geom.height) && (state != IDLE);
       row_odd[0] <= (state == IDLE) ? 1'b0 : row[0];
       pixel[0] <= skid_data;
-      s1_gx <= take_gx;
-      s1_ox <= take_ox;
+      s1_gx <= gx;
       for (int stage = 1; stage < 7; stage++) begin
         flags[stage] <= flags[stage-1];
       end
@@ -271,6 +263,18 @@ module klt_shading
       end
       for (int stage = 1; stage < 7; stage++) begin
         pixel[stage] <= pixel[stage-1];
+      end
+    end
+  end
+
+  // Start the column fractions as two partial products of the offset halves
+  always_ff @(posedge clk) begin
+    if (en) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        s1_fraction_low[lane] <= FRACTION_PART_W'(ox[lane][OFFSET_HALF_W-1:0]) *
+            FRACTION_PART_W'(cfg.step_x);
+        s1_fraction_high[lane] <= FRACTION_PART_W'(ox[lane][OFFSET_W-1:OFFSET_HALF_W]) *
+            FRACTION_PART_W'(cfg.step_x);
       end
     end
   end
@@ -286,7 +290,8 @@ module klt_shading
     gain_t right;
     if (en) begin
       for (int lane = 0; lane < 2; lane++) begin
-        fraction = s1_ox[lane] * cfg.step_x;
+        fraction = (OFFSET_W + FRAC_W)'(s1_fraction_low[lane]) +
+            ((OFFSET_W + FRAC_W)'(s1_fraction_high[lane]) << OFFSET_HALF_W);
         for (int parity = 0; parity < 2; parity++) begin
           left_of[parity]  = row_gains[parity][lane][s1_gx[lane]];
           right_of[parity] = row_gains[parity][lane][{1'b0, s1_gx[lane]}+1'b1];
