@@ -259,8 +259,9 @@ input                       path into the engine
 ``flush``                   ``start`` and ``flush`` also gate the grant
                             directly so that no address follows them. The
                             unit counts on all three leaving flops.
-``y_base``, ``uv_base``     captured at ``start``, through the adder that forms
-                            the second row's address
+``y_base``, ``uv_base``     captured at ``start`` into the address register and
+                            the next row base. The stride is added to the next
+                            row base in the cycle after ``start``.
 ``crc_y``, ``crc_uv``       not registered, into the 32-bit compare that ends
                             in a flop
 ==========================  ===================================================

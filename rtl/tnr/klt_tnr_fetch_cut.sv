@@ -69,22 +69,23 @@ module klt_tnr_fetch_cut
     end
   end
 
-  // Advance the next row base a cycle after the grant that takes it. The
-  // grant arrives late, and grants of one plane are at least two cycles
-  // apart, so the base is ready before it is used again.
+  // Add each stride a cycle after the load or the grant that needs it. The
+  // base and the grant arrive late. The first grant comes two cycles after
+  // the load and grants of one plane are at least two cycles apart, so the
+  // next row base is ready before it is used.
   logic advance;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       advance <= 1'b0;
     end else begin
-      advance <= grant && row_end && !load;
+      advance <= load || (grant && row_end);
     end
   end
 
   always_ff @(posedge clk) begin
     if (load) begin
-      next_row <= base + WORD_ADDR_W'(stride);
+      next_row <= base;
     end else if (advance) begin
       next_row <= next_row + WORD_ADDR_W'(stride);
     end
