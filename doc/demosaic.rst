@@ -256,11 +256,10 @@ stalling.
 
 The datapath has eleven stages after the window, each holding at most one
 multiplier. The two ratio products (12 x 17 bits) run side by side in one
-stage, the reciprocal takes three, the weight product (17 x 10 bits) one,
-its rounding shift one, and the blend product (11 x 18 bits) one. Synthesis
-of the datapath alone for ASAP7 (RVT cells, slow corner) met the 3.0 ns
-clock by its own estimate of the layout, with the ratio product as the
-longest path. The unit as a whole has not been placed and routed.
+stage, each as three partial products of four ratio bits, and the case
+selection of the next stage adds them in its compare. The reciprocal takes
+three stages, the weight product (17 x 10 bits) one, its rounding shift one,
+and the blend product (11 x 18 bits) one.
 
 Frame control, errors and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -25,6 +25,9 @@ module klt_green_interp
   localparam int unsigned EST_W = PIX_W + 4;
   localparam int unsigned RATIO_W = GRN_RATIO_W;
   localparam int unsigned PRODUCT_W = SUM_W + RATIO_W;
+  localparam int unsigned PARTS = 3;
+  localparam int unsigned DIGIT_W = 4;
+  localparam int unsigned PART_W = SUM_W + DIGIT_W;
   localparam int unsigned WEIGHT_FRAC = 10;
   localparam int unsigned WEIGHT_W = WEIGHT_FRAC + 1;
   localparam int unsigned BLEND_W = EST_W + WEIGHT_FRAC + 2;
@@ -127,10 +130,10 @@ module klt_green_interp
     end
   end
 
-  // Form ratio products and threshold flags
+  // Form threshold flags and sums
   logic s3_valid;
   logic [META_W-1:0] s3_meta;
-  logic [PRODUCT_W-1:0] s3_ratio_eh, s3_ratio_ev, s3_scaled_eh, s3_scaled_ev;
+  logic [PRODUCT_W-1:0] s3_scaled_eh, s3_scaled_ev;
   logic [TOTAL_W-1:0] s3_total;
   logic s3_eh_small, s3_ev_small, s3_side_h, s3_side_v;
   logic [DIFF_W:0] s3_den_h, s3_den_v;
@@ -147,8 +150,6 @@ module klt_green_interp
   always_ff @(posedge clk) begin
     if (en) begin
       s3_meta       <= s2_meta;
-      s3_ratio_eh   <= PRODUCT_W'(cfg.ratio) * PRODUCT_W'(s2_eh);
-      s3_ratio_ev   <= PRODUCT_W'(cfg.ratio) * PRODUCT_W'(s2_ev);
       s3_scaled_eh  <= PRODUCT_W'(s2_eh) << GRN_RATIO_FRAC;
       s3_scaled_ev  <= PRODUCT_W'(s2_ev) << GRN_RATIO_FRAC;
       s3_total      <= TOTAL_W'(s2_eh) + TOTAL_W'(s2_ev);
@@ -171,16 +172,40 @@ module klt_green_interp
     end
   end
 
-  // Select the case
+  // Split each ratio product into partial products of four ratio bits. The
+  // next stage adds them in its compare, which keeps the wide carry chain
+  // of a full 12 x 17-bit product out of this stage.
+  logic [PARTS-1:0][PART_W-1:0] s3_part_eh, s3_part_ev;
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      for (int part = 0; part < PARTS; part++) begin
+        s3_part_eh[part] <= PART_W'(cfg.ratio[part*DIGIT_W+:DIGIT_W]) * PART_W'(s2_eh);
+        s3_part_ev[part] <= PART_W'(cfg.ratio[part*DIGIT_W+:DIGIT_W]) * PART_W'(s2_ev);
+      end
+    end
+  end
+
+  // Add the ratio products and select the case
+  logic [PRODUCT_W-1:0] ratio_eh, ratio_ev;
   logic hor, ver, textured;
   case_e pick;
   logic [SUM_W-1:0] pick_num;
   logic [RECIP_IN_W-1:0] pick_den;
   logic signed [EST_W-1:0] pick_base, pick_diff;
 
+  always_comb begin
+    ratio_eh = '0;
+    ratio_ev = '0;
+    for (int part = 0; part < PARTS; part++) begin
+      ratio_eh += PRODUCT_W'(s3_part_eh[part]) << (part * DIGIT_W);
+      ratio_ev += PRODUCT_W'(s3_part_ev[part]) << (part * DIGIT_W);
+    end
+  end
+
   assign textured = GRN_THRESH_W'(s3_total) > cfg.t1;
-  assign hor = (s3_scaled_ev > s3_ratio_eh) && textured && s3_eh_small;
-  assign ver = (s3_scaled_eh > s3_ratio_ev) && textured && s3_ev_small;
+  assign hor = (s3_scaled_ev > ratio_eh) && textured && s3_eh_small;
+  assign ver = (s3_scaled_eh > ratio_ev) && textured && s3_ev_small;
 
   always_comb begin
     if (hor && s3_side_h) begin
