@@ -701,6 +701,10 @@ the k-th cycle after the row's last pair, and one cycle later for the last
 pair of a row. A 64 x 16 frame with no stalls takes 720 cycles from its
 first input pair to its last output pair.
 
+Each estimate forms its two ratio products (12 x 17 bits) in one stage as
+three partial products of four ratio bits each, and the direction test of
+the next stage adds them in its compare.
+
 Frame control, errors and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

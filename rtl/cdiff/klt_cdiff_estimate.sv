@@ -30,6 +30,9 @@ module klt_cdiff_estimate
 );
 
   localparam int unsigned PRODUCT_W = CD_STRENGTH_W + 12;
+  localparam int unsigned PARTS = 3;
+  localparam int unsigned DIGIT_W = 4;
+  localparam int unsigned PART_W = CD_STRENGTH_W + DIGIT_W;
   localparam int unsigned SUM_W = CD_DIFF_W + 1;
   localparam int unsigned SIDE_DIFF_W = CD_HALF_W + 1;
   localparam int unsigned BASE_W = CD_DIFF_W + 1;
@@ -63,11 +66,9 @@ module klt_cdiff_estimate
     end
   end
 
-  // Form products, sums and threshold tests
+  // Form sums and threshold tests
   logic                            s1_valid;
   logic        [       SIDE_W-1:0] s1_side;
-  logic        [    PRODUCT_W-1:0] s1_product_a;
-  logic        [    PRODUCT_W-1:0] s1_product_b;
   logic        [CD_STRENGTH_W-1:0] s1_strength_a;
   logic        [CD_STRENGTH_W-1:0] s1_strength_b;
   logic                            s1_total_ok;
@@ -98,8 +99,6 @@ module klt_cdiff_estimate
   always_ff @(posedge clk) begin
     if (en) begin
       s1_side       <= in_side;
-      s1_product_a  <= PRODUCT_W'(cfg_q.ratio) * PRODUCT_W'(strength_a);
-      s1_product_b  <= PRODUCT_W'(cfg_q.ratio) * PRODUCT_W'(strength_b);
       s1_strength_a <= strength_a;
       s1_strength_b <= strength_b;
       s1_total_ok   <= 20'(total) > cfg_q.t1;
@@ -118,6 +117,21 @@ module klt_cdiff_estimate
       s1_den_a      <= SIDE_DIFF_W'(half_a1) + SIDE_DIFF_W'(half_a2);
       s1_den_b      <= SIDE_DIFF_W'(half_b1) + SIDE_DIFF_W'(half_b2);
       s1_den_ab     <= DEN_W'(strength_a) + DEN_W'(strength_b);
+    end
+  end
+
+  // Split each ratio product into partial products of four ratio bits. The
+  // next stage adds them in its compare, which keeps the wide carry chain
+  // of a full 12 x 17-bit product out of this stage.
+  logic [PARTS-1:0][PART_W-1:0] s1_part_a;
+  logic [PARTS-1:0][PART_W-1:0] s1_part_b;
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      for (int part = 0; part < PARTS; part++) begin
+        s1_part_a[part] <= PART_W'(cfg_q.ratio[part*DIGIT_W+:DIGIT_W]) * PART_W'(strength_a);
+        s1_part_b[part] <= PART_W'(cfg_q.ratio[part*DIGIT_W+:DIGIT_W]) * PART_W'(strength_b);
+      end
     end
   end
 
@@ -141,8 +155,19 @@ module klt_cdiff_estimate
   logic        [  SIDE_DIFF_W-1:0] s2_den_b;
   logic        [        DEN_W-1:0] s2_den_ab;
   logic        [CD_STRENGTH_W-1:0] s2_strength_b;
+  logic        [    PRODUCT_W-1:0] product_a;
+  logic        [    PRODUCT_W-1:0] product_b;
   logic        [  SIDE_DIFF_W-1:0] side_a_abs;
   logic        [  SIDE_DIFF_W-1:0] side_b_abs;
+
+  always_comb begin
+    product_a = '0;
+    product_b = '0;
+    for (int part = 0; part < PARTS; part++) begin
+      product_a += PRODUCT_W'(s1_part_a[part]) << (part * DIGIT_W);
+      product_b += PRODUCT_W'(s1_part_b[part]) << (part * DIGIT_W);
+    end
+  end
 
   assign side_a_abs = s1_side_a[SIDE_DIFF_W-1] ? SIDE_DIFF_W'(-s1_side_a) : SIDE_DIFF_W'(s1_side_a);
   assign side_b_abs = s1_side_b[SIDE_DIFF_W-1] ? SIDE_DIFF_W'(-s1_side_b) : SIDE_DIFF_W'(s1_side_b);
@@ -158,8 +183,8 @@ module klt_cdiff_estimate
   always_ff @(posedge clk) begin
     if (en) begin
       s2_side <= s1_side;
-      s2_dir_a <= (PRODUCT_W'({s1_strength_b, 8'b0}) > s1_product_a) && s1_total_ok && s1_low_a;
-      s2_dir_b <= (PRODUCT_W'({s1_strength_a, 8'b0}) > s1_product_b) && s1_total_ok && s1_low_b;
+      s2_dir_a <= (PRODUCT_W'({s1_strength_b, 8'b0}) > product_a) && s1_total_ok && s1_low_a;
+      s2_dir_b <= (PRODUCT_W'({s1_strength_a, 8'b0}) > product_b) && s1_total_ok && s1_low_b;
       s2_one_a <= 20'(side_a_abs) > cfg_q.de;
       s2_one_b <= 20'(side_b_abs) > cfg_q.de;
       s2_sum_a <= s1_sum_a;
