@@ -139,6 +139,11 @@ where ``LOG[i] = round(16384 x log2(1 + i/64))`` for ``i`` = 0 to 64. The
 quad log luma ``lq`` is ``log2(Y8/256 + 1)`` in 1/16,384 stop, up to 20
 stops.
 
+The weight of each of the four sites is registered inside the unit from the
+committed weights and Bayer phase, so a change of either reaches the luma
+one cycle later. The committed registers change only at a grant, between
+frames, so no quad sees the lag.
+
 Zone statistics
 ---------------
 

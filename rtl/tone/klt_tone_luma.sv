@@ -42,16 +42,17 @@ module klt_tone_luma
   logic [LEAD_W-1:0] s7_lead;
   logic [SUM_W-1:0] s8_sum;
 
-  // Pick the weight of each site
-  always_comb begin
+  // Register the weight of each site. The committed weights and phase hold
+  // through a frame, so the one-cycle lag never reaches a quad.
+  always_ff @(posedge clk) begin
     for (int row = 0; row < 2; row++) begin
       for (int lane = 0; lane < 2; lane++) begin
         case (cfa_at(
             bayer, row[0], lane[0]
         ))
-          CFA_R:   weight[row][lane] = weight_r;
-          CFA_B:   weight[row][lane] = weight_b;
-          default: weight[row][lane] = weight_g;
+          CFA_R:   weight[row][lane] <= weight_r;
+          CFA_B:   weight[row][lane] <= weight_b;
+          default: weight[row][lane] <= weight_g;
         endcase
       end
     end
