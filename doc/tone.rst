@@ -292,8 +292,9 @@ stage     work
 0         input beat: row and column count, RAM 0 written (even row) or read
           (odd row)
 1         RAM 0 word decoded
-2 to 10   luma (four products, two sums, ``X``), leading one, normalizing
-          shift, ``LOG`` table, interpolation, limit to ``lq``
+2 to 10   luma (each pixel weighed in two products, two sums, ``X``),
+          leading one, normalizing shift, ``LOG`` table, interpolation,
+          limit to ``lq``
 7         lookup to ``klt_tone_grid`` (``look_*``), on odd beats
 11        nodes and ``ws`` arrive beside ``lq``, and ``lq`` goes to the zone
           sums (``stat_*``)

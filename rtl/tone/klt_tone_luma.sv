@@ -13,6 +13,8 @@ module klt_tone_luma
     output logic   [TONE_LOG_W-1:0]                 level
 );
 
+  localparam int unsigned NIBBLE_W = 4;
+  localparam int unsigned PART_W = LIN_W + NIBBLE_W;
   localparam int unsigned PRODUCT_W = LIN_W + 8;
   localparam int unsigned PAIR_SUM_W = PRODUCT_W + 1;
   localparam int unsigned X_W = 31;
@@ -22,7 +24,7 @@ module klt_tone_luma
   localparam logic [LEAD_W-1:0] LEAD_MIN = LEAD_W'(8);
 
   logic [1:0][1:0][7:0] weight;
-  logic [3:0][PRODUCT_W-1:0] s1_product;
+  logic [3:0][1:0][PART_W-1:0] s1_part;
   logic [1:0][PAIR_SUM_W-1:0] s2_pair;
   logic [X_W-1:0] s3_x;
   logic [LEAD_W-1:0] lead;
@@ -58,12 +60,14 @@ module klt_tone_luma
     end
   end
 
-  // Weigh the four pixels
+  // Weigh the four pixels by each nibble of their weights
   always_ff @(posedge clk) begin
     if (en) begin
       for (int row = 0; row < 2; row++) begin
         for (int lane = 0; lane < 2; lane++) begin
-          s1_product[2*row+lane] <= quad[row][lane] * weight[row][lane];
+          for (int nibble = 0; nibble < 2; nibble++) begin
+            s1_part[2*row+lane][nibble] <= quad[row][lane] * weight[row][lane][nibble*NIBBLE_W+:NIBBLE_W];
+          end
         end
       end
     end
@@ -71,8 +75,10 @@ module klt_tone_luma
 
   always_ff @(posedge clk) begin
     if (en) begin
-      s2_pair[0] <= PAIR_SUM_W'(s1_product[0]) + PAIR_SUM_W'(s1_product[1]);
-      s2_pair[1] <= PAIR_SUM_W'(s1_product[2]) + PAIR_SUM_W'(s1_product[3]);
+      for (int pair = 0; pair < 2; pair++) begin
+        s2_pair[pair] <= PAIR_SUM_W'(s1_part[2*pair][0]) + PAIR_SUM_W'(s1_part[2*pair+1][0])
+            + (PAIR_SUM_W'(s1_part[2*pair][1]) << NIBBLE_W) + (PAIR_SUM_W'(s1_part[2*pair+1][1]) << NIBBLE_W);
+      end
     end
   end
 
