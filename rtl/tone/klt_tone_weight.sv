@@ -24,6 +24,7 @@ module klt_tone_weight
   localparam int unsigned NORMAL_W = 16;
   localparam int unsigned MANTISSA_W = 10;
   localparam int unsigned CORRECTION_W = 27;
+  localparam int unsigned CORRECTION_SPLIT = 14;
   localparam int unsigned ESTIMATE_W = MANTISSA_W + CORRECTION_W;
   localparam int unsigned SCALED_W = NUM_W + NORMAL_W + 1;
   localparam int unsigned LIMITED_W = TONE_GAIN_W;
@@ -81,7 +82,8 @@ module klt_tone_weight
   logic [CORRECTION_W-1:0] r3_correction;
   logic [MANTISSA_W-1:0] r3_mantissa;
   logic [SHIFT_W-1:0] r3_shift;
-  logic [ESTIMATE_W-1:0] r4_estimate;
+  logic [MANTISSA_W+CORRECTION_SPLIT-1:0] r4_low;
+  logic [ESTIMATE_W-CORRECTION_SPLIT-1:0] r4_high;
   logic [SHIFT_W-1:0] r4_shift;
   logic [ESTIMATE_W-1:0] rounded_estimate;
   logic [NORMAL_W-1:0] r5_inverse;
@@ -249,14 +251,18 @@ module klt_tone_weight
     end
   end
 
+  // Refine in two partial products, which the next stage adds with the
+  // rounding term
   always_ff @(posedge clk) begin
     if (en) begin
-      r4_estimate <= r3_mantissa * r3_correction;
-      r4_shift    <= r3_shift;
+      r4_low   <= r3_mantissa * r3_correction[CORRECTION_SPLIT-1:0];
+      r4_high  <= r3_mantissa * r3_correction[CORRECTION_W-1:CORRECTION_SPLIT];
+      r4_shift <= r3_shift;
     end
   end
 
-  assign rounded_estimate = (r4_estimate + ESTIMATE_W'(1 << 18)) >> 19;
+  assign rounded_estimate = (ESTIMATE_W'(r4_low) + (ESTIMATE_W'(r4_high) << CORRECTION_SPLIT)
+      + ESTIMATE_W'(1 << 18)) >> 19;
 
   always_ff @(posedge clk) begin
     if (en) begin
