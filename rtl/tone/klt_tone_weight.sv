@@ -27,6 +27,7 @@ module klt_tone_weight
   localparam int unsigned CORRECTION_SPLIT = 14;
   localparam int unsigned ESTIMATE_W = MANTISSA_W + CORRECTION_W;
   localparam int unsigned SCALED_W = NUM_W + NORMAL_W + 1;
+  localparam int unsigned HALF_W = NORMAL_W / 2;
   localparam int unsigned LIMITED_W = TONE_GAIN_W;
   localparam int unsigned STRENGTHENED_W = LIMITED_W + TONE_STRENGTH_W;
   localparam int unsigned NUM_DELAY = 7;
@@ -90,8 +91,8 @@ module klt_tone_weight
   logic [SHIFT_W-1:0] r5_shift;
 
   // Quotient
-  logic [31:0] r6_low;
-  logic [31:0] r6_middle;
+  logic [1:0][NORMAL_W+HALF_W-1:0] r6_low;
+  logic [1:0][NORMAL_W+HALF_W-1:0] r6_middle;
   logic signed [NORMAL_W+2:0] r6_top;
   logic [SHIFT_W-1:0] r6_shift;
   logic signed [SCALED_W-1:0] r7_lower;
@@ -271,22 +272,27 @@ module klt_tone_weight
     end
   end
 
-  // Multiply num by the inverse in three partial products
+  // Multiply num by the inverse in partial products of each byte of the
+  // inverse
   always_ff @(posedge clk) begin
     logic signed [NUM_W-1:0] num;
     num = num_delay[NUM_DELAY-1];
     if (en) begin
-      r6_low    <= num[15:0] * r5_inverse;
-      r6_middle <= num[31:16] * r5_inverse;
-      r6_top    <= $signed(num[NUM_W-1:32]) * $signed({1'b0, r5_inverse});
-      r6_shift  <= r5_shift;
+      for (int half = 0; half < 2; half++) begin
+        r6_low[half]    <= num[15:0] * r5_inverse[half*HALF_W+:HALF_W];
+        r6_middle[half] <= num[31:16] * r5_inverse[half*HALF_W+:HALF_W];
+      end
+      r6_top   <= $signed(num[NUM_W-1:32]) * $signed({1'b0, r5_inverse});
+      r6_shift <= r5_shift;
     end
   end
 
   always_ff @(posedge clk) begin
     if (en) begin
-      r7_lower <= $signed(SCALED_W'(r6_low)) + $signed(SCALED_W'(r6_middle) << 16);
-      r7_upper <= $signed(SCALED_W'(r6_top) << 32) + $signed(SCALED_W'(1) << (r6_shift + 15));
+      r7_lower <= SCALED_W'(r6_low[0]) + (SCALED_W'(r6_low[1]) << 8)
+          + (SCALED_W'(r6_middle[0]) << 16);
+      r7_upper <= (SCALED_W'(r6_middle[1]) << 24) + (SCALED_W'(r6_top) << 32)
+          + (SCALED_W'(1) << (r6_shift + 15));
       r7_shift <= r6_shift;
     end
   end
