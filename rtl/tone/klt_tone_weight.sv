@@ -16,8 +16,7 @@ module klt_tone_weight
   localparam int unsigned NODES = 4;
   localparam int unsigned DIFF_W = TONE_LOG_W + 1;
   localparam int unsigned RANGE_W = 12;
-  localparam int unsigned PRODUCT_W = TONE_WEIGHT_W + TONE_GAIN_W;
-  localparam int unsigned NUM_W = PRODUCT_W + 2;
+  localparam int unsigned NUM_W = TONE_WEIGHT_W + TONE_GAIN_W + 2;
   localparam int unsigned DEN_W = TONE_WEIGHT_W + 2;
   localparam int unsigned RECIP_LATENCY = 3;
   localparam int unsigned SHIFT_W = $clog2(DEN_W);
@@ -63,7 +62,8 @@ module klt_tone_weight
   // Weights and sums
   weight_t [NODES-1:0] s6_weight;
   gain_t s6_gain[NODES];
-  logic signed [PRODUCT_W-1:0] s7_product[NODES];
+  logic [NODES-1:0][TONE_WEIGHT_W+HALF_W-1:0] s7_low;
+  logic signed [TONE_WEIGHT_W+HALF_W:0] s7_high[NODES];
   logic [1:0][DEN_W-2:0] s7_den_pair;
   logic signed [NUM_W-2:0] s8_num_pair[2];
   logic [DEN_W-1:0] s8_den;
@@ -180,11 +180,14 @@ module klt_tone_weight
     end
   end
 
-  // Weigh the node gains and sum in pairs
+  // Weigh each byte of the node gains, then sum in pairs
   always_ff @(posedge clk) begin
+    logic signed [HALF_W-1:0] gain_high;
     if (en) begin
       for (int index = 0; index < NODES; index++) begin
-        s7_product[index] <= $signed({1'b0, s6_weight[index]}) * s6_gain[index];
+        gain_high = s6_gain[index][TONE_GAIN_W-1:HALF_W];
+        s7_low[index]  <= s6_weight[index] * s6_gain[index][HALF_W-1:0];
+        s7_high[index] <= $signed({1'b0, s6_weight[index]}) * gain_high;
       end
       s7_den_pair[0] <= (DEN_W - 1)'(s6_weight[0]) + (DEN_W - 1)'(s6_weight[1]);
       s7_den_pair[1] <= (DEN_W - 1)'(s6_weight[2]) + (DEN_W - 1)'(s6_weight[3]);
@@ -193,8 +196,10 @@ module klt_tone_weight
 
   always_ff @(posedge clk) begin
     if (en) begin
-      s8_num_pair[0] <= (NUM_W - 1)'(s7_product[0]) + (NUM_W - 1)'(s7_product[1]);
-      s8_num_pair[1] <= (NUM_W - 1)'(s7_product[2]) + (NUM_W - 1)'(s7_product[3]);
+      for (int pair = 0; pair < 2; pair++) begin
+        s8_num_pair[pair] <= (NUM_W - 1)'(s7_low[2*pair]) + (NUM_W - 1)'(s7_low[2*pair+1])
+            + ((NUM_W - 1)'(s7_high[2*pair]) <<< HALF_W) + ((NUM_W - 1)'(s7_high[2*pair+1]) <<< HALF_W);
+      end
       s8_den <= DEN_W'(s7_den_pair[0]) + DEN_W'(s7_den_pair[1]);
     end
   end
