@@ -436,9 +436,12 @@ Zone sums
 ~~~~~~~~~
 
 A statistic is added into the sum of its zone column one cycle after it is
-taken, with one 40-bit adder. The zone column is registered one-hot with
-the statistic, so only the selection of the sum lies in front of the add.
-The zone column and zone row are counted from
+taken, with one 40-bit adder. The sum of its zone is selected when the
+statistic is taken and registered with it, together with the zone column in
+one-hot form, so nothing lies between these flops and the add but the add
+itself. When the statistic before it is still being added into the same
+zone, the registered sum is that adder's result instead, and it is 0 when
+that add ends a zone row. The zone column and zone row are counted from
 the quad position, so nothing divides. When the last quad of a zone row has
 been added, the 32 sums are copied into a shadow and cleared in the same
 cycle, and the row is handed to the builder. The sums of the next zone row

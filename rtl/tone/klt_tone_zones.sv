@@ -72,14 +72,17 @@ module klt_tone_zones
     end
   end
 
-  // Register the quad, with its zone column one-hot so that no decode sits
-  // in front of the 40-bit add
-  logic                    add_valid;
-  logic [TONE_ZONES_X-1:0] add_select;
-  logic [  TONE_LOG_W-1:0] add_level;
-  logic                    add_done;
-  logic                    add_last;
-  logic [       ROW_W-1:0] add_row;
+  // Register the quad with the sum of its zone and the zone column one-hot,
+  // so that nothing but the 40-bit add lies between the flops and the sums
+  logic                                    add_valid;
+  logic [TONE_ZONES_X-1:0]                 add_select;
+  logic [  TONE_LOG_W-1:0]                 add_level;
+  logic [  TONE_SUM_W-1:0]                 add_base;
+  logic                                    add_done;
+  logic                                    add_last;
+  logic [       ROW_W-1:0]                 add_row;
+  logic [TONE_ZONES_X-1:0][TONE_SUM_W-1:0] sum;
+  logic [  TONE_SUM_W-1:0]                 next_sum;
 
   always_ff @(posedge clk) begin
     if (rst || flush) begin
@@ -99,18 +102,20 @@ module klt_tone_zones
     end
   end
 
-  // Accumulate and hand the row over
-  logic [TONE_ZONES_X-1:0][TONE_SUM_W-1:0] sum;
-  logic [  TONE_SUM_W-1:0]                 add_base;
-  logic [  TONE_SUM_W-1:0]                 next_sum;
-
-  always_comb begin
-    add_base = '0;
-    for (int zone = 0; zone < TONE_ZONES_X; zone++) begin
-      add_base = add_base | (add_select[zone] ? sum[zone] : '0);
+  // Take the sum as it will be after the add in flight, which clears every
+  // sum at the end of a zone row. It is loaded in every cycle, because the
+  // late stall enable does not fit in front of the select.
+  always_ff @(posedge clk) begin
+    if (add_valid && add_done) begin
+      add_base <= '0;
+    end else if (add_valid && add_select[zone_col]) begin
+      add_base <= next_sum;
+    end else begin
+      add_base <= sum[zone_col];
     end
   end
 
+  // Accumulate and hand the row over
   assign next_sum = add_base + TONE_SUM_W'(add_level);
 
   always_ff @(posedge clk) begin
