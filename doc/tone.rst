@@ -466,14 +466,17 @@ gain           6       ``f``, two partial products of the curve slope
 =============  ======  =======================================================
 
 Each step has its own multiplier and no stage holds more than one 16 x 16
-multiply. The operand selects of the gain step and the alignment selects of
-the level step are flops set a cycle ahead, and the level step shifts ``S``
-down 16 bits after each partial product, so no state decode lies in front
-of a multiply. The level step starts its sum from the rounding term and adds
-each partial product as two 32-bit halves, the low half's carry entering
-the high half in the next cycle, so no carry chain is longer than 32 bits.
-The level step hands each node to the gain step through one
-register, so a node leaves every 8 cycles. A zone row of ``ZC`` zones is
+multiply. The gain step takes the right operand of its multiply from one
+register, which holds ``f`` during the two slope products and the scale
+3277 of ``f`` otherwise, and the left operand through a select that a flop
+sets a cycle ahead. The alignment selects of the level step are flops set a
+cycle ahead too, and the level step shifts ``S`` down 16 bits after each
+partial product, so no state decode lies in front of a multiply. The level
+step starts its sum from the rounding term and adds each partial product
+as two 32-bit halves, the low half's carry entering the high half in the
+next cycle, so no carry chain is longer than 32 bits. The level step hands
+each node to the gain step through one register, so a node leaves every 8
+cycles. A zone row of ``ZC`` zones is
 written at most ``8 ZC + 10`` cycles after its last statistic (266 cycles at
 32 zones, measured). The minimum blanking allows 400 cycles from the frame's last
 pair to the end of the build, which leaves 134 cycles between the last pair

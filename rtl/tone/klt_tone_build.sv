@@ -42,7 +42,8 @@ module klt_tone_build
   localparam int unsigned FRACTION_SCALE = 3277;
   localparam int unsigned LIMIT = TONE_GAIN_LIMIT;
   localparam int unsigned ALPHA_MAX = 16;
-  localparam int unsigned PRODUCT_W = 34;
+  localparam int unsigned FACTOR_W = FRACTION_W + 1;
+  localparam int unsigned PRODUCT_W = FACTOR_W + FRACTION_W;
   localparam int unsigned T_ACC_W = 36;
   localparam int unsigned STEP_W = TONE_LOG_W + 2;
   localparam int unsigned OFFSET_W = TONE_LOG_W + 4;
@@ -250,9 +251,9 @@ module klt_tone_build
   logic signed [   TONE_LOG_W:0] b_diff;
   logic signed [ TONE_LOG_W+1:0] b_base;
   logic        [ FRACTION_W-1:0] b_fraction;
+  logic signed [  PRODUCT_W-1:0] b_multiple;
   logic signed [  PRODUCT_W-1:0] b_product;
-  logic signed [           16:0] b_left;
-  logic signed [           16:0] b_right;
+  logic signed [   FACTOR_W-1:0] b_left;
   logic signed [    T_ACC_W-1:0] b_acc;
   logic signed [  TONE_GAIN_W:0] b_raw;
   logic signed [TONE_GAIN_W-1:0] b_prev;
@@ -263,35 +264,35 @@ module klt_tone_build
   logic signed [     STEP_W-1:0] b_cut;
   logic signed [  TONE_GAIN_W:0] b_gap;
   logic signed [TONE_GAIN_W-1:0] b_gain;
-  logic                          b_pick_low;
+  logic                          b_pick_diff;
   logic                          b_pick_high;
 
   assign hand_take = hand_full && (b_state == B_IDLE || b_state == B_WRITE);
 
-  // Select the multiplier operands with flops set a cycle ahead, because the
-  // state decode in front of the 17 x 17 multiply does not fit in the cycle.
+  // Select the left operand with flops set a cycle ahead, because the state
+  // decode in front of the multiply does not fit in the cycle. The curve
+  // slope is taken as its low 14 bits, then as the signed bits above them,
+  // which b_diff holds shifted down by then. The right operand is always
+  // b_fraction, which holds FRACTION_SCALE outside the two slope products.
   always_ff @(posedge clk) begin
     if (rst || flush) begin
-      b_pick_low  <= 1'b0;
+      b_pick_diff <= 1'b0;
       b_pick_high <= 1'b0;
     end else begin
-      b_pick_low  <= hand_take;
-      b_pick_high <= b_pick_low;
+      b_pick_diff <= hand_take || (b_pick_diff && !b_pick_high);
+      b_pick_high <= b_pick_diff && !b_pick_high;
     end
   end
 
   always_comb begin
-    if (b_pick_low) begin
-      b_left  = 17'(b_diff[FRACTION_W-1:0]);
-      b_right = 17'(b_product[FRACTION_W+10:11]);
-    end else if (b_pick_high) begin
-      b_left  = 17'($signed(b_diff[TONE_LOG_W:FRACTION_W]));
-      b_right = 17'(b_fraction);
+    if (b_pick_diff) begin
+      b_left = {b_pick_high && b_diff[FRACTION_W], b_diff[FRACTION_W-1:0]};
     end else begin
-      b_left  = 17'(hand_rest);
-      b_right = 17'(FRACTION_SCALE);
+      b_left = {1'b0, hand_rest};
     end
   end
+
+  assign b_multiple = b_left * $signed({1'b0, b_fraction});
 
   assign b_offset = OFFSET_W'(b_base) + OFFSET_W'(b_acc >>> 14);
   assign b_step = STEP_W'(b_offset >>> 2);
@@ -329,17 +330,24 @@ module klt_tone_build
       ) - $signed(
           {1'b0, curve[hand_segment]}
       );
+    end else if (b_state == B_LOW) begin
+      b_diff <= b_diff >>> FRACTION_W;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (hand_take || b_pick_low || b_pick_high) begin
-      b_product <= PRODUCT_W'(b_left) * PRODUCT_W'(b_right);
+    if (rst || flush || b_pick_high) begin
+      b_fraction <= FRACTION_W'(FRACTION_SCALE);
+    end else if (hand_take) begin
+      b_fraction <= b_multiple[FRACTION_W+10:11];
     end
+  end
+
+  always_ff @(posedge clk) begin
+    b_product <= b_multiple;
     case (b_state)
       B_LOW: begin
-        b_fraction <= b_product[FRACTION_W+10:11];
-        b_base     <= $signed({2'b0, b_curve}) - $signed({2'b0, b_level}) + 2;
+        b_base <= $signed({2'b0, b_curve}) - $signed({2'b0, b_level}) + 2;
       end
       B_HIGH: begin
         b_acc <= T_ACC_W'(b_product) + 8192;
