@@ -523,7 +523,9 @@ advance with ``en``:
    products ``ax[v] x ay[u]`` are formed.
 
 Stages 3 and 4 only register the answer, which therefore appears 4
-en-cycles after the lookup.
+en-cycles after the lookup. The node selection keeps its own register of
+the limited zone counts, so a new count reaches it one cycle after the rest
+of the module. That is always before the first lookup of the next frame.
 
 In the cycle after a grant that leaves a valid grid, the cache starts to
 load node rows 0 to ``min(2, ZR - 1)`` at one node a cycle, less the cycles

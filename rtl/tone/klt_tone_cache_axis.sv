@@ -23,6 +23,8 @@ module klt_tone_cache_axis
   localparam int unsigned PRODUCT_W = 32;
   localparam logic [TONE_FRAC_W-1:0] FRACTION_MAX = '1;
 
+  logic [   COUNT_W-1:0] zone_count;
+  logic [   COUNT_W-1:0] last_zone;
   logic [   COUNT_W-1:0] count;
   logic [POSITION_W-1:0] position;
   logic [POSITION_W-1:0] next_centre;
@@ -38,6 +40,13 @@ module klt_tone_cache_axis
   logic [          15:0] base_step;
   logic [          15:0] cross_step;
 
+  // Register the zone count, which holds through a frame, so that the
+  // limits of the committed count stay off the stepping path
+  always_ff @(posedge clk) begin
+    zone_count <= zones;
+    last_zone  <= zones - 1'b1;
+  end
+
   // Step from the previous quad, or from before quad 0
   assign base_count   = first ? '0 : count;
   assign new_position = first ? POSITION_W'(1) : position + POSITION_W'(2);
@@ -45,23 +54,26 @@ module klt_tone_cache_axis
   always_comb begin
     if (!first) begin
       base_centre = next_centre;
-    end else if (zones == COUNT_W'(1)) begin
+    end else if (zone_count == COUNT_W'(1)) begin
       base_centre = last_centre;
     end else begin
       base_centre = POSITION_W'(size);
     end
   end
 
-  assign passes = base_count < zones && base_centre <= new_position;
-  assign base_step = (base_count == zones - 1'b1) ? step_last : step_inner;
-  assign cross_step = (base_count + 1'b1 == zones - 1'b1) ? step_last : step_inner;
+  // Take the step by the count before quad 0 too, so that first stays off
+  // the add. The product is not used until a centre is passed, and passing
+  // one sets it anew.
+  assign passes = base_count < zone_count && base_centre <= new_position;
+  assign base_step = (count == last_zone) ? step_last : step_inner;
+  assign cross_step = (base_count + 1'b1 == last_zone) ? step_last : step_inner;
 
   // Pass at most one centre a quad, because centres are two or more half quads
   // apart
   always_comb begin
     if (passes) begin
       new_count = base_count + 1'b1;
-      if (new_count == zones - 1'b1) begin
+      if (new_count == last_zone) begin
         new_centre = last_centre;
       end else begin
         new_centre = base_centre + POSITION_W'({size, 1'b0});
@@ -84,9 +96,9 @@ module klt_tone_cache_axis
         index0   <= '0;
         index1   <= '0;
         fraction <= '0;
-      end else if (new_count == zones) begin
-        index0   <= INDEX_W'(zones - 1'b1);
-        index1   <= INDEX_W'(zones - 1'b1);
+      end else if (new_count == zone_count) begin
+        index0   <= INDEX_W'(last_zone);
+        index1   <= INDEX_W'(last_zone);
         fraction <= '0;
       end else begin
         index0 <= INDEX_W'(new_count - 1'b1);
