@@ -453,8 +453,9 @@ module klt_tnr_fetch_formal
 
   assign cut_addr[0] = u_fetch.g_cut[0].u_cut.addr;
   assign cut_addr[1] = u_fetch.g_cut[1].u_cut.addr;
-  // The cutter advances its next row base a cycle after the grant that
-  // takes it, so in that cycle it is one stride behind the model
+  // The cutter advances its next row base a cycle after the load of a
+  // plane base and after the grant that takes a row, so in that cycle it is
+  // one stride behind the model
   logic [1:0] cut_advance;
 
   assign cut_advance[0] = u_fetch.g_cut[0].u_cut.advance;
