@@ -1,5 +1,6 @@
-# Libraries, cell rules and source lists shared by the synthesis, size,
-# layout and equivalence scripts; sourced after the caller defines fail()
+# Libraries, cell rules, source lists and the top level's instances shared by
+# the synthesis, size, layout and equivalence scripts; sourced after the
+# caller defines fail()
 
 [[ -n "${FLOW_HOME:-}" ]] || fail "FLOW_HOME is not set, so the ASAP7 libraries cannot be found"
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
@@ -43,4 +44,24 @@ expand_list() {
       echo "$word"
     fi
   done <"$1"
+}
+
+# List the instances of a top level as "instance module unit". A unit is a
+# module with a folder of its own beside the top (rtl/tone/klt_tone.sv), and
+# its name is that folder; other instances get "-".
+top_instances() {
+  python3 - "$1" <<'PYTHON'
+import re
+import sys
+from pathlib import Path
+
+top = Path(sys.argv[1])
+text = top.read_text()
+text = re.sub(r"/\*.*?\*/", "", re.sub(r"//[^\n]*", "", text), flags=re.S)
+parameters = r"(?:#\s*\((?:[^()]|\([^()]*\))*\)\s*)?"
+for module, instance in re.findall(r"\b(klt_\w+)\s*" + parameters + r"\b(\w+)\s*\(", text):
+    name = module[len("klt_"):]
+    unit = name if (top.parent / name / f"{module}.sv").is_file() else "-"
+    print(instance, module, unit)
+PYTHON
 }

@@ -25,6 +25,10 @@ for source in "${sources[@]}"; do
 done
 echo "synth: $top from ${#sources[@]} files, constraints $constraints, $threads threads"
 
+# List the instances of the top level, by which the summary names units
+top_instances "rtl/$top.sv" >"$out/instances.txt" || fail "cannot read the instances of rtl/$top.sv"
+grep -qv ' -$' "$out/instances.txt" || fail "rtl/$top.sv instantiates no unit"
+
 # Write the run script
 script=$out/synth.tcl
 {
@@ -134,13 +138,6 @@ import re
 import sys
 
 out, elapsed = sys.argv[1], sys.argv[2]
-units = {
-    "u_ingress": "ingress", "u_hdr": "hdr", "u_frontend": "frontend", "u_shading": "shading",
-    "u_tone": "tone", "u_green": "green", "u_cdiff": "cdiff", "u_color": "color", "u_stats": "stats",
-    "u_dma": "dma", "u_regs": "regs", "u_safety": "safety",
-}
-
-
 ports = [
     ("s_axis_", "ingress"), ("m_axi_", "dma"), ("fault_", "safety"), ("irq", "safety"),
     ("p", "regs"),
@@ -148,10 +145,12 @@ ports = [
 
 
 def unit_of(name):
-    head = name.split(".")[0]
-    if head in units:
-        return units[head]
-    if "." in name or "$" in name:
+    if "." in name:
+        head = name.split(".")[0]
+        if head not in instances:
+            stop(f"{name} lies in {head}, which is no instance of the top level")
+        return instances[head]
+    if "$" in name:
         return "top"
     for prefix, unit in ports:
         if name.startswith(prefix):
@@ -163,6 +162,13 @@ def stop(message):
     print(f"FAIL: {message}")
     sys.exit(1)
 
+
+# Name each instance of the top level by its unit, or by its module where
+# it is no unit (the reset synchronizer)
+instances = {}
+for line in open(f"{out}/instances.txt"):
+    instance, module, unit = line.split()
+    instances[instance] = unit if unit != "-" else module.removeprefix("klt_")
 
 # Read the results
 figures = {}
