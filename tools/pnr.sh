@@ -8,7 +8,8 @@ design_list=rtl/klt_isp.f
 constraints=syn/klt_isp.sdc
 config=syn/pnr/config.mk
 cores=${NUM_CORES:-4}
-read -r -a units <<<"${PNR_UNITS:-ingress hdr frontend shading tone green cdiff color tnr stats dma regs safety}"
+default_units=(ingress hdr frontend shading tone green cdiff color tnr stats dma regs safety)
+read -r -a units <<<"${PNR_UNITS:-${default_units[*]}}"
 [[ $# -gt 0 ]] && units=("$@")
 
 fail() {
@@ -21,6 +22,14 @@ for tool in gatesyn laypnr eqcheck yosys; do
 done
 
 source tools/libs.sh
+
+# Refuse a unit of the top level that has no wrapper or is not in the list
+mapfile -t top_units < <(top_instances rtl/klt_isp.sv | awk '$3 != "-" { print $3 }')
+[[ ${#top_units[@]} -gt 0 ]] || fail "rtl/klt_isp.sv instantiates no unit"
+for unit in "${top_units[@]}"; do
+  [[ -f "syn/pnr/klt_${unit}_pnr.sv" ]] || fail "rtl/klt_isp.sv instantiates $unit, which has no wrapper in syn/pnr/"
+  [[ " ${default_units[*]} " == *" $unit "* ]] || fail "rtl/klt_isp.sv instantiates $unit, which the default unit list lacks"
+done
 
 # Refuse a wrapper that leaves a port of its unit open
 check_wrapper() {
