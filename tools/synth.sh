@@ -107,7 +107,7 @@ EOF
 } >"$script"
 
 # Run synthesis
-rm -f "$out"/*.rpt "$out"/failing_groups.txt "$out/$top.v" "$out/run.json"
+rm -f "$out"/*.rpt "$out"/failing_groups.txt "$out/$top.v" "$out/run.json" "$out/constraints.log"
 echo "synth: running gatesyn, log in $out/synth.log"
 start=$(date +%s)
 gatesyn --run-record "$out/run.json" "$script" >"$out/synth.log" 2>&1
@@ -131,6 +131,24 @@ done
 for report in failing_ends.rpt failing_groups.txt failing_group_paths.rpt through_ends.rpt; do
   [[ -f "$out/$report" ]] || fail "$out/$report is missing"
 done
+
+# Check the port delays and the endpoints of the netlist with laypnr's
+# check_setup, because gatesyn times no hold and cannot see a missing minimum
+# delay, and its report_checks takes -unconstrained without effect
+command -v laypnr >/dev/null || fail "laypnr is not installed, so the constraints cannot be checked"
+check=$out/constraints.tcl
+{
+  for lib in "${libs[@]}"; do
+    echo "read_liberty {$lib}"
+  done
+  echo "read_verilog $out/$top.v"
+  echo "link_design $top"
+  echo "read_sdc $constraints"
+  echo "check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints > $out/constraints.rpt"
+} >"$check"
+echo "synth: checking the port delays and endpoints with laypnr, log in $out/constraints.log"
+laypnr -exit "$check" >"$out/constraints.log" 2>&1 || fail "the constraint check did not complete ($out/constraints.log)"
+[[ -f "$out/constraints.rpt" ]] || fail "$out/constraints.rpt is missing"
 
 # Summarize and judge the slack
 python3 - "$out" "$elapsed" <<'EOF'
@@ -255,10 +273,51 @@ if ends:
 for (start, end), (count, worst) in sorted(through.items(), key=lambda item: item[0][1]):
     print(f"  {worst:10.1f}  {count:5d}  {start} -> {end}")
 
+# List the ports without both delays and the endpoints without a check
+gap_pattern = re.compile(
+    r"^Warning: There (?:is|are) (\d+) (input ports? missing set_input_delay|"
+    r"output ports? missing set_output_delay|unconstrained endpoints?)\.$"
+)
+gap_labels = {
+    "input": "input ports that lack a minimum or a maximum delay",
+    "output": "output ports that lack a minimum or a maximum delay",
+    "unconstrained": "endpoints without a timing check",
+}
+gaps = {}
+kind = None
+for line in open(f"{out}/constraints.rpt"):
+    line = line.rstrip("\n")
+    if not line.strip():
+        continue
+    found = gap_pattern.match(line)
+    if found:
+        kind = found.group(2).split()[0]
+        gaps[kind] = (int(found.group(1)), [])
+    elif kind and line.startswith("  ") and len(line.split()) == 1:
+        gaps[kind][1].append(line.strip())
+    else:
+        stop(f"unparsed line in constraints.rpt: {line}")
+for kind, (count, names) in gaps.items():
+    if count != len(names):
+        stop(f"constraints.rpt counts {count} {gap_labels[kind]} and lists {len(names)}")
+if gaps:
+    for kind, (count, names) in gaps.items():
+        print(f"synth: {count} {gap_labels[kind]}")
+        for name in names:
+            print(f"  {name}")
+else:
+    print("synth: every port has a minimum and a maximum delay, and every endpoint is timed")
+
 print(f"synth: synthesis took {elapsed} s")
 if figures["worst slack"] == "none":
     stop("no path was timed")
+problems = []
 if float(figures["worst slack"]) < 0 or estimate_slack < 0:
-    stop(f"setup slack {figures['worst slack']} ps, {estimate_slack} ps by the layout estimate, at the 3000 ps clock")
-print("synth: PASS, every path meets the 3000 ps clock")
+    problems.append(f"setup slack {figures['worst slack']} ps, {estimate_slack} ps by the layout estimate, "
+                    f"at the 3000 ps clock")
+if gaps:
+    problems.append(f"the constraints leave ports or endpoints untimed ({out}/constraints.rpt)")
+if problems:
+    stop(", and ".join(problems))
+print("synth: PASS, every path meets the 3000 ps clock, and every port and endpoint is constrained")
 EOF
