@@ -10,6 +10,15 @@ HEADER = re.compile(
 )
 ENDPOINT = re.compile(r"^(\S+) \(\S+\)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+) \((MET|VIOLATED)\)$")
 THROUGH = re.compile(r"^path (\S+) (\S+) (\S+) (\S+)$")
+GAP = re.compile(
+    r"^Warning: There (?:is|are) (\d+) (input ports? missing set_input_delay|"
+    r"output ports? missing set_output_delay|unconstrained endpoints?)\.$"
+)
+GAP_LABELS = {
+    "input": "input ports without both delays",
+    "output": "output ports without both delays",
+    "unconstrained": "unconstrained endpoints",
+}
 MACRO = re.compile(r"^\s*fake(ram|regfile)\w*\s+\S")
 
 
@@ -27,14 +36,30 @@ def read_slack(text, path, number):
 
 
 def read_unit_report(path):
-    """Cells, worst slack per delay and corner, unrouted nets and port-to-port paths"""
+    """Cells, worst slack per delay and corner, unrouted nets, port-to-port paths
+    and the ports and endpoints that the constraints leave untimed"""
     if not path.is_file():
         raise ReportError(f"missing {path}")
     figures = {"slack": {}, "paths": []}
     section = None
+    gap = None
     for number, raw in enumerate(path.read_text().splitlines(), 1):
         line = " ".join(raw.split())
         if not line:
+            continue
+        if line == "constraints":
+            figures["gaps"] = {}
+            section = "constraints"
+            continue
+        if section == "constraints":
+            found = GAP.match(line)
+            if found:
+                gap = found.group(2).split()[0]
+                figures["gaps"][gap] = (int(found.group(1)), [])
+            elif gap and raw.startswith("  ") and len(raw.split()) == 1:
+                figures["gaps"][gap][1].append(line)
+            else:
+                raise ReportError(f"{path}:{number}: unparsed line: {line}")
             continue
         found = re.match(r"^(cells|unrouted|through) (\d+)$", line)
         if found:
@@ -63,9 +88,12 @@ def read_unit_report(path):
             figures["slack"][section] = slack if worst is None else min(worst, slack)
             continue
         raise ReportError(f"{path}:{number}: unparsed line: {line}")
-    for key in ("cells", "unrouted", "through"):
+    for key in ("cells", "unrouted", "through", "gaps"):
         if key not in figures:
-            raise ReportError(f"{path}: no {key} line")
+            raise ReportError(f"{path}: no {'constraints' if key == 'gaps' else key} line")
+    for gap, (count, names) in figures["gaps"].items():
+        if count != len(names):
+            raise ReportError(f"{path}: {count} {GAP_LABELS[gap]} counted, {len(names)} listed")
     if len(figures["paths"]) != figures["through"]:
         raise ReportError(f"{path}: {figures['through']} port-to-port paths counted, {len(figures['paths'])} listed")
     for section in SECTIONS:
@@ -138,6 +166,9 @@ def summarize(out, unit):
         problems.append(f"{drc} DRC violations")
     if figures["unrouted"]:
         problems.append(f"{figures['unrouted']} unrouted nets")
+    for gap, (count, names) in figures["gaps"].items():
+        shown = " ".join(names[:4]) + (" .." if count > 4 else "")
+        problems.append(f"{count} {GAP_LABELS[gap]} ({shown})")
     if not equivalence.startswith("pass"):
         problems.append(f"equivalence {equivalence}")
     row = (

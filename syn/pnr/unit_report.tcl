@@ -70,3 +70,11 @@ dict for {key slacks} $pairs {
   puts $channel "path $start $end $setup $hold"
 }
 close $channel
+
+# List the ports that lack a minimum or maximum delay and the endpoints
+# without a check, on the final constraints. The flow's own check_setup runs
+# at the floorplan, while rst is untimed, and gives counts alone.
+set channel [open $report_file a]
+puts $channel "constraints"
+close $channel
+check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints >> $report_file
