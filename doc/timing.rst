@@ -64,6 +64,11 @@ layout).
 The requirements give no figure for clock jitter, so no clock uncertainty is
 set. Clocks are ideal in synthesis, and the router propagates them.
 
+Both ``make synth`` and ``make pnr`` check the constraints as they apply.
+Every input but ``clk`` and every output must have both a minimum and a
+maximum delay, and every endpoint must have a timing check. A port or
+endpoint that does not fails the run.
+
 Running synthesis
 -----------------
 
@@ -97,9 +102,19 @@ start points, and every failing endpoint grouped by start and end register.
 The worst path of each group is written in full to
 ``failing_group_paths.rpt``. The summary also counts the output ports that
 an input port reaches with no register between them, and lists them by bus
-with the input of the worst path and its slack. The run fails when synthesis does not complete,
-a constraint does not apply, a report is missing or cannot be read, or
-either slack is negative.
+with the input of the worst path and its slack. The unit of each endpoint
+is named from the instances of ``rtl/klt_isp.sv``.
+
+After synthesis the router's timer reads the netlist with these constraints
+and writes to ``constraints.rpt`` every port that lacks a minimum or a
+maximum delay and every endpoint without a timing check. Synthesis cannot
+make this check itself, because it times no hold and so never reads a
+minimum delay.
+
+The run fails when synthesis does not complete, a constraint does not
+apply, a report is missing or cannot be read, an endpoint lies in an
+instance that the top level does not hold, ``constraints.rpt`` lists a port
+or endpoint, or either slack is negative.
 
 Two slacks are given. The first comes from timing the netlist with an ideal
 clock and wires estimated from fan-out alone, before any buffering. The
@@ -452,9 +467,9 @@ The block is placed and routed unit by unit, because the whole design (some
 490,000 cells) is far larger than one run of the router should take. You run
 it with ``make pnr``, which takes the thirteen units in turn: ``ingress``,
 ``hdr``, ``frontend``, ``shading``, ``tone``, ``green``, ``cdiff``,
-``color``, ``tnr``, ``stats``, ``dma``, ``regs`` and ``safety``. The
-noise filter was added to the list after the runs given below, and has not
-been laid out yet.
+``color``, ``tnr``, ``stats``, ``dma``, ``regs`` and ``safety``. The run
+stops before the first unit if ``rtl/klt_isp.sv`` instantiates a unit that
+has no wrapper in ``syn/pnr/`` or is missing from this list.
 ``PNR_UNITS="color dma" make pnr`` runs a subset, and ``NUM_CORES`` (4 by
 default) sets the threads. Each unit goes through four steps:
 
@@ -506,13 +521,20 @@ They are timed again at the end of the floorplan
 report time them.
 
 A unit passes when every net is routed, the router leaves no DRC violation,
-no setup or hold slack is negative at either corner, and the routed netlist
-is proved equal to the RTL. The summary prints one line a unit: cells
-(logic cells and macros, without taps, fillers and decaps), RAM macros
-(counted in the routed netlist), worst setup
-slack at WC, worst hold slack at BC, DRC violations, unrouted nets, the run
-time of the layout, and the result of the equivalence check. A missing
-report, a missing section or a line that cannot be read fails the unit.
+no setup or hold slack is negative at either corner, every port but ``clk``
+has a minimum and a maximum delay and every endpoint a timing check, and
+the routed netlist is proved equal to the RTL. The ports and endpoints are
+checked with ``check_setup`` on the constraints of the routed unit, and
+those that miss are written to ``6_unit.rpt`` and named in the summary.
+The flow's own ``check_setup`` at the floorplan does not serve, because it
+runs while ``rst`` is untimed and gives counts alone.
+
+The summary prints one line a unit: cells (logic cells and macros, without
+taps, fillers and decaps), RAM macros (counted in the routed netlist), worst
+setup slack at WC, worst hold slack at BC, DRC violations, unrouted nets,
+the run time of the layout, and the result of the equivalence check. A
+missing report, a missing section or a line that cannot be read fails the
+unit.
 
 After the table, the summary gives the number of units with a path from an
 input port to an output port that passes no register, and lists each such

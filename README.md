@@ -172,8 +172,8 @@ in `tools/` (see `tools/README.rst`).
 | `make coverage` | line and branch coverage with Verilator, over every test but those that `dv/coverage/left_out.txt` names because the others reach all their points; `COV_ALL=1` runs every test, and `scripts/coverage_pick.py` then chooses that list again (`doc/coverage.rst`) |
 | `make tnr-psnr` | the noise filter's luma and chroma PSNR against the clean scene with the filter on and off, and the mean luma level, per scene in NV12 and P010 (figures, not targets; 5 s) |
 | `make perf` | full-rate 3840x2160 runs in 4400x2250 timing: two frames in P010 and two in NV12, two frames each with two and with three staggered exposures, and two frames each with tone mapping at full strength with one, two and three exposures (outside CI; on this tree 285 s of vectors, then the seven runs side by side on 8 cores in 840 s) |
-| `make synth` | full-size synthesis and timing at the slow corner (outside CI) |
-| `make pnr` | place and route of each unit on ASAP7 at the slow and fast corners, and an equivalence check of each routed netlist against its RTL (outside CI) |
+| `make synth` | full-size synthesis and timing at the slow corner, and a check that every port has a minimum and a maximum delay and every endpoint is timed (outside CI) |
+| `make pnr` | place and route of each unit on ASAP7 at the slow and fast corners, the same check of each unit's port delays and endpoints, and an equivalence check of each routed netlist against its RTL (outside CI) |
 | `make size U=unit` | cells, registers and RAM macros by module of one unit, synthesized without timing (outside CI) |
 | `make gatesim` | the netlist of `make synth` in the simulator: reset from an unknown state and one top-level test (outside CI) |
 
