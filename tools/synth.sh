@@ -42,7 +42,11 @@ script=$out/synth.tcl
   echo "read_rtl -top $top {${sources[*]}}"
   echo "read_sdc $constraints"
   echo "set_max_fanout 24 [current_design]"
-  echo "set_layout_estimate -figures {pin_trees 4}"
+  # Aim at 80% of the period. gatesyn trades spare time for area, so without
+  # an aim every path comes out just fast enough by its layout estimate, and
+  # the timing by fan-out finds some of them short. The clock, the
+  # constraints and both reported slacks stay at the full period.
+  echo "set_layout_estimate -figures {pin_trees 4 aim 0.8}"
   echo "set_register_copies -max_fanout 32"
   echo "synthesize"
   echo "report_results > $out/results.rpt"
