@@ -41,7 +41,9 @@ Targets
   smallest, +7.0 ps. Every unit
   but the register block keeps paths from an input port to an output port,
   each kind with its reason in the timing document.
-* ``make synth`` misses the 3.0 ns clock on this tree by 19.7 ps at 1
+* ``make synth`` meets the 3.0 ns clock on this tree only because
+  synthesis aims at 80% of the period (+337.0 ps, +621 ps by the layout
+  estimate). Aiming at the full period, it missed by 19.7 ps at 1
   endpoint of the tone unit's gain weighting (``r5_inverse`` into
   ``r6_middle``), with +5 ps by the layout estimate. A second run with
   another thread count gave the same netlist. The run before the tone unit
@@ -115,9 +117,8 @@ Features not yet built
 * The noise filter is wired in, specified and tested at the top level, and
   every unit of this tree, the noise filter among them, is laid out with
   positive slack at both corners and passes the gate-level run. The
-  release is not closed, because ``make synth`` misses the clock (see
-  `Targets`_), no full-rate run sends frames with the filter on (``make
-  perf`` has runs without it only).
+  release is not closed, because no full-rate run sends frames with the
+  filter on (``make perf`` has runs without it only).
 * The second-camera contexts are not built.
 * The RGB-IR 4x4 CFA support is not built.
 * The dewarp for fisheye lenses is not built.

@@ -95,6 +95,15 @@ a net unbuffered, which made a single cell of a SECDED encoder drive the
 write data of twelve gamma macros. None of them changes the clock or a
 constraint.
 
+Synthesis aims at 80% of the period (2.4 ns). It trades any time it has to
+spare for area, so a build that aims at the full period makes every path
+just fast enough by its own layout estimate, and the ideal-clock timing,
+whose wires differ from the estimate's, then finds some of those paths a
+few tens of picoseconds short. The aim changes neither the clock nor a
+constraint, and both slacks of the summary are still measured against
+3.0 ns. The paths in ``estimate.rpt`` are timed against the aim, so their
+slack is 600 ps less than against the clock.
+
 The run writes its netlist, log and reports into ``build/synth/`` and prints
 a summary: area, cells, registers, worst and total negative setup slack, the
 slack by the layout estimate of synthesis, the ten worst endpoints with their
@@ -158,11 +167,21 @@ failing endpoints                    4,061 in 13 groups  12 in 6 groups    none 
 run time                             92 to 114 s         94 s (2 threads)  74 s (4 threads)   115 s (8 threads)  280 s (8 threads)  242 s (8 threads)  147 s (8 threads)  148 s (2 threads)
 ===================================  ==================  ================  =================  =================  =================  =================  =================  =================
 
-The run on this tree misses the clock by 19.7 ps at 1 endpoint in the
-tone unit's gain weighting, from the reciprocal of the weight sum
-(``r5_inverse``) into the middle half of its refining product
-(``r6_middle``), a path that this tree did not change. The layout estimate
-gives +5 ps, and the tone unit laid out alone meets the clock with
+With synthesis aiming at 80% of the period (see Running synthesis), the
+same design files meet the clock with a worst setup slack of 337.0 ps with
+an ideal clock and 621 ps by the layout estimate, in 536,760 cells, 100,628
+registers and 384,649 um2. The worst endpoint is the ratio multiply of the
+red estimate of the colour-difference unit's pass 2 (``cfg_q`` into
+``s1_product_a``), and the tone unit's path from ``r5_inverse`` into
+``r6_middle`` has 366.3 ps. The run took 266 s with three threads. Every
+port has both delays and every endpoint is timed. The other figures of
+this section come from runs that aimed at the full period.
+
+The run on this tree that aimed at the full period missed the clock by
+19.7 ps at 1 endpoint in the tone unit's gain weighting, from the
+reciprocal of the weight sum (``r5_inverse``) into the middle half of its
+refining product (``r6_middle``), a path that this tree did not change. The
+layout estimate gave +5 ps, and the tone unit laid out alone meets the clock with
 +189.1 ps at WC (see Routed results). No output port is reached from an
 input port without a register. Synthesis took 148 s with two threads, and
 a second run with five threads gave the same netlist in 99 s. The last run
@@ -473,8 +492,10 @@ has no wrapper in ``syn/pnr/`` or is missing from this list.
 ``PNR_UNITS="color dma" make pnr`` runs a subset, and ``NUM_CORES`` (4 by
 default) sets the threads. Each unit goes through four steps:
 
-#. Synthesis of the unit alone, with the settings of ``make synth`` and the
-   constraints above. The run keeps a copy of the sources it read.
+#. Synthesis of the unit alone, with the libraries, cell rules and
+   constraints of ``make synth`` but without its buffering, register copies
+   and aim, which the layout's own repair takes the place of. The run keeps
+   a copy of the sources it read.
 #. Place and route with OpenROAD-flow-scripts on the ASAP7 platform, from
    the unit's netlist, with the settings of ``syn/pnr/config.mk``.
 #. An equivalence check of the routed netlist against the unit's RTL.
@@ -759,6 +780,10 @@ testbench                         result
                                   bursts with at most 15 outstanding, 16,700 cycles,
                                   no check failed
 ================================  ===================================================
+
+The netlist of the run that aims at 80% of the period passed both as well,
+``top_frames_nv12`` in 74 s with the default two threads, with the same
+4 good records, 138 bursts and 16,700 cycles.
 
 On release 1.0 the same run passed both, ``top_frames_nv12`` in 38 s with
 at most 14 bursts outstanding and 17,364 cycles, and on releases 1.1

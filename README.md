@@ -27,9 +27,9 @@ This tree adds the third feature of the later work, temporal noise
 reduction, built, wired in between the colour unit and the DMA, specified
 and tested at the top level. Every unit of this tree is laid out with
 positive slack at both corners, each routed netlist is proved equal to its
-RTL, and the netlist of the whole block passes the gate-level run. It is not
-a release, because synthesis of the whole block misses the clock by 19.7 ps
-and no full-rate run sends frames with the filter on. The weaknesses that remain, and what is
+RTL, synthesis of the whole block meets the clock, and the netlist of the
+whole block passes the gate-level run. It is not a release, because no
+full-rate run sends frames with the filter on. The weaknesses that remain, and what is
 not yet built, are in `doc/known_issues.rst`. None of them is a known data
 corruption, hang or record that describes a damaged frame as good.
 
@@ -227,7 +227,7 @@ changed.
 | noise filter size, synthesized alone without timing | 29,855 cells, 5,085 registers and 96 RAM macros | none | `make size U=tnr` |
 | tone unit size, synthesized alone without timing | 73,331 cells, 14,836 registers and 40 RAM macros; release 1.2: 72,951 cells | none | `make size U=tone` |
 | statistics unit size, synthesized alone without timing | 68,534 cells, 13,950 registers and 17 RAM macros on this tree and release 1.2, against 141,653 cells with two histogram banks of flops | none | `make size U=stats` |
-| worst setup slack, slow corner, 3.0 ns | -19.7 ps at 1 endpoint of the tone unit's gain weighting (+5 ps by the layout estimate), 536,386 cells, no port-to-port path apart from the asynchronous assertion of `rst_n`; the run before the tone unit was told whether a frame is in flight missed by 54.0 ps at 3 endpoints of the same path, and two earlier runs by 130 ps and 133.3 ps (see `doc/known_issues.rst`); release 1.2: +31.5 ps, 491,792 cells; release 1.1: +15.4 ps, 390,695 cells | no negative slack | `make synth` |
+| worst setup slack, slow corner, 3.0 ns | +337.0 ps (+621 ps by the layout estimate), 536,760 cells, with synthesis aiming at 80% of the period; aiming at the full period, -19.7 ps at 1 endpoint of the tone unit's gain weighting (+5 ps by the layout estimate), 536,386 cells, no port-to-port path apart from the asynchronous assertion of `rst_n`; the run before the tone unit was told whether a frame is in flight missed by 54.0 ps at 3 endpoints of the same path, and two earlier runs by 130 ps and 133.3 ps (see `doc/known_issues.rst`); release 1.2: +31.5 ps, 491,792 cells; release 1.1: +15.4 ps, 390,695 cells | no negative slack | `make synth` |
 | routed units, setup at WC and hold at BC, 3.0 ns | all thirteen units of this tree, the noise filter among them: every net routed, no DRC violation, positive slack at both corners (worst +166.2 ps setup in the merge unit, +7.0 ps hold in the safety manager) and each routed netlist proved equal to its RTL; the tone unit (+189.1 ps, +17.1 ps) and the safety manager (+213.6 ps, +7.0 ps) laid out on this tree, the other eleven on their unchanged design files of commit `92c6ba4`; release 1.2: all twelve units passed (worst +149.2 ps setup, +1.3 ps hold); release 1.1: all eleven (worst +166.2 ps, +4.6 ps) | all pass | `make pnr` |
 | gate-level top-level test and reset from X | pass on this tree and on releases 1.2 and 1.1, every control output known in reset and after it | pass | `make gatesim` |
 
