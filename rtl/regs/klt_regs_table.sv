@@ -79,9 +79,11 @@ module klt_regs_table
   logic [BANKS-1:0] stg_en, stg_we, bak_en, bak_we;
   logic [BANKS-1:0][WORD_W-1:0] stg_addr, bak_addr;
   logic [BANKS-1:0][CODE_W-1:0] stg_wcode, bak_wcode, stg_rcode, bak_rcode;
-  logic [BANKS-1:0][DATA_W-1:0] stg_wdata, bak_wdata, stg_rdata, bak_rdata;
+  logic [BANKS-1:0][CODE_W-1:0] stg_fix, bak_fix, reset_code, restore_code;
+  logic [BANKS-1:0][DATA_W-1:0] stg_rdata, bak_rdata;
   logic [BANKS-1:0] stg_corr, stg_dbl, bak_corr, bak_dbl;
   logic [BANKS-1:0] bak_renew;
+  logic [CODE_W-1:0] host_code;
 
   // Scrubber state
   logic scrub_read_q;
@@ -160,30 +162,23 @@ module klt_regs_table
         .rdata(bak_rcode[bank])
     );
 
-    logic [CODE_W-1:0] stg_code, bak_code;
+    logic [CODE_W-1:0] stg_recode, bak_recode;
 
     klt_secded_enc #(
         .DATA_W (DATA_W),
         .CHECK_W(RAM_CHECK_W)
-    ) u_stg_enc (
-        .data(stg_wdata[bank]),
-        .code(stg_code)
+    ) u_reset_enc (
+        .data(reset_word(bank, WORD_W'(issue_q))),
+        .code(reset_code[bank])
     );
 
     klt_secded_enc #(
         .DATA_W (DATA_W),
         .CHECK_W(RAM_CHECK_W)
-    ) u_bak_enc (
-        .data(bak_wdata[bank]),
-        .code(bak_code)
+    ) u_restore_enc (
+        .data(tbl.rdata[bank&(LANES-1)]),
+        .code(restore_code[bank])
     );
-
-    // Apply an armed injection to a host write
-    assign stg_wcode[bank] = stg_code ^ ((host_req && host_bank == BANK_W'(bank)) ? host_flip : '0);
-
-    // Poison a restored word whose active copy was lost, so it stays detectable
-    assign bak_wcode[bank] = bak_code ^ ((mode_q == MODE_RESTORE && tbl.rvalid &&
-        tbl.rerror[bank&(LANES-1)]) ? CODE_W'(3) : '0);
 
     klt_secded_dec #(
         .DATA_W (DATA_W),
@@ -204,7 +199,66 @@ module klt_regs_table
         .corrected    (bak_corr[bank]),
         .uncorrectable(bak_dbl[bank])
     );
+
+    // Encode the stored data bits beside the decoders
+    klt_secded_enc #(
+        .DATA_W (DATA_W),
+        .CHECK_W(RAM_CHECK_W)
+    ) u_stg_recode (
+        .data(stg_rcode[bank][DATA_W-1:0]),
+        .code(stg_recode)
+    );
+
+    klt_secded_enc #(
+        .DATA_W (DATA_W),
+        .CHECK_W(RAM_CHECK_W)
+    ) u_bak_recode (
+        .data(bak_rcode[bank][DATA_W-1:0]),
+        .code(bak_recode)
+    );
+
+    // Build the corrected codewords without encoding the decoder output. When
+    // the decoder flips a data bit, the stored check bits are already right;
+    // otherwise the check bits of the stored data are.
+    assign stg_fix[bank] = (stg_rdata[bank] != stg_rcode[bank][DATA_W-1:0]) ?
+        {stg_rcode[bank][CODE_W-1:DATA_W], stg_rdata[bank]} : stg_recode;
+    assign bak_fix[bank] = (bak_rdata[bank] != bak_rcode[bank][DATA_W-1:0]) ?
+        {bak_rcode[bank][CODE_W-1:DATA_W], bak_rdata[bank]} : bak_recode;
+
+    // Choose the write codewords from whole codewords. The selects leave out
+    // the scrub chain and the host checks of other banks, which come late.
+    always_comb begin
+      if (mode_q == MODE_FILL) begin
+        stg_wcode[bank] = reset_code[bank];
+      end else if (host_req && host_bank == BANK_W'(bank)) begin
+        stg_wcode[bank] = host_code ^ host_flip;
+      end else begin
+        stg_wcode[bank] = stg_fix[bank];
+      end
+    end
+
+    // Poison a restored word whose active copy was lost, so it stays
+    // detectable. A scrub renews a bad backup word from staging.
+    always_comb begin
+      case (mode_q)
+        MODE_FILL: bak_wcode[bank] = reset_code[bank];
+        MODE_RESTORE: begin
+          bak_wcode[bank] = restore_code[bank] ^
+              ((tbl.rvalid && tbl.rerror[bank&(LANES-1)]) ? CODE_W'(3) : '0);
+        end
+        MODE_STAGE: bak_wcode[bank] = stg_fix[bank];
+        default: bak_wcode[bank] = bak_corr[bank] ? bak_fix[bank] : stg_fix[bank];
+      endcase
+    end
   end
+
+  klt_secded_enc #(
+      .DATA_W (DATA_W),
+      .CHECK_W(RAM_CHECK_W)
+  ) u_host_enc (
+      .data(host_wdata),
+      .code(host_code)
+  );
 
   // Scrub when nothing else uses the banks
   assign cmd_any = cmd_fill || cmd_stage || cmd_apply || cmd_restore;
@@ -224,32 +278,27 @@ module klt_regs_table
   // Drive the bank ports
   always_comb begin
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      stg_en[bank] = 1'b0;
-      stg_we[bank] = 1'b0;
+      stg_en[bank]   = 1'b0;
+      stg_we[bank]   = 1'b0;
       stg_addr[bank] = scrub_addr_q;
-      stg_wdata[bank] = stg_rdata[bank];
-      bak_en[bank] = 1'b0;
-      bak_we[bank] = 1'b0;
+      bak_en[bank]   = 1'b0;
+      bak_we[bank]   = 1'b0;
       bak_addr[bank] = scrub_addr_q;
-      bak_wdata[bank] = bak_rdata[bank];
       case (mode_q)
         MODE_FILL: begin
-          stg_en[bank] = 1'b1;
-          stg_we[bank] = 1'b1;
+          stg_en[bank]   = 1'b1;
+          stg_we[bank]   = 1'b1;
           stg_addr[bank] = WORD_W'(issue_q);
-          stg_wdata[bank] = reset_word(bank, WORD_W'(issue_q));
-          bak_en[bank] = 1'b1;
-          bak_we[bank] = 1'b1;
+          bak_en[bank]   = 1'b1;
+          bak_we[bank]   = 1'b1;
           bak_addr[bank] = WORD_W'(issue_q);
-          bak_wdata[bank] = reset_word(bank, WORD_W'(issue_q));
         end
         MODE_STAGE: begin
-          stg_en[bank] = issue_q < XFER_W'(BANK_WORDS);
+          stg_en[bank]   = issue_q < XFER_W'(BANK_WORDS);
           stg_addr[bank] = WORD_W'(issue_q);
-          bak_en[bank] = read_q;
-          bak_we[bank] = read_q;
+          bak_en[bank]   = read_q;
+          bak_we[bank]   = read_q;
           bak_addr[bank] = read_addr_q;
-          bak_wdata[bank] = stg_rdata[bank];
         end
         MODE_APPLY: begin
           stg_addr[bank] = group_addr(issue_q);
@@ -260,8 +309,7 @@ module klt_regs_table
           end
         end
         MODE_RESTORE: begin
-          bak_addr[bank]  = group_addr(return_q);
-          bak_wdata[bank] = tbl.rdata[bank&(LANES-1)];
+          bak_addr[bank] = group_addr(return_q);
           if (tbl.rvalid && group_bank(return_q, bank & (LANES - 1)) == BANK_W'(bank)) begin
             bak_en[bank] = 1'b1;
             bak_we[bank] = 1'b1;
@@ -269,10 +317,9 @@ module klt_regs_table
         end
         default: begin
           if (host_req && host_bank == BANK_W'(bank)) begin
-            stg_en[bank] = 1'b1;
-            stg_we[bank] = host_we;
+            stg_en[bank]   = 1'b1;
+            stg_we[bank]   = host_we;
             stg_addr[bank] = host_addr;
-            stg_wdata[bank] = host_wdata;
           end else if (scrub_read) begin
             stg_en[bank] = 1'b1;
             bak_en[bank] = 1'b1;
@@ -286,7 +333,6 @@ module klt_regs_table
             stg_we[bank] = 1'b1;
             bak_en[bank] = bak_corr[bank] || bak_renew[bank];
             bak_we[bank] = 1'b1;
-            if (bak_renew[bank]) bak_wdata[bank] = stg_rdata[bank];
           end
         end
       endcase
