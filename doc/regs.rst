@@ -444,7 +444,10 @@ slot 0.
 The table scrubber reads one address of every staging and backup bank of a
 table, and in the next cycle writes back each word that had a single-bit
 error. When there is nothing to write back it reads the next address in that
-cycle, so a lap takes 273 cycles for shading and 256 for gamma. It runs only
+cycle, so a lap takes 273 cycles for shading and 256 for gamma. In a cycle
+that writes back, every bank without a word to write reads the next address
+all the same, so that no bank port waits for the checks of the other banks.
+The step that follows reads that address again. It runs only
 while no pass owns the table RAMs, and it drops and repeats a step in which
 the host reads or writes that table. A dropped step needs two free cycles to
 be repeated, and back-to-back APB writes leave exactly two between them, so

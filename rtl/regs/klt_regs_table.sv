@@ -56,6 +56,7 @@ module klt_regs_table
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned FIFO_W = $clog2(FIFO_DEPTH);
   localparam logic [WORD_W-1:0] LAST_WORD = WORD_W'(BANK_WORDS - 1);
+  localparam klt_secded_pkg::columns_t COLUMNS = klt_secded_pkg::hsiao_columns(DATA_W, RAM_CHECK_W);
 
   typedef enum logic [2:0] {
     MODE_IDLE,
@@ -136,6 +137,25 @@ module klt_regs_table
     return WORD_W'(xfer >> GROUP_W);
   endfunction
 
+  // Form the corrected codeword of a read word. The check bits of the stored
+  // data are formed beside the decoder, and a corrected data bit then changes
+  // them by its column, so the late correction passes an OR and not a parity
+  // tree. The result equals the encoded decoder output.
+  function automatic logic [CODE_W-1:0] fixed_code(logic [CODE_W-1:0] code,
+                                                   logic [DATA_W-1:0] data);
+    logic [DATA_W-1:0] flip;
+    logic [RAM_CHECK_W-1:0] check;
+    logic [RAM_CHECK_W-1:0] moved;
+    flip  = data ^ code[DATA_W-1:0];
+    check = '0;
+    moved = '0;
+    for (int unsigned column = 0; column < DATA_W; column++) begin
+      check ^= COLUMNS[column][RAM_CHECK_W-1:0] & {RAM_CHECK_W{code[column]}};
+      moved |= COLUMNS[column][RAM_CHECK_W-1:0] & {RAM_CHECK_W{flip[column]}};
+    end
+    return {check ^ moved, data};
+  endfunction
+
   // Instantiate banks with their codecs
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     klt_ram_sp #(
@@ -161,8 +181,6 @@ module klt_regs_table
         .wdata(bak_wcode[bank]),
         .rdata(bak_rcode[bank])
     );
-
-    logic [CODE_W-1:0] stg_recode, bak_recode;
 
     klt_secded_enc #(
         .DATA_W (DATA_W),
@@ -200,33 +218,10 @@ module klt_regs_table
         .uncorrectable(bak_dbl[bank])
     );
 
-    // Encode the stored data bits beside the decoders
-    klt_secded_enc #(
-        .DATA_W (DATA_W),
-        .CHECK_W(RAM_CHECK_W)
-    ) u_stg_recode (
-        .data(stg_rcode[bank][DATA_W-1:0]),
-        .code(stg_recode)
-    );
+    assign stg_fix[bank] = fixed_code(stg_rcode[bank], stg_rdata[bank]);
+    assign bak_fix[bank] = fixed_code(bak_rcode[bank], bak_rdata[bank]);
 
-    klt_secded_enc #(
-        .DATA_W (DATA_W),
-        .CHECK_W(RAM_CHECK_W)
-    ) u_bak_recode (
-        .data(bak_rcode[bank][DATA_W-1:0]),
-        .code(bak_recode)
-    );
-
-    // Build the corrected codewords without encoding the decoder output. When
-    // the decoder flips a data bit, the stored check bits are already right;
-    // otherwise the check bits of the stored data are.
-    assign stg_fix[bank] = (stg_rdata[bank] != stg_rcode[bank][DATA_W-1:0]) ?
-        {stg_rcode[bank][CODE_W-1:DATA_W], stg_rdata[bank]} : stg_recode;
-    assign bak_fix[bank] = (bak_rdata[bank] != bak_rcode[bank][DATA_W-1:0]) ?
-        {bak_rcode[bank][CODE_W-1:DATA_W], bak_rdata[bank]} : bak_recode;
-
-    // Choose the write codewords from whole codewords. The selects leave out
-    // the scrub chain and the host checks of other banks, which come late.
+    // Select whole codewords, by this bank's own request and checks only
     always_comb begin
       if (mode_q == MODE_FILL) begin
         stg_wcode[bank] = reset_code[bank];
@@ -247,7 +242,7 @@ module klt_regs_table
               ((tbl.rvalid && tbl.rerror[bank&(LANES-1)]) ? CODE_W'(3) : '0);
         end
         MODE_STAGE: bak_wcode[bank] = stg_fix[bank];
-        default: bak_wcode[bank] = bak_corr[bank] ? bak_fix[bank] : stg_fix[bank];
+        default: bak_wcode[bank] = bak_dbl[bank] ? stg_fix[bank] : bak_fix[bank];
       endcase
     end
   end
@@ -323,16 +318,16 @@ module klt_regs_table
           end else if (scrub_read) begin
             stg_en[bank] = 1'b1;
             bak_en[bank] = 1'b1;
-          end else if (scrub_chain) begin
-            stg_en[bank]   = 1'b1;
-            stg_addr[bank] = scrub_addr_next;
-            bak_en[bank]   = 1'b1;
-            bak_addr[bank] = scrub_addr_next;
           end else if (scrub_fix) begin
-            stg_en[bank] = stg_corr[bank];
-            stg_we[bank] = 1'b1;
-            bak_en[bank] = bak_corr[bank] || bak_renew[bank];
-            bak_we[bank] = 1'b1;
+            // Write back this bank's word, or else read the next address, also
+            // when another bank writes back, so that no port waits on the checks
+            // of every bank. The read step after such a step reads it again.
+            stg_en[bank] = 1'b1;
+            stg_we[bank] = stg_corr[bank];
+            if (!stg_corr[bank]) stg_addr[bank] = scrub_addr_next;
+            bak_en[bank] = 1'b1;
+            bak_we[bank] = bak_corr[bank] || bak_renew[bank];
+            if (!bak_we[bank]) bak_addr[bank] = scrub_addr_next;
           end
         end
       endcase
