@@ -729,7 +729,10 @@ values of the status registers that the safety manager keeps (``STATUS`` run
 and test bits, ``FRAME_COUNT``, ``CORR_COUNT``, ``IRQ_STATUS``,
 ``FAULT_STATUS`` and ``TEST_DROPPED``).
 
-Every output of the register block is driven from a flop. The pulses on
+Every output of the register block is driven from flops. The corrected
+count of ``fault`` is the saturated sum of four registered counts, those of
+the register sets, of the shading staging and backup banks and of the gamma
+banks. The pulses on
 ``start``, ``stop``, ``test_request`` and ``wdg_service`` and the W1C clears
 are high in the completing cycle of their write. ``irq_enable`` and the
 injection requests change in the cycle after it. ``hold`` rises in the cycle

@@ -85,7 +85,8 @@ module klt_regs
   logic [GAM_CODE_W-1:0] gam_flip;
   logic shd_ecc_staging, shd_ecc_backup, shd_ecc_config, shd_backup_bad;
   logic gam_ecc_staging, gam_ecc_backup, gam_ecc_config, gam_backup_bad;
-  logic [4:0] shd_corrected, gam_corrected;
+  logic [2*SHD_BANKS-1:0] shd_corrected;
+  logic [2*GAM_BANKS-1:0] gam_corrected;
 
   // APB slave and direct registers
   klt_regs_apb u_apb (
@@ -425,28 +426,42 @@ module klt_regs
       .corrected     (gam_corrected)
   );
 
-  // Register fault reports
-  logic [FAULT_W-1:0] fault_q;
-  logic [CORR_W-1:0] corrected_q;
-  logic [5:0] corrected_sum;
+  // Register fault reports. The corrections of the register sets, of the
+  // shading staging and backup banks and of the gamma banks are counted and
+  // registered apart and added behind the flops, so that the table decoders
+  // reach a flop through a short count.
+  localparam int unsigned SHD_COUNT_W = $clog2(SHD_BANKS + 1);
+  localparam int unsigned GAM_COUNT_W = $clog2(2 * GAM_BANKS + 1);
 
-  assign corrected_sum = 6'(file_corrected) + 6'(shd_corrected) + 6'(gam_corrected);
+  logic [FAULT_W-1:0] fault_q;
+  logic [2:0] file_corrected_q;
+  logic [SHD_COUNT_W-1:0] shd_staging_corrected_q, shd_backup_corrected_q;
+  logic [GAM_COUNT_W-1:0] gam_corrected_q;
+  logic [5:0] corrected_sum;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       fault_q <= '0;
-      corrected_q <= '0;
+      file_corrected_q <= '0;
+      shd_staging_corrected_q <= '0;
+      shd_backup_corrected_q <= '0;
+      gam_corrected_q <= '0;
     end else begin
       fault_q <= '0;
       fault_q[FLT_ECC_CONFIG] <= file_ecc_config || shd_ecc_config || gam_ecc_config;
       fault_q[FLT_ECC_STAGING] <= file_ecc_staging || shd_ecc_staging || gam_ecc_staging;
       fault_q[FLT_ECC_BACKUP] <= file_ecc_backup || shd_ecc_backup || gam_ecc_backup;
-      corrected_q <= (corrected_sum > 6'd15) ? 4'd15 : CORR_W'(corrected_sum);
+      file_corrected_q <= file_corrected;
+      shd_staging_corrected_q <= SHD_COUNT_W'($countones(shd_corrected[SHD_BANKS-1:0]));
+      shd_backup_corrected_q <= SHD_COUNT_W'($countones(shd_corrected[2*SHD_BANKS-1:SHD_BANKS]));
+      gam_corrected_q <= GAM_COUNT_W'($countones(gam_corrected));
     end
   end
 
+  assign corrected_sum = 6'(file_corrected_q) + 6'(shd_staging_corrected_q) +
+      6'(shd_backup_corrected_q) + 6'(gam_corrected_q);
   assign fault.fault = fault_q;
-  assign fault.corrected = corrected_q;
+  assign fault.corrected = (corrected_sum > 6'd15) ? 4'd15 : CORR_W'(corrected_sum);
 
   // HDR slots
   localparam int unsigned HDR_CTRL_SLOT = slot_of(16'h800);

@@ -14,36 +14,36 @@ module klt_regs_table
     localparam int unsigned              WORD_W     = $clog2(BANK_WORDS),
     localparam int unsigned              CODE_W     = DATA_W + RAM_CHECK_W
 ) (
-    input  logic                          clk,
-    input  logic                          rst,
+    input  logic                           clk,
+    input  logic                           rst,
     // Passes
-    input  logic                          cmd_fill,
-    input  logic                          cmd_stage,
-    input  logic                          cmd_apply,
-    input  logic                          cmd_restore,
-    input  logic                          apply_fallback,
-    output logic                          busy,
-    output logic                          done,
-    output logic                          stage_failed,
+    input  logic                           cmd_fill,
+    input  logic                           cmd_stage,
+    input  logic                           cmd_apply,
+    input  logic                           cmd_restore,
+    input  logic                           apply_fallback,
+    output logic                           busy,
+    output logic                           done,
+    output logic                           stage_failed,
     // Host access, one cycle
-    input  logic                          host_req,
-    input  logic                          host_we,
-    input  logic             [BANK_W-1:0] host_bank,
-    input  logic             [WORD_W-1:0] host_addr,
-    input  logic             [DATA_W-1:0] host_wdata,
-    input  logic             [CODE_W-1:0] host_flip,
-    output logic             [DATA_W-1:0] host_rdata,
+    input  logic                           host_req,
+    input  logic                           host_we,
+    input  logic             [ BANK_W-1:0] host_bank,
+    input  logic             [ WORD_W-1:0] host_addr,
+    input  logic             [ DATA_W-1:0] host_wdata,
+    input  logic             [ CODE_W-1:0] host_flip,
+    output logic             [ DATA_W-1:0] host_rdata,
     // Scrubber
-    input  logic                          scrub_enable,
-    input  logic                          staged,
+    input  logic                           scrub_enable,
+    input  logic                           staged,
     // Active copy
-           klt_tbl_if.master              tbl,
+           klt_tbl_if.master               tbl,
     // Errors
-    output logic                          ecc_staging,
-    output logic                          ecc_backup,
-    output logic                          ecc_config,
-    output logic                          backup_bad,
-    output logic             [       4:0] corrected
+    output logic                           ecc_staging,
+    output logic                           ecc_backup,
+    output logic                           ecc_config,
+    output logic                           backup_bad,
+    output logic             [2*BANKS-1:0] corrected
 );
 
   // Banks form GROUPS groups of LANES, a power of two each, so a transfer's
@@ -527,9 +527,7 @@ module klt_regs_table
       ecc_staging = |stg_dbl;
       ecc_backup  = |bak_dbl;
       backup_bad  = |bak_dbl && !staged;
-      for (int unsigned bank = 0; bank < BANKS; bank++) begin
-        corrected += 5'(stg_corr[bank]) + 5'(bak_corr[bank]);
-      end
+      corrected   = {bak_corr, stg_corr};
     end
   end
 
