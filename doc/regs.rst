@@ -436,7 +436,9 @@ the next slot its own read cycle. Because an APB write takes three cycles, a
 host that writes configuration registers back to back holds every slot to
 three cycles. The walked slot is held both as a number
 and as a one-hot vector, which selects the reserve and shadow words without a
-compare. The scrubber stops during the stage and apply passes of a commit,
+compare. The reserve word of the walked slot is held in flops both as stored
+and decoded, so the write decisions of a step do not wait for its decoder.
+The scrubber stops during the stage and apply passes of a commit,
 and each pass starts only between two of its steps. After a commit pass the
 walk starts again at slot 211, and after a repair or a cancelled commit at
 slot 0.

@@ -128,6 +128,8 @@ module klt_regs_file
   logic  scrub_walk;
   logic [REG_W-1:0] resv_data, shad_data;
   logic resv_corr, shad_corr, resv_dbl, shad_dbl;
+  logic [REG_W-1:0] step_data, first_data, last_data;
+  logic step_corr, first_corr, last_corr, step_dbl, first_dbl, last_dbl;
   code_t resv_fix, shad_fix;
 
   // Writes of a completed step
@@ -286,15 +288,82 @@ module klt_regs_file
     end
   end
 
+  // Decode the reserve word of the walked slot with the moves of resv_code, so
+  // that its flags come from flops and the write decisions of a step, which
+  // fan out to every slot, do not wait for a decoder. A word that the step
+  // writes is a fresh codeword, whose data is its low bits.
   klt_secded_dec #(
       .DATA_W (REG_W),
       .CHECK_W(REG_CHECK_W)
-  ) u_resv_dec (
-      .code         (resv_code),
-      .data         (resv_data),
-      .corrected    (resv_corr),
-      .uncorrectable(resv_dbl)
+  ) u_step_dec (
+      .code         (resv_step),
+      .data         (step_data),
+      .corrected    (step_corr),
+      .uncorrectable(step_dbl)
   );
+
+  klt_secded_dec #(
+      .DATA_W (REG_W),
+      .CHECK_W(REG_CHECK_W)
+  ) u_first_dec (
+      .code         (reserve[0]),
+      .data         (first_data),
+      .corrected    (first_corr),
+      .uncorrectable(first_dbl)
+  );
+
+  klt_secded_dec #(
+      .DATA_W (REG_W),
+      .CHECK_W(REG_CHECK_W)
+  ) u_last_dec (
+      .code         (reserve[WORDS-1]),
+      .data         (last_data),
+      .corrected    (last_corr),
+      .uncorrectable(last_dbl)
+  );
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      resv_data <= slot_reset(0);
+      resv_corr <= 1'b0;
+      resv_dbl  <= 1'b0;
+    end else begin
+      case (walk_move)
+        MOVE_NEXT: begin
+          resv_data <= step_data;
+          resv_corr <= step_corr;
+          resv_dbl  <= step_dbl;
+        end
+        MOVE_FIRST: begin
+          resv_data <= first_data;
+          resv_corr <= first_corr;
+          resv_dbl  <= first_dbl;
+          if (complete && resv_write && walk_hot_q[0]) begin
+            resv_data <= resv_next[REG_W-1:0];
+            resv_corr <= 1'b0;
+            resv_dbl  <= 1'b0;
+          end
+        end
+        MOVE_LAST: begin
+          resv_data <= last_data;
+          resv_corr <= last_corr;
+          resv_dbl  <= last_dbl;
+          if (complete && resv_write && walk_hot_q[WORDS-1]) begin
+            resv_data <= resv_next[REG_W-1:0];
+            resv_corr <= 1'b0;
+            resv_dbl  <= 1'b0;
+          end
+        end
+        default: begin
+          if (complete && resv_write) begin
+            resv_data <= resv_next[REG_W-1:0];
+            resv_corr <= 1'b0;
+            resv_dbl  <= 1'b0;
+          end
+        end
+      endcase
+    end
+  end
 
   klt_secded_dec #(
       .DATA_W (REG_W),
