@@ -91,6 +91,7 @@ module klt_regs_apb
   logic inj_arm_q;
   logic inj_written_q;
   logic [1:0] inj_kind_q;
+  logic inj_double_q;
   logic [7:0] inj_target_q;
   logic [7:0] inj_bit_q;
 
@@ -415,6 +416,7 @@ module klt_regs_apb
       inj_arm_q <= 1'b0;
       inj_written_q <= 1'b0;
       inj_kind_q <= '0;
+      inj_double_q <= 1'b0;
       inj_target_q <= '0;
       inj_bit_q <= '0;
     end else begin
@@ -427,6 +429,8 @@ module klt_regs_apb
       if (direct_write_q && offset_q == ADDR_INJ_CTRL) begin
         inj_arm_q <= pwdata[0];
         inj_kind_q <= pwdata[2:1];
+        // Keep the double flip in a flop of its own, since it drives every unit
+        inj_double_q <= pwdata[2:1] == INJ_DOUBLE;
         inj_target_q <= pwdata[15:8];
         inj_bit_q <= pwdata[23:16];
       end else if ((safety_inj_arm && safety_inj_done) || regs_inj_done ||
@@ -443,7 +447,7 @@ module klt_regs_apb
   always_comb begin
     for (int unsigned index = 0; index < REG_CODE_W; index++) begin
       inj_mask[index] = inj_bit_q == 8'(index) ||
-          (inj_kind_q == INJ_DOUBLE && index > 0 && inj_bit_q == 8'(index - 1));
+          (inj_double_q && index > 0 && inj_bit_q == 8'(index - 1));
     end
   end
 
@@ -459,7 +463,7 @@ module klt_regs_apb
   // clear the spent flag of the previous arming before the new one is seen.
   assign unit_inj = regs_inj && inj_target_q > INJ_GAM_STAGING && !inj_written_q;
   assign inj.arm = unit_inj;
-  assign inj.double_flip = inj_kind_q == INJ_DOUBLE;
+  assign inj.double_flip = inj_double_q;
   assign inj.target = inj_target_q;
   assign inj.bit_index = inj_bit_q;
 
