@@ -106,6 +106,7 @@ layout() {
     SYNTH_NETLIST_FILES="$root/$dir/synth/$top.v" \
     OPENROAD_EXE="$(command -v laypnr)" \
     PRE_CTS_TCL="$root/tools/pnr_follow_tree.tcl" \
+    POST_DETAIL_ROUTE_TCL="$root/tools/pnr_route_repair.tcl" \
     NUM_CORES="$cores" \
     finish >"$dir/flow.log" 2>&1
   local rc=$?
