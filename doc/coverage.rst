@@ -147,8 +147,8 @@ file                             lines     reason
 rtl/cdiff/klt_cdiff.sv           159       default arm of the frame state case
 rtl/common/klt_recip_rom.sv      522       default arm of the reciprocal table, whose
                                            case lists all 512 addresses
-rtl/regs/klt_regs.sv             274       default arm of the commit state case
-rtl/safety/klt_safety.sv         182       default arm of the run state case
+rtl/regs/klt_regs.sv             303       default arm of the commit state case
+rtl/safety/klt_safety.sv         193       default arm of the run state case
 rtl/common/klt_crc32.sv          31-66     functions that build the ``ABSORB`` and
                                            ``SHIFT`` parameters, which run only at
                                            elaboration
@@ -156,7 +156,7 @@ rtl/common/klt_ram_sp.sv         42-63     function that picks the RAM macro and
                                            tiling, which runs only at elaboration
 rtl/cdiff/klt_cdiff_window1.sv   111-114   ``if`` arms whose body is a ``return``
 rtl/cdiff/klt_cdiff_pass2.sv     220-221   ``if`` arms whose body is a ``return``
-rtl/regs/klt_regs_table.sv       118       ``if`` arm whose body is a ``return``
+rtl/regs/klt_regs_table.sv       123       ``if`` arm whose body is a ``return``
 rtl/tone/klt_tone_rom.sv         78, 148   default arms of the ``LOG`` and ``EXP``
                                            tables, whose cases list all 64 addresses
 ===============================  ========  ============================================
