@@ -16,6 +16,13 @@ fail() {
 command -v poppy >/dev/null || fail "poppy is not installed"
 [[ -n "${FLOW_HOME:-}" ]] || fail "FLOW_HOME is not set, so the ASAP7 cell models cannot be found"
 [[ -s "$netlist" ]] || fail "no netlist at $netlist, run make synth first"
+
+# Refuse a netlist older than the design it stands for
+source tools/libs.sh
+mapfile -t sources < <(expand_list rtl/klt_isp.f)
+for source in "${sources[@]}"; do
+  [[ "$source" -nt "$netlist" ]] && fail "$source is newer than $netlist, run make synth again"
+done
 mkdir -p "$out"
 
 # Run one testbench on the netlist from unknown state, without cell delays
