@@ -36,8 +36,9 @@ size:
 	@$(SIZE) $(U)
 
 .PHONY: pnr gatesim
+# Every unit laid out, then the netlist of make synth at gate level
 pnr:
-	@$(PNR)
+	@status=0; $(PNR) || status=1; $(GATESIM) || status=1; exit $$status
 
 gatesim:
 	@$(GATESIM)
