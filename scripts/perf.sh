@@ -45,7 +45,9 @@ for log in "$out"/perf_*.log; do
   grep -E '^(figure|grant|commit|summary):' "$log" | sed 's/^/  /'
 done
 
-failed=$((failed + $(grep -vc '^PASS ' "$out/results.txt")))
+# Count a run without a PASS line as failed, whatever it printed
+passed=$(grep -c '^PASS ' "$out/results.txt")
+failed=$((failed + runs - passed))
 echo "perf: wall time $(($(date +%s) - start)) s"
 if [[ $failed -ne 0 ]]; then
   echo "perf: $failed failed"
