@@ -31,32 +31,28 @@ Targets
   of the walked slot in registers loaded a cycle ahead, was not proved
   equal to the earlier text (the check gave no answer in 20 minutes). The
   register, fault, first-commit and gate-level tests pass on it.
-* Place and route passed for all thirteen units of this tree (``make
-  pnr``), as it did for the twelve units of release 1.2 and the eleven of
-  release 1.1, with every net routed, no DRC violation, positive slack at
-  both corners and each routed netlist proved equal to its RTL. The tone
-  unit and the safety manager were laid out on this tree, and the other
-  eleven units on their design files of commit ``92c6ba4``, which this
-  tree has not changed. The safety manager's hold slack at BC is the
-  smallest, +7.0 ps. Every unit
-  but the register block keeps paths from an input port to an output port,
-  each kind with its reason in the timing document.
-* ``make synth`` meets the 3.0 ns clock on this tree only because
-  synthesis aims at 80% of the period (+337.0 ps, +621 ps by the layout
-  estimate). Aiming at the full period, it missed by 19.7 ps at 1
-  endpoint of the tone unit's gain weighting (``r5_inverse`` into
-  ``r6_middle``), with +5 ps by the layout estimate. A second run with
-  another thread count gave the same netlist. The run before the tone unit
-  was told whether a frame is in flight missed by 54.0 ps at 3 endpoints of
-  the same path (``r6_middle`` and ``r6_low``, +39 ps by the layout
-  estimate). Earlier runs missed by 130 ps on the fetch engine's next-row
-  base, which the RTL now advances a cycle after the burst grant, and by
-  133.3 ps on 47 endpoints of the statistics unit's histogram counting bank
-  and by 57.2 ps on 2 endpoints of the merge unit (+2 and +3 ps by the
-  layout estimate). These runs put their worst endpoints in units whose RTL
-  did not change between them, and every unit laid out alone meets the
-  clock (the tone unit with +189.1 ps at WC). The failing paths have not
-  been changed in the RTL.
+* Every unit but the register block keeps paths from an input port to an
+  output port with no register between them, each kind with its reason in
+  the timing document. In a unit's layout such a path is timed against both
+  port budgets at once. The smallest routed slacks of ``make pnr`` are
+  +97.1 ps of setup at WC in the merge unit and +6.1 ps of hold at BC in the
+  noise filter.
+* ``make synth`` meets the 3.0 ns clock with +449.4 ps (+647 ps by the
+  layout estimate) because synthesis aims at 80% of the period. Built with
+  the aim at the full period, the same tree meets it by +50.5 ps and +3 ps
+  by the layout estimate, and its worst paths move between units with any
+  change of the text. The margin of the block therefore rests on that
+  setting as much as on the RTL.
+* The port delays of a unit's layout refer to a virtual clock that takes
+  the latency of the unit's clock tree, but with one latency for both
+  corners (the router warns of it). A hold check at BC then compares a
+  launch on the fast tree with a capture on the slow one, about 180 ps
+  later in the register block, so every flop output at a unit port is
+  padded with hold buffers that the whole block does not need. The
+  register block's 4,000 and more ``cfg_out`` flop outputs take tens of
+  thousands of them, and its layout meets hold only after the repair on
+  routed wires. A mode for each corner would remove this pessimism and has
+  not been built into the flow.
 * The layout is made unit by unit, so a path that crosses two units (for
   example the gamma word from the register block into the macros of the
   colour unit) is timed whole only in ``make synth``, and in each unit's
@@ -79,17 +75,6 @@ Targets
   its working word both bad, a shadow and its reserve word both bad) but
   not tested, and no unit test starts a test sequence during a stage pass.
 
-* ``make check`` no longer misses the half-hour aim: a clean ``.ci/run``
-  of commit ``d1e3e7c`` took 15 min 7 s (906 s) on 8 cores and 57 min 19 s (3,438 s)
-  pinned to two cores. Its processor time fell from about 10,800 s (the
-  stage table of earlier runs counted the stages that ended beside the
-  coverage stage in its figure, which gave about 15,800 s) to 6,883 s on 8
-  cores and 6,632 s on two, because the simulator runs each test on one
-  thread with a shared compile cache, the coverage runs leave out the tests
-  whose points the others reach (84 of 343 run, on 22 of 30 models), every
-  coverage model is built without optimization, the whole design is no
-  longer built a further time for the list of points, and the full-size
-  tone frame moved to ``make full``.
 * ``make check`` was not run on two cores on this tree. A clean
   ``.ci/run`` with an empty HOME passed every stage in 27 min 47 s on 8
   cores (1,667 s for ``make check``, 12,710 s of processor time, against

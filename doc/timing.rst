@@ -134,213 +134,72 @@ after routing.
 Measured results
 ----------------
 
-These figures come from ``make synth`` at the slow corner and the 3.0 ns
-target. The first column is the first run on the complete design. Its
-failing paths were then fixed in the RTL (register block address decode and
-scrub, CRC-32 matrices, demosaic weight rounding, shading and colour
-multiplies, front-end compare tree, a register slice on AW and registered
-colour fault outputs). The second column is the first run on the design
-with the statistics unit and the test frame. The third is the last run
-before the arrays moved into the area-chosen RAM macros, after two more
-fixes described below. The fourth is the run after the arrays moved into
-the macros, with eight threads, after the two RTL fixes and with the
-buffering described below. The fifth is the run on release 1.0, which adds
-the DMA's issued burst ledger and the parity of the histogram bins, after
-one more fix described below. The sixth is the run on release 1.1 (commit
-557dad7), which adds the HDR merge unit, the larger register set, the
-histogram RAM bank and the ledger's SECDED, after three fixes described
-below. The seventh is the run on release 1.2 (commit 0efc0c7), which adds
-the local tone mapping unit, after the changes to it described below. The
-eighth is the run on this tree, which adds the noise filter with the read
-port and tells the tone unit whether a frame is in flight.
+These figures come from ``make synth`` on a clean clone of this tree at the
+slow corner and the 3.0 ns clock, with 8 threads.
 
-===================================  ==================  ================  =================  =================  =================  =================  =================  =================
-figure                               first run           statistics added  before the macros  macros             release 1.0        release 1.1        release 1.2  this tree
-===================================  ==================  ================  =================  =================  =================  =================  =================  =================
-cells                                401,582             519,306           519,086            398,826            431,647            390,695            491,792  536,386
-registers                            85,801              115,101           115,195            75,723             77,225             72,972             92,822  100,627
-area                                 323,342 um2         368,532 um2       368,534 um2        210,078 um2        214,835 um2        \-                 344,670 um2  384,669 um2
-worst setup slack (ideal clock)      -361.5 ps           -141.7 ps         +78.5 ps           +39.3 ps           +67.2 ps           +15.4 ps           +31.5 ps  -19.7 ps
-total negative slack (ideal clock)   -280,464 ps         -660.8 ps         0 ps               0 ps               0 ps               0 ps               0 ps  -19.7 ps
-worst setup slack (layout estimate)  -231 ps             +3 ps             +5 ps              +14 ps             +57 ps             +7 ps              +14 ps  +5 ps
-failing endpoints                    4,061 in 13 groups  12 in 6 groups    none               none               none               none               none  1 in 1 group
-run time                             92 to 114 s         94 s (2 threads)  74 s (4 threads)   115 s (8 threads)  280 s (8 threads)  242 s (8 threads)  147 s (8 threads)  148 s (2 threads)
-===================================  ==================  ================  =================  =================  =================  =================  =================  =================
+=====================================  ==============================
+figure                                 this tree
+=====================================  ==============================
+cells                                  544,537
+registers                              101,750
+area                                   385,905 um2
+worst setup slack (ideal clock)        +449.4 ps
+total negative slack (ideal clock)     0 ps
+worst setup slack (layout estimate)    +647 ps
+failing endpoints                      none
+ports without both delays              none
+unconstrained endpoints                none
+port-to-port paths                     none, apart from the untimed
+                                       assertion of ``rst_n``
+run time                               62 s, and 10 s for the
+                                       constraint check
+=====================================  ==============================
 
-With synthesis aiming at 80% of the period (see Running synthesis), the
-same design files meet the clock with a worst setup slack of 337.0 ps with
-an ideal clock and 621 ps by the layout estimate, in 536,760 cells, 100,628
-registers and 384,649 um2. The worst endpoint is the ratio multiply of the
-red estimate of the colour-difference unit's pass 2 (``cfg_q`` into
-``s1_product_a``), and the tone unit's path from ``r5_inverse`` into
-``r6_middle`` has 366.3 ps. The run took 266 s with three threads. Every
-port has both delays and every endpoint is timed. The other figures of
-this section come from runs that aimed at the full period.
+The ten worst endpoints lie in the tone unit's grid builder (``b_pick_diff``
+into ``b_product``, +449.4 ps), the green interpolation (``s6_weight`` into
+``s7_weighted``, +474.4 ps), the tone unit's gain apply (``s4_gain`` into
+``s5_high``, +475.6 ps) and the DMA's record write (``record_slot`` into
+``m_axi_wdata``, +476.8 ps). The worst path by the layout estimate runs in
+the tone unit's grid builder, from ``a_pick_mid`` into the level sum
+``a_acc``.
 
-The run on this tree that aimed at the full period missed the clock by
-19.7 ps at 1 endpoint in the tone unit's gain weighting, from the
-reciprocal of the weight sum (``r5_inverse``) into the middle half of its
-refining product (``r6_middle``), a path that this tree did not change. The
-layout estimate gave +5 ps, and the tone unit laid out alone meets the clock with
-+189.1 ps at WC (see Routed results). No output port is reached from an
-input port without a register. Synthesis took 148 s with two threads, and
-a second run with five threads gave the same netlist in 99 s. The last run
-before the tone unit was told whether a frame is in flight missed by
-54.0 ps at 3 endpoints of the same path (``r6_middle`` and ``r6_low``,
-+39 ps by the layout estimate). Two earlier runs missed too: the first by
-130 ps on the fetch engine's next-row base behind the late burst grant,
-which the RTL now advances a cycle after the grant, and the second by
-133.3 ps on 47 endpoints of the statistics unit's histogram counting bank
-and by 57.2 ps on 2 endpoints of the merge unit, neither of which changed
-(+2 and +3 ps by the layout estimate). Each run puts its worst endpoints in
-a unit whose RTL did not change between the runs. The misses are listed in
-:doc:`known_issues`.
+The margin comes from the aim of 80%. The same tree synthesized with the
+aim at the full period (a copy of the synthesis script changed in that
+setting alone) also meets the clock, but only by +50.5 ps with an ideal
+clock, from ``u_dma.u_stats.granted_count`` into the DMA's burst ledger, and
+by +3 ps by the layout estimate, in 540,761 cells. Such a build spends the
+rest of the period on area, so its worst paths move between units whenever
+any text changes.
 
-The run on release 1.2 met the clock. Its worst endpoint was in the DMA,
-from the response head of the issued burst ledger (``b_code``) through its
-SECDED decoder into the correction count of a record slot
-(``placed_fixed``), at +31.5 ps. The worst endpoint of the tone unit
-(+67.6 ps) was in its gain weighting, where the reciprocal of the weight sum
-was refined by one multiply (``r3_mantissa`` into ``r4_estimate``). The
-worst path by the layout estimate (+14 ps) ran from a shadow word of the
-register block (``shadow``) to the shadow double-error flags
-(``shadow_dbl_q``), as in release 1.1. No output port was reached from an
-input port without a register. Synthesis took 147 s with eight threads, on
-a machine shared with a layout run and a continuous-integration run.
+The paths that once limited the block are cut so that each stage holds one
+product or one add of the widths in the timing budget, with the same
+latency at every unit port:
 
-The first three runs on the tree of release 1.2 missed by 323.8 ps, 43.6 ps and
-215.9 ps, the worst slack of each run, all in the tone unit. The RTL of the
-tone unit was then changed in four places, which Zone sums, Builder and
-Banks and arbitration in Local tone mapping describe:
+* The tone unit forms its wide products as partial products that the next
+  stage adds: the refining products of the gain weighting in 16 x 8 pieces,
+  the reciprocal refinement in two pieces, the weighted node gains by byte
+  and each luma product by weight nibble. The luma weights of the four
+  Bayer sites are held in the unit's own registers, each zone statistic
+  carries the sum of its zone in a register of its own (``add_base``), and
+  the grid builder takes its operands from single registers.
+* The merge unit forms each blend as four partial products and each ratio
+  product as two, and the sum stage adds them.
+* The colour unit forms each matrix product from four partial products.
+* The shading unit selects the row gains by row parity last, picks the
+  white-balance gain a stage ahead of its multiply, forms the row fraction
+  over two cycles and counts the cell and offset per lane.
+* The green and colour-difference units form each ratio product as partial
+  products of four ratio bits and add them in the stage that compares.
+* The noise filter's fetch engine loads the next-row base with the plane
+  base alone and adds the first stride in the cycle after.
+* The register block builds the write codewords of its table banks beside
+  the decoders rather than encoding the decoder output, takes each bank's
+  scrub write-back decision from the bank's own checks, registers the
+  correction counts of the sets and tables apart, holds the walked reserve
+  word decoded in flops, and drives the double-flip flag of the injection
+  port from a flop of its own.
 
-* The level step of the grid builder takes each multiplier factor from the
-  low 16 bits of the zone sum, which it shifts down 16 bits after each
-  partial product, and the gain step takes its operands through selects
-  that flops set a cycle ahead. No state decode lies in front of either
-  multiply.
-* The level step starts its sum from the rounding term and adds each
-  partial product as two 32-bit halves. The carry of the low half enters
-  the high half in the next cycle, and the alignment of each product is
-  chosen by flops set a cycle ahead.
-* The zone sums register the zone column of each statistic one-hot, so only
-  the selection of the sum lies in front of the 40-bit add.
-* The grid reports corrected and uncorrectable node reads from flops, one
-  cycle later than before, and the grid still goes invalid in the cycle
-  after the read. The unit stays busy until the report has left.
-
-The run on release 1.1 met the clock. Its worst endpoint was in the merge
-unit, from the carried blend weight of the second step to one of its
-partial products (+15.4 ps). The worst by the layout estimate (+7 ps) ran
-from the SOF flag at the ingress buffer head through the grant decode to the
-shadow double-error flags of the register block (+18.5 ps ideal). The area
-of that run was not taken from its report.
-
-The first run on the tree of release 1.1 missed by 181.6 ps, in the blend
-of the merge unit's second step, from the carried weight into its 21 x
-14-bit product, and by 26.1 ps in the colour-difference unit, where
-synthesis had merged the threshold registers of the red and blue estimates
-of pass 2 again. Each blend now forms two partial products, of the low 7
-and the high 6 weight bits, and the next stage adds them to the rounding
-half and the longer input in one sum, at the same latency. Each estimate
-now loads its copy under a load condition of its own, and the blue estimate
-of pass 2 loads only while neither of the last two stages of pass 2 holds a
-pair. The second run then missed by 22.6 ps from ``pwdata`` through the
-injection range check, the host's claim on the working RAM and the start of
-a recovery repair into the shadow double-error flags of all 138 register
-slots, a path that grew with the HDR registers. A register pass now starts
-only when the scrubber is idle in its read step, built from flops, and the
-scrubber holds off while a pass waits (see Register RAM ports in Register
-block).
-
-The first run on release 1.0 missed by 249.5 ps at 16 endpoints, all in the
-colour-difference unit, from the registered thresholds ``cfg_q`` of the
-estimate into the ratio multiplies (``s1_product_a`` and ``s1_product_b``).
-Each of the three estimates (one in pass 1, two in pass 2) registered the
-same committed thresholds, and synthesis merged the three copies into one
-register that drove all six multiplies. Each estimate now loads its copy
-only in cycles in which no pair enters it, which gives the same thresholds
-for every pair, because they change only at a grant, and keeps the copies
-apart. The colour-difference tests pass on the change, and the unit was laid
-out again (see Routed results).
-
-The first runs on an earlier tree, before synthesis buffered nets of many loads,
-missed by up to 926.8 ps:
-
-===========  =====  =======================================================================
-worst slack  ends   start and end
-===========  =====  =======================================================================
--926.8 ps    60     ``u_regs.u_gamma.fifo_head_q`` to the write data of the odd gamma
-                    macros of the colour unit
--382.5 ps    110    ``pwdata`` to the write data of the shading staging macros
--375.3 ps    14     ``u_regs.u_gamma.fifo_head_q`` to the write data of the even gamma
-                    macros of the colour unit
--219.8 ps    15     row select ``read_row`` of a shading backup bank to the write data
-                    of the backup macros
--77.4 ps     480    ``read_row`` of a shading backup bank to the address of the staging
-                    macros
--68.2 ps     35     ``read_row`` of a shading staging bank to the write data of the
-                    backup macros
--40.7 ps     11     ``read_row`` of a shading backup bank to the row selects of the
-                    backup banks
--36.8 ps     4      ``read_row`` of a shading backup bank to the row selects of the
-                    staging banks
-===========  =====  =======================================================================
-
-Every one of these paths ends in, or passes, one net that drives the same
-pin of many macros: the odd gamma word goes to the 12 macros of six copies,
-``pwdata`` and the shading words to every row macro of their banks, and a
-row select of a stacked bank to the read multiplexer of all its rows. The
-layout buffers these nets, and every unit meets the clock after routing
-(see Routed results). With buffer trees on
-nets that reach four or more data pins and register copies, one endpoint
-still missed by 12.8 ps, from the statistics address of the DMA through its
-burst arbitration into the count of the UV burst queue, where nets of 54 to
-71 loads were left unbuffered. The fan-out limit of 24 closed it.
-
-Two paths were fixed in the RTL on an earlier tree, each without a change of
-function at the ports of its unit:
-
-* The compression curve of the shading unit (``klt_pwl``, from the knee
-  comparisons ``s1_above`` to the segment offset ``s2_delta``) missed by
-  193.6 ps in the first run on that tree. That stage picked the segment
-  from the 16 comparisons, selected its knee and then subtracted it in a
-  carry chain of 20 bits. It now subtracts every knee in parallel with the
-  pick and selects the offset of the picked knee, which gives the same
-  offset in the same cycle. Both parameter sets of the curve (the
-  decompanding of the front end and the compression of the shading unit)
-  were proved equal to the earlier text, and the curve, front-end and
-  shading tests pass. The same curve had missed by 11.7 ps once before.
-* The scrub walk of the register file missed by 53.7 ps in the second run
-  (268.7 ps in the trial run with buffered nets). It selected one of 124
-  shadow and reserve words by the one-hot ``walk_hot_q``, decoded them and
-  fanned the result out to every slot within one cycle. The words of the
-  walked slot are now held in registers (``resv_code``, ``shad_code`` and
-  ``reset_walk``), loaded one cycle ahead with the words that the slot of
-  the walk's next move will hold, including a write of this cycle to the
-  walked slot. The register, fault and first-commit tests pass, and the
-  register block meets the clock after routing (+394.0 ps setup at WC). An
-  equivalence check of the synthesized block against the earlier text gave
-  no answer in 20 minutes, because it found no partner for the new
-  registers, so this change rests on the tests alone.
-
-The first run on that tree missed by 904.5 ps at 877 endpoints in 12
-groups, the second, after the fix of the curve, by 904.8 ps at 382
-endpoints in 6 groups, and the third, after the fix of the scrub walk, by
-926.8 ps at 729 endpoints in 8 groups. Synthesis draws its cells anew when
-the text changes, so the paths into many macros differ in slack and count
-between runs.
-
-With the statistics unit added, twelve endpoints missed the clock, all in
-the colour-difference unit. Each ran from a committed configuration
-register of the register block (``u_regs.u_file.shadow``) through its
-decoder and a fan-out of up to 68 loads into the first multiply of the
-ratio test, ``cfg.ratio`` times a strength. The estimate now registers its
-thresholds once (``cfg_q``), which costs nothing in function because the
-configuration changes only at a grant, long before the first pair. The next
-run then missed by 8.7 ps from the shading grid's decoder through the sum of
-every unit's corrected count into the frame's corrected-error counter of
-the safety manager. That sum is now registered before the counters, and the
-record still takes the reports of its last cycle.
+Each unit document gives its stages.
 
 Unit size
 ---------
@@ -360,40 +219,6 @@ are in ``build/size/<unit>/``.
 The figures are smaller than those of a timed run, because nothing is
 buffered or sized for the clock. They serve to compare two states of the
 RTL.
-
-The register block before and after its working and backup sets moved into
-single-port RAM, its gamma banks were re-banked and its APB and control
-outputs were registered (``make size U=regs`` on each tree):
-
-===============  =========  =======  =========  =========  =======  =========  ======
-module           before                         after
----------------  -----------------------------  -------------------------------------
-\                instances  cells    registers  instances  cells    registers  macros
-===============  =========  =======  =========  =========  =======  =========  ======
-klt_regs_file    1          89,690   22,189     1          49,421   12,619     0
-klt_secded_dec   162        23,663   0          149        21,725   0          0
-klt_regs_table   2          8,261    1,269      2          7,308    1,271      0
-klt_ram_sp       32         124,608  33,280     22         1,828    48         166
-klt_regs_apb     1          1,184    109        1          1,270    140        0
-klt_secded_enc   37         1,498    0          25         1,065    0          0
-klt_regs         1          143      21         1          136      21         0
-klt_regs_pnr     1          136      0          1          136      0          0
-total                       249,183  56,868                82,889   14,099     166
-===============  =========  =======  =========  =========  =======  =========  ======
-
-Before, 16 of the 32 RAM wrappers held a ``fakeram7_2048x39`` macro each,
-and the others were arrays of at most 4,096 bits built from flops, which
-held the 33,280 registers of ``klt_ram_sp``. Now each of the 22 wrappers
-holds macros: the working and backup sets one ``fakeram7_128x64`` each, the
-four gamma banks one ``fakeram7_256x32`` each, and the 16 shading banks ten
-``fakeram7_64x21`` each. The reserve and shadow sets stay in flops inside
-``klt_regs_file``. The later change to the scrub walk (see Measured
-results) brings ``klt_regs_file`` to 54,193 cells and 12,721 registers, and
-the block to 88,228 cells and 14,201 registers. The counter upset range
-check and the table correction count of release 1.0 bring the block to
-87,821 cells, and the 14 HDR registers of release 1.1, which take the working
-and backup sets to 138 words in six ``fakeram7_64x21`` each, to 97,163 cells,
-15,619 registers and 176 macros.
 
 Statistics unit size
 ~~~~~~~~~~~~~~~~~~~~
@@ -427,63 +252,35 @@ bank with an incrementer per bin, the other choice, synthesizes to 80,512
 cells for ``klt_stats_hist`` alone without the RAM bank and its move. The
 seven new macros are the ``fakeram7_64x21`` tiles of the histogram RAM.
 
-Every unit of release 1.0 (``make size U=<unit>``), with the register block
-and the statistics unit also measured on release 1.1. The merge unit was not
-measured, nor the other units as release 1.1 changed them, and this tree
-adds the tone unit and register block below:
+Every unit on this tree (``make size U=<unit>``):
 
 =========  =======  =========  ======
 unit       cells    registers  macros
 =========  =======  =========  ======
-ingress    3,828    736        6
-frontend   13,302   1,625      75
-shading    37,706   6,358      80
-green      14,103   2,813      7
-cdiff      50,591   10,356     114
-color      23,083   3,432      25
-stats      141,653  22,794     10
-dma        63,483   14,341     12
-regs       87,821   14,201     166
-safety     2,858    437        0
-total      438,428  77,093     495
+ingress    5,840    1,117      6
+hdr        15,646   2,483      32
+frontend   14,030   1,857      75
+shading    33,188   6,116      80
+tone       74,063   15,111     40
+green      14,370   2,889      7
+cdiff      51,434   10,576     114
+color      25,085   3,704      25
+tnr        29,678   5,085      96
+stats      68,534   13,950     17
+dma        65,361   14,658     12
+regs       159,151  23,186     168
+safety     4,753    804        0
+total      561,133  101,536    672
 =========  =======  =========  ======
 
-On release 1.1 the statistics unit takes 68,534 cells, 13,950 registers and
-17 macros, and the register block 97,163 cells, 15,619 registers and 176
-macros. On release 1.2 the register block, with the 51 tone slots and the
-second set of expected test-frame CRCs (189 slots), takes 126,497 cells,
-20,818 registers and 176 macros (``make size U=regs``). On this tree, with
-the 23 slots of the noise filter (212 slots) and the two-lane gamma copy, it
-takes 156,325 cells, 23,141 registers and 168 macros.
-
-The noise filter on this tree takes 29,855 cells, 5,085 registers and 96
-macros (``make size U=tnr``), the largest part in its two reference FIFOs
-(``klt_fifo_pair``, 10,363 cells and 2,696 registers).
-
-The tone unit on release 1.2 took 72,951 cells, 14,825 registers and 40
-macros, and on this tree 73,331 cells, 14,836 registers and 40 macros
-(``make size U=tone``). Its largest modules on release 1.2:
-
-===================  =========  ======  =========  ======
-module               instances  cells   registers  macros
-===================  =========  ======  =========  ======
-klt_tone_cache       1          17,898  4,000      0
-klt_tone_weight      1          13,941  2,234      0
-klt_tone             1          9,884   3,674      0
-klt_tone_zones       1          9,024   2,652      0
-klt_pwl              2          5,092   386        0
-klt_tone_build       1          4,650   463        0
-klt_tone_luma        1          2,790   371        0
-klt_tone_apply       1          2,703   390        0
-klt_ram_sp           4          1,496   14         40
-klt_tone_grid        1          1,413   317        0
-===================  =========  ======  =========  ======
+The register block holds 212 register slots and the two-lane gamma copy.
+The noise filter's largest part is its two reference FIFOs.
 
 Running the layout
 ------------------
 
 The block is placed and routed unit by unit, because the whole design (some
-490,000 cells) is far larger than one run of the router should take. You run
+545,000 cells) is far larger than one run of the router should take. You run
 it with ``make pnr``, which takes the thirteen units in turn: ``ingress``,
 ``hdr``, ``frontend``, ``shading``, ``tone``, ``green``, ``cdiff``,
 ``color``, ``tnr``, ``stats``, ``dma``, ``regs`` and ``safety``. The run
@@ -497,7 +294,12 @@ default) sets the threads. Each unit goes through four steps:
    and aim, which the layout's own repair takes the place of. The run keeps
    a copy of the sources it read.
 #. Place and route with OpenROAD-flow-scripts on the ASAP7 platform, from
-   the unit's netlist, with the settings of ``syn/pnr/config.mk``.
+   the unit's netlist, with the settings of ``syn/pnr/config.mk``. After
+   detailed routing, the router repairs setup and hold once more on
+   parasitics extracted from the routed wires, aiming at 5 ps of hold slack,
+   and routes the changed nets again. The stock flow's last repair works on
+   global routes, and the detailed wires of the register block's 4,000 and
+   more flop outputs at ``cfg_out`` took a few picoseconds of hold back.
 #. An equivalence check of the routed netlist against the unit's RTL.
 #. A summary read from the reports of the flow.
 
@@ -523,9 +325,9 @@ RAM macros                 the nine ``fakeram7`` macros named in Running
                            synthesis, LEF and Liberty as shipped with the
                            platform, placed with a 2 um halo. Their Liberty
                            models have one corner, which serves both.
-macros placed              584 in all on this tree, the same choice as
-                           in ``make synth``: 259 ``fakeram7_64x21``, 232
-                           ``fakeram7_128x64``, 44 ``fakeram7_256x32`` and
+macros placed              672 in all on this tree, the same choice as
+                           in ``make synth``: 247 ``fakeram7_64x21``, 296
+                           ``fakeram7_128x64``, 80 ``fakeram7_256x32`` and
                            49 ``fakeram7_2048x39``
 core utilization           45%, aspect ratio 1, 2 um margin
 placement density          0.60
@@ -565,8 +367,12 @@ group. The routed design is searched from every input port on its own, so
 every pair of ports is found, and each pair is written to
 ``6_unit.rpt`` of the unit. Such a path is timed against both port budgets
 at once, and a unit is not failed for having one.
-``make pnr`` fails if any unit fails. The netlists, layouts and reports stay
-in ``build/pnr/<unit>/``.
+After the units, ``make pnr`` runs the gate-level checks of ``make
+gatesim`` on the netlist of the whole block that ``make synth`` wrote, so
+you run ``make synth`` first. A missing netlist, or one older than any
+design source, fails that step. ``make pnr`` fails if any unit or the
+gate-level run fails. The netlists, layouts and reports stay in
+``build/pnr/<unit>/``.
 
 The equivalence checker compares the RAM macros at their pins. Where
 synthesis finds a value that the RTL leaves open (an x), the check lets it
@@ -579,52 +385,37 @@ synthesis of the whole block.
 Routed results
 --------------
 
-These figures come from ``make pnr`` on this tree. The tone unit and the
-safety manager were laid out again after the tone unit was told whether a
-frame is in flight, in two runs side by side (``PNR_UNITS=tone make pnr``
-with three threads and ``PNR_UNITS=safety make pnr`` with two). The other
-eleven units keep the layout of their design files at commit ``92c6ba4``,
-which this tree has not changed. They were laid out in three runs side by
-side, ``PNR_UNITS="regs tone shading ingress dma hdr" make pnr``,
-``PNR_UNITS="stats cdiff frontend green color tnr" make pnr`` and
-``PNR_UNITS=safety make pnr``, with four threads a unit at low priority on a
-machine shared with a synthesis run and simulations, so their run times are
-longer than those of a unit alone. Slacks are in picoseconds
+These figures come from one plain ``make pnr`` on a clean clone of this
+tree, after ``make synth`` on the same clone, with four threads a unit on
+8 cores shared with simulation and coverage runs. Slacks are in picoseconds
 against the 3.0 ns clock, setup at WC and hold at BC. Cells count logic
 cells and RAM macros, and the macro column counts the RAM macros alone. The
-run time is that of the layout, without the equivalence check.
+run time is that of the layout, without the equivalence check. The whole
+run took 1,407 s, and the gate-level run before it 42 s.
 
 ========  =======  ======  ========  =======  ===  ========  ===========  ========
 unit      cells    macros  setup WC  hold BC  DRC  unrouted  equivalence  run time
 ========  =======  ======  ========  =======  ===  ========  ===========  ========
-ingress   6,907    6       +704.8    +14.4    0    0         proved       39 s
-hdr       18,858   32      +166.2    +25.8    0    0         proved       74 s
-frontend  19,497   75      +414.1    +23.1    0    0         proved       79 s
-shading   37,089   80      +313.6    +23.5    0    0         proved       70 s
-tone      82,617   40      +189.1    +17.1    0    0         proved       205 s
-green     15,574   7       +494.2    +29.0    0    0         proved       64 s
-cdiff     57,211   114     +275.8    +22.8    0    0         proved       128 s
-color     26,539   25      +521.4    +15.5    0    0         proved       75 s
-tnr       37,281   96      +431.1    +15.1    0    0         proved       88 s
-stats     76,660   17      +269.5    +12.2    0    0         proved       138 s
-dma       66,426   12      +379.5    +14.2    0    0         proved       129 s
-regs      200,816  168     +539.5    +7.5     0    0         proved       337 s
-safety    6,989    0       +213.6    +7.0     0    0         proved       42 s
+ingress   6,907    6       +704.8    +14.4    0    0         proved       29 s
+hdr       21,394   32      +97.1     +31.7    0    0         proved       60 s
+frontend  19,497   75      +414.1    +23.1    0    0         proved       57 s
+shading   38,238   80      +602.1    +25.5    0    0         proved       57 s
+tone      81,981   40      +146.8    +14.0    0    0         proved       127 s
+green     15,652   7       +645.4    +31.1    0    0         proved       38 s
+cdiff     57,436   114     +237.6    +19.7    0    0         proved       99 s
+color     28,406   25      +543.2    +20.9    0    0         proved       49 s
+tnr       37,226   96      +321.8    +6.1     0    0         proved       72 s
+stats     76,660   17      +269.5    +12.2    0    0         proved       101 s
+dma       66,426   12      +379.5    +14.2    0    0         proved       100 s
+regs      202,972  168     +701.5    +22.2    0    0         proved       347 s
+safety    6,989    0       +213.6    +7.0     0    0         proved       32 s
 ========  =======  ======  ========  =======  ===  ========  ===========  ========
 
 All thirteen units pass. The merge unit has the least setup slack
-(+166.2 ps), and the safety manager the least hold slack (+7.0 ps, from
-``seq.test_dropped`` to ``ctl.test_dropped``). Before the tone unit was
-told whether a frame is in flight, the tone unit had +137.2 ps and the
-safety manager +195.7 ps and +9.8 ps. The
-colour unit's gamma copies now sit in 24 macros of 256 words in place of 12
-arrays of two, with the same macro count, and the register block has 168
-macros against 176 on release 1.2.
-
-Release 1.2 (commit 0efc0c7) was laid out in full too. Its worst setup
-slack was +149.2 ps (tone unit) and its worst hold slack +1.3 ps (register
-block), and every unit passed. Every unit of releases 1.1 and 1.0 passed as
-well.
+(+97.1 ps, into the slope product of its merge, ``slope_product``), and the
+noise filter the least hold slack (+6.1 ps, into the write data of a
+reference FIFO macro). The register block meets hold at BC with +22.2 ps
+only after the repair on routed wires (see Running the layout).
 
 Paths from an input port to an output port
 ------------------------------------------
@@ -632,7 +423,7 @@ Paths from an input port to an output port
 Every unit but the register block has paths from an input port to an output
 port that pass no register. The summary of ``make pnr`` lists them, and the
 pairs of each unit are in ``6_unit.rpt``. The figures below come from the
-runs of Routed results, and the slacks are the worst over the pairs of
+run of Routed results, and the slacks are the worst over the pairs of
 the unit.
 
 ========  ==========  ======  ========  =======  ==============================================
@@ -641,22 +432,22 @@ unit      port pairs  groups  setup WC  hold BC  inputs and outputs
 ingress   15          7       +704.8    +40.6    ``inj``, ``out_ready``, ``frame.flush`` and
                                                  ``seq`` controls to ``inj_done``, ``rst`` to
                                                  ``s_axis_tready``
-hdr       13          4       +166.2    +77.9    ``cfg``, ``inj``, ``frame.flush`` and
+hdr       13          4       +163.3    +91.5    ``cfg``, ``inj``, ``frame.flush`` and
                                                  ``out_ready`` to ``inj_done``
 frontend  10          2       +414.1    +92.2    ``inj``, ``out_ready`` to ``inj_done``
-shading   15          7       +400.4    +46.4    ``inj``, ``rst`` and the table handshake to
+shading   15          7       +605.5    +41.4    ``inj``, ``rst`` and the table handshake to
                                                  ``inj_done``, ``rst`` and ``tbl_table_ready``
                                                  to ``tbl_ready``
-tone      1,414       17      +225.0    +52.9    ``cfg``, ``geom``, ``rst``,
+tone      1,414       17      +146.8    +51.5    ``cfg``, ``geom``, ``rst``,
                                                  ``seq_test_start`` and ``seq_test_end`` to
                                                  ``frame.idle``, ``seq_grid_valid`` and
                                                  ``seq_grid_frame``, ``inj`` and ``out_ready``
                                                  to ``inj_done``
-green     12          4       +582.3    +48.9    ``inj``, ``out_ready`` to ``inj_done``,
+green     12          4       +645.4    +50.5    ``inj``, ``out_ready`` to ``inj_done``,
                                                  ``rst`` to ``in_ready`` and ``out_valid``
-cdiff     11          3       +275.8    +77.9    ``inj`` to ``inj_done``, ``rst`` to
+cdiff     11          3       +237.6    +46.8    ``inj`` to ``inj_done``, ``rst`` to
                                                  ``in_ready`` and ``out_valid``
-color     13          5       +521.4    +57.3    ``inj``, the table handshake and both
+color     13          5       +571.3    +64.6    ``inj``, the table handshake and both
                                                  ``out_ready`` to ``inj_done``
 stats     38          4       +269.5    +48.9    ``cfg``, ``geom``, ``inj`` and ``frame.flush``
                                                  to ``inj_done``
@@ -666,7 +457,7 @@ dma       104         9       +403.7    +61.7    ``inj`` and ``stats.rd_error`` 
                                                  ``rst`` to ``m_axi_bready``,
                                                  ``desc.desc_valid`` to the reference CRCs
                                                  and answered-row counts of ``tnr``
-tnr       20          7       +431.1    +37.0    ``inj`` and both ``out_ready`` to
+tnr       20          7       +367.0    +42.9    ``inj`` and both ``out_ready`` to
                                                  ``inj_done``, ``frame.flush`` to both
                                                  ``in_ready``, ``rst`` to ``m_axi_arvalid``
                                                  and ``m_axi_rready``
@@ -765,30 +556,19 @@ the test prints the elastic-buffer peak as not measured there
 be taken from the ports instead, because the pairs that leave the buffer
 for the front end are not visible at them.
 
-``make gatesim`` on the netlist of the synthesis run on this tree (see
-Measured results, whose 19.7 ps miss does not bear on a run without cell
-delays) passed both testbenches. The times are those of the simulator with
-five threads:
+``make gatesim`` on the netlist of ``make synth`` on this tree (see
+Measured results) passed both testbenches, with two threads of the
+simulator:
 
 ================================  ===================================================
 testbench                         result
 ================================  ===================================================
-``klt_gate_reset_tb``             pass in 2 s, every control output known in the
-                                  8 cycles after release, and already at the end
-                                  of the 16 reset cycles
-``top_frames_nv12``               pass in 40 s, 4 records good and none aborted, 138
+``klt_gate_reset_tb``             pass in 1 s, every control output known in the
+                                  8 cycles after release
+``top_frames_nv12``               pass in 28 s, 4 records good and none aborted, 138
                                   bursts with at most 15 outstanding, 16,700 cycles,
                                   no check failed
 ================================  ===================================================
-
-The netlist of the run that aims at 80% of the period passed both as well,
-``top_frames_nv12`` in 74 s with the default two threads, with the same
-4 good records, 138 bursts and 16,700 cycles.
-
-On release 1.0 the same run passed both, ``top_frames_nv12`` in 38 s with
-at most 14 bursts outstanding and 17,364 cycles, and on releases 1.1
-(commit 557dad7) and 1.2 (commit 0efc0c7, 17,873 cycles) it passed both as
-well.
 
 The simulator runs the netlist without cell delays, so this shows the
 function of the netlist and says nothing about its timing.

@@ -1084,37 +1084,27 @@ paths given in :doc:`dma`, and a run fails if one of them never rises above
 figure                            P010         NV12
 ================================  ===========  ===========
 result                            pass         pass
-cycles, both frames               9,901,291    9,901,291
+cycles, both frames               9,900,819    9,900,819
 bursts                            200,104      102,550
-outstanding bursts, peak          16 of 16     16 of 16
+outstanding bursts, peak          16 of 16     15 of 16
 (ports and inside the DMA)
 elastic buffer peak               45 of 1,024  45 of 1,024
 pairs held at the grants          8 and 8      8 and 8
-commit in the blanking            20,251       20,251
+commit in the blanking            19,735       19,735
 (cycles from the first register
 write to its end)
 Y FIFO peak                       26 of 256    21 of 256
 UV FIFO peak                      26 of 256    20 of 256
 statistics FIFO peak              32 of 32     32 of 32
-run time                          324 s        300 s
+run time                          206 s        194 s
 ================================  ===========  ===========
 
 The figures of this section and of the two that follow are from one
-``make perf`` on commit ``e583cad`` with ``PERF_JOBS=3``, three runs at a
-time on 8 cores. It passed all seven runs in 1,713 s, of which the vectors
-took 364 s. The machine was shared with a complete ``make check`` of a
-later commit, which ran for the whole time, a coverage run of another clone
-and short synthesis runs, and its load average reached 68. The run times in
-the tables are those of each run under that load.
-
-``make perf`` on this tree, with the noise filter in the block and its
-enable clear, passed all seven runs side by side on 8 cores in 840 s after
-285 s of vectors. Every run kept the elastic buffer at 45 of 1,024 pairs
-and reached 16 of 16 bursts outstanding (15 in NV12), every record CRC
-equalled the model's, and the plane FIFO peaks were within one word of
-the tables (Y 26 and UV 26 words in P010, Y 27 and UV 25 with two
-exposures, Y 26 and UV 25 with tone mapping and one exposure). No run
-sends frames with the filter on.
+``make perf`` on this tree with ``PERF_JOBS=3``, three runs at a time at low
+priority on 8 cores, shared with a layout run and coverage runs. It passed
+all seven runs in 1,030 s, of which the vectors took 239 s, and every record
+CRC equalled the model's. The noise filter is in the block with its enable
+clear, and no run sends frames with the filter on.
 
 The plane FIFOs stay below 11% of their depth. The statistics FIFO does
 fill up, and its reader then waits for room, which :doc:`dma` allows.
@@ -1151,17 +1141,17 @@ last.
 figure                            E = 2        E = 3
 ================================  ===========  ===========
 result                            pass         pass
-cycles, both frames               19,566,854   29,220,444
+cycles, both frames               19,566,368   29,219,975
 bursts                            200,104      200,104
 outstanding bursts, peak          16 of 16     16 of 16
 (ports and inside the DMA)
 elastic buffer peak               45 of 1,024  45 of 1,024
 pairs held at the grants          8 and 8      8 and 8
-commit in the blanking (cycles)   20,249       20,249
-Y FIFO peak                       26 of 256    26 of 256
-UV FIFO peak                      26 of 256    27 of 256
-statistics FIFO peak              32 of 32     32 of 32
-run time                          588 s        868 s
+commit in the blanking (cycles)   19,737       19,737
+Y FIFO peak                       27 of 256    27 of 256
+UV FIFO peak                      25 of 256    25 of 256
+statistics FIFO peak              32 of 32     31 of 32
+run time                          292 s        424 s
 ================================  ===========  ===========
 
 The two runs are part of the same ``make perf`` as the single-exposure
@@ -1195,18 +1185,18 @@ frame's grid and some quad gains of the second frame differ from 1.0.
 figure                            E = 1        E = 2        E = 3
 ================================  ===========  ===========  ===========
 result                            pass         pass         pass
-cycles, both frames               9,724,198    19,566,997   29,220,597
+cycles, both frames               9,723,739    19,566,512   29,220,144
 bursts                            200,104      200,104      200,104
 outstanding bursts, peak          16 of 16     16 of 16     16 of 16
 elastic buffer peak               45 of 1,024  45 of 1,024  45 of 1,024
 pairs held at the grants          8 and 8      8 and 8      8 and 8
-commit in the blanking (cycles)   20,249       20,249       20,249
-Y FIFO peak                       27 of 256    26 of 256    26 of 256
-UV FIFO peak                      26 of 256    26 of 256    26 of 256
+commit in the blanking (cycles)   19,737       19,737       19,737
+Y FIFO peak                       26 of 256    27 of 256    26 of 256
+UV FIFO peak                      25 of 256    25 of 256    25 of 256
 statistics FIFO peak              32 of 32     32 of 32     32 of 32
 second frame's log gains (stops)  -2.00 to     -1.10 to     -2.00 to
                                   +2.50        +0.82        +2.50
-run time                          276 s        503 s        749 s
+run time                          184 s        281 s        401 s
 ================================  ===========  ===========  ===========
 
 The three runs are part of the same ``make perf`` as the other four. In

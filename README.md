@@ -162,7 +162,7 @@ in `tools/` (see `tools/README.rst`).
 | command | what it does |
 |---|---|
 | `make check` | the continuous-integration set: `lint`, `test`, `elab`, `formal`, `cpsnr`, `mutants` and `coverage`, side by side (`scripts/check.sh`); `.ci/run` runs this. On a clean clone of this tree with an empty HOME, `.ci/run` took 27 min 47 s on 8 cores (1,667 s for `make check`), inside the half-hour aim; it was not run on two cores (see `doc/known_issues.rst`); release 1.2 took 15 min 7 s on 8 cores and 57 min 19 s pinned to two cores; the stage table is below |
-| `make full` | the tests of full-size frames, outside CI (`dv/lists/*.full`): `tone_top_most_zones`, 3840x144 and 3840x2160 tone frames with 32 x 18 zones (329 s on 8 cores) |
+| `make full` | the tests of full-size frames, outside CI (`dv/lists/*.full`): `tone_top_most_zones`, 3840x144 and 3840x2160 tone frames with 32 x 18 zones (98 s on this tree, one run on one core) |
 | `make lint` | Verilator `-Wall` and slang on the shipped design, waivers with reasons in `rtl/lint_waivers.vlt`, and a Verible format check of every tracked SystemVerilog file |
 | `make test` | every unit and top-level test of `dv/lists/*.tests` in the simulator, assertions on; `make test T=regex` runs a subset |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
@@ -171,9 +171,9 @@ in `tools/` (see `tools/README.rst`).
 | `make cpsnr` | the CPSNR table of the demosaic on the synthetic image set |
 | `make coverage` | line and branch coverage with Verilator, over every test but those that `dv/coverage/left_out.txt` names because the others reach all their points; `COV_ALL=1` runs every test, and `scripts/coverage_pick.py` then chooses that list again (`doc/coverage.rst`) |
 | `make tnr-psnr` | the noise filter's luma and chroma PSNR against the clean scene with the filter on and off, and the mean luma level, per scene in NV12 and P010 (figures, not targets; 5 s) |
-| `make perf` | full-rate 3840x2160 runs in 4400x2250 timing: two frames in P010 and two in NV12, two frames each with two and with three staggered exposures, and two frames each with tone mapping at full strength with one, two and three exposures (outside CI; on this tree 285 s of vectors, then the seven runs side by side on 8 cores in 840 s) |
-| `make synth` | full-size synthesis and timing at the slow corner, and a check that every port has a minimum and a maximum delay and every endpoint is timed (outside CI) |
-| `make pnr` | place and route of each unit on ASAP7 at the slow and fast corners, the same check of each unit's port delays and endpoints, and an equivalence check of each routed netlist against its RTL (outside CI) |
+| `make perf` | full-rate 3840x2160 runs in 4400x2250 timing: two frames in P010 and two in NV12, two frames each with two and with three staggered exposures, and two frames each with tone mapping at full strength with one, two and three exposures (outside CI; on this tree 239 s of vectors, then the seven runs three at a time in 791 s) |
+| `make synth` | full-size synthesis and timing at the slow corner, and a check that every port has a minimum and a maximum delay and every endpoint is timed (outside CI; 72 s on 8 threads) |
+| `make pnr` | place and route of each unit on ASAP7 at the slow and fast corners, the same check of each unit's port delays and endpoints, an equivalence check of each routed netlist against its RTL, and then the checks of `make gatesim` on the netlist of `make synth`, which you run first (outside CI) |
 | `make size U=unit` | cells, registers and RAM macros by module of one unit, synthesized without timing (outside CI) |
 | `make gatesim` | the netlist of `make synth` in the simulator: reset from an unknown state and one top-level test (outside CI) |
 
@@ -187,14 +187,11 @@ budget of each side. The whole block is timed in `make synth` (see
 
 Each figure names the make target that measured it. The targets are the
 requirements' figures and those of the architecture's feature sections. The
-rows of `make perf`, `make precision`, `make synth`, `make pnr`, `make
-size` and `make gatesim` were measured on this tree, where the noise filter
-is in the block with its enable clear in the full-rate runs, which send no
-frame with the filter on (see `doc/known_issues.rst`). The layouts of the
-eleven units other than the tone unit and the safety manager, and the sizes
-of the register block, the noise filter and the statistics unit, were
-measured on their design files at commit `92c6ba4`, which this tree has not
-changed.
+rows of `make perf`, `make full`, `make synth`, `make pnr`, `make size`
+and `make gatesim` were measured on the design files of this tree, where
+the noise filter is in the block with its enable clear in the full-rate
+runs, which send no frame with the filter on (see `doc/known_issues.rst`).
+`make precision` and `make tnr-psnr` run the model alone.
 
 | figure | measured | target | make target |
 |---|---|---|---|
@@ -223,13 +220,13 @@ changed.
 | mutants | 40 rows, all run on this tree, 39 drawn (3 of them in the merge unit, 3 in the tone unit and 3 in the noise filter unit) and one planted fault in the tone unit's gain path: 37 killed, 1 proved equivalent by eqy, 2 waived with reasons | all killed or proved equivalent, at most two waived | `make mutants` |
 | line and branch coverage of the RTL, the noise filter included | 99.7% of lines (3,494 of 3,504), 99.0% of branches (2,096 of 2,118), every cover point hit (292 of 292, counted per instance where a checker is bound several times, one FIFO instance excluded with its reason), over the 157 runs that `dv/coverage/left_out.txt` leaves (a list chosen on the release 1.2 tree, see the known issues); release 1.2: 99.8%, 98.8% and 250 of 250 over 84 runs | 90% | `make coverage` |
 | continuous-integration run on a clean clone with an empty HOME | 27 min 47 s on 8 cores (`make check` 1,667 s, 12,710 s of processor time), every stage passed, not run on two cores; release 1.2: 15 min 7 s (906 s) on 8 cores, 57 min 19 s (3,438 s) pinned to two cores; per stage below | 30 min (aim) | `.ci/run` (`make check`) |
-| register block size, synthesized alone without timing | 156,325 cells and 23,141 registers with 168 RAM macros (212 register slots with the noise filter's); release 1.2: 126,497 cells with 176 macros (189 slots); release 1.1: 97,163 cells (138 slots); 249,183 cells before its sets moved into RAM | none | `make size U=regs` |
-| noise filter size, synthesized alone without timing | 29,855 cells, 5,085 registers and 96 RAM macros | none | `make size U=tnr` |
-| tone unit size, synthesized alone without timing | 73,331 cells, 14,836 registers and 40 RAM macros; release 1.2: 72,951 cells | none | `make size U=tone` |
-| statistics unit size, synthesized alone without timing | 68,534 cells, 13,950 registers and 17 RAM macros on this tree and release 1.2, against 141,653 cells with two histogram banks of flops | none | `make size U=stats` |
-| worst setup slack, slow corner, 3.0 ns | +337.0 ps (+621 ps by the layout estimate), 536,760 cells, with synthesis aiming at 80% of the period; aiming at the full period, -19.7 ps at 1 endpoint of the tone unit's gain weighting (+5 ps by the layout estimate), 536,386 cells, no port-to-port path apart from the asynchronous assertion of `rst_n`; the run before the tone unit was told whether a frame is in flight missed by 54.0 ps at 3 endpoints of the same path, and two earlier runs by 130 ps and 133.3 ps (see `doc/known_issues.rst`); release 1.2: +31.5 ps, 491,792 cells; release 1.1: +15.4 ps, 390,695 cells | no negative slack | `make synth` |
-| routed units, setup at WC and hold at BC, 3.0 ns | all thirteen units of this tree, the noise filter among them: every net routed, no DRC violation, positive slack at both corners (worst +166.2 ps setup in the merge unit, +7.0 ps hold in the safety manager) and each routed netlist proved equal to its RTL; the tone unit (+189.1 ps, +17.1 ps) and the safety manager (+213.6 ps, +7.0 ps) laid out on this tree, the other eleven on their unchanged design files of commit `92c6ba4`; release 1.2: all twelve units passed (worst +149.2 ps setup, +1.3 ps hold); release 1.1: all eleven (worst +166.2 ps, +4.6 ps) | all pass | `make pnr` |
-| gate-level top-level test and reset from X | pass on this tree and on releases 1.2 and 1.1, every control output known in reset and after it | pass | `make gatesim` |
+| register block size, synthesized alone without timing | 159,151 cells and 23,186 registers with 168 RAM macros (212 register slots) | none | `make size U=regs` |
+| noise filter size, synthesized alone without timing | 29,678 cells, 5,085 registers and 96 RAM macros | none | `make size U=tnr` |
+| tone unit size, synthesized alone without timing | 74,063 cells, 15,111 registers and 40 RAM macros | none | `make size U=tone` |
+| statistics unit size, synthesized alone without timing | 68,534 cells, 13,950 registers and 17 RAM macros, with the histogram counted in one bank of flops and moved into a RAM bank | none | `make size U=stats` |
+| worst setup slack, slow corner, 3.0 ns | +449.4 ps with an ideal clock and +647 ps by the layout estimate, 544,537 cells, with synthesis aiming at 80% of the period; every port with both delays and every endpoint timed; no port-to-port path apart from the untimed assertion of `rst_n`; the same tree aimed at the full period: +50.5 ps and +3 ps (see `doc/known_issues.rst`) | no negative slack | `make synth` |
+| routed units, setup at WC and hold at BC, 3.0 ns | all thirteen units in one plain run on a clean clone: every net routed, no DRC violation, positive slack at both corners (worst +97.1 ps setup in the merge unit, +6.1 ps hold in the noise filter), every port with both delays and every endpoint timed, each routed netlist proved equal to its RTL; 1,407 s with four threads a unit on 8 cores | all pass | `make pnr` |
+| gate-level top-level test and reset from X | pass on the netlist of `make synth` of this tree: every control output known in reset and in the 8 cycles after it, and `top_frames_nv12` with 4 good records, 138 bursts and 16,700 cycles | pass | `make gatesim` |
 
 The stages of `make check` in the runs above, each timed in a subshell of
 its own (wall and processor time in seconds, the processor time being user
