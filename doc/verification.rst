@@ -2121,8 +2121,9 @@ M40    ``klt_tone_build.sv``     the last zone row's area class inverted,    ``t
                                  so the wrong reciprocal forms ``Lz``
 M41    ``klt_tone_cache.sv``     the valid flag of a returning node read     ``tone_vectors``
                                  cleared in every cycle outside reset
-M42    ``klt_tone_weight.sv``    the two partial products of the quotient    ``tone_vectors``
-                                 subtracted instead of added
+M42    ``klt_tone_weight.sv``    the lower and upper sums of the quotient's  ``tone_vectors``
+                                 partial products subtracted instead of
+                                 added
 M43    ``klt_tone_apply.sv``     planted: the ``EXP`` interpolation shifts   ``tone_fault_kat``
                                  by 7 instead of 6
 M44    ``klt_tnr_filter.sv``     the frame path reset to filtered, so beats  ``tnr_reset_pass``
