@@ -40,7 +40,7 @@ def read_unit_report(path):
     and the ports and endpoints that the constraints leave untimed"""
     if not path.is_file():
         raise ReportError(f"missing {path}")
-    figures = {"slack": {}, "paths": []}
+    figures = {"slack": {}, "violated": set(), "paths": []}
     section = None
     gap = None
     for number, raw in enumerate(path.read_text().splitlines(), 1):
@@ -86,6 +86,9 @@ def read_unit_report(path):
             slack = float(found.group(4))
             worst = figures["slack"][section]
             figures["slack"][section] = slack if worst is None else min(worst, slack)
+            # Take a miss from its tag, because one under 0.05 ps prints as 0.0
+            if found.group(5) == "VIOLATED":
+                figures["violated"].add(section)
             continue
         raise ReportError(f"{path}:{number}: unparsed line: {line}")
     for key in ("cells", "unrouted", "through", "gaps"):
@@ -160,8 +163,11 @@ def summarize(out, unit):
     equivalence = read_first_line(out / unit / "equivalence.txt")
     problems = []
     for (delay, corner), slack in figures["slack"].items():
+        kind = "setup" if delay == "max" else "hold"
         if slack < 0:
-            problems.append(f"{'setup' if delay == 'max' else 'hold'} slack {slack} ps at {corner}")
+            problems.append(f"{kind} slack {slack} ps at {corner}")
+        elif (delay, corner) in figures["violated"]:
+            problems.append(f"{kind} slack below 0 ps at {corner}, printed as {slack}")
     if drc:
         problems.append(f"{drc} DRC violations")
     if figures["unrouted"]:
