@@ -107,6 +107,7 @@ layout() {
     OPENROAD_EXE="$(command -v laypnr)" \
     PRE_CTS_TCL="$root/tools/pnr_follow_tree.tcl" \
     POST_DETAIL_ROUTE_TCL="$root/tools/pnr_route_repair.tcl" \
+    PRE_FINAL_REPORT_TCL="$root/tools/pnr_wiring.tcl" \
     NUM_CORES="$cores" \
     finish >"$dir/flow.log" 2>&1
   local rc=$?
