@@ -343,7 +343,8 @@ They are timed again at the end of the floorplan
 (``syn/pnr/reset_timed.tcl``), and placement, every later step and every
 report time them.
 
-A unit passes when every net is routed, the router leaves no DRC violation,
+A unit passes when every net is routed and its wires reach all its pins
+with no open, dead end or ring, the router leaves no DRC violation,
 no setup or hold slack is negative at either corner, every port but ``clk``
 has a minimum and a maximum delay and every endpoint a timing check, and
 the routed netlist is proved equal to the RTL. The ports and endpoints are
@@ -355,9 +356,10 @@ runs while ``rst`` is untimed and gives counts alone.
 The summary prints one line a unit: cells (logic cells and macros, without
 taps, fillers and decaps), RAM macros (counted in the routed netlist), worst
 setup slack at WC, worst hold slack at BC, DRC violations, unrouted nets,
-the run time of the layout, and the result of the equivalence check. A
-missing report, a missing section or a line that cannot be read fails the
-unit.
+wiring faults (opens, dead ends, rings and joints of the routed wires,
+counted by the router on the finished layout), the run time of the layout,
+and the result of the equivalence check. A missing report, a missing
+section or a line that cannot be read fails the unit.
 
 After the table, the summary gives the number of units with a path from an
 input port to an output port that passes no register, and lists each such

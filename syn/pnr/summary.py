@@ -122,6 +122,16 @@ def count_drc(reports, logs):
     return listed
 
 
+def count_wiring(reports):
+    """Opens, dead ends, rings and joints of the routed wires"""
+    report = reports / "6_wiring.rpt"
+    line = read_first_line(report)
+    found = re.match(r"^wiring (\d+)$", line)
+    if not found:
+        raise ReportError(f"{report}: unparsed line: {line}")
+    return int(found.group(1))
+
+
 def count_macros(netlist):
     """RAM macro instances of the routed netlist"""
     if not netlist.is_file():
@@ -156,6 +166,7 @@ def summarize(out, unit):
     logs = flow / "logs" / "asap7" / top / "base"
     figures = read_unit_report(reports / "6_unit.rpt")
     drc = count_drc(reports, logs)
+    wiring = count_wiring(reports)
     macros = count_macros(flow / "results" / "asap7" / top / "base" / "6_final.v")
     runtime = read_first_line(out / unit / "runtime.txt")
     if not runtime.isdigit():
@@ -172,6 +183,8 @@ def summarize(out, unit):
         problems.append(f"{drc} DRC violations")
     if figures["unrouted"]:
         problems.append(f"{figures['unrouted']} unrouted nets")
+    if wiring:
+        problems.append(f"{wiring} wiring faults (opens, dead ends, rings or joints)")
     for gap, (count, names) in figures["gaps"].items():
         shown = " ".join(names[:4]) + (" .." if count > 4 else "")
         problems.append(f"{count} {GAP_LABELS[gap]} ({shown})")
@@ -179,7 +192,7 @@ def summarize(out, unit):
         problems.append(f"equivalence {equivalence}")
     row = (
         f"{unit:9} {figures['cells']:>8} {macros:>7} {figures['slack'][('max', 'WC')]:>10.1f} "
-        f"{figures['slack'][('min', 'BC')]:>10.1f} {drc:>5} {figures['unrouted']:>9} "
+        f"{figures['slack'][('min', 'BC')]:>10.1f} {drc:>5} {figures['unrouted']:>9} {wiring:>7} "
         f"{int(runtime):>8}  {equivalence.split(',')[0]}"
     )
     return row, problems, figures["paths"]
@@ -212,7 +225,7 @@ def main():
     units = sys.argv[2:]
     print("pnr: routed figures, setup at WC and hold at BC in ps, clock period 3000 ps")
     print(f"{'unit':9} {'cells':>8} {'macros':>7} {'setup WC':>10} {'hold BC':>10} {'DRC':>5} {'unrouted':>9} "
-          f"{'time s':>8}  equivalence")
+          f"{'wiring':>7} {'time s':>8}  equivalence")
     failed = []
     through = {}
     for unit in units:
