@@ -344,10 +344,11 @@ They are timed again at the end of the floorplan
 report time them.
 
 A unit passes when every net is routed and its wires reach all its pins
-with no open, dead end or ring, the router leaves no DRC violation,
-no setup or hold slack is negative at either corner, every port but ``clk``
-has a minimum and a maximum delay and every endpoint a timing check, and
-the routed netlist is proved equal to the RTL. The ports and endpoints are
+with no open, dead end or ring, the router leaves no DRC violation, every
+clock has the 3.0 ns period (see Constraints), no setup or hold slack is
+negative at either corner, every port but ``clk`` has a minimum and a
+maximum delay and every endpoint a timing check, and the routed netlist is
+proved equal to the RTL. The ports and endpoints are
 checked with ``check_setup`` on the constraints of the routed unit, and
 those that miss are written to ``6_unit.rpt`` and named in the summary.
 The flow's own ``check_setup`` at the floorplan does not serve, because it

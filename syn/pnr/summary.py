@@ -4,6 +4,8 @@ import re
 import sys
 from pathlib import Path
 
+# Period of the specified 333 MHz clock in ps, rounded down
+CLOCK_PERIOD = 3000.0
 SECTIONS = [("max", "WC"), ("min", "WC"), ("max", "BC"), ("min", "BC")]
 HEADER = re.compile(
     r"^((max|min)_delay/(setup|hold) group \S+|Required Actual|Endpoint\s+Delay\s+Delay\s+Slack|-+)$"
@@ -40,7 +42,7 @@ def read_unit_report(path):
     and the ports and endpoints that the constraints leave untimed"""
     if not path.is_file():
         raise ReportError(f"missing {path}")
-    figures = {"slack": {}, "violated": set(), "paths": []}
+    figures = {"slack": {}, "violated": set(), "clocks": {}, "paths": []}
     section = None
     gap = None
     for number, raw in enumerate(path.read_text().splitlines(), 1):
@@ -64,6 +66,14 @@ def read_unit_report(path):
         found = re.match(r"^(cells|unrouted|through) (\d+)$", line)
         if found:
             figures[found.group(1)] = int(found.group(2))
+            section = None
+            continue
+        found = re.match(r"^clock (\S+) (\S+)$", line)
+        if found:
+            try:
+                figures["clocks"][found.group(1)] = float(found.group(2))
+            except ValueError:
+                raise ReportError(f"{path}:{number}: unparsed period {found.group(2)}") from None
             section = None
             continue
         found = re.match(r"^section (max|min) (WC|BC)$", line)
@@ -99,6 +109,8 @@ def read_unit_report(path):
             raise ReportError(f"{path}: {count} {GAP_LABELS[gap]} counted, {len(names)} listed")
     if len(figures["paths"]) != figures["through"]:
         raise ReportError(f"{path}: {figures['through']} port-to-port paths counted, {len(figures['paths'])} listed")
+    if figures["clocks"].get("clk") is None:
+        raise ReportError(f"{path}: no period of the clock clk")
     for section in SECTIONS:
         if figures["slack"].get(section) is None:
             raise ReportError(f"{path}: no path in section {' '.join(section)}")
@@ -173,6 +185,9 @@ def summarize(out, unit):
         raise ReportError(f"{out / unit / 'runtime.txt'}: unparsed line: {runtime}")
     equivalence = read_first_line(out / unit / "equivalence.txt")
     problems = []
+    for clock, period in figures["clocks"].items():
+        if period != CLOCK_PERIOD:
+            problems.append(f"clock {clock} has a period of {period:g} ps, not {CLOCK_PERIOD:g} ps")
     for (delay, corner), slack in figures["slack"].items():
         kind = "setup" if delay == "max" else "hold"
         if slack < 0:
@@ -223,7 +238,7 @@ def slack_text(slack):
 def main():
     out = Path(sys.argv[1])
     units = sys.argv[2:]
-    print("pnr: routed figures, setup at WC and hold at BC in ps, clock period 3000 ps")
+    print(f"pnr: routed figures, setup at WC and hold at BC in ps, clock period {CLOCK_PERIOD:g} ps")
     print(f"{'unit':9} {'cells':>8} {'macros':>7} {'setup WC':>10} {'hold BC':>10} {'DRC':>5} {'unrouted':>9} "
           f"{'wiring':>7} {'time s':>8}  equivalence")
     failed = []

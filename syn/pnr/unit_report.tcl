@@ -11,6 +11,11 @@ foreach inst [[ord::get_db_block] getInsts] {
 }
 set channel [open $report_file w]
 puts $channel "cells $cells"
+
+# Record the period of every clock, against which the slacks are measured
+foreach clock [all_clocks] {
+  puts $channel "clock [get_property $clock name] [get_property $clock period]"
+}
 close $channel
 
 # Report the worst setup and hold path at each corner
