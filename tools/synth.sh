@@ -149,10 +149,16 @@ check=$out/constraints.tcl
   echo "link_design $top"
   echo "read_sdc $constraints"
   echo "check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints > $out/constraints.rpt"
+  echo "set channel [open $out/clocks.rpt w]"
+  echo 'foreach clock [all_clocks] {'
+  echo '  puts $channel "clock [get_property $clock name] [get_property $clock period]"'
+  echo '}'
+  echo 'close $channel'
 } >"$check"
-echo "synth: checking the port delays and endpoints with laypnr, log in $out/constraints.log"
+echo "synth: checking the port delays, endpoints and clock periods with laypnr, log in $out/constraints.log"
 laypnr -exit "$check" >"$out/constraints.log" 2>&1 || fail "the constraint check did not complete ($out/constraints.log)"
 [[ -f "$out/constraints.rpt" ]] || fail "$out/constraints.rpt is missing"
+[[ -s "$out/clocks.rpt" ]] || fail "$out/clocks.rpt is missing or empty"
 
 # Summarize and judge the slack
 python3 - "$out" "$elapsed" <<'EOF'
@@ -160,6 +166,8 @@ import re
 import sys
 
 out, elapsed = sys.argv[1], sys.argv[2]
+# Period of the specified 333 MHz clock in ps, rounded down
+period = 3000
 ports = [
     ("s_axis_", "ingress"), ("m_axi_", "dma"), ("fault_", "safety"), ("irq", "safety"),
     ("p", "regs"),
@@ -215,7 +223,17 @@ elif met:
 else:
     stop(f"unparsed FLOW-040 note: {estimate.group(1)}")
 
-print("synth: results at the slow corner (ASAP7 RVT SS), clock period 3000 ps")
+# Read the clock periods of the constraints
+clocks = {}
+for line in open(f"{out}/clocks.rpt"):
+    found = re.match(r"^clock (\S+) ([0-9.]+)$", line.strip())
+    if not found:
+        stop(f"unparsed line in clocks.rpt: {line.strip()}")
+    clocks[found.group(1)] = float(found.group(2))
+if "clk" not in clocks:
+    stop("clocks.rpt gives no period of the clock clk")
+
+print(f"synth: results at the slow corner (ASAP7 RVT SS), clock period {period} ps")
 print(f"  cells                 {figures['cells']}")
 print(f"  registers             {figures['registers']}")
 print(f"  area                  {figures['area']} um2")
@@ -318,10 +336,13 @@ if figures["worst slack"] == "none":
 problems = []
 if float(figures["worst slack"]) < 0 or estimate_slack < 0:
     problems.append(f"setup slack {figures['worst slack']} ps, {estimate_slack} ps by the layout estimate, "
-                    f"at the 3000 ps clock")
+                    f"at the {period} ps clock")
 if gaps:
     problems.append(f"the constraints leave ports or endpoints untimed ({out}/constraints.rpt)")
+for clock, clock_period in sorted(clocks.items()):
+    if clock_period != period:
+        problems.append(f"the clock {clock} has a period of {clock_period:g} ps, not {period} ps")
 if problems:
     stop(", and ".join(problems))
-print("synth: PASS, every path meets the 3000 ps clock, and every port and endpoint is constrained")
+print(f"synth: PASS, every path meets the {period} ps clock, and every port and endpoint is constrained")
 EOF
