@@ -123,7 +123,8 @@ minimum delay.
 The run fails when synthesis does not complete, a constraint does not
 apply, a report is missing or cannot be read, an endpoint lies in an
 instance that the top level does not hold, ``constraints.rpt`` lists a port
-or endpoint, or either slack is negative.
+or endpoint, a clock of the constraints has another period than 3.0 ns, or
+either slack is negative.
 
 Two slacks are given. The first comes from timing the netlist with an ideal
 clock and wires estimated from fan-out alone, before any buffering. The
