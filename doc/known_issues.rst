@@ -30,7 +30,16 @@ Targets
 * The change to the scrub walk of the register file, which holds the words
   of the walked slot in registers loaded a cycle ahead, was not proved
   equal to the earlier text (the check gave no answer in 20 minutes). The
-  register, fault, first-commit and gate-level tests pass on it.
+  register, fault, first-commit and gate-level tests pass on it. The same
+  holds for two later changes of the register block made for the clock:
+  the reserve word of the walk held decoded in flops, and the table write
+  codewords built beside the decoders. Neither was run through an
+  equivalence or formal check, and they rest on the register and fault
+  tests.
+* The top level's own logic, the reset synchronizer and the joins of the
+  units' injection, idle and fault flags, belongs to no unit. It is
+  synthesized and timed in ``make synth`` and runs in the gate-level test,
+  but it is not laid out, and no equivalence check covers it.
 * Every unit but the register block keeps paths from an input port to an
   output port with no register between them, each kind with its reason in
   the timing document. In a unit's layout such a path is timed against both
@@ -61,7 +70,11 @@ Targets
   serves, because the reference of every unit holds the x defaults of
   multiplexers that synthesis draws from case statements without a default
   arm. The routed netlist is not checked in the cases that those defaults
-  cover.
+  cover. Ten of the thirteen units run with this setting.
+* The layout checks look at setup and hold. Recovery and removal of the
+  synchronous reset are ordinary setup and hold paths, and no check was
+  made that a new timing exception carries its reason, which is left to
+  review of the constraint file.
 * A commit holds the next frame for at most 300 cycles after the drain
   only when its ``COMMIT`` write completes at least 300 cycles before the
   frame's last beat, because its stage pass starts at the write. A commit
