@@ -47,7 +47,8 @@ because they are budgets counted from the neighbour's register, whose clock
 comes through a tree like the one of this block. Synthesis counts a delay on
 a virtual clock from the clock edge at the registers. From clock tree
 synthesis on, the router gives ``clk_io`` the arrival of ``clk`` at the
-registers as its latency. Port delays on ``clk`` itself would count from the
+registers as its latency, the earliest arrival as the early latency and the
+latest as the late one. Port delays on ``clk`` itself would count from the
 clock source instead, and every input would then lose the latency of the
 tree (about 450 ps at the slow corner in the colour unit) to hold, and every
 output the same to setup.
