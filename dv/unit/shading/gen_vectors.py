@@ -70,6 +70,11 @@ CASES = [
     ("clamp", 96, 16, 2, 1, 4, 3, "max", "bright", [65535, 40000, 20000, 65535]),
     ("short grid", 96, 18, 3, 1, 2, 2, "bowl", "ramp", [4096, 4096, 4096, 4096]),
     ("odd cells", 64, 18, 2, 1, 3, 5, "random", "noise", [5000, 4500, 4400, 6000]),
+    # Offsets of 64 and more, so the high halves of both fraction products are nonzero
+    ("wide cells", 96, 72, 0, 1, 100, 70, "random", "ramp", [4500, 4096, 4300, 5200]),
+    ("last cell", 512, 8, 3, 1, 2, 2, "random", "noise", [4096, 4800, 4096, 3900]),
+    ("tall cells", 64, 120, 1, 1, 200, 110, "random", "ramp", [5100, 4096, 4096, 4700]),
+    # Last, because the full-rate run takes the last case
     ("free steps", 96, 16, 1, 1, 5, 4, "random", "noise", [4096, 4096, 5000, 5000]),
 ]
 
