@@ -20,6 +20,10 @@ RESET_CFG = {"ratio": 0x180, "t1": 0x200, "t2": 0x2000, "de": 0x400}
 # Lift the strength limit for the clamp windows, and make nothing textured in the blend frames
 ONE_SIDED_CFG = {"ratio": 0x180, "t1": 0x200, "t2": 0xFFFFF, "de": 0x400}
 BLEND_CFG = {"ratio": 0x180, "t1": 0xFFFFF, "t2": 0xFFFFF, "de": 0x400}
+
+# Set the low four ratio bits, which the other textured frames leave at zero
+FINE_RATIO_CFG = {"ratio": 0x14F, "t1": 0x40, "t2": 0x8000, "de": 0x100}
+
 CLAMP_ROWS = (4, 11)
 CLAMP_COLUMNS = range(3, 60, 8)
 CLAMP_HEIGHT = 16
@@ -49,6 +53,11 @@ def directed_set(rng):
         rgb = build()
         for bayer in range(4):
             frames.append(frame(rgb, bayer))
+
+    # Fine ratio on a zone plate
+    rgb = scenes.zone_plate(18, 64)
+    for bayer in range(4):
+        frames.append(frame(rgb, bayer, FINE_RATIO_CFG))
     return frames
 
 
