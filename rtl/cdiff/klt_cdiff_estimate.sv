@@ -29,9 +29,10 @@ module klt_cdiff_estimate
     output logic       [       SIDE_W-1:0] out_side
 );
 
-  localparam int unsigned PRODUCT_W = CD_STRENGTH_W + 12;
-  localparam int unsigned PARTS = 3;
+  localparam int unsigned RATIO_W = $bits(CD_RATIO_RESET);
+  localparam int unsigned PRODUCT_W = CD_STRENGTH_W + RATIO_W;
   localparam int unsigned DIGIT_W = 4;
+  localparam int unsigned PARTS = RATIO_W / DIGIT_W;
   localparam int unsigned PART_W = CD_STRENGTH_W + DIGIT_W;
   localparam int unsigned SUM_W = CD_DIFF_W + 1;
   localparam int unsigned SIDE_DIFF_W = CD_HALF_W + 1;
@@ -120,9 +121,7 @@ module klt_cdiff_estimate
     end
   end
 
-  // Split each ratio product into partial products of four ratio bits. The
-  // next stage adds them in its compare, which keeps the wide carry chain
-  // of a full 12 x 17-bit product out of this stage.
+  // Ratio partial products
   logic [PARTS-1:0][PART_W-1:0] s1_part_a;
   logic [PARTS-1:0][PART_W-1:0] s1_part_b;
 

@@ -143,9 +143,6 @@ module klt_color
   end
 
   // Matrix partial products
-  // Split each product at the middle of the pixel and of the coefficient,
-  // so this stage carries four narrow multiplies with short carry chains and
-  // the next stage joins them in one sum.
   logic [LANES-1:0][CHANNELS-1:0][CHANNELS-1:0][PARTIAL_W-1:0] low_low2;
   logic [LANES-1:0][CHANNELS-1:0][CHANNELS-1:0][PARTIAL_W-1:0] low_high2;
   logic signed [LANES-1:0][CHANNELS-1:0][CHANNELS-1:0][PARTIAL_W-1:0] high_low2;

@@ -25,8 +25,8 @@ module klt_green_interp
   localparam int unsigned EST_W = PIX_W + 4;
   localparam int unsigned RATIO_W = GRN_RATIO_W;
   localparam int unsigned PRODUCT_W = SUM_W + RATIO_W;
-  localparam int unsigned PARTS = 3;
   localparam int unsigned DIGIT_W = 4;
+  localparam int unsigned PARTS = RATIO_W / DIGIT_W;
   localparam int unsigned PART_W = SUM_W + DIGIT_W;
   localparam int unsigned WEIGHT_FRAC = 10;
   localparam int unsigned WEIGHT_W = WEIGHT_FRAC + 1;
@@ -172,9 +172,7 @@ module klt_green_interp
     end
   end
 
-  // Split each ratio product into partial products of four ratio bits. The
-  // next stage adds them in its compare, which keeps the wide carry chain
-  // of a full 12 x 17-bit product out of this stage.
+  // Ratio partial products
   logic [PARTS-1:0][PART_W-1:0] s3_part_eh, s3_part_ev;
 
   always_ff @(posedge clk) begin

@@ -53,10 +53,8 @@ module klt_hdr_blend
     end
   end
 
-  // Weight it in four partial products, the low 10 and high 11 difference
-  // bits times the low 7 and high 6 weight bits. The carry chain of one full
-  // product row would not fit the stage behind the fan-out of the weight.
-  // The weight arrives one stage after the samples.
+  // Weight it in four parts. Note that the weight arrives one stage after
+  // the samples.
   always_ff @(posedge clk) begin
     logic [DELTA_LOW_W-1:0] delta_low;
     logic signed [DELTA_HIGH_W-1:0] delta_high;

@@ -114,8 +114,7 @@ module klt_hdr_merge
     end
   end
 
-  // Find the quad levels and scale the shorter exposures, each sample in
-  // two halves, so that no carry chain runs the whole product width
+  // Quad levels and scaled exposures
   always_ff @(posedge clk) begin
     raw_pair_t shorter[HDR_STEPS];
     if (en) begin

@@ -426,15 +426,13 @@ module klt_regs
       .corrected     (gam_corrected)
   );
 
-  // Register fault reports. The corrections of the register sets, of the
-  // shading staging and backup banks and of the gamma banks are counted and
-  // registered apart and added behind the flops, so that the table decoders
-  // reach a flop through a short count.
+  // Register fault reports
+  localparam int unsigned FILE_COUNT_W = $bits(file_corrected);
   localparam int unsigned SHD_COUNT_W = $clog2(SHD_BANKS + 1);
   localparam int unsigned GAM_COUNT_W = $clog2(2 * GAM_BANKS + 1);
 
   logic [FAULT_W-1:0] fault_q;
-  logic [2:0] file_corrected_q;
+  logic [FILE_COUNT_W-1:0] file_corrected_q;
   logic [SHD_COUNT_W-1:0] shd_staging_corrected_q, shd_backup_corrected_q;
   logic [GAM_COUNT_W-1:0] gam_corrected_q;
   logic [5:0] corrected_sum;

@@ -91,6 +91,7 @@ module klt_regs_apb
   logic inj_arm_q;
   logic inj_written_q;
   logic [1:0] inj_kind_q;
+  // Keep the double flip in a flop of its own, because it drives every unit
   logic inj_double_q;
   logic [7:0] inj_target_q;
   logic [7:0] inj_bit_q;
@@ -429,7 +430,6 @@ module klt_regs_apb
       if (direct_write_q && offset_q == ADDR_INJ_CTRL) begin
         inj_arm_q <= pwdata[0];
         inj_kind_q <= pwdata[2:1];
-        // Keep the double flip in a flop of its own, since it drives every unit
         inj_double_q <= pwdata[2:1] == INJ_DOUBLE;
         inj_target_q <= pwdata[15:8];
         inj_bit_q <= pwdata[23:16];

@@ -153,9 +153,8 @@ module klt_shading
     end
   end
 
-  // Count columns, rows and grid cells. Each lane counts its own cell and
-  // offset, so that the column fraction multiplies start from flops. Lane 1
-  // starts a row at offset 1 of cell 0, which needs a cell width of 2 or more.
+  // Count columns, rows and grid cells per lane. Lane 1 starts a row at
+  // offset 1 of cell 0, which needs a cell width of 2 or more.
   for (genvar lane = 0; lane < 2; lane++) begin : g_pair_step
     assign ox_pair[lane] = {1'b0, ox[lane]} + (OFFSET_W + 1)'(2);
   end
@@ -279,9 +278,8 @@ module klt_shading
     end
   end
 
-  // Fetch row gains, their difference and the column fraction. The gains of
-  // both row parities are picked by column first and by parity last, so that
-  // the parity drives only the final select of each gain bit.
+  // Fetch row gains, their difference and the column fraction. The row
+  // parity selects last, so that it drives only the final mux of each bit.
   always_ff @(posedge clk) begin
     logic [OFFSET_W+FRAC_W-1:0] fraction;
     gain_t [1:0] left_of;
@@ -327,8 +325,7 @@ module klt_shading
     end
   end
 
-  // Pick the white-balance gain of the site a stage ahead, so that the
-  // committed gains and their select stay off the multiply
+  // Select the white-balance gain
   always_ff @(posedge clk) begin
     if (en) begin
       for (int lane = 0; lane < 2; lane++) begin

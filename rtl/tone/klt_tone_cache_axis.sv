@@ -40,8 +40,7 @@ module klt_tone_cache_axis
   logic [          15:0] base_step;
   logic [          15:0] cross_step;
 
-  // Register the zone count, which holds through a frame, so that the
-  // limits of the committed count stay off the stepping path
+  // Register the zone count, which holds through a frame
   always_ff @(posedge clk) begin
     zone_count <= zones;
     last_zone  <= zones - 1'b1;

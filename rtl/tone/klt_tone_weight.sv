@@ -277,8 +277,7 @@ module klt_tone_weight
     end
   end
 
-  // Multiply num by the inverse in partial products of each byte of the
-  // inverse
+  // Multiply num by the inverse
   always_ff @(posedge clk) begin
     logic signed [NUM_W-1:0] num;
     num = num_delay[NUM_DELAY-1];
@@ -294,9 +293,9 @@ module klt_tone_weight
 
   always_ff @(posedge clk) begin
     if (en) begin
-      r7_lower <= SCALED_W'(r6_low[0]) + (SCALED_W'(r6_low[1]) << 8)
+      r7_lower <= SCALED_W'(r6_low[0]) + (SCALED_W'(r6_low[1]) << HALF_W)
           + (SCALED_W'(r6_middle[0]) << 16);
-      r7_upper <= (SCALED_W'(r6_middle[1]) << 24) + (SCALED_W'(r6_top) << 32)
+      r7_upper <= (SCALED_W'(r6_middle[1]) << (16 + HALF_W)) + (SCALED_W'(r6_top) << 32)
           + (SCALED_W'(1) << (r6_shift + 15));
       r7_shift <= r6_shift;
     end

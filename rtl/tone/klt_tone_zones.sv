@@ -72,8 +72,7 @@ module klt_tone_zones
     end
   end
 
-  // Register the quad with the sum of its zone and the zone column one-hot,
-  // so that nothing but the 40-bit add lies between the flops and the sums
+  // Register the quad and its zone sum
   logic                                    add_valid;
   logic [TONE_ZONES_X-1:0]                 add_select;
   logic [  TONE_LOG_W-1:0]                 add_level;
