@@ -303,7 +303,9 @@ asserts output stability under backpressure, no more pairs out than in,
 exactly one output pair per input pair per frame, no output while idle and
 no input ready in reset. The stimulus comes from the test's own synthetic
 images (stripes, stripes with a step, flat and noise frames in all four
-phases for the directed set, and zone plates, fences, colour edges, ramps and
+phases for the directed set, with a zone plate in all four phases at a ratio
+whose low four bits are set, so that every partial product of the ratio
+test counts, and zone plates, fences, colour edges, ramps and
 noise at widths 64, 96, 128 and 3840 for the frame set).
 
 =========================  ====================================================
