@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Choose the tests that the coverage runs leave out, from a run of every test."""
+"""Choose the tests that the coverage runs leave out, from a coverage run."""
 
 import argparse
 import os
@@ -16,6 +16,14 @@ HEADER = """# Tests that the coverage runs leave out, written by scripts/coverag
 # tests that stay in, which were chosen by the time each run and model took
 # (processor time where the run recorded it), so each test named here adds
 # nothing to the figures. Every test still runs in make test.
+"""
+PARTIAL_HEADER = """# Tests that the coverage runs leave out, written by scripts/coverage_pick.py
+# from a coverage run that left out the tests of the earlier list. Those
+# tests come first and were not run, so one of them may reach a point that no
+# kept test reaches. Every line, branch and cover point that the tests of
+# that run reached is reached by the tests that stay in, which were chosen by
+# the processor time of each run and model, so each test named after them
+# adds nothing to the figures. Every test still runs in make test.
 """
 
 
@@ -129,8 +137,19 @@ def main():
     models = {runs[name]["build"] for name in kept}
     print(f"kept {len(kept)} runs ({cpu} s CPU) on {len(models)} models "
           f"({sum(builds[model] for model in models)} s CPU to build), left out {len(left)}")
+
+    # Carry over the tests that the run itself left out, which it could not weigh
+    skip = os.path.join(options.out, "skip.txt")
+    earlier = sorted({line.split()[0] for line in open(skip) if line.strip()}) \
+        if os.path.isfile(skip) else []
     with open(options.write, "w") as handle:
-        handle.write(HEADER)
+        if earlier:
+            handle.write(PARTIAL_HEADER + "# Left out before this choice, not run\n")
+            handle.writelines(f"{name}\n" for name in earlier)
+            handle.write("# Left out by this choice\n")
+            print(f"carried over {len(earlier)} tests that the run left out")
+        else:
+            handle.write(HEADER)
         handle.writelines(f"{name}\n" for name in left)
     print(f"wrote {options.write}")
 
