@@ -102,28 +102,32 @@ Tests left out of the coverage runs
 
 The coverage runs of ``make coverage`` leave out the tests named in
 ``dv/coverage/left_out.txt``. Every test there still runs in ``make test``.
-The list is written by ``scripts/coverage_pick.py`` from a coverage run of
-every test, made with ``COV_ALL=1 make coverage``. It reads the points that
-each test reached, takes the tests that add most points for their time
-(counting the build of a model once) until every point that any test
-reached is reached, and then drops any taken test whose points the others
-reach. A test named in the list that no test list holds fails the run.
+The list is written by ``scripts/coverage_pick.py`` from the coverage files
+of a coverage run, normally a run of every test made with ``COV_ALL=1 make
+coverage``. It reads the points that each test reached, takes the tests
+that add most points for their processor time (counting the build of a
+model once) until every point that any test of the run reached is reached,
+and then drops any taken test whose points the others reach. A point of a
+checker bound once inside the block is counted once, and one bound several
+times once for each instance, as the report counts them. The tests that the
+run itself left out are named first in the list, because the script has no
+coverage of them. A test named in the list that no test list holds fails
+the run.
 
-The list of this tree was chosen from the coverage files of a clean
-``.ci/run`` of the tree before it, which ran every test but
-``tone_top_most_zones`` (now in ``make full``). The time of each run is its
-processor time in a later clean run where that run was kept, and otherwise
-its wall time in the first run, scaled by the ratio that the kept runs of
-the same model showed (4.9 for the top-level model, which the first run had
-built at ``-O1``). A point of a checker bound once inside the block is
-counted once, and one bound several times once for each instance, as the
-report counts them. The choice keeps 63 of the 322 tests, on 20 of the 28
-models, and every line, branch and cover point that the 322 reached.
-After you add a test, it runs in the coverage runs
-until the list is chosen again. After you change the RTL or a test, run
-``COV_ALL=1 make coverage`` and ``scripts/coverage_pick.py``
-to choose it again, because a kept test may no longer reach what a left-out
-test reaches.
+The list of this tree was chosen from a ``make coverage`` run of the 157
+tests that the earlier list kept, not from a run of every test. The 259
+tests that the earlier list named were not run, so one of them may reach a
+point that no kept test reaches. The choice keeps 70 of the 157 tests, on
+20 of the 23 models, and every line, branch and cover point that the 157
+reached. It leaves out 87 more, so the list names 346 of the 416 tests that
+their lists mark ``pass``. Every test of ``tb_color``, ``tb_klt_green`` and
+``tb_tnr_fetch`` is now left out, so those three models are no longer built.
+
+After you add a test, it runs in the coverage runs until the list is chosen
+again. After you change the RTL or a test, run ``COV_ALL=1 make coverage``
+and then ``scripts/coverage_pick.py`` to choose the list again, because a
+kept test may no longer reach what a left-out test reaches. No run of every
+test was made on this tree.
 
 .. literalinclude:: ../dv/coverage/left_out.txt
    :language: text
@@ -401,39 +405,49 @@ g_exposures[e].c_exposures      ``klt_isp_chk``       frame granted with E = e, 
 Results
 -------
 
-On this tree, with the noise filter in the block, the coverage stage of a
-clean ``.ci/run`` on 8 cores ran the 157 tests that
-``dv/coverage/left_out.txt`` does not name, on 23 models, in 1,603 s, and
-every one passed. The list was chosen on the release 1.2 tree and not again
-(see :doc:`known_issues`), so the 73 tests added since then all run.
+On this tree, ``make coverage`` with ``JOBS=3`` and ``COV_BUILD_NICE=19`` ran
+the 70 tests that ``dv/coverage/left_out.txt`` does not name, on 20 models,
+and every one passed. Its figures equal those of the run of 157 tests that
+the list was chosen from, made the same way, down to the same missed lines
+and branches in ``build/cov/missed.txt``. The machine was shared with other
+work during both runs, so the wall times are only a guide.
+
+========================  ===========  ==========
+figure                    157 tests    70 tests
+========================  ===========  ==========
+models built              23           20
+wall time                 2,047 s      1,145 s
+build processor time      1,806 s      1,717 s
+run processor time        4,003 s      1,506 s
+========================  ===========  ==========
 
 =========  ===============  ========  ===============  ==========
 unit       lines            line %    branches         branch %
 =========  ===============  ========  ===============  ==========
-cdiff      220 of 220       100.0     177 of 178       99.4
-color      130 of 130       100.0     71 of 72         98.6
+cdiff      230 of 230       100.0     179 of 180       99.4
+color      137 of 137       100.0     71 of 72         98.6
 common     651 of 651       100.0     183 of 184       99.5
 dma        324 of 325       99.7      293 of 296       99.0
 frontend   104 of 104       100.0     72 of 72         100.0
-green      132 of 132       100.0     78 of 78         100.0
-hdr        96 of 96         100.0     88 of 90         97.8
+green      142 of 142       100.0     80 of 80         100.0
+hdr        103 of 103       100.0     88 of 90         97.8
 ingress    162 of 165       98.2      124 of 124       100.0
-regs       525 of 525       100.0     249 of 254       98.0
+regs       552 of 552       100.0     261 of 266       98.1
 safety     108 of 110       98.2      100 of 104       96.2
-shading    132 of 132       100.0     106 of 106       100.0
+shading    146 of 146       100.0     109 of 110       99.1
 stats      173 of 173       100.0     108 of 110       98.2
 tnr        196 of 200       98.0      163 of 164       99.4
-tone       541 of 541       100.0     284 of 286       99.3
-total      3494 of 3504     99.7      2096 of 2118     99.0
+tone       564 of 564       100.0     286 of 288       99.3
+total      3592 of 3602     99.7      2117 of 2140     98.9
 =========  ===============  ========  ===============  ==========
 
-All 292 cover points were hit, among them the injection points of targets
-30 to 33, the DMA's alternation into each set and its counts held by an
-error, the safety manager's reference outcomes (used, and none for each
-reason), the aborts by a read error and by the reference frame's write
-error, and the noise filter's points. Whether a left-out test would reach
-one of the missed branches is not known, because the list was not chosen
-again.
+The eleven exclusions were applied. All 292 cover points were hit, among
+them the injection points of targets 30 to 33, the DMA's alternation into
+each set and its counts held by an error, the safety manager's reference
+outcomes (used, and none for each reason), the aborts by a read error and
+by the reference frame's write error, and the noise filter's points.
+Whether one of the 259 tests that neither run included would reach a missed
+line or branch is not known.
 
 The figures below were measured by ``make coverage`` inside clean
 ``.ci/run`` runs of release 1.2 (commit ``d1e3e7c``), on two cores and on 8,
