@@ -100,14 +100,13 @@ Targets
   two cores would take well over the half hour. An earlier run on this
   tree, before the frame control mends, took 39 min 13 s and 18,013 s of
   processor time.
-* The tests that the coverage runs leave out were chosen on the tree of
-  release 1.2. This tree changed the RTL and added 73 tests, which run in
-  the coverage runs until the list is chosen again (157 of 416 tests run).
-  A run of every test (``COV_ALL=1 make coverage``) was started on this
-  tree and stopped after its first 20 runs, because it would not have
-  finished in the time of this work, so the choice was not made again and
-  a left-out test may now reach a point that the kept tests miss (see
-  :doc:`coverage`).
+* The tests that the coverage runs leave out were chosen on this tree from
+  a coverage run of the 157 tests that the earlier list kept, and not from
+  a run of every test (``COV_ALL=1 make coverage``), which would take
+  longer than the time of this work allowed. The 70 tests kept reach every
+  line, branch and cover point that the 157 reached. The 259 tests left out
+  before were not run, so one of them may reach a point that no kept test
+  reaches (see :doc:`coverage`).
 
 Features not yet built
 ----------------------

@@ -218,7 +218,7 @@ runs, which send no frame with the filter on (see `doc/known_issues.rst`).
 | commit passes (212 register slots) | stage pass 279 to 280 cycles from `COMMIT`; apply pass 279 cycles from the idle pipeline, 288 to 291 with back-to-back host reads | none (elastic buffer budget) | `make test` (`regs_directed`) |
 | proofs | 17 of 17 pass in `make formal` beside other runs, among them the stagger store order, the input checker's stagger rules, the exposure counter copies, the tone grid's bank ownership and swap rule, the tone line buffer's order at 64-pixel lines, the noise filter fetch engine's read order and read beats and the noise filter line buffer's order by k-induction at 64-pixel lines; the DMA's bounded at the depths its document states | all pass | `make formal` |
 | mutants | 40 rows, all run on this tree, 39 drawn (3 of them in the merge unit, 3 in the tone unit and 3 in the noise filter unit) and one planted fault in the tone unit's gain path: 37 killed, 1 proved equivalent by eqy, 2 waived with reasons | all killed or proved equivalent, at most two waived | `make mutants` |
-| line and branch coverage of the RTL, the noise filter included | 99.7% of lines (3,494 of 3,504), 99.0% of branches (2,096 of 2,118), every cover point hit (292 of 292, counted per instance where a checker is bound several times, one FIFO instance excluded with its reason), over the 157 runs that `dv/coverage/left_out.txt` leaves (a list chosen on the release 1.2 tree, see the known issues); release 1.2: 99.8%, 98.8% and 250 of 250 over 84 runs | 90% | `make coverage` |
+| line and branch coverage of the RTL, the noise filter included | 99.7% of lines (3,592 of 3,602), 98.9% of branches (2,117 of 2,140), every cover point hit (292 of 292, counted per instance where a checker is bound several times, one FIFO instance excluded with its reason), over the 70 runs that `dv/coverage/left_out.txt` leaves; the list was chosen on this tree from a run of the 157 tests that the earlier list kept, which reached the same points (see the known issues) | 90% | `make coverage` |
 | continuous-integration run on a clean clone with an empty HOME | 27 min 47 s on 8 cores (`make check` 1,667 s, 12,710 s of processor time), every stage passed, not run on two cores; release 1.2: 15 min 7 s (906 s) on 8 cores, 57 min 19 s (3,438 s) pinned to two cores; per stage below | 30 min (aim) | `.ci/run` (`make check`) |
 | register block size, synthesized alone without timing | 159,151 cells and 23,186 registers with 168 RAM macros (212 register slots) | none | `make size U=regs` |
 | noise filter size, synthesized alone without timing | 29,678 cells, 5,085 registers and 96 RAM macros | none | `make size U=tnr` |
