@@ -44,8 +44,8 @@ Targets
   output port with no register between them, each kind with its reason in
   the timing document. In a unit's layout such a path is timed against both
   port budgets at once. The smallest routed slacks of ``make pnr`` are
-  +97.1 ps of setup at WC in the merge unit and +6.1 ps of hold at BC in the
-  noise filter.
+  +106.8 ps of setup at WC on such a path of the tone unit and +6.0 ps of
+  hold at BC in the noise filter.
 * ``make synth`` meets the 3.0 ns clock with +449.4 ps (+647 ps by the
   layout estimate) because synthesis aims at 80% of the period. Built with
   the aim at the full period, the same tree meets it by +50.5 ps and +3 ps

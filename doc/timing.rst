@@ -137,7 +137,7 @@ Measured results
 ----------------
 
 These figures come from ``make synth`` on a clean clone of this tree at the
-slow corner and the 3.0 ns clock, with 8 threads.
+slow corner and the 3.0 ns clock, with 8 threads, beside a layout run.
 
 =====================================  ==============================
 figure                                 this tree
@@ -153,7 +153,7 @@ ports without both delays              none
 unconstrained endpoints                none
 port-to-port paths                     none, apart from the untimed
                                        assertion of ``rst_n``
-run time                               62 s, and 10 s for the
+run time                               73 s, and 11 s for the
                                        constraint check
 =====================================  ==============================
 
@@ -392,35 +392,37 @@ Routed results
 
 These figures come from one plain ``make pnr`` on a clean clone of this
 tree, after ``make synth`` on the same clone, with four threads a unit on
-8 cores shared with simulation and coverage runs. Slacks are in picoseconds
-against the 3.0 ns clock, setup at WC and hold at BC. Cells count logic
-cells and RAM macros, and the macro column counts the RAM macros alone. The
+8 cores shared with another layout run. Slacks are in picoseconds against
+the 3.0 ns clock, setup at WC and hold at BC. Cells count logic cells and
+RAM macros, and the macro column counts the RAM macros alone. The wiring
+column counts opens, dead ends, rings and joints of the routed wires. The
 run time is that of the layout, without the equivalence check. The whole
-run took 1,407 s, and the gate-level run before it 42 s.
+run took 1,300 s with the gate-level run at its end.
 
-========  =======  ======  ========  =======  ===  ========  ===========  ========
-unit      cells    macros  setup WC  hold BC  DRC  unrouted  equivalence  run time
-========  =======  ======  ========  =======  ===  ========  ===========  ========
-ingress   6,907    6       +704.8    +14.4    0    0         proved       29 s
-hdr       21,394   32      +97.1     +31.7    0    0         proved       60 s
-frontend  19,497   75      +414.1    +23.1    0    0         proved       57 s
-shading   38,238   80      +602.1    +25.5    0    0         proved       57 s
-tone      81,981   40      +146.8    +14.0    0    0         proved       127 s
-green     15,652   7       +645.4    +31.1    0    0         proved       38 s
-cdiff     57,436   114     +237.6    +19.7    0    0         proved       99 s
-color     28,406   25      +543.2    +20.9    0    0         proved       49 s
-tnr       37,226   96      +321.8    +6.1     0    0         proved       72 s
-stats     76,660   17      +269.5    +12.2    0    0         proved       101 s
-dma       66,426   12      +379.5    +14.2    0    0         proved       100 s
-regs      202,972  168     +701.5    +22.2    0    0         proved       347 s
-safety    6,989    0       +213.6    +7.0     0    0         proved       32 s
-========  =======  ======  ========  =======  ===  ========  ===========  ========
+========  =======  ======  ========  =======  ===  ========  ======  ===========  ========
+unit      cells    macros  setup WC  hold BC  DRC  unrouted  wiring  equivalence  run time
+========  =======  ======  ========  =======  ===  ========  ======  ===========  ========
+ingress   7,029    6       +696.0    +14.2    0    0         0       proved       35 s
+hdr       21,373   32      +115.6    +31.8    0    0         0       proved       62 s
+frontend  19,564   75      +484.3    +31.1    0    0         0       proved       57 s
+shading   38,626   80      +603.2    +24.6    0    0         0       proved       58 s
+tone      82,041   40      +106.8    +12.2    0    0         0       proved       128 s
+green     15,672   7       +649.3    +24.5    0    0         0       proved       41 s
+cdiff     56,407   114     +179.3    +16.1    0    0         0       proved       100 s
+color     28,476   25      +525.5    +20.8    0    0         0       proved       51 s
+tnr       37,193   96      +214.5    +6.0     0    0         0       proved       73 s
+stats     76,657   17      +242.2    +11.8    0    0         0       proved       99 s
+dma       66,454   12      +338.9    +14.6    0    0         0       proved       87 s
+regs      207,183  168     +702.2    +22.7    0    0         0       proved       229 s
+safety    7,325    0       +238.0    +29.7    0    0         0       proved       31 s
+========  =======  ======  ========  =======  ===  ========  ======  ===========  ========
 
-All thirteen units pass. The merge unit has the least setup slack
-(+97.1 ps, into the slope product of its merge, ``slope_product``), and the
-noise filter the least hold slack (+6.1 ps, into the write data of a
-reference FIFO macro). The register block meets hold at BC with +22.2 ps
-only after the repair on routed wires (see Running the layout).
+All thirteen units pass. The tone unit has the least setup slack (+106.8 ps,
+from ``cfg`` to the output ``frame.idle``, a path from an input port to an
+output port), and the noise filter the least hold slack (+6.0 ps, into the
+write data of a reference FIFO macro). The register block meets hold at BC
+with +22.7 ps only after the repair on routed wires (see Running the
+layout).
 
 Paths from an input port to an output port
 ------------------------------------------
@@ -434,40 +436,40 @@ the unit.
 ========  ==========  ======  ========  =======  ==============================================
 unit      port pairs  groups  setup WC  hold BC  inputs and outputs
 ========  ==========  ======  ========  =======  ==============================================
-ingress   15          7       +704.8    +40.6    ``inj``, ``out_ready``, ``frame.flush`` and
+ingress   15          7       +696.0    +42.9    ``inj``, ``out_ready``, ``frame.flush`` and
                                                  ``seq`` controls to ``inj_done``, ``rst`` to
                                                  ``s_axis_tready``
-hdr       13          4       +163.3    +91.5    ``cfg``, ``inj``, ``frame.flush`` and
+hdr       13          4       +176.9    +89.0    ``cfg``, ``inj``, ``frame.flush`` and
                                                  ``out_ready`` to ``inj_done``
-frontend  10          2       +414.1    +92.2    ``inj``, ``out_ready`` to ``inj_done``
-shading   15          7       +605.5    +41.4    ``inj``, ``rst`` and the table handshake to
+frontend  10          2       +484.3    +44.5    ``inj``, ``out_ready`` to ``inj_done``
+shading   15          7       +621.7    +33.9    ``inj``, ``rst`` and the table handshake to
                                                  ``inj_done``, ``rst`` and ``tbl_table_ready``
                                                  to ``tbl_ready``
-tone      1,414       17      +146.8    +51.5    ``cfg``, ``geom``, ``rst``,
+tone      1,414       17      +106.8    +56.1    ``cfg``, ``geom``, ``rst``,
                                                  ``seq_test_start`` and ``seq_test_end`` to
                                                  ``frame.idle``, ``seq_grid_valid`` and
                                                  ``seq_grid_frame``, ``inj`` and ``out_ready``
                                                  to ``inj_done``
-green     12          4       +645.4    +50.5    ``inj``, ``out_ready`` to ``inj_done``,
+green     12          4       +649.3    +42.4    ``inj``, ``out_ready`` to ``inj_done``,
                                                  ``rst`` to ``in_ready`` and ``out_valid``
-cdiff     11          3       +237.6    +46.8    ``inj`` to ``inj_done``, ``rst`` to
+cdiff     11          3       +179.3    +37.4    ``inj`` to ``inj_done``, ``rst`` to
                                                  ``in_ready`` and ``out_valid``
-color     13          5       +571.3    +64.6    ``inj``, the table handshake and both
+color     13          5       +546.6    +69.3    ``inj``, the table handshake and both
                                                  ``out_ready`` to ``inj_done``
-stats     38          4       +269.5    +48.9    ``cfg``, ``geom``, ``inj`` and ``frame.flush``
+stats     38          4       +242.2    +41.8    ``cfg``, ``geom``, ``inj`` and ``frame.flush``
                                                  to ``inj_done``
-dma       104         9       +403.7    +61.7    ``inj`` and ``stats.rd_error`` to
+dma       104         9       +338.9    +50.4    ``inj`` and ``stats.rd_error`` to
                                                  ``inj_done``, ``desc.desc_valid`` and
                                                  ``desc.status_tag`` to ``desc.status_ready``,
                                                  ``rst`` to ``m_axi_bready``,
                                                  ``desc.desc_valid`` to the reference CRCs
                                                  and answered-row counts of ``tnr``
-tnr       20          7       +367.0    +42.9    ``inj`` and both ``out_ready`` to
+tnr       20          7       +214.6    +36.4    ``inj`` and both ``out_ready`` to
                                                  ``inj_done``, ``frame.flush`` to both
                                                  ``in_ready``, ``rst`` to ``m_axi_arvalid``
                                                  and ``m_axi_rready``
 regs      0           0       \-        \-
-safety    1,529       72      +213.6    +7.0     unit idle flags, ``ctl.hold``,
+safety    1,529       72      +238.0    +29.9    unit idle flags, ``ctl.hold``,
                                                  ``desc.desc_ready``, ``seq`` and descriptor
                                                  errors to the grant, commit, abort, flush,
                                                  drop, frame-done and test outputs

@@ -172,7 +172,7 @@ in `tools/` (see `tools/README.rst`).
 | `make coverage` | line and branch coverage with Verilator, over every test but those that `dv/coverage/left_out.txt` names because the others reach all their points; `COV_ALL=1` runs every test, and `scripts/coverage_pick.py` then chooses that list again (`doc/coverage.rst`) |
 | `make tnr-psnr` | the noise filter's luma and chroma PSNR against the clean scene with the filter on and off, and the mean luma level, per scene in NV12 and P010 (figures, not targets; 5 s) |
 | `make perf` | full-rate 3840x2160 runs in 4400x2250 timing: two frames in P010 and two in NV12, two frames each with two and with three staggered exposures, and two frames each with tone mapping at full strength with one, two and three exposures (outside CI; on this tree 239 s of vectors, then the seven runs three at a time in 791 s) |
-| `make synth` | full-size synthesis and timing at the slow corner, and a check that every port has a minimum and a maximum delay and every endpoint is timed (outside CI; 72 s on 8 threads) |
+| `make synth` | full-size synthesis and timing at the slow corner, and a check that every port has a minimum and a maximum delay and every endpoint is timed (outside CI; 84 s on 8 threads) |
 | `make pnr` | place and route of each unit on ASAP7 at the slow and fast corners, the same check of each unit's port delays and endpoints, an equivalence check of each routed netlist against its RTL, and then the checks of `make gatesim` on the netlist of `make synth`, which you run first (outside CI) |
 | `make size U=unit` | cells, registers and RAM macros by module of one unit, synthesized without timing (outside CI) |
 | `make gatesim` | the netlist of `make synth` in the simulator: reset from an unknown state and one top-level test (outside CI) |
@@ -225,7 +225,7 @@ runs, which send no frame with the filter on (see `doc/known_issues.rst`).
 | tone unit size, synthesized alone without timing | 74,063 cells, 15,111 registers and 40 RAM macros | none | `make size U=tone` |
 | statistics unit size, synthesized alone without timing | 68,534 cells, 13,950 registers and 17 RAM macros, with the histogram counted in one bank of flops and moved into a RAM bank | none | `make size U=stats` |
 | worst setup slack, slow corner, 3.0 ns | +449.4 ps with an ideal clock and +647 ps by the layout estimate, 544,537 cells, with synthesis aiming at 80% of the period; every port with both delays and every endpoint timed; no port-to-port path apart from the untimed assertion of `rst_n`; the same tree aimed at the full period: +50.5 ps and +3 ps (see `doc/known_issues.rst`) | no negative slack | `make synth` |
-| routed units, setup at WC and hold at BC, 3.0 ns | all thirteen units in one plain run on a clean clone: every net routed, no DRC violation, positive slack at both corners (worst +97.1 ps setup in the merge unit, +6.1 ps hold in the noise filter), every port with both delays and every endpoint timed, each routed netlist proved equal to its RTL; 1,407 s with four threads a unit on 8 cores | all pass | `make pnr` |
+| routed units, setup at WC and hold at BC, 3.0 ns | all thirteen units in one plain run on a clean clone: every net routed with no open, no DRC violation, positive slack at both corners (worst +106.8 ps setup in the tone unit, +6.0 ps hold in the noise filter), every port with both delays, every endpoint timed and the 3.0 ns clock checked, each routed netlist proved equal to its RTL, then the gate-level checks; 1,300 s with four threads a unit on 8 cores | all pass | `make pnr` |
 | gate-level top-level test and reset from X | pass on the netlist of `make synth` of this tree: every control output known in reset and in the 8 cycles after it, and `top_frames_nv12` with 4 good records, 138 bursts and 16,700 cycles | pass | `make gatesim` |
 
 The stages of `make check` in the runs above, each timed in a subshell of
