@@ -377,7 +377,8 @@ gatesim`` on the netlist of the whole block that ``make synth`` wrote, so
 you run ``make synth`` first. A missing netlist, or one older than any
 design source, fails that step. ``make pnr`` fails if any unit or the
 gate-level run fails. The netlists, layouts and reports stay in
-``build/pnr/<unit>/``.
+``build/pnr/<unit>/``, about 21 GB for the thirteen units, so make room for
+them before you start.
 
 The equivalence checker compares the RAM macros at their pins. Where
 synthesis finds a value that the RTL leaves open (an x), the check lets it

@@ -173,7 +173,7 @@ in `tools/` (see `tools/README.rst`).
 | `make tnr-psnr` | the noise filter's luma and chroma PSNR against the clean scene with the filter on and off, and the mean luma level, per scene in NV12 and P010 (figures, not targets; 5 s) |
 | `make perf` | full-rate 3840x2160 runs in 4400x2250 timing: two frames in P010 and two in NV12, two frames each with two and with three staggered exposures, and two frames each with tone mapping at full strength with one, two and three exposures (outside CI; on this tree 239 s of vectors, then the seven runs three at a time in 791 s) |
 | `make synth` | full-size synthesis and timing at the slow corner, and a check that every port has a minimum and a maximum delay and every endpoint is timed (outside CI; 84 s on 8 threads) |
-| `make pnr` | place and route of each unit on ASAP7 at the slow and fast corners, the same check of each unit's port delays and endpoints, an equivalence check of each routed netlist against its RTL, and then the checks of `make gatesim` on the netlist of `make synth`, which you run first (outside CI) |
+| `make pnr` | place and route of each unit on ASAP7 at the slow and fast corners, the same check of each unit's port delays and endpoints, an equivalence check of each routed netlist against its RTL, and then the checks of `make gatesim` on the netlist of `make synth`, which you run first (outside CI; a run leaves about 21 GB in `build/pnr/`) |
 | `make size U=unit` | cells, registers and RAM macros by module of one unit, synthesized without timing (outside CI) |
 | `make gatesim` | the netlist of `make synth` in the simulator: reset from an unknown state and one top-level test (outside CI) |
 
