@@ -89,17 +89,12 @@ Targets
   not tested, and no unit test starts a test sequence during a stage pass.
 
 * ``make check`` was not run on two cores on this tree. A clean
-  ``.ci/run`` with an empty HOME passed every stage in 27 min 47 s on 8
-  cores (1,667 s for ``make check``, 12,710 s of processor time, against
-  906 s and 6,883 s for release 1.2), inside the half-hour aim there. Wall
-  and processor seconds by stage: generate 64 and 65, lint 346 and 82, test
-  583 and 3,097, elab 5 and 1, formal 677 and 1,703, cpsnr 23 and 6,
-  mutants 168 and 304, coverage 1,603 and 7,453. The processor time of
-  the coverage stage, 7,453 s for 157 tests against 3,409 s for 84 on
-  release 1.2, is the largest part. At that processor time a machine with
-  two cores would take well over the half hour. An earlier run on this
-  tree, before the frame control mends, took 39 min 13 s and 18,013 s of
-  processor time.
+  ``.ci/run`` with an empty HOME passed every stage in 16 min 1 s on 8
+  cores (961 s for ``make check`` and 7,091 s of processor time, against
+  906 s and 6,883 s for release 1.2, which took 3,438 s pinned to two
+  cores). At the same processor time this tree would take about an hour
+  on two cores, twice the half-hour aim but well inside the three hours
+  that a continuous-integration run is given.
 * The tests that the coverage runs leave out were chosen on this tree from
   a coverage run of the 157 tests that the earlier list kept, and not from
   a run of every test (``COV_ALL=1 make coverage``), which would take

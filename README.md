@@ -161,7 +161,7 @@ in `tools/` (see `tools/README.rst`).
 
 | command | what it does |
 |---|---|
-| `make check` | the continuous-integration set: `lint`, `test`, `elab`, `formal`, `cpsnr`, `mutants` and `coverage`, side by side (`scripts/check.sh`); `.ci/run` runs this. On a clean clone of this tree with an empty HOME, `.ci/run` took 27 min 47 s on 8 cores (1,667 s for `make check`), inside the half-hour aim; it was not run on two cores (see `doc/known_issues.rst`); release 1.2 took 15 min 7 s on 8 cores and 57 min 19 s pinned to two cores; the stage table is below |
+| `make check` | the continuous-integration set: `lint`, `test`, `elab`, `formal`, `cpsnr`, `mutants` and `coverage`, side by side (`scripts/check.sh`); `.ci/run` runs this. On a clean clone of this tree with an empty HOME, `.ci/run` took 16 min 1 s on 8 cores (961 s for `make check`), inside the half-hour aim; it was not run on two cores (see `doc/known_issues.rst`); release 1.2 took 15 min 7 s on 8 cores and 57 min 19 s pinned to two cores; the stage table is below |
 | `make full` | the tests of full-size frames, outside CI (`dv/lists/*.full`): `tone_top_most_zones`, 3840x144 and 3840x2160 tone frames with 32 x 18 zones (98 s on this tree, one run on one core) |
 | `make lint` | Verilator `-Wall` and slang on the shipped design, waivers with reasons in `rtl/lint_waivers.vlt`, and a Verible format check of every tracked SystemVerilog file |
 | `make test` | every unit and top-level test of `dv/lists/*.tests` in the simulator, assertions on; `make test T=regex` runs a subset |
@@ -219,7 +219,7 @@ runs, which send no frame with the filter on (see `doc/known_issues.rst`).
 | proofs | 17 of 17 pass in `make formal` beside other runs, among them the stagger store order, the input checker's stagger rules, the exposure counter copies, the tone grid's bank ownership and swap rule, the tone line buffer's order at 64-pixel lines, the noise filter fetch engine's read order and read beats and the noise filter line buffer's order by k-induction at 64-pixel lines; the DMA's bounded at the depths its document states | all pass | `make formal` |
 | mutants | 40 rows, all run on this tree, 39 drawn (3 of them in the merge unit, 3 in the tone unit and 3 in the noise filter unit) and one planted fault in the tone unit's gain path: 37 killed, 1 proved equivalent by eqy, 2 waived with reasons | all killed or proved equivalent, at most two waived | `make mutants` |
 | line and branch coverage of the RTL, the noise filter included | 99.7% of lines (3,592 of 3,602), 98.9% of branches (2,117 of 2,140), every cover point hit (292 of 292, counted per instance where a checker is bound several times, one FIFO instance excluded with its reason), over the 70 runs that `dv/coverage/left_out.txt` leaves; the list was chosen on this tree from a run of the 157 tests that the earlier list kept, which reached the same points (see the known issues) | 90% | `make coverage` |
-| continuous-integration run on a clean clone with an empty HOME | 27 min 47 s on 8 cores (`make check` 1,667 s, 12,710 s of processor time), every stage passed, not run on two cores; release 1.2: 15 min 7 s (906 s) on 8 cores, 57 min 19 s (3,438 s) pinned to two cores; per stage below | 30 min (aim) | `.ci/run` (`make check`) |
+| continuous-integration run on a clean clone with an empty HOME | 16 min 1 s on 8 cores (`make check` 961 s, 7,091 s of processor time), every stage passed, not run on two cores; release 1.2: 15 min 7 s (906 s) on 8 cores, 57 min 19 s (3,438 s) pinned to two cores; per stage below | 30 min (aim) | `.ci/run` (`make check`) |
 | register block size, synthesized alone without timing | 159,151 cells and 23,186 registers with 168 RAM macros (212 register slots) | none | `make size U=regs` |
 | noise filter size, synthesized alone without timing | 29,678 cells, 5,085 registers and 96 RAM macros | none | `make size U=tnr` |
 | tone unit size, synthesized alone without timing | 74,063 cells, 15,111 registers and 40 RAM macros | none | `make size U=tone` |
@@ -234,15 +234,15 @@ and system time):
 
 | stage | this tree, 8 cores, wall | this tree, 8 cores, CPU | release 1.2, 8 cores, wall | release 1.2, 8 cores, CPU | release 1.2, two cores, wall | release 1.2, two cores, CPU |
 |---|---|---|---|---|---|---|
-| generate | 64 | 65 | 40 | 44 | 161 | 44 |
-| lint | 346 | 82 | 253 | 63 | 360 | 63 |
-| test | 583 | 3,097 | 406 | 1,711 | 1,674 | 1,663 |
-| elab | 5 | 1 | 1 | 1 | 5 | 1 |
-| formal | 677 | 1,703 | 534 | 1,682 | 1,859 | 1,571 |
-| cpsnr | 23 | 6 | 16 | 4 | 31 | 6 |
-| mutants | 168 | 304 | 167 | 270 | 191 | 255 |
-| coverage | 1,603 | 7,453 | 866 | 3,107 | 3,277 | 3,030 |
-| `make check` | 1,667 | 12,710 | 906 | 6,883 | 3,438 | 6,632 |
+| generate | 55 | 53 | 40 | 44 | 161 | 44 |
+| lint | 246 | 60 | 253 | 63 | 360 | 63 |
+| test | 415 | 2,375 | 406 | 1,711 | 1,674 | 1,663 |
+| elab | 3 | 1 | 1 | 1 | 5 | 1 |
+| formal | 433 | 1,091 | 534 | 1,682 | 1,859 | 1,571 |
+| cpsnr | 14 | 4 | 16 | 4 | 31 | 6 |
+| mutants | 128 | 246 | 167 | 270 | 191 | 255 |
+| coverage | 906 | 3,261 | 866 | 3,107 | 3,277 | 3,030 |
+| `make check` | 961 | 7,091 | 906 | 6,883 | 3,438 | 6,632 |
 
 ## Layout
 
